@@ -1,0 +1,170 @@
+Datapath
+========
+
+The detector estimates the activity γ̂ of K users from the sample covariance
+Σ_y by coordinate descent on the maximum-likelihood cost. One coordinate
+update for user k computes b = Σ⁻¹a_k, c = a_kᴴb and q = bᴴΣ_y b, moves γ̂_k by
+d, and applies the rank-1 correction of Σ⁻¹ that belongs to that move. This
+chapter defines every arithmetic step exactly. The bit-accurate model and the
+RTL implement this text, and a disagreement between the two is settled here.
+
+Algorithm
+---------
+
+With Σ⁻¹ = I/σ² and γ̂ = 0 at the start of a job, sweep i (from 1) visits the
+users in the order p = (2i − 1)·j mod K for j = 0 … K − 1. Because K is a power
+of two and 2i − 1 is odd, every user is visited exactly once a sweep. The
+sequencer keeps the user index as a running sum of 2i − 1 in log2 K bits.
+
+For user k:
+
+#. b = Σ⁻¹a_k and c = Re(a_kᴴb).
+#. q = bᴴΣ_y b and e = (q − c)/c².
+#. f = γ̂_k + e. If f ≥ 0 then d = e and γ̂_k ← f, otherwise d = −γ̂_k and
+   γ̂_k ← 0.
+#. Σ⁻¹ ← Σ⁻¹ + g·bbᴴ with g = −d/(1 + d·c).
+
+The sign of g differs from the formula printed in the reference paper
+("Coordinate descent activity detection architecture", section III-B), which
+adds d·bbᴴ/(1 + dc). Adding d·aaᴴ to Σ changes its inverse by
+−d·Σ⁻¹aaᴴΣ⁻¹/(1 + d·aᴴΣ⁻¹a) (Sherman–Morrison), so the printed sign makes Σ⁻¹
+drift away from the inverse of the model covariance. In double precision a
+default job with the printed sign passes 2²⁰ in Σ⁻¹ within the first sweep.
+We use the minus sign everywhere, and the double-precision model checks Σ⁻¹
+against a direct inverse after every update (``make model-check``).
+
+Signatures use the 45°-rotated QPSK codebook {1, j, −1, −j}. Chip code n
+(two bits) stands for a = jⁿ, so a multiply by a or by its conjugate is a
+swap of the real and imaginary parts and a sign change:
+
+====  =====  =============  ================
+code  a      a·x            Re(conj(a)·x)
+====  =====  =============  ================
+0     1      (re, im)       re
+1     j      (−im, re)      im
+2     −1     (−re, −im)     −re
+3     −j     (im, −re)      −im
+====  =====  =============  ================
+
+Number formats
+--------------
+
+Every node is a two's complement integer with an implied binary point. Sn.f
+is a signed number of n integer bits (sign included) and f fraction bits, Un.f
+an unsigned one. Complex nodes use the format for each part.
+
+=============================  ===========  =========================================
+node                           format       note
+=============================  ===========  =========================================
+chip code                      2 bits       a = jⁿ
+sample y                       S9.0         sample variant
+Σ_y                            S15.0        diagonal imaginary part is zero
+Σ⁻¹                            S4.33        37 bits a part
+1/σ²                           U3.29        descriptor field
+b                              S8.22        30 bits a part
+h = g·b_row                    S5.25        30 bits a part
+c                              S16.22       exact, cannot overflow
+q = bᴴΣ_y b                    S24.12       23 magnitude bits
+1/c², 1/(1 + dc)               32-bit       mantissa and shift, see below
+e, d                           S19.22
+γ̂, thresholds                  U17.22       39 bits, one 2048x39 macro
+g                              S18.30
+=============================  ===========  =========================================
+
+The widths of Σ_y, Σ⁻¹, the samples, the chips and the integer part of q are
+set by the requirements. The other widths come from the word-length study
+below.
+
+Rounding and saturation
+-----------------------
+
+Two operators are used throughout, on integers:
+
+* rnd(v, s) drops s fraction bits with round half up: floor((v + 2^(s−1))/2^s)
+  for s > 0, and v·2^(−s) for s ≤ 0. Ties go towards +∞ for both signs, which
+  costs one adder.
+* sat_W(v) clamps v to [−2^(W−1), 2^(W−1) − 1]; the unsigned γ̂ clamps to
+  [0, 2^39 − 1]. Every clamp that changes a value sets the job's SATURATED
+  flag.
+
+Sums are exact unless a rounding is named. Their order therefore never
+matters, and the RTL may use any adder tree.
+
+One update, exactly
+-------------------
+
+All quantities below are the integers of the formats above.
+
+**Start of a job.** Σ⁻¹(r, r) = inv_sigma2·2⁴ for r < L and zero elsewhere,
+so the initial value needs no rounding. γ̂ reads as zero throughout sweep 1.
+No rank-1 correction is pending.
+
+**Rank-1 correction of the previous user (fused pass).** When the previous
+update left a pending correction (g ≠ 0) with vector b_prev, each row r < L
+first forms
+
+  h_r = sat_30(rnd(g·b_prev,r, 27))      (each part; g is real)
+
+and every stored element (r, j), r ≤ j < L, becomes
+
+  P = h_r·conj(b_prev,j),   S'(r, j) = sat_37(S(r, j) + rnd(P, 14)).
+
+On the diagonal only the real part is formed,
+S'(r, r) = sat_37(S(r, r) + rnd(Re(h_r)·Re(b_r) + Im(h_r)·Im(b_r), 14)), and
+the imaginary part stays zero. Without a pending correction S' = S and
+nothing is written.
+
+**b and c.** With the full Hermitian matrix S' (S'(j, r) = conj(S'(r, j)) for
+j < r):
+
+  b_r = sat_30(rnd(Σ_j S'(r, j)·a_j, 11)),   c = Σ_r Re(conj(a_r)·b_r).
+
+**q.** With the upper triangle of Σ_y, each row's sum doubles the off-diagonal
+terms instead of visiting the lower triangle:
+
+  t_r = Σ_{r ≤ j < L} m_rj·Σ_y(r, j)·b_j,   m_rr = 1, m_rj = 2 for j > r,
+
+  q = sat_36(Σ_{r<L} rnd(Re(conj(b_r)·t_r), 32)).
+
+Each row's product is rounded before the sum, and the sum is saturated once.
+
+**Reciprocal.** recip(x) of a positive integer x returns a mantissa m and
+an exponent n. With n = bitlength(x) − 1, the top 32 bits of x are
+xt = floor(x·2^(31 − n)) (a truncation when n > 31, exact otherwise), and
+m = floor((2⁶³ − 1)/xt). Then 2³¹ ≤ m < 2³² and 1/x ≈ m·2^(−(n + 32)).
+
+**e.** If c ≤ 0 the update is rejected (see below). Otherwise, with
+(m, n) = recip(c²) and N = q·2¹⁰ − c,
+
+  e = sat_41(rnd(N·m, n + 32 − 44)).
+
+**Clamp.** f = γ̂_old + e. If f ≥ 0, γ̂_new = min(f, 2³⁹ − 1) and
+d = γ̂_new − γ̂_old; otherwise γ̂_new = 0 and d = −γ̂_old. The minimum can only
+bind when e has saturated or γ̂ is near its top, and it sets SATURATED.
+
+**g.** If d = 0 then g = 0 and no division runs. Otherwise
+D = 2⁴⁴ + d·c. If D ≤ 0 the update is rejected. Otherwise, with
+(m, n) = recip(D),
+
+  g = sat_48(rnd(−d·m, n + 32 − 52)).
+
+**Rejection.** A rejected update (c ≤ 0 or D ≤ 0) keeps γ̂_new = γ̂_old,
+counts d as zero, sets g = 0 and raises the job's REJECTED flag. The
+update still writes γ̂_new to the γ̂ store, as every update does; in sweep 1
+γ̂_old is the zero read, so a rejected update there writes zero.
+
+**Pending correction.** The update leaves g and its b pending for the next
+fused pass when g ≠ 0. Across a sweep boundary the correction carries into
+the first user of the next sweep. The last user's correction is dropped
+when the job ends.
+
+Sweep control
+-------------
+
+Each sweep tracks the largest |d| of its updates, the number of rejected
+updates, and the number of users whose γ̂ is above the decision threshold
+(γ̂ > threshold). The count is kept by comparing each user's γ̂_old and
+γ̂_new with the threshold, with γ̂_old taken as zero in sweep 1. At the end
+of sweep i a convergence record is written. The job stops after the sweep
+limit, or earlier when the sweep's largest |d| is at or below the early-exit
+threshold, which sets the EARLY_EXIT flag.

@@ -1,0 +1,315 @@
+Interface
+=========
+
+Dominica-AUD is driven through a descriptor ring and a completion queue in
+system memory. Software writes a 64-byte descriptor for each detection job,
+advances the ring's tail register and enables the engine. The engine fetches
+the descriptor at the ring's head, loads the signature set and the Σ_y
+triangle, runs the sweeps, writes the active-user list and one convergence
+record per sweep, and finally writes a 16-byte completion entry and raises
+the interrupt. Everything runs on one clock, ``clk``, at 360 MHz.
+
+Two tops ship. ``dmn_top_covariance`` fetches a precomputed Σ_y matrix over
+AXI4. ``dmn_top_sample`` builds Σ_y from an AXI4-Stream of antenna samples and
+has the same registers and memory formats otherwise. The block is built for
+LANES = 128 lanes and K_MAX = 2048 users. A small build (LANES = 16,
+K_MAX = 256, define ``DMN_SMALL``) is used for layout and for fast tests.
+
+Ports
+-----
+
+=================  =====  ======  ==================================================
+port               dir    width   function
+=================  =====  ======  ==================================================
+clk                in     1       clock, 360 MHz
+rst_n              in     1       asynchronous reset, active low
+test_mode          in     1       opens every clock gate
+irq                out    1       level interrupt, INT_STATUS & INT_ENABLE non-zero
+apb_psel           in     1       APB4 slave
+apb_penable        in     1
+apb_pwrite         in     1
+apb_paddr          in     12      byte address, bits 1:0 ignored
+apb_pwdata         in     32
+apb_pstrb          in     4
+apb_pprot          in     3       ignored
+apb_prdata         out    32
+apb_pready         out    1       low while the block is in reset
+apb_pslverr        out    1
+axi_aw*            out            AXI4 write address: id (2), addr (32), len (8),
+                                  size (3), burst (2), cache (4), prot (3), valid
+axi_awready        in     1
+axi_w*             out            data (128), strb (16), last, valid
+axi_wready         in     1
+axi_b*             in             id (2), resp (2), valid; bready out
+axi_ar*            out            id (2), addr (32), len (8), size (3), burst (2),
+                                  cache (4), prot (3), valid
+axi_arready        in     1
+axi_r*             in             id (2), data (128), resp (2), last, valid;
+                                  rready out
+=================  =====  ======  ==================================================
+
+The sample top adds an AXI4-Stream slave:
+
+=================  =====  ======  ==================================================
+port               dir    width   function
+=================  =====  ======  ==================================================
+smp_tvalid         in     1
+smp_tready         out    1
+smp_tdata          in     32      real part in bits 15:0, imaginary in 31:16
+smp_tlast          in     1       on the job's last beat (beat M·L)
+=================  =====  ======  ==================================================
+
+AXI4 master
+~~~~~~~~~~~
+
+Every burst is INCR with 16-byte beats (AxSIZE = 4), at most 16 beats long,
+and never crosses a 4 KB boundary. AxCACHE is 0b0011 and AxPROT is 0b000. The
+read IDs name the client: 0 for descriptors, 1 for signatures and 2 for Σ_y.
+Write ID 0 carries results (list entries and convergence records) and ID 1
+completion entries. Up to eight read bursts may be outstanding, and read data
+of different IDs may return interleaved in any order. RREADY and BREADY are
+high whenever the block is out of reset, because a read is issued only when
+its data has room. Write data of a burst may be sent before, with or after
+its address. A slave must not depend on that order.
+
+Registers
+---------
+
+All registers are 32 bits wide. APB transfers complete with no wait states.
+Bytes whose PSTRB bit is low are left unchanged in read-write registers and
+clear nothing in write-one-to-clear registers. PSLVERR is returned for an
+unmapped address, a write to a read-only register, a partial write to ABORT,
+and a write to a configuration register while the engine is enabled or busy;
+such writes have no effect. Reads of unmapped addresses return zero.
+
+=======  ================  ======  ===========  =====================================
+offset   name              access  reset        fields
+=======  ================  ======  ===========  =====================================
+0x000    ID                RO      0x444D4E01
+0x004    BUILD             RO      build        7:0 LANES, 8 sample variant,
+                                                31:16 K_MAX
+0x008    CTRL              RW      0            0 ENABLE
+0x00C    ABORT             WO      0            15:0 ring index, 16 wrap, 31 REQUEST
+0x010    STATUS            RO      0            0 BUSY, 1 HALTED, 7:4 PHASE,
+                                                16 RING_EMPTY, 17 CQ_FULL
+0x014    ERROR             W1C     0            0 HALT, 1 BUS, 2 PARAM, 3 ABORT,
+                                                4 STREAM
+0x018    FLAGS             W1C     0            0 REJECTED, 1 SATURATED,
+                                                2 LIST_OVERFLOW, 3 EARLY_EXIT
+0x01C    INT_STATUS        W1C     0            0 DONE, 1 ERROR
+0x020    INT_ENABLE        RW      0            0 DONE, 1 ERROR
+0x024    RING_BASE         RW*     0            31:6 base address
+0x028    RING_SIZE         RW*     0            15:0 entries
+0x02C    RING_HEAD         RO      0            15:0 index, 16 wrap
+0x030    RING_TAIL         RW      0            15:0 index, 16 wrap
+0x034    CQ_BASE           RW*     0            31:4 base address
+0x038    CQ_SIZE           RW*     0            15:0 entries
+0x03C    CQ_HEAD           RW      0            15:0 index, 16 wrap
+0x040    CQ_TAIL           RO      0            15:0 index, 16 wrap
+0x044    SIG_TAG           RO      0            resident signature tag
+0x048    SIG_BASE          RO      0            resident signature base
+0x04C    SIG_SHAPE         RO      0            15:0 K, 23:16 L, 31 VALID
+0x050    JOB_TAG           RO      0            running job's tag
+0x054    JOB_INDEX         RO      0            15:0 ring index, 16 wrap
+0x058    JOB_SHAPE         RO      0            15:0 K, 23:16 L, 31:24 sweep limit
+0x05C    JOB_ANTENNAS      RO      0            15:0 M, 31:16 1/M
+0x060    JOB_INV_SIGMA2    RO      0            1/σ²
+0x064    JOB_EXIT_LO       RO      0            early-exit threshold, bits 31:0
+0x068    JOB_EXIT_HI       RO      0            bits 38:32
+0x06C    JOB_DECIDE_LO     RO      0            decision threshold, bits 31:0
+0x070    JOB_DECIDE_HI     RO      0            bits 38:32
+0x080    LAST_CYCLES       RO      0            cycles of the last completed job
+0x084    LAST_UPDATES      RO      0            coordinate updates of that job
+0x088    LAST_SWEEPS       RO      0            7:0 sweeps of that job
+=======  ================  ======  ===========  =====================================
+
+RW* registers are configuration: they can only be written while CTRL.ENABLE
+is 0 and STATUS.BUSY is 0. Writing RING_SIZE sets RING_HEAD and RING_TAIL to
+zero, and writing CQ_SIZE sets CQ_HEAD and CQ_TAIL to zero. The JOB_*
+registers hold the shadow parameters of the job that was fetched last and
+passed its checks. LAST_CYCLES counts from the cycle the descriptor read is
+requested to the cycle the completion's write response arrives.
+
+PHASE reads 0 idle, 1 descriptor fetch, 2 field check, 3 signature and Σ_y
+load, 4 sweeps, 5 result writes, 6 draining outstanding transfers,
+7 completion write, 8 waiting for completion-queue space, 9 halted.
+
+Rings
+-----
+
+The descriptor ring and the completion queue each hold SIZE entries (1 to
+65,535) at BASE. A ring pointer is an index below SIZE and a wrap bit. It
+advances by incrementing the index, and from SIZE − 1 it goes to index 0 and
+toggles the wrap bit. A ring is empty when both pointers are equal, and full
+when the indices are equal and the wrap bits differ, so every entry can be
+used.
+
+Descriptor i is at RING_BASE + 64·i. The engine fetches while CTRL.ENABLE is
+1, the engine is not halted and RING_HEAD differs from RING_TAIL, and
+advances RING_HEAD when the descriptor's last beat has arrived. Completion
+entry i is at CQ_BASE + 16·i. The engine writes an entry only while the queue
+is not full (CQ_TAIL differs from CQ_HEAD or the wrap bits agree), and
+advances CQ_TAIL and sets INT_STATUS.DONE when the entry's write response
+arrives.
+
+Descriptor
+----------
+
+Little-endian, 64 bytes, 64-byte aligned.
+
+======  =====  ==================  =================================================
+offset  bits   field               legal values (full build; small build)
+======  =====  ==================  =================================================
+0x00    32     job tag             any
+0x04    16     K                   power of two, 256–2048; 64–256
+0x06    8      L                   32–128; 8–16
+0x07    8      sweep limit         1–255
+0x08    16     M                   16–256
+0x0A    16     1/M                 U0.16, any (sample variant)
+0x0C    32     1/σ²                U3.29, non-zero
+0x10    32     signature tag       any
+0x14    32     signature base      32-byte aligned
+0x18    32     Σ_y base            16-byte aligned
+0x1C    32     Σ_y row pitch       bytes, 16-byte multiple, at least 4·L
+0x20    32     active-list base    16-byte aligned
+0x24    16     list capacity       0–K
+0x26    8      sample shift        0–7
+0x27    8      reserved            ignored
+0x28    32     record base         16-byte aligned
+0x2C    32     reserved            ignored
+0x30    64     early-exit thresh.  U17.22 in bits 38:0, bits 63:39 zero
+0x38    64     decision thresh.    U17.22 in bits 38:0, bits 63:39 zero
+======  =====  ==================  =================================================
+
+A descriptor with any field outside its legal values is not run. Its
+completion entry carries the parameter-error status.
+
+Memory formats
+--------------
+
+**Signatures.** User k's signature is 32 bytes at signature base + 32·k.
+Chip r (0 ≤ r < 128) is the two-bit code in bits 2r+1:2r of that 256-bit
+little-endian word, with a = j^code. Chips at or above L are ignored. A load
+reads all K users, two beats each, in one pass.
+
+**Σ_y.** Element (r, j) of the L×L matrix is the 32-bit word at
+Σ_y base + r·pitch + 4·j, with the real part in bits 15:0 and the imaginary
+part in bits 31:16, each a 16-bit two's complement number that is saturated
+to S15.0 on load (setting SATURATED). Only the upper triangle (r ≤ j) is read,
+and the imaginary part of the diagonal is taken as zero. Row r is read from
+column 4·floor(r/4) up to column L − 1 in whole beats; columns at or above L
+in the last beat are ignored. The order of the reads is free.
+
+**Active list.** One 16-byte entry for each user whose final γ̂ is above the
+decision threshold, in ascending user order, up to the list capacity: the
+user index in bits 15:0 and γ̂ (U17.22) in bits 70:32; other bits are zero.
+Entry i is at active-list base + 16·i.
+
+**Convergence record.** One 16-byte record for each sweep, written when the
+sweep ends, at record base + 16·(sweep − 1): the sweep number (from 1) in
+bits 7:0, the number of users above the decision threshold at the sweep's end
+in bits 31:16, the sweep's largest |d| (U17.22) in bits 70:32 and the number
+of rejected updates of the sweep in bits 111:96; other bits are zero.
+
+**Completion entry.** 16 bytes:
+
+======  =====  ================================================================
+offset  bits   field
+======  =====  ================================================================
+0x00    32     job tag (zero when the descriptor read failed)
+0x04    16     ring index of the descriptor
+0x06    8      wrap bit of the descriptor's ring pointer in bit 0
+0x07    8      status
+0x08    8      flags: 0 REJECTED, 1 SATURATED, 2 LIST_OVERFLOW, 3 EARLY_EXIT
+0x09    8      sweeps run
+0x0A    16     users above the decision threshold (exact)
+0x0C    16     list entries written
+0x0E    16     zero
+======  =====  ================================================================
+
+========  ============  =========================================================
+status    name          meaning
+========  ============  =========================================================
+0         OK            job ran; results are valid
+1         PARAM_ERROR   a descriptor field is outside its legal values
+2         BUS_ERROR     an AXI error response on one of the job's transfers
+3         ABORTED       the job was aborted
+4         STREAM_ERROR  sample variant: tlast early or missing
+========  ============  =========================================================
+
+Flags, sweeps and counts are zero unless the status is OK.
+
+Errors and abort
+----------------
+
+=============================================  ===========================================  ============
+event                                          action                                       status
+=============================================  ===========================================  ============
+descriptor field out of range                  job not run                                  PARAM_ERROR
+error response on a read or write of a job     no new requests; outstanding ones drain;     BUS_ERROR
+                                               a signature load in progress leaves the
+                                               set invalid
+error response on a completion write           engine halts, ERROR.HALT and INT_STATUS.     none written
+                                               ERROR set, CTRL.ENABLE cleared
+ABORT write naming the running job             datapath stops at once; outstanding          ABORTED
+                                               transfers drain
+c ≤ 0 or 1 + d·c ≤ 0                           update rejected                              OK, REJECTED
+saturation of Σ_y on load, q, b, h, Σ⁻¹, e,    value saturated                              OK, SATURATED
+γ̂ or g
+more active users than the list capacity       list truncated, count exact                  OK,
+                                                                                            LIST_OVERFLOW
+=============================================  ===========================================  ============
+
+A failed or aborted job writes its completion entry only after every
+transfer it started has completed. Its list, records and γ̂ are undefined.
+Queued descriptors run normally afterwards. After a halt, software clears
+ERROR.HALT and sets CTRL.ENABLE again, and the engine continues with the next
+descriptor; the entry whose write failed is not retried.
+
+The signature set is marked invalid before the first store write of a load.
+Its tag, base, K and L become resident, and the set valid, only when the last
+beat of the load arrives with an OKAY response. A job reloads the set when
+its tag, base, K or L differ from the resident ones or the set is invalid,
+so an abort, an error or a reset during a load always leads to a reload.
+
+Abort
+~~~~~
+
+An ABORT write with REQUEST set names a job by its descriptor's ring pointer
+(index and wrap bit). It takes effect only if a job is running, its
+descriptor pointer matches, and its completion write has not yet been
+issued. Otherwise the write has no effect. Naming the job removes a race: a
+host that decides to abort job A while A finishes and B starts cannot abort
+B by mistake.
+
+Concurrent requests
+-------------------
+
+Where requests can meet on one address or resource, the outcome is as
+follows.
+
+* A RING_TAIL write during a descriptor fetch does not affect that fetch. It
+  is taken into account when the next fetch is decided.
+* An abort that is accepted in the same cycle as the completion write is
+  issued has no effect. The job completes with its own status.
+* A CQ_HEAD write while the engine waits for space takes effect at once; the
+  completion write is issued in a later cycle.
+* Writes to the configuration registers while enabled or busy are refused
+  with PSLVERR. The JOB_* registers are read-only; the running job's shadow
+  parameters cannot be changed.
+* A ring pointer wraps as described under Rings. Software must not advance
+  RING_TAIL past a full ring; the engine does not check it.
+* The order of read data between IDs, and of write data against its address,
+  is free.
+
+Reset
+-----
+
+``rst_n`` resets the whole block, which has one clock domain. Its assertion
+is asynchronous, and its release is synchronized to ``clk`` inside the block,
+so the block leaves reset two cycles after ``rst_n`` rises. While in reset,
+APB PREADY is low and every AXI VALID and READY output is low. Transfers in
+flight on AXI when reset asserts are abandoned. Every register returns to its
+reset value, the signature set becomes invalid and both rings return to
+index 0. An APB access whose setup phase falls in the first cycle after the
+block leaves reset completes normally.

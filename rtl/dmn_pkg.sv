@@ -1,0 +1,356 @@
+// Shared widths, number formats, memory layouts and control types
+package dmn_pkg;
+
+  // Build size
+`ifdef DMN_SMALL
+  localparam int unsigned LANES = 16;
+  localparam int unsigned K_MAX = 256;
+  localparam int unsigned K_MIN = 64;
+  localparam int unsigned L_MIN = 8;
+`else
+  localparam int unsigned LANES = 128;
+  localparam int unsigned K_MAX = 2048;
+  localparam int unsigned K_MIN = 256;
+  localparam int unsigned L_MIN = 32;
+`endif
+  localparam int unsigned L_MAX = LANES;
+  localparam int unsigned M_MIN = 16;
+  localparam int unsigned M_MAX = 256;
+
+  // Derived index widths
+  localparam int unsigned HALF   = LANES / 2;
+  localparam int unsigned LANE_W = $clog2(LANES);
+  localparam int unsigned WL_W   = $clog2(HALF);
+  localparam int unsigned ROW_W  = $clog2(LANES);
+  localparam int unsigned L_W    = $clog2(LANES) + 1;
+  localparam int unsigned USER_W = $clog2(K_MAX);
+  localparam int unsigned K_W    = $clog2(K_MAX) + 1;
+  localparam int unsigned LOGK_W = $clog2(USER_W + 1);
+  localparam int unsigned M_W    = $clog2(M_MAX) + 1;
+  localparam int unsigned SWEEP_W = 8;
+  localparam int unsigned COUNT_W = 16;
+
+  // Number formats: total width and fraction bits of every stored or
+  // exchanged node. Signed two's complement unless noted.
+  localparam int unsigned CHIP_W = 2;            // a = j**code
+  localparam int unsigned SAMPLE_W = 9;          // S9.0
+  localparam int unsigned SY_W = 15;             // S15.0 per part
+  localparam int unsigned SY_F = 0;
+  localparam int unsigned SI_W = 37;             // S4.33 per part
+  localparam int unsigned SI_F = 33;
+  localparam int unsigned INV_SIGMA2_W = 32;     // U3.29
+  localparam int unsigned INV_SIGMA2_F = 29;
+  localparam int unsigned INV_M_W = 16;          // U0.16
+  localparam int unsigned INV_M_F = 16;
+  localparam int unsigned B_W = 30;              // S8.22 per part
+  localparam int unsigned B_F = 22;
+  localparam int unsigned H_W = 30;              // S5.25 per part
+  localparam int unsigned H_F = 25;
+  localparam int unsigned C_W = 38;              // S16.22
+  localparam int unsigned C_F = 22;
+  localparam int unsigned Q_W = 36;              // S24.12, 23 magnitude bits
+  localparam int unsigned Q_F = 12;
+  localparam int unsigned GAMMA_W = 39;          // U17.22
+  localparam int unsigned GAMMA_F = 22;
+  localparam int unsigned E_W = 41;              // S19.22, e and d
+  localparam int unsigned E_F = 22;
+  localparam int unsigned G_W = 48;              // S18.30
+  localparam int unsigned G_F = 30;
+  localparam int unsigned RECIP_T = 32;          // reciprocal mantissa bits
+
+  // Exact row sums of the Σ_y pass: doubled product of S15 and S8.22
+  // summed over LANES lanes, fraction B_F
+  localparam int unsigned T_W = SY_W + B_W + 2 + LANE_W;
+  localparam int unsigned T_F = B_F;
+
+  typedef logic signed [SY_W-1:0]    sy_part_t;
+  typedef logic signed [SI_W-1:0]    si_part_t;
+  typedef logic signed [B_W-1:0]     b_part_t;
+  typedef logic signed [H_W-1:0]     h_part_t;
+  typedef logic signed [C_W-1:0]     c_value_t;
+  typedef logic signed [Q_W-1:0]     q_value_t;
+  typedef logic        [GAMMA_W-1:0] gamma_t;
+  typedef logic signed [E_W-1:0]     e_value_t;
+  typedef logic signed [G_W-1:0]     g_value_t;
+  typedef logic signed [T_W-1:0]     t_part_t;
+
+  typedef struct packed {
+    sy_part_t im;
+    sy_part_t re;
+  } sy_word_t;
+
+  typedef struct packed {
+    si_part_t im;
+    si_part_t re;
+  } si_word_t;
+
+  typedef struct packed {
+    b_part_t im;
+    b_part_t re;
+  } b_word_t;
+
+  typedef struct packed {
+    h_part_t im;
+    h_part_t re;
+  } h_word_t;
+
+  typedef struct packed {
+    t_part_t im;
+    t_part_t re;
+  } t_word_t;
+
+  typedef sy_word_t [LANES-1:0] sy_line_t;
+  typedef si_word_t [LANES-1:0] si_line_t;
+  typedef logic [2*LANES-1:0]   sig_word_t;
+
+  // Bus parameters
+  localparam int unsigned ADDR_W = 32;
+  localparam int unsigned DATA_W = 128;
+  localparam int unsigned STRB_W = DATA_W / 8;
+  localparam int unsigned BEAT_BYTES = DATA_W / 8;
+  localparam int unsigned AXI_ID_W = 2;
+  localparam int unsigned BURST_MAX = 16;
+  localparam int unsigned BEATS_W = 16;
+  localparam int unsigned APB_ADDR_W = 12;
+  localparam int unsigned APB_DATA_W = 32;
+
+  // Read and write clients of the DMA; the client number is the AXI ID
+  localparam int unsigned NUM_RD = 3;
+  localparam int unsigned RD_DESC = 0;
+  localparam int unsigned RD_SIG = 1;
+  localparam int unsigned RD_SY = 2;
+  localparam int unsigned NUM_WR = 2;
+  localparam int unsigned WR_RESULT = 0;
+  localparam int unsigned WR_COMPLETION = 1;
+
+  localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
+  localparam logic [1:0] AXI_RESP_EXOKAY = 2'b01;
+  localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;
+  localparam logic [1:0] AXI_RESP_DECERR = 2'b11;
+
+  // Descriptor: 64 bytes, little-endian, byte offsets in the comments
+  localparam int unsigned DESC_BYTES = 64;
+  localparam int unsigned DESC_BEATS = DESC_BYTES / BEAT_BYTES;
+
+  typedef struct packed {
+    logic [63:0] decision_threshold;  // 0x38, gamma format
+    logic [63:0] exit_threshold;      // 0x30, gamma format
+    logic [31:0] reserved_2c;         // 0x2c
+    logic [31:0] conv_base;           // 0x28
+    logic [7:0]  reserved_27;         // 0x27
+    logic [7:0]  sample_shift;        // 0x26
+    logic [15:0] list_capacity;       // 0x24
+    logic [31:0] list_base;           // 0x20
+    logic [31:0] sy_pitch;            // 0x1c
+    logic [31:0] sy_base;             // 0x18
+    logic [31:0] sig_base;            // 0x14
+    logic [31:0] sig_tag;             // 0x10
+    logic [31:0] inv_sigma2;          // 0x0c
+    logic [15:0] inv_m;               // 0x0a
+    logic [15:0] num_antennas;        // 0x08
+    logic [7:0]  sweep_limit;         // 0x07
+    logic [7:0]  sig_len;             // 0x06
+    logic [15:0] num_users;           // 0x04
+    logic [31:0] job_tag;             // 0x00
+  } desc_t;
+
+  // Ring indices carry a wrap bit above the index
+  localparam int unsigned RING_IDX_W = 16;
+  typedef struct packed {
+    logic                  wrap;
+    logic [RING_IDX_W-1:0] index;
+  } ring_ptr_t;
+
+  // Shadow parameters of the running job, decoded and checked
+  typedef struct packed {
+    logic [31:0]           job_tag;
+    ring_ptr_t             desc_ptr;
+    logic [K_W-1:0]        num_users;
+    logic [LOGK_W-1:0]     log2_users;
+    logic [L_W-1:0]        sig_len;
+    logic [SWEEP_W-1:0]    sweep_limit;
+    logic [M_W-1:0]        num_antennas;
+    logic [INV_M_W-1:0]    inv_m;
+    logic [INV_SIGMA2_W-1:0] inv_sigma2;
+    logic [3:0]            sample_shift;
+    logic [31:0]           sig_tag;
+    logic [ADDR_W-1:0]     sig_base;
+    logic [ADDR_W-1:0]     sy_base;
+    logic [ADDR_W-1:0]     sy_pitch;
+    logic [ADDR_W-1:0]     list_base;
+    logic [USER_W:0]       list_capacity;
+    logic [ADDR_W-1:0]     conv_base;
+    gamma_t                exit_threshold;
+    gamma_t                decision_threshold;
+  } job_params_t;
+
+  // Completion entry: 16 bytes
+  typedef enum logic [7:0] {
+    STATUS_OK           = 8'd0,
+    STATUS_PARAM_ERROR  = 8'd1,
+    STATUS_BUS_ERROR    = 8'd2,
+    STATUS_ABORTED      = 8'd3,
+    STATUS_STREAM_ERROR = 8'd4
+  } status_e;
+
+  localparam int unsigned FLAG_REJECTED = 0;
+  localparam int unsigned FLAG_SATURATED = 1;
+  localparam int unsigned FLAG_LIST_OVERFLOW = 2;
+  localparam int unsigned FLAG_EARLY_EXIT = 3;
+
+  typedef struct packed {
+    logic [15:0] reserved_0e;         // 0x0e
+    logic [15:0] list_count;          // 0x0c
+    logic [15:0] active_count;        // 0x0a
+    logic [7:0]  sweeps;              // 0x09
+    logic [7:0]  flags;               // 0x08
+    status_e     status;              // 0x07
+    logic [7:0]  desc_wrap;           // 0x06
+    logic [15:0] desc_index;          // 0x04
+    logic [31:0] job_tag;             // 0x00
+  } completion_t;
+
+  // Active-list entry: 16 bytes
+  typedef struct packed {
+    logic [127-32-GAMMA_W:0] reserved_hi;
+    gamma_t      gamma;               // bits 32 and up
+    logic [15:0] reserved_02;
+    logic [15:0] user;                // 0x00
+  } list_entry_t;
+
+  // Convergence record: 16 bytes, one a sweep
+  typedef struct packed {
+    logic [15:0] reserved_0e;         // 0x0e
+    logic [15:0] rejected_count;      // 0x0c
+    logic [63-GAMMA_W:0] reserved_hi;
+    gamma_t      max_abs_d;           // bits 32 and up
+    logic [15:0] active_count;        // 0x02
+    logic [7:0]  reserved_01;         // 0x01
+    logic [7:0]  sweep;               // 0x00
+  } conv_record_t;
+
+  // Engine results of one job
+  typedef struct packed {
+    logic [31:0]        updates;
+    logic [SWEEP_W-1:0] sweeps;
+    logic [COUNT_W-1:0] active_count;
+    logic               rejected;
+    logic               saturated;
+    logic               early_exit;
+  } engine_stats_t;
+
+  // Passes and tokens
+  typedef enum logic [2:0] {
+    PASS_NONE  = 3'd0,
+    PASS_FUSED = 3'd1,
+    PASS_FINAL = 3'd2,
+    PASS_SY    = 3'd3,
+    PASS_BUILD = 3'd4,
+    PASS_SCALE = 3'd5
+  } pass_mode_e;
+
+  typedef struct packed {
+    logic             valid;
+    pass_mode_e       mode;
+    logic [WL_W-1:0]  wordline;
+    logic [ROW_W-1:0] row_native;
+    logic [ROW_W-1:0] row_reflected;
+    logic             native_present;
+    logic             reflected_present;
+    logic             first;
+    logic             last;
+  } token_t;
+
+  // Register map (byte offsets)
+  localparam logic [APB_ADDR_W-1:0] REG_ID           = 12'h000;
+  localparam logic [APB_ADDR_W-1:0] REG_BUILD        = 12'h004;
+  localparam logic [APB_ADDR_W-1:0] REG_CTRL         = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] REG_ABORT        = 12'h00c;
+  localparam logic [APB_ADDR_W-1:0] REG_STATUS       = 12'h010;
+  localparam logic [APB_ADDR_W-1:0] REG_ERROR        = 12'h014;
+  localparam logic [APB_ADDR_W-1:0] REG_FLAGS        = 12'h018;
+  localparam logic [APB_ADDR_W-1:0] REG_INT_STATUS   = 12'h01c;
+  localparam logic [APB_ADDR_W-1:0] REG_INT_ENABLE   = 12'h020;
+  localparam logic [APB_ADDR_W-1:0] REG_RING_BASE    = 12'h024;
+  localparam logic [APB_ADDR_W-1:0] REG_RING_SIZE    = 12'h028;
+  localparam logic [APB_ADDR_W-1:0] REG_RING_HEAD    = 12'h02c;
+  localparam logic [APB_ADDR_W-1:0] REG_RING_TAIL    = 12'h030;
+  localparam logic [APB_ADDR_W-1:0] REG_CQ_BASE      = 12'h034;
+  localparam logic [APB_ADDR_W-1:0] REG_CQ_SIZE      = 12'h038;
+  localparam logic [APB_ADDR_W-1:0] REG_CQ_HEAD      = 12'h03c;
+  localparam logic [APB_ADDR_W-1:0] REG_CQ_TAIL      = 12'h040;
+  localparam logic [APB_ADDR_W-1:0] REG_SIG_TAG      = 12'h044;
+  localparam logic [APB_ADDR_W-1:0] REG_SIG_BASE     = 12'h048;
+  localparam logic [APB_ADDR_W-1:0] REG_SIG_SHAPE    = 12'h04c;
+  localparam logic [APB_ADDR_W-1:0] REG_JOB_TAG      = 12'h050;
+  localparam logic [APB_ADDR_W-1:0] REG_JOB_INDEX    = 12'h054;
+  localparam logic [APB_ADDR_W-1:0] REG_JOB_SHAPE    = 12'h058;
+  localparam logic [APB_ADDR_W-1:0] REG_JOB_ANTENNAS = 12'h05c;
+  localparam logic [APB_ADDR_W-1:0] REG_JOB_INV_SIGMA2 = 12'h060;
+  localparam logic [APB_ADDR_W-1:0] REG_JOB_EXIT_LO  = 12'h064;
+  localparam logic [APB_ADDR_W-1:0] REG_JOB_EXIT_HI  = 12'h068;
+  localparam logic [APB_ADDR_W-1:0] REG_JOB_DECIDE_LO = 12'h06c;
+  localparam logic [APB_ADDR_W-1:0] REG_JOB_DECIDE_HI = 12'h070;
+  localparam logic [APB_ADDR_W-1:0] REG_LAST_CYCLES  = 12'h080;
+  localparam logic [APB_ADDR_W-1:0] REG_LAST_UPDATES = 12'h084;
+  localparam logic [APB_ADDR_W-1:0] REG_LAST_SWEEPS  = 12'h088;
+
+  localparam logic [31:0] ID_VALUE = 32'h444d_4e01;
+
+  // Job phases, as shown in STATUS
+  typedef enum logic [3:0] {
+    PHASE_IDLE       = 4'd0,
+    PHASE_FETCH      = 4'd1,
+    PHASE_CHECK      = 4'd2,
+    PHASE_LOAD       = 4'd3,
+    PHASE_SWEEP      = 4'd4,
+    PHASE_RESULTS    = 4'd5,
+    PHASE_DRAIN      = 4'd6,
+    PHASE_COMPLETE   = 4'd7,
+    PHASE_CQ_WAIT    = 4'd8,
+    PHASE_HALTED     = 4'd9
+  } job_phase_e;
+
+  // Register file to job controller
+  typedef struct packed {
+    logic              enable;
+    logic [ADDR_W-1:0] ring_base;
+    logic [RING_IDX_W-1:0] ring_size;
+    ring_ptr_t         ring_tail;
+    logic [ADDR_W-1:0] cq_base;
+    logic [RING_IDX_W-1:0] cq_size;
+    ring_ptr_t         cq_head;
+  } host_cfg_t;
+
+  // Job controller to register file
+  typedef struct packed {
+    logic        busy;
+    logic        halted;
+    job_phase_e  phase;
+    ring_ptr_t   ring_head;
+    ring_ptr_t   cq_tail;
+    logic [31:0] last_cycles;
+    logic [31:0] last_updates;
+    logic [SWEEP_W-1:0] last_sweeps;
+  } host_status_t;
+
+  // Sticky events raised by the job controller, one cycle each
+  typedef struct packed {
+    logic       completion;
+    logic       halt;
+    logic       param_error;
+    logic       bus_error;
+    logic       aborted;
+    logic [7:0] flags;
+  } host_events_t;
+
+  // Resident signature set
+  typedef struct packed {
+    logic              valid;
+    logic [31:0]       tag;
+    logic [ADDR_W-1:0] base;
+    logic [K_W-1:0]    num_users;
+    logic [L_W-1:0]    sig_len;
+  } sig_set_t;
+
+endpackage

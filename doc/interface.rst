@@ -88,7 +88,7 @@ offset   name              access  reset        fields
 0x000    ID                RO      0x444D4E01
 0x004    BUILD             RO      build        7:0 LANES, 8 sample variant,
                                                 31:16 K_MAX
-0x008    CTRL              RW      0            0 ENABLE
+0x008    CTRL              RW      0            0 ENABLE, 1 STREAM_ENABLE
 0x00C    ABORT             WO      0            15:0 ring index, 16 wrap, 31 REQUEST
 0x010    STATUS            RO      0            0 BUSY, 1 HALTED, 7:4 PHASE,
                                                 16 RING_EMPTY, 17 CQ_FULL
@@ -129,6 +129,17 @@ zero, and writing CQ_SIZE sets CQ_HEAD and CQ_TAIL to zero. The JOB_*
 registers hold the shadow parameters of the job that was fetched last and
 passed its checks. LAST_CYCLES counts from the cycle the descriptor read is
 requested to the cycle the completion's write response arrives.
+
+ERROR.BUS, ERROR.PARAM, ERROR.ABORT and the FLAGS bits are set when the
+completion entry of the job that raised them is written, together with
+INT_STATUS.DONE. INT_STATUS.ERROR is set only by a halt. STATUS.BUSY is zero
+while the engine is halted, so the rings can be reconfigured then. ABORT
+reads as zero, and a full write to it without REQUEST does nothing. Any
+accepted write to RING_SIZE or CQ_SIZE resets the pointers, whatever its
+PSTRB. A RING_SIZE of zero stops fetching, and a CQ_SIZE of zero holds the
+engine in phase 8. The LAST_* registers change only when an entry is written
+successfully; LAST_UPDATES and LAST_SWEEPS are zero for a failed job, and
+LAST_CYCLES stops within two cycles of the completion's write response.
 
 PHASE reads 0 idle, 1 descriptor fetch, 2 field check, 3 signature and Σ_y
 load, 4 sweeps, 5 result writes, 6 draining outstanding transfers,
@@ -261,7 +272,13 @@ more active users than the list capacity       list truncated, count exact      
 =============================================  ===========================================  ============
 
 A failed or aborted job writes its completion entry only after every
-transfer it started has completed. Its list, records and γ̂ are undefined.
+transfer it started has completed. The first cause wins: once a job has a
+parameter or bus error, a later abort has no effect, and a bus error after
+an accepted abort leaves the job ABORTED. An abort and an error in the same
+cycle give ABORTED. A descriptor whose fetch fails or is aborted is still
+consumed, so RING_HEAD advances past it, and its entry carries a zero job
+tag. An error response during the completion write itself halts the engine
+once the outstanding transfers have drained. Its list, records and γ̂ are undefined.
 Queued descriptors run normally afterwards. After a halt, software clears
 ERROR.HALT and sets CTRL.ENABLE again, and the engine continues with the next
 descriptor; the entry whose write failed is not retried.
@@ -278,7 +295,9 @@ Abort
 An ABORT write with REQUEST set names a job by its descriptor's ring pointer
 (index and wrap bit). It takes effect only if a job is running, its
 descriptor pointer matches, and its completion write has not yet been
-issued. Otherwise the write has no effect. Naming the job removes a race: a
+issued. Otherwise the write has no effect. A job counts as running from
+the cycle its descriptor read is requested. The ABORT write acts one cycle
+after its APB access phase. Naming the job removes a race: a
 host that decides to abort job A while A finishes and B starts cannot abort
 B by mistake.
 
@@ -301,6 +320,35 @@ follows.
   RING_TAIL past a full ring; the engine does not check it.
 * The order of read data between IDs, and of write data against its address,
   is free.
+
+Sample stream
+-------------
+
+This section applies to ``dmn_top_sample``. In the covariance top,
+CTRL.STREAM_ENABLE reads as zero and has no effect.
+
+A job of the sample variant consumes M·L beats, antenna by antenna, one
+complex sample per beat, with tlast on beat M·L. Each 16-bit part is shifted
+right by the descriptor's sample shift with round half up and saturated to
+S9.0. The stream front end keeps a count of frames owed. Every sample job
+that ends without consuming its own tlast (parameter error, bus error,
+abort, stream error) adds one. While the count is non-zero, the front end
+accepts and drops beats up to and including the next tlast, then decrements
+the count. No completion waits for the stream. A tlast before beat M·L, or
+a beat M·L without tlast, ends the job with STREAM_ERROR; in the second case
+the job owes its frame.
+
+The front end drives smp_tready low whenever its clock is gated, so no beat
+is ever lost to a stopped clock. The owed count is kept while the gate is
+closed, and dropping resumes when the gate opens. The gate of the front end
+stays open while the owed count is non-zero.
+
+After reset, and after software clears CTRL.STREAM_ENABLE, the front end
+accepts and drops every beat and the owed count is zero. Software stops the
+source at a frame boundary and then sets CTRL.STREAM_ENABLE. From then on
+beats go to the jobs in order. This realigns the stream with the
+descriptors after a reset in mid-frame, when the source may still hold the
+rest of an old frame.
 
 Reset
 -----

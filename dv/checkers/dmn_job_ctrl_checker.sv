@@ -1,0 +1,176 @@
+// Job controller invariants: completions, queue space, load order, shadow parameters
+module dmn_job_ctrl_checker
+  import dmn_pkg::*;
+(
+  input logic              clk,
+  input logic              rst_n,
+  input host_cfg_t         host_cfg,
+  input logic              ring_reset,
+  input logic              cq_reset,
+  input logic              abort_valid,
+  input host_status_t      host_status,
+  input host_events_t      host_events,
+  input job_params_t       job_params,
+  input logic              load_start,
+  input logic              sig_load_done,
+  input logic              fill_done,
+  input logic              engine_start,
+  input logic              job_flush,
+  input logic              desc_req_valid,
+  input logic              desc_req_ready,
+  input logic [ADDR_W-1:0] desc_req_addr,
+  input logic              cpl_req_valid,
+  input logic              cpl_req_ready,
+  input logic [ADDR_W-1:0] cpl_req_addr,
+  input logic              cpl_data_valid,
+  input logic              cpl_data_ready,
+  input logic [DATA_W-1:0] cpl_data,
+  input logic              dma_error
+);
+
+  logic        cpl_fire;
+  logic        cq_full;
+  completion_t entry;
+
+  assign cpl_fire  = cpl_req_valid && cpl_req_ready;
+  assign cq_full = (host_status.cq_tail.index == host_cfg.cq_head.index)
+                && (host_status.cq_tail.wrap != host_cfg.cq_head.wrap);
+  assign entry = completion_t'(cpl_data);
+
+  logic unused_fields;
+  assign unused_fields = ^{host_cfg, host_status, entry.job_tag, entry.reserved_0e};
+
+  // Bookkeeping
+  logic      owed_q;
+  ring_ptr_t owed_ptr_q;
+  logic      cpl_issued_q;
+  logic      sig_seen_q;
+  logic      fill_seen_q;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      owed_q       <= 1'b0;
+      owed_ptr_q   <= '0;
+      cpl_issued_q <= 1'b0;
+      sig_seen_q   <= 1'b0;
+      fill_seen_q  <= 1'b0;
+    end else begin
+      if (desc_req_valid && !owed_q) begin
+        owed_q     <= 1'b1;
+        owed_ptr_q <= host_status.ring_head;
+      end else if (cpl_fire || host_events.halt) begin
+        owed_q <= 1'b0;
+      end
+
+      if (cpl_req_valid) begin
+        cpl_issued_q <= 1'b1;
+      end else if (host_events.completion || host_events.halt) begin
+        cpl_issued_q <= 1'b0;
+      end
+
+      if (load_start) begin
+        sig_seen_q  <= 1'b0;
+        fill_seen_q <= 1'b0;
+      end else begin
+        sig_seen_q  <= sig_seen_q || sig_load_done;
+        fill_seen_q <= fill_seen_q || fill_done;
+      end
+    end
+  end
+
+  // One completion for every fetched descriptor
+  fetch_while_owed: assert property (@(posedge clk) disable iff (!rst_n)
+    desc_req_valid && !$past(desc_req_valid) |-> !owed_q)
+    else $error("dmn_job_ctrl_checker: descriptor fetched before the previous one completed");
+
+  completion_unowed: assert property (@(posedge clk) disable iff (!rst_n)
+    cpl_fire |-> owed_q)
+    else $error("dmn_job_ctrl_checker: completion write without a fetched descriptor");
+
+  completion_pointer: assert property (@(posedge clk) disable iff (!rst_n)
+    cpl_fire |-> (entry.desc_index == owed_ptr_q.index)
+              && (entry.desc_wrap == 8'(owed_ptr_q.wrap)))
+    else $error("dmn_job_ctrl_checker: completion names %0d/%0d, descriptor was %0d/%0d",
+                entry.desc_index, entry.desc_wrap, owed_ptr_q.index, owed_ptr_q.wrap);
+
+  done_without_write: assert property (@(posedge clk) disable iff (!rst_n)
+    host_events.completion |-> cpl_issued_q && !cpl_req_valid && !cpl_data_valid)
+    else $error("dmn_job_ctrl_checker: completion event before the entry was written");
+
+  failed_entry_zero: assert property (@(posedge clk) disable iff (!rst_n)
+    cpl_fire && (entry.status != STATUS_OK) |-> (entry.flags == '0) && (entry.sweeps == '0)
+                                             && (entry.active_count == '0)
+                                             && (entry.list_count == '0))
+    else $error("dmn_job_ctrl_checker: failed completion with status %0d carries results",
+                entry.status);
+
+  events_match_entry: assert property (@(posedge clk) disable iff (!rst_n)
+    host_events.completion |-> (host_events.flags == entry.flags)
+                            && (host_events.param_error == (entry.status == STATUS_PARAM_ERROR))
+                            && (host_events.bus_error == (entry.status == STATUS_BUS_ERROR))
+                            && (host_events.aborted == (entry.status == STATUS_ABORTED))
+                            && !host_events.halt)
+    else $error("dmn_job_ctrl_checker: completion events disagree with the entry");
+
+  // Completion queue space
+  write_into_full_queue: assert property (@(posedge clk) disable iff (!rst_n)
+    cpl_req_valid && !cpl_issued_q |-> !cq_full && (host_cfg.cq_size != '0))
+    else $error("dmn_job_ctrl_checker: completion write issued into a full queue");
+
+  tail_moves_on_completion: assert property (@(posedge clk) disable iff (!rst_n)
+    (host_status.cq_tail != $past(host_status.cq_tail)) |-> host_events.completion
+                                                         || $past(cq_reset))
+    else $error("dmn_job_ctrl_checker: CQ tail moved without a completion");
+
+  tail_passes_head: assert property (@(posedge clk) disable iff (!rst_n)
+    host_events.completion |-> !$past(cq_full))
+    else $error("dmn_job_ctrl_checker: CQ tail advanced past the head");
+
+  // Load order
+  start_before_loads: assert property (@(posedge clk) disable iff (!rst_n)
+    engine_start |-> sig_seen_q && fill_seen_q)
+    else $error("dmn_job_ctrl_checker: engine_start with sig %0d fill %0d done",
+                sig_seen_q, fill_seen_q);
+
+  // Shadow parameters change only as a job's load starts
+  params_stable: assert property (@(posedge clk) disable iff (!rst_n)
+    !load_start |-> $stable(job_params))
+    else $error("dmn_job_ctrl_checker: job_params changed outside load_start");
+
+  // Once the completion request is out, only the write's own error acts
+  status_after_issue: assert property (@(posedge clk) disable iff (!rst_n)
+    cpl_issued_q && !host_events.completion && !host_events.halt |-> $stable(cpl_data))
+    else $error("dmn_job_ctrl_checker: completion entry changed after its request");
+
+  flush_after_issue: assert property (@(posedge clk) disable iff (!rst_n)
+    cpl_issued_q && job_flush |-> $past(dma_error))
+    else $error("dmn_job_ctrl_checker: flush after the completion request (abort %0d)",
+                $past(abort_valid));
+
+  // Request handshakes
+  desc_req_held: assert property (@(posedge clk) disable iff (!rst_n)
+    desc_req_valid && !desc_req_ready |=> (desc_req_valid && $stable(desc_req_addr)) || job_flush)
+    else $error("dmn_job_ctrl_checker: descriptor request dropped or changed");
+
+  cpl_req_held: assert property (@(posedge clk) disable iff (!rst_n)
+    cpl_req_valid && !cpl_req_ready |=> (cpl_req_valid && $stable(cpl_req_addr)) || job_flush)
+    else $error("dmn_job_ctrl_checker: completion request dropped or changed");
+
+  cpl_data_held: assert property (@(posedge clk) disable iff (!rst_n)
+    cpl_data_valid && !cpl_data_ready |=> cpl_data_valid || job_flush)
+    else $error("dmn_job_ctrl_checker: completion data dropped");
+
+  // Pointers stay inside their rings
+  head_in_ring: assert property (@(posedge clk) disable iff (!rst_n)
+    (host_cfg.ring_size != '0) && !ring_reset |-> host_status.ring_head.index < host_cfg.ring_size)
+    else $error("dmn_job_ctrl_checker: ring head %0d, size %0d",
+                host_status.ring_head.index, host_cfg.ring_size);
+
+  tail_in_queue: assert property (@(posedge clk) disable iff (!rst_n)
+    (host_cfg.cq_size != '0) && !cq_reset |-> host_status.cq_tail.index < host_cfg.cq_size)
+    else $error("dmn_job_ctrl_checker: CQ tail %0d, size %0d",
+                host_status.cq_tail.index, host_cfg.cq_size);
+
+endmodule
+
+bind dmn_job_ctrl dmn_job_ctrl_checker u_job_ctrl_checker (.*);

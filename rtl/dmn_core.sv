@@ -1,0 +1,374 @@
+// Detector core shared by both tops
+//
+// The core holds everything except the Σ_y source: registers and job
+// control, the AXI4 master, the signature store, the coordinate-update
+// engine and the result writer. A top adds its own Σ_y source, which gets a
+// DMA read client, the job's start and flush, and the engine's Σ_y write port.
+module dmn_core
+  import dmn_pkg::*;
+#(
+  parameter bit SAMPLE_VARIANT = 1'b0
+) (
+  input  logic                 clk,
+  input  logic                 rst_n,
+  input  logic                 test_mode,
+  output logic                 irq,
+
+  // APB4 slave
+  input  logic                  apb_psel,
+  input  logic                  apb_penable,
+  input  logic                  apb_pwrite,
+  input  logic [APB_ADDR_W-1:0] apb_paddr,
+  input  logic [APB_DATA_W-1:0] apb_pwdata,
+  input  logic [3:0]            apb_pstrb,
+  input  logic [2:0]            apb_pprot,
+  output logic [APB_DATA_W-1:0] apb_prdata,
+  output logic                  apb_pready,
+  output logic                  apb_pslverr,
+
+  // AXI4 master
+  output logic [AXI_ID_W-1:0] axi_awid,
+  output logic [ADDR_W-1:0]   axi_awaddr,
+  output logic [7:0]          axi_awlen,
+  output logic [2:0]          axi_awsize,
+  output logic [1:0]          axi_awburst,
+  output logic [3:0]          axi_awcache,
+  output logic [2:0]          axi_awprot,
+  output logic                axi_awvalid,
+  input  logic                axi_awready,
+  output logic [DATA_W-1:0]   axi_wdata,
+  output logic [STRB_W-1:0]   axi_wstrb,
+  output logic                axi_wlast,
+  output logic                axi_wvalid,
+  input  logic                axi_wready,
+  input  logic [AXI_ID_W-1:0] axi_bid,
+  input  logic [1:0]          axi_bresp,
+  input  logic                axi_bvalid,
+  output logic                axi_bready,
+  output logic [AXI_ID_W-1:0] axi_arid,
+  output logic [ADDR_W-1:0]   axi_araddr,
+  output logic [7:0]          axi_arlen,
+  output logic [2:0]          axi_arsize,
+  output logic [1:0]          axi_arburst,
+  output logic [3:0]          axi_arcache,
+  output logic [2:0]          axi_arprot,
+  output logic                axi_arvalid,
+  input  logic                axi_arready,
+  input  logic [AXI_ID_W-1:0] axi_rid,
+  input  logic [DATA_W-1:0]   axi_rdata,
+  input  logic [1:0]          axi_rresp,
+  input  logic                axi_rlast,
+  input  logic                axi_rvalid,
+  output logic                axi_rready,
+
+  // Σ_y source
+  output job_params_t          job_params,
+  output logic                 source_fill_start,
+  output logic                 source_job_flush,
+  input  logic                 source_fill_done,
+  input  logic                 source_fill_saturated,
+  input  logic                 source_req_valid,
+  output logic                 source_req_ready,
+  input  logic [ADDR_W-1:0]    source_req_addr,
+  input  logic [BEATS_W-1:0]   source_req_beats,
+  output logic                 source_data_valid,
+  input  logic                 source_data_ready,
+  output logic [DATA_W-1:0]    source_data,
+  output logic                 source_data_last,
+  input  logic                 source_sy_wr_valid,
+  input  logic [WL_W-1:0]      source_sy_wr_wordline,
+  input  sy_line_t             source_sy_wr_line
+);
+
+  // The clock gates and their test-mode override arrive with the power
+  // controller; until then every unit runs on the free clock.
+  logic test_mode_unused;
+  assign test_mode_unused = test_mode;
+
+  // Register file and job control
+  host_cfg_t    regs_ctrl_cfg;
+  logic         regs_ctrl_ring_reset;
+  logic         regs_ctrl_cq_reset;
+  logic         regs_ctrl_abort_valid;
+  ring_ptr_t    regs_ctrl_abort_ptr;
+  logic         regs_ctrl_halt_clear;
+  logic         ctrl_regs_enable_clear;
+  host_status_t ctrl_regs_status;
+  host_events_t ctrl_regs_events;
+  sig_set_t     sig_regs_set;
+
+  logic         ctrl_all_load_start;
+  logic         ctrl_all_job_flush;
+  logic         ctrl_engine_start;
+  logic         ctrl_writer_results_start;
+  logic         ctrl_dma_error_clear;
+  logic         sig_ctrl_load_done;
+  logic         engine_ctrl_done;
+  engine_stats_t engine_ctrl_stats;
+  logic         engine_busy;
+  logic         writer_ctrl_results_done;
+  logic [COUNT_W-1:0] writer_ctrl_active_count;
+  logic [COUNT_W-1:0] writer_ctrl_list_count;
+  logic         writer_ctrl_overflow;
+
+  // DMA client bundles
+  logic [NUM_RD-1:0]              rd_req_valid;
+  logic [NUM_RD-1:0]              rd_req_ready;
+  logic [NUM_RD-1:0][ADDR_W-1:0]  rd_req_addr;
+  logic [NUM_RD-1:0][BEATS_W-1:0] rd_req_beats;
+  logic [NUM_RD-1:0]              rd_data_valid;
+  logic [NUM_RD-1:0]              rd_data_ready;
+  logic [NUM_RD-1:0][DATA_W-1:0]  rd_data;
+  logic [NUM_RD-1:0]              rd_data_last;
+  logic [NUM_WR-1:0]              wr_req_valid;
+  logic [NUM_WR-1:0]              wr_req_ready;
+  logic [NUM_WR-1:0][ADDR_W-1:0]  wr_req_addr;
+  logic [NUM_WR-1:0][BEATS_W-1:0] wr_req_beats;
+  logic [NUM_WR-1:0]              wr_data_valid;
+  logic [NUM_WR-1:0]              wr_data_ready;
+  logic [NUM_WR-1:0][DATA_W-1:0]  wr_data;
+  logic [NUM_WR-1:0][STRB_W-1:0]  wr_strb;
+  logic [NUM_WR-1:0]              wr_idle;
+  logic                           dma_error;
+  logic                           dma_idle;
+
+  // Engine ports to the stores
+  logic                 engine_sig_rd_valid;
+  logic [USER_W-1:0]    engine_sig_rd_user;
+  sig_word_t            sig_engine_rd_data;
+  logic                 engine_gamma_rd_valid;
+  logic [USER_W-1:0]    engine_gamma_rd_user;
+  gamma_t               writer_engine_gamma_rd_data;
+  logic                 engine_gamma_wr_valid;
+  logic [USER_W-1:0]    engine_gamma_wr_user;
+  gamma_t               engine_gamma_wr_data;
+  logic                 engine_writer_rec_valid;
+  logic                 writer_engine_rec_ready;
+  conv_record_t         engine_writer_rec;
+
+  dmn_regs u_regs (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .apb_psel     (apb_psel),
+    .apb_penable  (apb_penable),
+    .apb_pwrite   (apb_pwrite),
+    .apb_paddr    (apb_paddr),
+    .apb_pwdata   (apb_pwdata),
+    .apb_pstrb    (apb_pstrb),
+    .apb_pprot    (apb_pprot),
+    .apb_prdata   (apb_prdata),
+    .apb_pready   (apb_pready),
+    .apb_pslverr  (apb_pslverr),
+    .build_sample (SAMPLE_VARIANT),
+    .host_cfg     (regs_ctrl_cfg),
+    .ring_reset   (regs_ctrl_ring_reset),
+    .cq_reset     (regs_ctrl_cq_reset),
+    .abort_valid  (regs_ctrl_abort_valid),
+    .abort_ptr    (regs_ctrl_abort_ptr),
+    .halt_clear   (regs_ctrl_halt_clear),
+    .enable_clear (ctrl_regs_enable_clear),
+    .host_status  (ctrl_regs_status),
+    .host_events  (ctrl_regs_events),
+    .job_params   (job_params),
+    .sig_set      (sig_regs_set),
+    .irq          (irq)
+  );
+
+  dmn_job_ctrl u_job_ctrl (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .host_cfg             (regs_ctrl_cfg),
+    .ring_reset           (regs_ctrl_ring_reset),
+    .cq_reset             (regs_ctrl_cq_reset),
+    .abort_valid          (regs_ctrl_abort_valid),
+    .abort_ptr            (regs_ctrl_abort_ptr),
+    .halt_clear           (regs_ctrl_halt_clear),
+    .enable_clear         (ctrl_regs_enable_clear),
+    .host_status          (ctrl_regs_status),
+    .host_events          (ctrl_regs_events),
+    .job_params           (job_params),
+    .load_start           (ctrl_all_load_start),
+    .sig_load_done        (sig_ctrl_load_done),
+    .fill_done            (source_fill_done),
+    .fill_saturated       (source_fill_saturated),
+    .engine_start         (ctrl_engine_start),
+    .engine_done          (engine_ctrl_done),
+    .engine_stats         (engine_ctrl_stats),
+    .results_start        (ctrl_writer_results_start),
+    .results_done         (writer_ctrl_results_done),
+    .results_active_count (writer_ctrl_active_count),
+    .results_list_count   (writer_ctrl_list_count),
+    .results_overflow     (writer_ctrl_overflow),
+    .job_flush            (ctrl_all_job_flush),
+    .desc_req_valid       (rd_req_valid[RD_DESC]),
+    .desc_req_ready       (rd_req_ready[RD_DESC]),
+    .desc_req_addr        (rd_req_addr[RD_DESC]),
+    .desc_req_beats       (rd_req_beats[RD_DESC]),
+    .desc_data_valid      (rd_data_valid[RD_DESC]),
+    .desc_data_ready      (rd_data_ready[RD_DESC]),
+    .desc_data            (rd_data[RD_DESC]),
+    .desc_data_last       (rd_data_last[RD_DESC]),
+    .cpl_req_valid        (wr_req_valid[WR_COMPLETION]),
+    .cpl_req_ready        (wr_req_ready[WR_COMPLETION]),
+    .cpl_req_addr         (wr_req_addr[WR_COMPLETION]),
+    .cpl_req_beats        (wr_req_beats[WR_COMPLETION]),
+    .cpl_data_valid       (wr_data_valid[WR_COMPLETION]),
+    .cpl_data_ready       (wr_data_ready[WR_COMPLETION]),
+    .cpl_data             (wr_data[WR_COMPLETION]),
+    .cpl_strb             (wr_strb[WR_COMPLETION]),
+    .cpl_wr_idle          (wr_idle[WR_COMPLETION]),
+    .result_wr_idle       (wr_idle[WR_RESULT]),
+    .dma_error            (dma_error),
+    .dma_idle             (dma_idle),
+    .dma_error_clear      (ctrl_dma_error_clear)
+  );
+
+  assign source_fill_start = ctrl_all_load_start;
+  assign source_job_flush  = ctrl_all_job_flush;
+
+  // Σ_y source read client
+  assign rd_req_valid[RD_SY]  = source_req_valid;
+  assign source_req_ready     = rd_req_ready[RD_SY];
+  assign rd_req_addr[RD_SY]   = source_req_addr;
+  assign rd_req_beats[RD_SY]  = source_req_beats;
+  assign source_data_valid    = rd_data_valid[RD_SY];
+  assign rd_data_ready[RD_SY] = source_data_ready;
+  assign source_data          = rd_data[RD_SY];
+  assign source_data_last     = rd_data_last[RD_SY];
+
+  dmn_axi_dma u_dma (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .rd_req_valid    (rd_req_valid),
+    .rd_req_ready    (rd_req_ready),
+    .rd_req_addr     (rd_req_addr),
+    .rd_req_beats    (rd_req_beats),
+    .rd_data_valid   (rd_data_valid),
+    .rd_data_ready   (rd_data_ready),
+    .rd_data         (rd_data),
+    .rd_data_last    (rd_data_last),
+    .wr_req_valid    (wr_req_valid),
+    .wr_req_ready    (wr_req_ready),
+    .wr_req_addr     (wr_req_addr),
+    .wr_req_beats    (wr_req_beats),
+    .wr_data_valid   (wr_data_valid),
+    .wr_data_ready   (wr_data_ready),
+    .wr_data         (wr_data),
+    .wr_strb         (wr_strb),
+    .wr_idle         (wr_idle),
+    .job_flush       (ctrl_all_job_flush),
+    .dma_error_clear (ctrl_dma_error_clear),
+    .dma_error       (dma_error),
+    .dma_idle        (dma_idle),
+    .axi_awid        (axi_awid),
+    .axi_awaddr      (axi_awaddr),
+    .axi_awlen       (axi_awlen),
+    .axi_awsize      (axi_awsize),
+    .axi_awburst     (axi_awburst),
+    .axi_awcache     (axi_awcache),
+    .axi_awprot      (axi_awprot),
+    .axi_awvalid     (axi_awvalid),
+    .axi_awready     (axi_awready),
+    .axi_wdata       (axi_wdata),
+    .axi_wstrb       (axi_wstrb),
+    .axi_wlast       (axi_wlast),
+    .axi_wvalid      (axi_wvalid),
+    .axi_wready      (axi_wready),
+    .axi_bid         (axi_bid),
+    .axi_bresp       (axi_bresp),
+    .axi_bvalid      (axi_bvalid),
+    .axi_bready      (axi_bready),
+    .axi_arid        (axi_arid),
+    .axi_araddr      (axi_araddr),
+    .axi_arlen       (axi_arlen),
+    .axi_arsize      (axi_arsize),
+    .axi_arburst     (axi_arburst),
+    .axi_arcache     (axi_arcache),
+    .axi_arprot      (axi_arprot),
+    .axi_arvalid     (axi_arvalid),
+    .axi_arready     (axi_arready),
+    .axi_rid         (axi_rid),
+    .axi_rdata       (axi_rdata),
+    .axi_rresp       (axi_rresp),
+    .axi_rlast       (axi_rlast),
+    .axi_rvalid      (axi_rvalid),
+    .axi_rready      (axi_rready)
+  );
+
+  dmn_sig_store u_sig_store (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .job_params          (job_params),
+    .load_start          (ctrl_all_load_start),
+    .job_flush           (ctrl_all_job_flush),
+    .sig_load_done       (sig_ctrl_load_done),
+    .sig_set             (sig_regs_set),
+    .sig_req_valid       (rd_req_valid[RD_SIG]),
+    .sig_req_ready       (rd_req_ready[RD_SIG]),
+    .sig_req_addr        (rd_req_addr[RD_SIG]),
+    .sig_req_beats       (rd_req_beats[RD_SIG]),
+    .sig_data_valid      (rd_data_valid[RD_SIG]),
+    .sig_data_ready      (rd_data_ready[RD_SIG]),
+    .sig_data            (rd_data[RD_SIG]),
+    .sig_data_last       (rd_data_last[RD_SIG]),
+    .engine_sig_rd_valid (engine_sig_rd_valid),
+    .engine_sig_rd_user  (engine_sig_rd_user),
+    .engine_sig_rd_data  (sig_engine_rd_data)
+  );
+
+  dmn_engine u_engine (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .job_params     (job_params),
+    .engine_start   (ctrl_engine_start),
+    .job_flush      (ctrl_all_job_flush),
+    .engine_done    (engine_ctrl_done),
+    .engine_stats   (engine_ctrl_stats),
+    .engine_busy    (engine_busy),
+    .sy_wr_valid    (source_sy_wr_valid),
+    .sy_wr_wordline (source_sy_wr_wordline),
+    .sy_wr_line     (source_sy_wr_line),
+    .sig_rd_valid   (engine_sig_rd_valid),
+    .sig_rd_user    (engine_sig_rd_user),
+    .sig_rd_data    (sig_engine_rd_data),
+    .gamma_rd_valid (engine_gamma_rd_valid),
+    .gamma_rd_user  (engine_gamma_rd_user),
+    .gamma_rd_data  (writer_engine_gamma_rd_data),
+    .gamma_wr_valid (engine_gamma_wr_valid),
+    .gamma_wr_user  (engine_gamma_wr_user),
+    .gamma_wr_data  (engine_gamma_wr_data),
+    .rec_valid      (engine_writer_rec_valid),
+    .rec_ready      (writer_engine_rec_ready),
+    .rec            (engine_writer_rec)
+  );
+
+  dmn_result_writer u_result_writer (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .job_params            (job_params),
+    .job_flush             (ctrl_all_job_flush),
+    .engine_gamma_rd_valid (engine_gamma_rd_valid),
+    .engine_gamma_rd_user  (engine_gamma_rd_user),
+    .engine_gamma_rd_data  (writer_engine_gamma_rd_data),
+    .engine_gamma_wr_valid (engine_gamma_wr_valid),
+    .engine_gamma_wr_user  (engine_gamma_wr_user),
+    .engine_gamma_wr_data  (engine_gamma_wr_data),
+    .rec_valid             (engine_writer_rec_valid),
+    .rec_ready             (writer_engine_rec_ready),
+    .rec                   (engine_writer_rec),
+    .results_start         (ctrl_writer_results_start),
+    .results_done          (writer_ctrl_results_done),
+    .results_active_count  (writer_ctrl_active_count),
+    .results_list_count    (writer_ctrl_list_count),
+    .results_overflow      (writer_ctrl_overflow),
+    .res_req_valid         (wr_req_valid[WR_RESULT]),
+    .res_req_ready         (wr_req_ready[WR_RESULT]),
+    .res_req_addr          (wr_req_addr[WR_RESULT]),
+    .res_req_beats         (wr_req_beats[WR_RESULT]),
+    .res_data_valid        (wr_data_valid[WR_RESULT]),
+    .res_data_ready        (wr_data_ready[WR_RESULT]),
+    .res_data              (wr_data[WR_RESULT]),
+    .res_strb              (wr_strb[WR_RESULT])
+  );
+
+endmodule

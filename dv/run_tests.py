@@ -1,0 +1,383 @@
+#!/usr/bin/env python3
+"""Run the top-level testbench over a test list.
+
+Each test generates its jobs with the bit-accurate model's job generator and
+then runs the simulator. The simulator commands come from the environment:
+DMN_SIM_COMPILE (may be empty) and DMN_SIM_RUN, with the fields {filelist},
+{top}, {seed}, {plusargs} and {build} filled in here. Tests marked for a
+random start state add DMN_SIM_RANDOM_INIT (fields {seed} and {top}).
+"""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import shlex
+import shutil
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+TOP = "tb_top"
+DUT = "dmn_top_covariance"
+
+# Memory map shared with the testbench
+RING_BASE = 0x0000_1000
+JOB_REGION = 0x1000_0000
+JOB_STRIDE = 0x0100_0000
+SIG_OFFSET = 0x0000_0000
+SY_OFFSET = 0x0004_0000
+LIST_OFFSET = 0x0008_0000
+CONV_OFFSET = 0x000C_0000
+
+RUN_TIMEOUT = 4 * 3600
+
+
+class Test:
+    def __init__(self, name, build, seed, jobs, plusargs, known, random_init, line):
+        self.name = name
+        self.build = build
+        self.seed = seed
+        self.jobs = jobs
+        self.plusargs = plusargs
+        self.known = known
+        self.random_init = random_init
+        self.line = line
+
+
+def parse_list(path):
+    tests = []
+    for number, raw in enumerate(Path(path).read_text().splitlines(), 1):
+        line = raw.strip()
+        if not line or line.startswith("#"):
+            continue
+        fields = [field.strip() for field in line.split("|")]
+        if len(fields) != 6:
+            raise ValueError(f"{path}:{number}: expected 6 fields separated by '|'")
+        name, build_field, seed, jobs, plusargs, known = fields
+        build_words = [word.strip() for word in build_field.split(",")]
+        build = build_words[0]
+        if build not in ("small", "full"):
+            raise ValueError(f"{path}:{number}: build must be small or full")
+        random_init = "random-init" in build_words[1:]
+        unknown = [word for word in build_words[1:] if word != "random-init"]
+        if unknown:
+            raise ValueError(f"{path}:{number}: unknown build option {unknown}")
+        job_args = [shlex.split(job) for job in jobs.split(";")] if jobs else []
+        tests.append(Test(name, build, int(seed), job_args, shlex.split(plusargs),
+                          known, random_init, number))
+    return tests
+
+
+def plusarg(plusargs, name, default):
+    for arg in plusargs:
+        if arg.startswith(f"+{name}="):
+            return int(arg.split("=", 1)[1], 0)
+    return default
+
+
+def has_option(args, option):
+    return any(arg == option or arg.startswith(option + "=") for arg in args)
+
+
+def option_value(args, option):
+    for position, arg in enumerate(args):
+        if arg == option and position + 1 < len(args):
+            return args[position + 1]
+        if arg.startswith(option + "="):
+            return arg.split("=", 1)[1]
+    return None
+
+
+def split_corners(args):
+    """Take the runner's own --expect-corner options out of a job's arguments."""
+    kept = []
+    corners = []
+    position = 0
+    while position < len(args):
+        if args[position] == "--expect-corner" and position + 1 < len(args):
+            corners.append(args[position + 1])
+            position += 2
+            continue
+        kept.append(args[position])
+        position += 1
+    return kept, corners
+
+
+def job_arguments(test, index, ring_size):
+    """Generator arguments of one job, with the addresses the testbench expects."""
+    args, _ = split_corners(test.jobs[index])
+    extra = ["--build", test.build]
+    if not has_option(args, "--seed"):
+        extra += ["--seed", str(test.seed * 100 + index)]
+    if has_option(args, "--desc-index"):
+        ring_index = int(option_value(args, "--desc-index"), 0)
+    else:
+        ring_index = index % ring_size
+        extra += ["--desc-index", str(ring_index)]
+    if not has_option(args, "--desc-wrap"):
+        extra += ["--desc-wrap", str((index // ring_size) % 2)]
+    if not has_option(args, "--desc-addr"):
+        extra += ["--desc-addr", hex(RING_BASE + 64 * ring_index)]
+    region = JOB_REGION + JOB_STRIDE * index
+    for option, offset in (("--sig-base", SIG_OFFSET), ("--sy-base", SY_OFFSET),
+                           ("--list-base", LIST_OFFSET), ("--conv-base", CONV_OFFSET)):
+        if not has_option(args, option):
+            extra += [option, hex(region + offset)]
+    if not has_option(args, "--tag"):
+        extra += ["--tag", hex(0x5A00_0000 + (test.seed % 0x1000) * 0x100 + index)]
+    return extra + args
+
+
+def read_job_info(folder):
+    info = {}
+    path = folder / "job.txt"
+    for line in path.read_text().splitlines():
+        if "=" in line:
+            key, value = line.split("=", 1)
+            info[key.strip()] = value.strip()
+    return info
+
+
+def count_pending_writes(folder):
+    """Updates whose fused pass has a non-zero rank-1 term, from the model's trace.
+
+    The term left by update u is applied in update u + 1 of the same job. It is
+    non-zero when u was not rejected and its g is non-zero.
+    """
+    path = folder / "trace.txt"
+    lines = [line for line in path.read_text().splitlines() if line.strip()]
+    header = None
+    rows = []
+    for line in lines:
+        words = line.replace(",", " ").split()
+        if header is None and line.lstrip().startswith("#"):
+            header = line.lstrip("# ").replace(",", " ").split()
+            continue
+        if header is None and not re.match(r"^-?\d", words[0]):
+            header = words
+            continue
+        rows.append(words)
+    if header is None or "g" not in header:
+        raise ValueError(f"{path}: no header with a g column")
+    g_column = header.index("g")
+    rejected_column = header.index("rejected") if "rejected" in header else None
+    count = 0
+    pending = False
+    for words in rows:
+        if pending:
+            count += 1
+        g_value = int(words[g_column], 0)
+        rejected = rejected_column is not None and int(words[rejected_column], 0) != 0
+        pending = g_value != 0 and not rejected
+    return count
+
+
+def filelist(test, folder):
+    lines = []
+    if test.build == "small":
+        lines.append("+define+DMN_SMALL")
+    for listed in ("rtl/dmn_top_covariance.f",):
+        path = ROOT / listed
+        if not path.exists():
+            raise FileNotFoundError(f"{listed} is missing")
+        for entry in path.read_text().split():
+            lines.append(str(ROOT / entry) if not entry.startswith("+") else entry)
+    lines += sorted(str(path) for path in (ROOT / "dv" / "checkers").glob("*.sv"))
+    for entry in (ROOT / "dv" / "tb" / "tb_top.f").read_text().split():
+        lines.append(str(ROOT / entry))
+    for line in lines:
+        if not line.startswith("+") and not Path(line).exists():
+            raise FileNotFoundError(f"{line} is missing")
+    path = folder / "files.f"
+    path.write_text("\n".join(lines) + "\n")
+    return path
+
+
+def run(command, log, cwd, timeout):
+    with open(log, "a") as handle:
+        handle.write(f"$ {command}\n")
+        handle.flush()
+        try:
+            result = subprocess.run(command, shell=True, cwd=cwd, stdout=handle,
+                                    stderr=subprocess.STDOUT, timeout=timeout)
+        except subprocess.TimeoutExpired:
+            handle.write(f"timed out after {timeout} s\n")
+            return 124
+    return result.returncode
+
+
+def fill(template, **fields):
+    text = template
+    for key, value in fields.items():
+        text = text.replace("{" + key + "}", str(value))
+    return text
+
+
+def run_test(test, build_dir, compiled, generator):
+    folder = build_dir / test.name
+    if folder.exists():
+        shutil.rmtree(folder)
+    folder.mkdir(parents=True)
+    log = folder / "run.log"
+    started = time.time()
+
+    # Jobs from the model
+    ring_size = plusarg(test.plusargs, "RING_SIZE", 16)
+    extra_plusargs = []
+    for index in range(len(test.jobs)):
+        job_folder = folder / f"job{index}"
+        args = job_arguments(test, index, ring_size)
+        command = " ".join(shlex.quote(part) for part in
+                           [sys.executable, str(generator)] + args +
+                           ["--out", str(job_folder)])
+        if run(command, log, ROOT, 3600) != 0:
+            return "fail", "job generator failed", [], time.time() - started
+        _, corners = split_corners(test.jobs[index])
+        if corners:
+            try:
+                info = read_job_info(job_folder)
+            except OSError as error:
+                return "fail", f"job.txt unreadable: {error}", [], time.time() - started
+            missed = [name for name in corners if info.get(name, "0") in ("0", "", "False")]
+            if missed:
+                return "fail", f"job {index} did not reach {', '.join(missed)}", [], \
+                    time.time() - started
+        if test.name.startswith("perf") or "+TEST=perf" in test.plusargs:
+            try:
+                extra_plusargs.append(f"+EXPECT_WRITES={count_pending_writes(job_folder)}")
+            except (OSError, ValueError) as error:
+                return "fail", f"trace unreadable: {error}", [], time.time() - started
+
+    # Simulation
+    sim_run = os.environ.get("DMN_SIM_RUN", "")
+    if not sim_run:
+        return "fail", "DMN_SIM_RUN is not set", [], time.time() - started
+    try:
+        files = compiled.get(test.build) or filelist(test, folder)
+    except FileNotFoundError as error:
+        return "fail", str(error), [], time.time() - started
+    plusargs = [f"+CASE={folder}", f"+JOBS={len(test.jobs)}"] + test.plusargs + extra_plusargs
+    command = fill(sim_run, filelist=files, top=TOP, seed=test.seed,
+                   plusargs=" ".join(shlex.quote(arg) for arg in plusargs),
+                   build=build_dir / f"sim-{test.build}")
+    if test.random_init:
+        random_init = os.environ.get("DMN_SIM_RANDOM_INIT", "")
+        if not random_init:
+            return "fail", "DMN_SIM_RANDOM_INIT is not set", [], time.time() - started
+        command += " " + fill(random_init, seed=test.seed, top=DUT)
+    status = run(command, log, ROOT, RUN_TIMEOUT)
+    text = log.read_text(errors="replace")
+    measures = re.findall(r"^MEASURE .*$", text, re.MULTILINE)
+    elapsed = time.time() - started
+    if status == 124:
+        return "fail", "wall-clock time-out", measures, elapsed
+    if f"TEST PASSED {plusarg_text(test.plusargs, 'TEST', 'jobs')}" in text and status == 0 \
+            and "TEST FAILED" not in text:
+        return "pass", "", measures, elapsed
+    reason = first_error(text) or f"simulator exit status {status}"
+    return "fail", reason, measures, elapsed
+
+
+def plusarg_text(plusargs, name, default):
+    for arg in plusargs:
+        if arg.startswith(f"+{name}="):
+            return arg.split("=", 1)[1]
+    return default
+
+
+def first_error(text):
+    for line in text.splitlines():
+        if re.search(r"error|TEST FAILED|fatal", line, re.IGNORECASE) and \
+                not line.startswith("$ "):
+            return line.strip()[:200]
+    return ""
+
+
+def compile_builds(tests, build_dir):
+    """Compile once per build when the simulator has a separate compile step."""
+    compiled = {}
+    template = os.environ.get("DMN_SIM_COMPILE", "").strip()
+    if not template:
+        return compiled, []
+    failures = []
+    for build in sorted({test.build for test in tests}):
+        folder = build_dir / f"sim-{build}"
+        folder.mkdir(parents=True, exist_ok=True)
+        probe = Test(f"sim-{build}", build, 1, [], [], "", False, 0)
+        files = filelist(probe, folder)
+        log = folder / "compile.log"
+        if log.exists():
+            log.unlink()
+        command = fill(template, filelist=files, top=TOP, build=folder, seed=1, plusargs="")
+        if run(command, log, ROOT, 3600) != 0:
+            failures.append(build)
+        compiled[build] = files
+    return compiled, failures
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--list", default=str(ROOT / "dv" / "tests" / "tests.txt"))
+    parser.add_argument("--build-dir", default="build")
+    parser.add_argument("--only", action="append", default=[],
+                        help="run only tests whose name matches this pattern")
+    parser.add_argument("-j", "--jobs", type=int, default=1, help="parallel tests, at most 2")
+    parser.add_argument("--generator", default=str(ROOT / "dv" / "model" / "gen_job.py"),
+                        help="job generator")
+    options = parser.parse_args()
+
+    build_dir = Path(options.build_dir).resolve()
+    build_dir.mkdir(parents=True, exist_ok=True)
+    tests = parse_list(options.list)
+    if options.only:
+        tests = [test for test in tests
+                 if any(re.search(pattern, test.name) for pattern in options.only)]
+    if not tests:
+        print("no tests selected")
+        print("0 passed, 1 failed")
+        return 1
+
+    compiled, compile_failures = compile_builds(tests, build_dir)
+    passed = 0
+    failed = 0
+    results = {}
+    runnable = []
+    for test in tests:
+        if test.build in compile_failures:
+            results[test.name] = ("fail", "compile failed", [], 0.0)
+        else:
+            runnable.append(test)
+    workers = max(1, min(options.jobs, 2))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+        futures = {pool.submit(run_test, test, build_dir, compiled,
+                               Path(options.generator)): test for test in runnable}
+        for future in concurrent.futures.as_completed(futures):
+            test = futures[future]
+            try:
+                results[test.name] = future.result()
+            except Exception as error:  # a crash of the runner itself fails the test
+                results[test.name] = ("fail", f"runner error: {error}", [], 0.0)
+
+    for test in tests:
+        outcome, reason, measures, elapsed = results[test.name]
+        label = f"{test.name} ({test.build}, seed {test.seed}, {elapsed:.0f} s)"
+        if outcome == "pass":
+            passed += 1
+            note = " (listed as a known issue; it can be taken off the list)" if test.known else ""
+            print(f"PASS {label}{note}")
+        elif test.known:
+            print(f"KNOWN ISSUE {label}: {reason} [{test.known}]")
+        else:
+            failed += 1
+            print(f"FAIL {label}: {reason}")
+        for measure in measures:
+            print(f"    {measure}")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

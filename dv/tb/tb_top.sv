@@ -1,0 +1,1284 @@
+// Top-level testbench of the covariance variant
+module tb_top;
+  import dmn_pkg::*;
+
+  // Clock and reset
+  localparam int HALF_PERIOD = 1389;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic test_mode = 1'b0;
+  logic irq;
+
+  always #HALF_PERIOD clk = ~clk;
+
+  // APB
+  logic                  apb_psel;
+  logic                  apb_penable;
+  logic                  apb_pwrite;
+  logic [APB_ADDR_W-1:0] apb_paddr;
+  logic [APB_DATA_W-1:0] apb_pwdata;
+  logic [3:0]            apb_pstrb;
+  logic [2:0]            apb_pprot;
+  logic [APB_DATA_W-1:0] apb_prdata;
+  logic                  apb_pready;
+  logic                  apb_pslverr;
+
+  // AXI
+  logic [AXI_ID_W-1:0] axi_awid;
+  logic [ADDR_W-1:0]   axi_awaddr;
+  logic [7:0]          axi_awlen;
+  logic [2:0]          axi_awsize;
+  logic [1:0]          axi_awburst;
+  logic [3:0]          axi_awcache;
+  logic [2:0]          axi_awprot;
+  logic                axi_awvalid;
+  logic                axi_awready;
+  logic [DATA_W-1:0]   axi_wdata;
+  logic [STRB_W-1:0]   axi_wstrb;
+  logic                axi_wlast;
+  logic                axi_wvalid;
+  logic                axi_wready;
+  logic [AXI_ID_W-1:0] axi_bid;
+  logic [1:0]          axi_bresp;
+  logic                axi_bvalid;
+  logic                axi_bready;
+  logic [AXI_ID_W-1:0] axi_arid;
+  logic [ADDR_W-1:0]   axi_araddr;
+  logic [7:0]          axi_arlen;
+  logic [2:0]          axi_arsize;
+  logic [1:0]          axi_arburst;
+  logic [3:0]          axi_arcache;
+  logic [2:0]          axi_arprot;
+  logic                axi_arvalid;
+  logic                axi_arready;
+  logic [AXI_ID_W-1:0] axi_rid;
+  logic [DATA_W-1:0]   axi_rdata;
+  logic [1:0]          axi_rresp;
+  logic                axi_rlast;
+  logic                axi_rvalid;
+  logic                axi_rready;
+
+  dmn_top_covariance dut (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .test_mode   (test_mode),
+    .irq         (irq),
+    .apb_psel    (apb_psel),
+    .apb_penable (apb_penable),
+    .apb_pwrite  (apb_pwrite),
+    .apb_paddr   (apb_paddr),
+    .apb_pwdata  (apb_pwdata),
+    .apb_pstrb   (apb_pstrb),
+    .apb_pprot   (apb_pprot),
+    .apb_prdata  (apb_prdata),
+    .apb_pready  (apb_pready),
+    .apb_pslverr (apb_pslverr),
+    .axi_awid    (axi_awid),
+    .axi_awaddr  (axi_awaddr),
+    .axi_awlen   (axi_awlen),
+    .axi_awsize  (axi_awsize),
+    .axi_awburst (axi_awburst),
+    .axi_awcache (axi_awcache),
+    .axi_awprot  (axi_awprot),
+    .axi_awvalid (axi_awvalid),
+    .axi_awready (axi_awready),
+    .axi_wdata   (axi_wdata),
+    .axi_wstrb   (axi_wstrb),
+    .axi_wlast   (axi_wlast),
+    .axi_wvalid  (axi_wvalid),
+    .axi_wready  (axi_wready),
+    .axi_bid     (axi_bid),
+    .axi_bresp   (axi_bresp),
+    .axi_bvalid  (axi_bvalid),
+    .axi_bready  (axi_bready),
+    .axi_arid    (axi_arid),
+    .axi_araddr  (axi_araddr),
+    .axi_arlen   (axi_arlen),
+    .axi_arsize  (axi_arsize),
+    .axi_arburst (axi_arburst),
+    .axi_arcache (axi_arcache),
+    .axi_arprot  (axi_arprot),
+    .axi_arvalid (axi_arvalid),
+    .axi_arready (axi_arready),
+    .axi_rid     (axi_rid),
+    .axi_rdata   (axi_rdata),
+    .axi_rresp   (axi_rresp),
+    .axi_rlast   (axi_rlast),
+    .axi_rvalid  (axi_rvalid),
+    .axi_rready  (axi_rready)
+  );
+
+  dmn_axi_mem #(
+    .ADDR_W    (ADDR_W),
+    .DATA_W    (DATA_W),
+    .ID_W      (AXI_ID_W),
+    .MAX_BEATS (BURST_MAX)
+  ) mem (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .awid    (axi_awid),
+    .awaddr  (axi_awaddr),
+    .awlen   (axi_awlen),
+    .awsize  (axi_awsize),
+    .awburst (axi_awburst),
+    .awvalid (axi_awvalid),
+    .awready (axi_awready),
+    .wdata   (axi_wdata),
+    .wstrb   (axi_wstrb),
+    .wlast   (axi_wlast),
+    .wvalid  (axi_wvalid),
+    .wready  (axi_wready),
+    .bid     (axi_bid),
+    .bresp   (axi_bresp),
+    .bvalid  (axi_bvalid),
+    .bready  (axi_bready),
+    .arid    (axi_arid),
+    .araddr  (axi_araddr),
+    .arlen   (axi_arlen),
+    .arsize  (axi_arsize),
+    .arburst (axi_arburst),
+    .arvalid (axi_arvalid),
+    .arready (axi_arready),
+    .rid     (axi_rid),
+    .rdata   (axi_rdata),
+    .rresp   (axi_rresp),
+    .rlast   (axi_rlast),
+    .rvalid  (axi_rvalid),
+    .rready  (axi_rready)
+  );
+
+  dmn_apb_master #(
+    .ADDR_W (APB_ADDR_W),
+    .DATA_W (APB_DATA_W)
+  ) apb (
+    .clk     (clk),
+    .psel    (apb_psel),
+    .penable (apb_penable),
+    .pwrite  (apb_pwrite),
+    .paddr   (apb_paddr),
+    .pwdata  (apb_pwdata),
+    .pstrb   (apb_pstrb),
+    .pprot   (apb_pprot),
+    .prdata  (apb_prdata),
+    .pready  (apb_pready),
+    .pslverr (apb_pslverr)
+  );
+
+  // Memory map of the rings
+  localparam logic [31:0] RING_BASE_ADDR = 32'h0000_1000;
+  localparam logic [31:0] CQ_BASE_ADDR = 32'h0008_0000;
+
+  // One job: the generator's outputs and what the testbench expects
+  typedef struct {
+    string        dir;
+    logic [31:0]  desc_addr;
+    logic [31:0]  tag;
+    logic [31:0]  sig_tag;
+    logic [31:0]  sig_base;
+    logic [31:0]  list_base;
+    logic [31:0]  conv_base;
+    int           list_capacity;
+    int           sweep_limit;
+    int           num_list;
+    int           num_records;
+    int           num_users;
+    int           sig_len;
+    int           sweeps;
+    int           model_status;
+    logic [127:0] completion;
+    logic [127:0] list[$];
+    logic [127:0] records[$];
+    logic [7:0]   forced_status;
+    bit           forced_zero_tag;
+  } job_t;
+
+  job_t   jobs[$];
+  int     errors = 0;
+  longint cycle = 0;
+  longint budget = 0;
+  string  test_name;
+  string  case_dir;
+
+  // Ring state as the host sees it
+  int unsigned ring_size = 16;
+  int unsigned cq_size = 16;
+  int unsigned ring_tail = 0;
+  int unsigned cq_head = 0;
+  int          submitted = 0;
+  int          completed = 0;
+  int          cq_full_seen = 0;
+  int          lost = 0;
+
+  function automatic void fail(string message);
+    errors++;
+    $error("tb_top: %s", message);
+  endfunction
+
+  // Cycle count and watchdog
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (budget > 0 && cycle > budget) begin
+      $error("tb_top: watchdog, test %s exceeded its budget of %0d cycles", test_name, budget);
+      $display("TEST FAILED %s (watchdog)", test_name);
+      $finish;
+    end
+  end
+
+  // Bus rules that the memory model does not know
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if (axi_arvalid || axi_awvalid || axi_wvalid || axi_rready || axi_bready) begin
+        fail("AXI VALID or READY high in reset");
+      end
+      if (apb_pready) begin
+        fail("PREADY high in reset");
+      end
+    end else begin
+      if (axi_arvalid && (axi_arcache != 4'b0011 || axi_arprot != 3'b000)) begin
+        fail($sformatf("ARCACHE %b ARPROT %b", axi_arcache, axi_arprot));
+      end
+      if (axi_awvalid && (axi_awcache != 4'b0011 || axi_awprot != 3'b000)) begin
+        fail($sformatf("AWCACHE %b AWPROT %b", axi_awcache, axi_awprot));
+      end
+      if (axi_arvalid && axi_arid > 2'd2) begin
+        fail($sformatf("read ID %0d", axi_arid));
+      end
+      if (axi_awvalid && axi_awid > 2'd1) begin
+        fail($sformatf("write ID %0d", axi_awid));
+      end
+    end
+  end
+
+  // Read-only monitor state for the abort and performance tests
+  longint completion_issue_cycle = -1;
+  longint result_aw_count = 0;
+  longint result_b_count = 0;
+  bit     completion_armed = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (axi_awvalid && axi_awready && axi_awid == 2'(WR_RESULT)) begin
+        result_aw_count <= result_aw_count + 1;
+      end
+      if (axi_bvalid && axi_bready && axi_bid == 2'(WR_RESULT)) begin
+        result_b_count <= result_b_count + 1;
+      end
+      if (completion_armed && completion_issue_cycle < 0 &&
+          ((axi_awvalid && axi_awid == 2'(WR_COMPLETION)) ||
+           (axi_wvalid && result_aw_count == result_b_count &&
+            !(axi_awvalid && axi_awid == 2'(WR_RESULT))))) begin
+        completion_issue_cycle <= cycle;
+      end
+    end
+  end
+
+  // Plusargs
+  function automatic int arg_int(string name, int default_value);
+    int value;
+    if ($value$plusargs({name, "=%d"}, value)) begin
+      return value;
+    end
+    return default_value;
+  endfunction
+
+  function automatic string arg_str(string name, string default_value);
+    string value;
+    if ($value$plusargs({name, "=%s"}, value)) begin
+      return value;
+    end
+    return default_value;
+  endfunction
+
+  function automatic int parse_number(string text);
+    int value;
+    if (text.len() > 2 && (text.substr(0, 1) == "0x" || text.substr(0, 1) == "0X")) begin
+      void'($sscanf(text.substr(2, text.len() - 1), "%h", value));
+    end else begin
+      void'($sscanf(text, "%d", value));
+    end
+    return value;
+  endfunction
+
+  // Comma-separated integers, -1 where empty
+  function automatic int list_item(string text, int index);
+    int position;
+    int start;
+    int item;
+    start = 0;
+    item = 0;
+    for (position = 0; position <= text.len(); position++) begin
+      if (position == text.len() || text[position] == ",") begin
+        if (item == index) begin
+          if (position == start) begin
+            return -1;
+          end
+          return parse_number(text.substr(start, position - 1));
+        end
+        item++;
+        start = position + 1;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Generator outputs
+  function automatic void read_job_file(ref job_t job);
+    int fd;
+    string line;
+    string key;
+    string value;
+    int equals;
+    fd = $fopen({job.dir, "/job.txt"}, "r");
+    if (fd == 0) begin
+      fail({"cannot open ", job.dir, "/job.txt"});
+      return;
+    end
+    while ($fgets(line, fd) > 0) begin
+      equals = -1;
+      for (int i = 0; i < line.len(); i++) begin
+        if (line[i] == "=" && equals < 0) begin
+          equals = i;
+        end
+      end
+      if (equals <= 0) begin
+        continue;
+      end
+      key = line.substr(0, equals - 1);
+      value = line.substr(equals + 1, line.len() - 1);
+      while (value.len() > 0 && (value[value.len() - 1] == "\n" ||
+                                 value[value.len() - 1] == 8'd13 ||
+                                 value[value.len() - 1] == " ")) begin
+        value = value.substr(0, value.len() - 2);
+      end
+      case (key)
+        "desc_addr":  job.desc_addr = parse_number(value);
+        "num_list":   job.num_list = parse_number(value);
+        "num_records": job.num_records = parse_number(value);
+        "sweeps":     job.sweeps = parse_number(value);
+        "status":     job.model_status = parse_number(value);
+        default: ;
+      endcase
+    end
+    $fclose(fd);
+  endfunction
+
+  function automatic void read_expect_file(ref job_t job);
+    int fd;
+    int got;
+    string kind;
+    int index;
+    logic [127:0] value;
+    bit have_completion;
+    have_completion = 0;
+    fd = $fopen({job.dir, "/expect.hex"}, "r");
+    if (fd == 0) begin
+      fail({"cannot open ", job.dir, "/expect.hex"});
+      return;
+    end
+    while (!$feof(fd)) begin
+      got = $fscanf(fd, "%s %d %h\n", kind, index, value);
+      if (got != 3) begin
+        if (!$feof(fd)) begin
+          fail({"bad line in ", job.dir, "/expect.hex"});
+        end
+        break;
+      end
+      case (kind)
+        "completion": begin
+          job.completion = value;
+          have_completion = 1;
+        end
+        "list": begin
+          if (index != job.list.size()) begin
+            fail($sformatf("list entry %0d out of order in %s", index, job.dir));
+          end
+          job.list.push_back(value);
+        end
+        "record": begin
+          if (index != job.records.size()) begin
+            fail($sformatf("record %0d out of order in %s", index, job.dir));
+          end
+          job.records.push_back(value);
+        end
+        "gamma": ;
+        default: fail({"unknown line kind ", kind, " in ", job.dir, "/expect.hex"});
+      endcase
+    end
+    $fclose(fd);
+    if (!have_completion) begin
+      fail({"no completion in ", job.dir, "/expect.hex"});
+    end
+  endfunction
+
+  // Fields that the descriptor in the image gives
+  task automatic read_descriptor(int index);
+    logic [511:0] desc;
+    job_t job;
+    job = jobs[index];
+    for (int beat = 0; beat < 4; beat++) begin
+      desc[beat*128 +: 128] = mem.read_beat(job.desc_addr + 32'(16 * beat));
+    end
+    job.tag = desc[0 +: 32];
+    job.num_users = int'(desc[32 +: 16]);
+    job.sig_len = int'(desc[48 +: 8]);
+    job.sweep_limit = int'(desc[56 +: 8]);
+    job.sig_tag = desc[128 +: 32];
+    job.sig_base = desc[160 +: 32];
+    job.list_base = desc[256 +: 32];
+    job.list_capacity = int'(desc[288 +: 16]);
+    job.conv_base = desc[320 +: 32];
+    jobs[index] = job;
+  endtask
+
+  task automatic load_job(int index);
+    int beats;
+    beats = mem.load_hex({jobs[index].dir, "/image.hex"});
+    if (beats <= 0) begin
+      fail({"empty image in ", jobs[index].dir});
+    end
+    read_descriptor(index);
+  endtask
+
+  function automatic void read_jobs();
+    int count;
+    count = arg_int("JOBS", 1);
+    for (int i = 0; i < count; i++) begin
+      job_t job;
+      job.dir = $sformatf("%s/job%0d", case_dir, i);
+      job.forced_status = 8'hff;
+      job.forced_zero_tag = 0;
+      read_job_file(job);
+      read_expect_file(job);
+      jobs.push_back(job);
+    end
+  endfunction
+
+  // Registers
+  task automatic reg_write(logic [11:0] addr, logic [31:0] data, int expect_err = 0);
+    apb.write(addr, data, 4'hf, expect_err);
+  endtask
+
+  task automatic reg_read(logic [11:0] addr, output logic [31:0] data);
+    apb.read(addr, data, 0);
+  endtask
+
+  task automatic reg_expect(logic [11:0] addr, logic [31:0] expected, logic [31:0] mask,
+                            string name);
+    logic [31:0] value;
+    apb.read(addr, value, 0);
+    if ((value & mask) !== (expected & mask)) begin
+      fail($sformatf("%s reads %h, expected %h (mask %h)", name, value, expected, mask));
+    end
+  endtask
+
+  function automatic logic [16:0] ring_pointer(int unsigned position, int unsigned size);
+    return {1'(position / size), 16'(position % size)};
+  endfunction
+
+  // Reset and ring set-up
+  task automatic apply_reset(int cycles = 5);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (cycles) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (3) @(negedge clk);
+  endtask
+
+  task automatic configure_rings();
+    reg_write(REG_RING_BASE, RING_BASE_ADDR);
+    reg_write(REG_RING_SIZE, ring_size);
+    reg_write(REG_CQ_BASE, CQ_BASE_ADDR);
+    reg_write(REG_CQ_SIZE, cq_size);
+    reg_write(REG_INT_ENABLE, 32'h3);
+    ring_tail = 0;
+    cq_head = 0;
+  endtask
+
+  task automatic check_reset_values();
+    logic [31:0] build;
+    build = {16'(K_MAX), 7'd0, 1'b0, 8'(LANES)};
+    reg_expect(REG_ID, ID_VALUE, '1, "ID");
+    reg_expect(REG_BUILD, build, '1, "BUILD");
+    reg_expect(REG_CTRL, 0, '1, "CTRL");
+    reg_expect(REG_STATUS, 32'h0001_0000, '1, "STATUS");
+    reg_expect(REG_ERROR, 0, '1, "ERROR");
+    reg_expect(REG_FLAGS, 0, '1, "FLAGS");
+    reg_expect(REG_INT_STATUS, 0, '1, "INT_STATUS");
+    reg_expect(REG_RING_HEAD, 0, '1, "RING_HEAD");
+    reg_expect(REG_RING_TAIL, 0, '1, "RING_TAIL");
+    reg_expect(REG_CQ_TAIL, 0, '1, "CQ_TAIL");
+    reg_expect(REG_SIG_SHAPE, 0, 32'h8000_0000, "SIG_SHAPE.VALID");
+    if (irq !== 1'b0) begin
+      fail("irq high after reset");
+    end
+  endtask
+
+  task automatic submit(int count);
+    ring_tail += count;
+    reg_write(REG_RING_TAIL, 32'(ring_pointer(ring_tail % (2 * ring_size), ring_size)));
+    reg_write(REG_CTRL, 32'h1);
+    submitted += count;
+  endtask
+
+  // Expected completion entry of a job
+  function automatic logic [127:0] expected_completion(job_t job);
+    logic [127:0] entry;
+    entry = job.completion;
+    if (job.forced_status != 8'hff) begin
+      entry[127:64] = '0;
+      entry[63:56] = job.forced_status;
+      if (job.forced_zero_tag) begin
+        entry[31:0] = '0;
+      end
+    end
+    return entry;
+  endfunction
+
+  // Results in memory
+  task automatic check_results(int index);
+    job_t job;
+    logic [127:0] seen;
+    job = jobs[index];
+    for (int i = 0; i < job.list.size(); i++) begin
+      seen = mem.read_beat(job.list_base + 32'(16 * i));
+      if (seen !== job.list[i]) begin
+        fail($sformatf("job %0d list entry %0d: %h, expected %h", index, i, seen, job.list[i]));
+      end
+    end
+    if (mem.has_beat(job.list_base + 32'(16 * job.list.size()))) begin
+      fail($sformatf("job %0d: list entry %0d written beyond the expected %0d", index,
+                     job.list.size(), job.list.size()));
+    end
+    for (int i = 0; i < job.records.size(); i++) begin
+      seen = mem.read_beat(job.conv_base + 32'(16 * i));
+      if (seen !== job.records[i]) begin
+        fail($sformatf("job %0d record %0d: %h, expected %h", index, i, seen, job.records[i]));
+      end
+    end
+    if (mem.has_beat(job.conv_base + 32'(16 * job.records.size()))) begin
+      fail($sformatf("job %0d: record %0d written beyond the expected %0d", index,
+                     job.records.size(), job.records.size()));
+    end
+  endtask
+
+  // Completion slot, checked against the job that should own it
+  task automatic check_completion(int index, int slot);
+    logic [127:0] seen;
+    logic [127:0] expected;
+    seen = mem.read_beat(CQ_BASE_ADDR + 32'(16 * slot));
+    expected = expected_completion(jobs[index]);
+    if (seen !== expected) begin
+      fail($sformatf("job %0d completion: %h, expected %h", index, seen, expected));
+    end else begin
+      $display("tb_top: job %0d completion %h (status %0d) matches", index, seen, seen[63:56]);
+    end
+    if (seen[63:56] == 8'(STATUS_OK) && jobs[index].forced_status == 8'hff) begin
+      check_results(index);
+    end
+  endtask
+
+  // Waits for the next completion, checks it and frees its slot
+  task automatic collect(int index, int hold_cycles = 0);
+    logic [31:0] tail;
+    logic [31:0] int_status;
+    forever begin
+      int distance;
+      reg_read(REG_CQ_TAIL, tail);
+      distance = (int'(tail[16]) * int'(cq_size) + int'(tail[15:0]) + 2 * int'(cq_size) -
+                  completed % (2 * int'(cq_size))) % (2 * int'(cq_size));
+      if (tail[15:0] >= cq_size || distance > int'(cq_size)) begin
+        fail($sformatf("CQ_TAIL %h is not within %0d entries of %0d completions", tail,
+                       cq_size, completed));
+        return;
+      end
+      if (distance > 0) begin
+        break;
+      end
+      repeat (32) @(posedge clk);
+    end
+    reg_read(REG_INT_STATUS, int_status);
+    if (!int_status[0]) begin
+      fail("INT_STATUS.DONE not set after a completion");
+    end
+    if (irq !== 1'b1) begin
+      fail("irq low with INT_STATUS.DONE set and enabled");
+    end
+    check_completion(index, completed % cq_size);
+    if (hold_cycles > 0) begin
+      logic [31:0] status;
+      longint release_cycle;
+      bit full;
+      release_cycle = cycle + hold_cycles;
+      full = 0;
+      while (cycle < release_cycle) begin
+        reg_read(REG_STATUS, status);
+        full |= status[17];
+        repeat (16) @(posedge clk);
+      end
+      if (full) begin
+        cq_full_seen++;
+      end
+    end
+    completed++;
+    cq_head = completed % (2 * cq_size);
+    reg_write(REG_INT_STATUS, 32'h1);
+    reg_write(REG_CQ_HEAD, 32'(ring_pointer(cq_head, cq_size)));
+  endtask
+
+  // Registers that describe the last job, valid when it ran alone
+  task automatic check_job_registers(int index);
+    job_t job;
+    logic [127:0] entry;
+    logic [31:0] flags;
+    job = jobs[index];
+    entry = expected_completion(job);
+    if (job.model_status == 0 && !job.forced_zero_tag) begin
+      reg_expect(REG_JOB_TAG, job.tag, '1, "JOB_TAG");
+      reg_expect(REG_JOB_SHAPE, {8'(job.sweep_limit), 8'(job.sig_len), 16'(job.num_users)},
+                 '1, "JOB_SHAPE");
+    end
+    case (entry[63:56])
+      8'(STATUS_PARAM_ERROR): reg_expect(REG_ERROR, 32'h4, 32'h4, "ERROR.PARAM");
+      8'(STATUS_BUS_ERROR):   reg_expect(REG_ERROR, 32'h2, 32'h2, "ERROR.BUS");
+      8'(STATUS_ABORTED):     reg_expect(REG_ERROR, 32'h8, 32'h8, "ERROR.ABORT");
+      default: ;
+    endcase
+    if (entry[63:56] == 8'(STATUS_OK)) begin
+      reg_expect(REG_LAST_SWEEPS, 32'(entry[79:72]), 32'hff, "LAST_SWEEPS");
+      reg_expect(REG_LAST_UPDATES, 32'(job.num_users * int'(entry[79:72])), '1, "LAST_UPDATES");
+      reg_read(REG_FLAGS, flags);
+      if ((flags[3:0] & entry[67:64]) != entry[67:64]) begin
+        fail($sformatf("FLAGS %h lacks the completion flags %h", flags, entry[67:64]));
+      end
+    end
+    reg_write(REG_FLAGS, 32'hf);
+    reg_write(REG_ERROR, 32'h1f);
+  endtask
+
+  // Regions every job may write, from its descriptor
+  function automatic void check_write_regions();
+    foreach (mem.wr_log[i]) begin
+      logic [31:0] first;
+      logic [31:0] last;
+      bit allowed;
+      first = mem.wr_log[i].addr;
+      last = first + 32'(16 * mem.wr_log[i].len - 1);
+      allowed = 0;
+      if (mem.wr_log[i].id == 2'(WR_COMPLETION)) begin
+        allowed = first >= CQ_BASE_ADDR && last < CQ_BASE_ADDR + 32'(16 * cq_size);
+      end else begin
+        foreach (jobs[j]) begin
+          if ((first >= jobs[j].list_base &&
+               last < jobs[j].list_base + 32'(16 * jobs[j].list_capacity)) ||
+              (first >= jobs[j].conv_base &&
+               last < jobs[j].conv_base + 32'(16 * jobs[j].sweep_limit))) begin
+            allowed = 1;
+          end
+        end
+      end
+      if (!allowed) begin
+        fail($sformatf("write id %0d at %h, %0d beats, outside every result region",
+                       mem.wr_log[i].id, first, mem.wr_log[i].len));
+      end
+    end
+  endfunction
+
+  function automatic void set_knobs();
+    int stall;
+    int latency;
+    stall = arg_int("STALL", 0);
+    latency = arg_int("LAT", 2);
+    mem.set_stalls(stall, stall, stall, stall, stall);
+    mem.set_latency(1, latency, 1, latency);
+    mem.reorder = arg_int("REORDER", 1) != 0;
+    mem.interleave = arg_int("INTERLEAVE", 1) != 0;
+  endfunction
+
+  function automatic longint job_budget(job_t job);
+    longint per_update;
+    per_update = 6 * job.sig_len + 200;
+    return longint'(job.num_users) * job.sweep_limit * per_update + 4 * job.num_users +
+           4 * job.sig_len * job.sig_len + 20000;
+  endfunction
+
+  function automatic void set_budget(int factor);
+    longint total;
+    total = 20000;
+    foreach (jobs[i]) begin
+      total += job_budget(jobs[i]);
+    end
+    total = total * factor * (1 + arg_int("STALL", 0) / 20);
+    budget = cycle + longint'(arg_int("BUDGET", int'(total)));
+  endfunction
+
+  // Signature read beats expected per job, -1 where unchecked
+  string sig_beats_text;
+
+  function automatic void check_sig_beats(int index, longint baseline);
+    int expected;
+    expected = list_item(sig_beats_text, index);
+    if (sig_beats_text.len() == 0 || expected < 0) begin
+      return;
+    end
+    if (expected == 0 && mem.rd_beats[RD_SIG] - baseline != 0 ||
+        expected == 1 && mem.rd_beats[RD_SIG] - baseline != 2 * jobs[index].num_users) begin
+      fail($sformatf("job %0d read %0d signature beats, expected %0s", index,
+                     mem.rd_beats[RD_SIG] - baseline,
+                     expected == 0 ? "none" : $sformatf("%0d", 2 * jobs[index].num_users)));
+    end else begin
+      $display("tb_top: job %0d read %0d signature beats", index, mem.rd_beats[RD_SIG] - baseline);
+    end
+  endfunction
+
+  // Normal flow: load, submit in windows of QUEUE jobs, collect in order
+  task automatic run_jobs(int first, int window, int cq_hold = 0);
+    int next;
+    longint sig_before[$];
+    next = first;
+    while (completed < jobs.size()) begin
+      while (next < jobs.size() && next - completed < window) begin
+        load_job(next);
+        sig_before.push_back(mem.rd_beats[RD_SIG]);
+        submit(1);
+        next++;
+        if (window == 1) begin
+          break;
+        end
+      end
+      collect(completed, cq_hold);
+      check_sig_beats(completed - 1, sig_before[completed - 1 - first]);
+      if (window == 1) begin
+        check_job_registers(completed - 1);
+      end
+    end
+  endtask
+
+  // Tests
+  task automatic test_jobs();
+    int window;
+    int cq_hold;
+    window = arg_int("QUEUE", 1);
+    cq_hold = arg_int("CQ_HOLD", 0);
+    set_budget(1);
+    run_jobs(0, window, cq_hold);
+    if (window > int'(cq_size) && cq_hold > 0) begin
+      if (cq_full_seen == 0) begin
+        fail("STATUS.CQ_FULL never seen while the host held the queue");
+      end else begin
+        $display("tb_top: completion queue seen full %0d times", cq_full_seen);
+      end
+    end
+  endtask
+
+  // Bus error in one phase of one job, the others run clean
+  task automatic test_bus_error();
+    string channel;
+    int id;
+    int skip;
+    int target;
+    longint baseline;
+    channel = arg_str("ERR_CHANNEL", "rd");
+    id = arg_int("ERR_ID", 0);
+    skip = arg_int("ERR_SKIP", 0);
+    target = arg_int("ERR_JOB", 0);
+    set_budget(1);
+    for (int i = 0; i < jobs.size(); i++) begin
+      if (i == target) begin
+        jobs[i].forced_status = 8'(STATUS_BUS_ERROR);
+        jobs[i].forced_zero_tag = channel == "rd" && id == RD_DESC;
+        if (channel == "rd") begin
+          mem.fail_read_burst(id, skip, AXI_RESP_SLVERR);
+        end else begin
+          mem.fail_write_burst(id, skip, AXI_RESP_SLVERR);
+        end
+      end
+      load_job(i);
+      baseline = mem.rd_beats[RD_SIG];
+      submit(1);
+      collect(i);
+      if (i != target) begin
+        check_sig_beats(i, baseline);
+      end
+      check_job_registers(i);
+    end
+    if (channel == "rd" && mem.rd_errors == 0 || channel == "wr" && mem.wr_errors == 0) begin
+      fail("the planned error response was never given");
+    end
+  endtask
+
+  // Completion write error halts the engine; the host clears and re-enables
+  task automatic test_completion_error();
+    logic [31:0] value;
+    logic [31:0] tail;
+    set_budget(1);
+    mem.fail_write_burst(WR_COMPLETION, 0, AXI_RESP_SLVERR);
+    load_job(0);
+    submit(1);
+    do begin
+      repeat (32) @(posedge clk);
+      reg_read(REG_ERROR, value);
+    end while (!value[0]);
+    reg_expect(REG_CTRL, 0, 32'h1, "CTRL.ENABLE after halt");
+    reg_expect(REG_STATUS, 32'h0000_0092, 32'h0000_00f2, "STATUS after halt");
+    reg_expect(REG_INT_STATUS, 32'h2, 32'h2, "INT_STATUS.ERROR after halt");
+    if (irq !== 1'b1) begin
+      fail("irq low after a halt");
+    end
+    reg_read(REG_CQ_TAIL, tail);
+    if (tail != 0) begin
+      fail($sformatf("CQ_TAIL %h advanced after a failed completion write", tail));
+    end
+    reg_write(REG_ERROR, 32'h1);
+    reg_write(REG_INT_STATUS, 32'h3);
+    reg_expect(REG_STATUS, 0, 32'h2, "STATUS.HALTED after clear");
+    reg_write(REG_CTRL, 32'h1);
+
+    // The failed entry is not retried, so the next job takes slot 0 again
+    lost = 1;
+    if (jobs.size() < 2) begin
+      fail("the completion error test needs a second job");
+      return;
+    end
+    load_job(1);
+    submit(1);
+    collect(1);
+    check_job_registers(1);
+    for (int i = 2; i < jobs.size(); i++) begin
+      load_job(i);
+      submit(1);
+      collect(i);
+    end
+  endtask
+
+  // Abort of one job in mid-sweep or mid-load, or with a stale pointer
+  task automatic test_abort();
+    string phase;
+    int delay;
+    int target;
+    bit stale;
+    logic [31:0] status;
+    logic [31:0] request;
+    longint baseline;
+    phase = arg_str("ABORT_AT", "sweep");
+    delay = arg_int("ABORT_DELAY", 100);
+    stale = arg_int("ABORT_STALE", 0) != 0;
+    target = arg_int("ABORT_JOB", 0);
+    set_budget(1);
+    for (int i = 0; i < jobs.size(); i++) begin
+      load_job(i);
+      baseline = mem.rd_beats[RD_SIG];
+      submit(1);
+      if (i == target) begin
+        if (phase == "load") begin
+          wait (mem.rd_beats[RD_SIG] - baseline >= longint'(delay));
+        end else begin
+          do begin
+            reg_read(REG_STATUS, status);
+          end while (status[7:4] != 4'(PHASE_SWEEP));
+          repeat (delay) @(posedge clk);
+        end
+        request = {1'b1, 14'd0, ring_pointer(i % (2 * ring_size), ring_size)};
+        if (stale) begin
+          request[16] = ~request[16];
+        end else begin
+          jobs[i].forced_status = 8'(STATUS_ABORTED);
+        end
+        reg_write(REG_ABORT, request);
+      end
+      collect(i);
+      if (i != target) begin
+        check_sig_beats(i, baseline);
+      end
+      check_job_registers(i);
+    end
+  endtask
+
+  // Abort accepted a few cycles before, at and after the completion write is
+  // issued. Job 1 follows on the next descriptor and is aborted by the same
+  // stale request, which must not touch it.
+  int last_aborted_offset;
+  int completed_before_issue;
+
+  task automatic test_abort_completion();
+    int low;
+    int high;
+    longint start;
+    longint issue_offset;
+    logic [31:0] request;
+    low = arg_int("OFFSET_LOW", -3);
+    high = arg_int("OFFSET_HIGH", 3);
+    if (jobs.size() != 2) begin
+      fail("the abort-at-completion test needs two jobs");
+      return;
+    end
+    mem.set_stalls(0, 0, 0, 0, 0);
+    mem.set_latency(4, 4, 4, 4);
+    mem.reorder = 0;
+    mem.interleave = 0;
+    set_budget(2 * (high - low + 2));
+    last_aborted_offset = low - 1;
+    completed_before_issue = 0;
+    request = {1'b1, 14'd0, ring_pointer(0, ring_size)};
+
+    // Calibration run
+    load_job(0);
+    completion_armed = 1;
+    completion_issue_cycle = -1;
+    start = cycle;
+    submit(1);
+    collect(0);
+    completion_armed = 0;
+    if (completion_issue_cycle < 0) begin
+      fail("calibration run saw no completion write");
+      return;
+    end
+    issue_offset = completion_issue_cycle - start;
+    $display("tb_top: completion write issued %0d cycles after the tail write", issue_offset);
+
+    for (int offset = low; offset <= high; offset++) begin
+      longint target;
+      longint accepted;
+      logic [127:0] seen;
+      apply_reset();
+      configure_rings();
+      mem.clear_counters();
+      completed = 0;
+      submitted = 0;
+      load_job(0);
+      load_job(1);
+      jobs[0].forced_status = 8'hff;
+      completion_armed = 1;
+      completion_issue_cycle = -1;
+      start = cycle;
+      submit(1);
+
+      // The abort's access phase ends on the target edge
+      target = start + issue_offset + offset;
+      while (cycle < target - 2) begin
+        @(negedge clk);
+      end
+      reg_write(REG_ABORT, request);
+      accepted = apb.last_done_cycle;
+      wait (completion_issue_cycle >= 0);
+      submit(1);
+      reg_write(REG_ABORT, request);
+
+      // An abort at or after the issue has no effect. One before it may
+      // still find the job past its last abort point, so either status is
+      // taken there, but the change from aborted to complete happens once.
+      seen = '0;
+      wait (mem.wr_log.size() > 0 && mem.wr_log[mem.wr_log.size() - 1].id == 2'(WR_COMPLETION));
+      seen = mem.read_beat(CQ_BASE_ADDR);
+      $display("tb_top: abort accepted %0d cycles from the completion issue: status %0d",
+               accepted - completion_issue_cycle, seen[63:56]);
+      if (accepted >= completion_issue_cycle || seen[63:56] != 8'(STATUS_ABORTED)) begin
+        if (accepted < completion_issue_cycle) begin
+          completed_before_issue++;
+        end
+        if (last_aborted_offset > offset) begin
+          fail("an abort completed a job after a later abort had aborted it");
+        end
+      end else begin
+        jobs[0].forced_status = 8'(STATUS_ABORTED);
+        last_aborted_offset = offset;
+        if (completed_before_issue > 0) begin
+          fail($sformatf("abort at offset %0d aborted the job after an earlier one did not",
+                         offset));
+        end
+      end
+      collect(0);
+      collect(1);
+      completion_armed = 0;
+    end
+    $display("MEASURE abort_window last_aborted_offset=%0d ignored_before_issue=%0d",
+             last_aborted_offset, completed_before_issue);
+  endtask
+
+  // Reset in mid-traffic, then clean jobs
+  task automatic test_reset();
+    int delay;
+    delay = arg_int("RESET_DELAY", 2000);
+    set_budget(2);
+    load_job(0);
+    submit(1);
+    repeat (delay) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (3) @(negedge clk);
+    check_reset_values();
+    configure_rings();
+    mem.clear_counters();
+    submitted = 0;
+    completed = 0;
+    jobs.delete(0);
+    run_jobs(0, 1);
+  endtask
+
+  // APB setup phase at several edges around the end of reset
+  task automatic test_apb_after_reset();
+    for (int offset = 0; offset < 5; offset++) begin
+      logic [31:0] value;
+      logic slverr;
+      @(negedge clk);
+      rst_n = 1'b0;
+      repeat (4) @(negedge clk);
+      rst_n = 1'b1;
+      repeat (offset) @(negedge clk);
+      apb.read(REG_ID, value, 0);
+      if (value != ID_VALUE) begin
+        fail($sformatf("ID read with setup %0d cycles after reset release: %h", offset, value));
+      end
+      apb.write(REG_INT_ENABLE, 32'h3, 4'hf, 0);
+      reg_expect(REG_INT_ENABLE, 32'h3, '1, "INT_ENABLE after early write");
+    end
+    apply_reset();
+    configure_rings();
+    if (jobs.size() > 0) begin
+      set_budget(1);
+      run_jobs(0, 1);
+    end
+  endtask
+
+  // Register rules: read-only, configuration while enabled, strobes, unmapped
+  task automatic test_registers();
+    reg_write(REG_ID, 0, 1);
+    reg_write(REG_RING_HEAD, 0, 1);
+    reg_write(12'h0fc, 0, 1);
+    begin
+      logic [31:0] value;
+      apb.read(12'h0fc, value, 1);
+      if (value != 0) begin
+        fail($sformatf("unmapped read returned %h", value));
+      end
+    end
+    apb.write(REG_INT_ENABLE, 32'h0000_0002, 4'h1, 0);
+    reg_expect(REG_INT_ENABLE, 32'h2, '1, "INT_ENABLE after strobed write");
+    apb.write(REG_INT_ENABLE, 32'h0000_0001, 4'h2, 0);
+    reg_expect(REG_INT_ENABLE, 32'h2, '1, "INT_ENABLE after a write with byte 0 off");
+    apb.write(REG_ABORT, 32'h8000_0000, 4'h3, 1);
+    reg_write(REG_CTRL, 1);
+    reg_write(REG_RING_BASE, 32'h0000_2000, 1);
+    reg_expect(REG_RING_BASE, RING_BASE_ADDR, '1, "RING_BASE after a refused write");
+    reg_write(REG_CTRL, 0);
+    configure_rings();
+    if (jobs.size() > 0) begin
+      set_budget(1);
+      run_jobs(0, 1);
+    end
+  endtask
+
+`ifndef DMN_TB_NO_PROBES
+  // Steady-state update interval and Σ⁻¹ accesses, from the engine's probes.
+  // A read token counts whether the macro or the written flag serves it.
+  localparam int W_MAX = HALF;
+
+  wire             probe_gamma_write = dut.u_core.u_engine.gamma_wr_valid;
+  wire             probe_si_read = dut.u_core.u_engine.u_si_mem.rd_token.valid;
+  wire [WL_W-1:0]  probe_si_read_wordline = dut.u_core.u_engine.u_si_mem.rd_token.wordline;
+  wire             probe_si_write = dut.u_core.u_engine.u_si_mem.wr_valid;
+  wire [WL_W-1:0]  probe_si_write_wordline = dut.u_core.u_engine.u_si_mem.wr_wordline;
+
+  longint gamma_writes = 0;
+  longint last_gamma_cycle = -1;
+  longint intervals[$];
+  int     reads_in_update[W_MAX];
+  int     writes_in_update[W_MAX];
+  int     updates_seen = 0;
+  int     updates_with_writes = 0;
+  int     access_faults = 0;
+  bit     measure = 1'b0;
+  int     passes = 0;
+
+  function automatic void close_update(int wordlines);
+    int reads;
+    int writes;
+    reads = 0;
+    writes = 0;
+    for (int w = 0; w < W_MAX; w++) begin
+      if (w < wordlines && reads_in_update[w] != 1 || w >= wordlines && reads_in_update[w] != 0) begin
+        if (access_faults < 10) begin
+          $error("tb_top: update %0d read wordline %0d %0d times", passes, w, reads_in_update[w]);
+        end
+        access_faults++;
+      end
+      if (writes_in_update[w] > 1) begin
+        if (access_faults < 10) begin
+          $error("tb_top: update %0d wrote wordline %0d %0d times", passes, w,
+                 writes_in_update[w]);
+        end
+        access_faults++;
+      end
+      writes += writes_in_update[w];
+      reads_in_update[w] = 0;
+      writes_in_update[w] = 0;
+    end
+    if (writes != 0 && writes != wordlines) begin
+      if (access_faults < 10) begin
+        $error("tb_top: update %0d wrote %0d of %0d wordlines", passes, writes, wordlines);
+      end
+      access_faults++;
+    end
+    if (writes != 0) begin
+      updates_with_writes++;
+    end
+    passes++;
+  endfunction
+
+  int active_wordlines = W_MAX;
+
+  always @(posedge clk) begin
+    if (rst_n && measure) begin
+      if (probe_gamma_write) begin
+        if (last_gamma_cycle >= 0) begin
+          intervals.push_back(cycle - last_gamma_cycle);
+        end
+        last_gamma_cycle = cycle;
+        gamma_writes++;
+      end
+      if (probe_si_read) begin
+        if (probe_si_read_wordline == 0 && updates_seen > 0) begin
+          close_update(active_wordlines);
+        end
+        if (probe_si_read_wordline == 0) begin
+          updates_seen++;
+        end
+        reads_in_update[probe_si_read_wordline]++;
+      end
+      if (probe_si_write) begin
+        writes_in_update[probe_si_write_wordline]++;
+      end
+    end
+  end
+
+  // Update interval and access counts of one job, in a full-size build
+  task automatic test_perf();
+    longint sorted[$];
+    longint worst;
+    longint median;
+    int skip;
+    int limit;
+    int expected_writes;
+    job_t job;
+    set_budget(1);
+    load_job(0);
+    job = jobs[0];
+    active_wordlines = job.sig_len < HALF ? job.sig_len : HALF;
+    measure = 1;
+    submit(1);
+    collect(0);
+    measure = 0;
+    if (updates_seen > 0) begin
+      close_update(active_wordlines);
+    end
+
+    // Skip the first updates of the job, which start from an empty pipeline
+    skip = 4;
+    for (int i = skip; i < intervals.size(); i++) begin
+      sorted.push_back(intervals[i]);
+    end
+    sorted.sort();
+    if (sorted.size() == 0) begin
+      fail("no steady-state update intervals measured");
+      return;
+    end
+    worst = sorted[sorted.size() - 1];
+    median = sorted[sorted.size() / 2];
+    limit = arg_int("CYCLE_TARGET", 0);
+    $display("MEASURE update_cycles L=%0d K=%0d updates=%0d min=%0d median=%0d max=%0d target=%0d",
+             job.sig_len, job.num_users, gamma_writes, sorted[0], median, worst, limit);
+    if (limit > 0 && worst > limit) begin
+      fail($sformatf("steady-state update takes up to %0d cycles, target %0d", worst, limit));
+    end
+    if (gamma_writes != longint'(job.num_users) * job.sweeps) begin
+      fail($sformatf("%0d γ̂ writes for %0d updates", gamma_writes,
+                     job.num_users * job.sweeps));
+    end
+
+    // Updates whose pending rank-1 term is non-zero, from the generator's trace
+    expected_writes = arg_int("EXPECT_WRITES", -1);
+    $display("MEASURE sigma_inv W=%0d updates=%0d with_writes=%0d faults=%0d expected_writes=%0d",
+             active_wordlines, passes, updates_with_writes, access_faults, expected_writes);
+    if (passes != job.num_users * job.sweeps) begin
+      fail($sformatf("%0d fused passes for %0d updates", passes, job.num_users * job.sweeps));
+    end
+    if (access_faults != 0) begin
+      fail($sformatf("%0d Σ⁻¹ access faults", access_faults));
+    end
+    if (expected_writes >= 0 && expected_writes != updates_with_writes) begin
+      fail($sformatf("%0d updates wrote Σ⁻¹, the model has %0d with a pending term",
+                     updates_with_writes, expected_writes));
+    end
+  endtask
+`else
+  task automatic test_perf();
+    fail("the performance test needs the engine probes");
+  endtask
+`endif
+
+  // Whole-job cycle count of full-size jobs
+  task automatic test_fullsize();
+    logic [31:0] cycles;
+    set_budget(1);
+    for (int i = 0; i < jobs.size(); i++) begin
+      load_job(i);
+      submit(1);
+      collect(i);
+      check_job_registers(i);
+      reg_read(REG_LAST_CYCLES, cycles);
+      $display("MEASURE job_cycles job=%0d K=%0d L=%0d sweeps=%0d cycles=%0d", i,
+               jobs[i].num_users, jobs[i].sig_len, jobs[i].sweeps, cycles);
+    end
+  endtask
+
+  initial begin
+    test_name = arg_str("TEST", "jobs");
+    case_dir = arg_str("CASE", "");
+    ring_size = arg_int("RING_SIZE", 16);
+    cq_size = arg_int("CQ_SIZE", 16);
+    sig_beats_text = arg_str("SIG_BEATS", "");
+    if (case_dir.len() > 0) begin
+      read_jobs();
+    end
+    set_knobs();
+    budget = 200000;
+
+    apply_reset();
+    check_reset_values();
+    configure_rings();
+
+    case (test_name)
+      "jobs":             test_jobs();
+      "bus_error":        test_bus_error();
+      "completion_error": test_completion_error();
+      "abort":            test_abort();
+      "abort_completion": test_abort_completion();
+      "reset":            test_reset();
+      "apb_after_reset":  test_apb_after_reset();
+      "registers":        test_registers();
+      "perf":             test_perf();
+      "fullsize":         test_fullsize();
+      default:            fail({"unknown test ", test_name});
+    endcase
+
+    repeat (20) @(posedge clk);
+    if (completed + lost != jobs.size() && test_name != "abort_completion") begin
+      fail($sformatf("%0d of %0d jobs completed", completed + lost, jobs.size()));
+    end
+    check_write_regions();
+    if (mem.pending_reads() != 0 || mem.pending_writes() != 0) begin
+      fail("transfers still outstanding at the end");
+    end
+    errors += apb.failures + mem.failures;
+    $display("tb_top: %0d cycles, %0d APB transfers", cycle, apb.transfers);
+    if (errors == 0) begin
+      $display("TEST PASSED %s", test_name);
+    end else begin
+      $display("TEST FAILED %s (%0d errors)", test_name, errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -206,8 +206,10 @@ reads all K users, two beats each, in one pass.
 **Σ_y.** Element (r, j) of the L×L matrix is the 32-bit word at
 Σ_y base + r·pitch + 4·j, with the real part in bits 15:0 and the imaginary
 part in bits 31:16, each a 16-bit two's complement number that is saturated
-to S15.0 on load (setting SATURATED). Only the upper triangle (r ≤ j) is read,
-and the imaginary part of the diagonal is taken as zero. Row r is read from
+to S15.0 on load. Only the upper triangle (r ≤ j) is read, and the
+imaginary part of the diagonal is taken as zero. SATURATED is set only by a
+part that is used: an element with r ≤ j < L, and of the diagonal its real
+part. Row r is read from
 column 4·floor(r/4) up to column L − 1 in whole beats; columns at or above L
 in the last beat are ignored. The order of the reads is free.
 

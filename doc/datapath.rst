@@ -148,10 +148,15 @@ D = 2⁴⁴ + d·c. If D ≤ 0 the update is rejected. Otherwise, with
 
   g = sat_48(rnd(−d·m, n + 32 − 52)).
 
+Forcing γ̂ to zero when f < 0 is the clamp of the algorithm, not a
+saturation, so it does not set SATURATED.
+
 **Rejection.** A rejected update (c ≤ 0 or D ≤ 0) keeps γ̂_new = γ̂_old,
 counts d as zero, sets g = 0 and raises the job's REJECTED flag. The
 update still writes γ̂_new to the γ̂ store, as every update does; in sweep 1
-γ̂_old is the zero read, so a rejected update there writes zero.
+γ̂_old is the zero read, so a rejected update there writes zero. A
+saturation met before the rejection still sets SATURATED: q for either
+cause, and e or the γ̂ clip when D ≤ 0 rejects the update.
 
 **Pending correction.** The update leaves g and its b pending for the next
 fused pass when g ≠ 0. Across a sweep boundary the correction carries into

@@ -68,8 +68,9 @@ read IDs name the client: 0 for descriptors, 1 for signatures and 2 for Σ_y.
 Write ID 0 carries results (list entries and convergence records) and ID 1
 completion entries. Up to eight read bursts may be outstanding, and read data
 of different IDs may return interleaved in any order. RREADY and BREADY are
-high whenever the block is out of reset, because a read is issued only when
-its data has room. Write data of a burst may be sent before, with or after
+high from the second cycle after the block leaves reset, because a read is
+issued only when its data has room. A single client keeps at most two 16-beat
+bursts in flight, and the three read clients together up to eight. Write data of a burst may be sent before, with or after
 its address. A slave must not depend on that order.
 
 Registers

@@ -1,0 +1,67 @@
+// Checker binds for the FIFOs, the AXI4 master and the APB4 slave
+
+bind dmn_fifo dmn_fifo_checker #(
+  .DEPTH (DEPTH),
+  .WIDTH (WIDTH)
+) u_fifo_checker (
+  .clk   (clk),
+  .rst_n (rst_n),
+  .push  (push),
+  .full  (full),
+  .pop   (pop),
+  .empty (empty),
+  .count (count)
+);
+
+bind dmn_axi_dma dmn_axi_checker u_axi_checker (
+  .clk         (clk),
+  .rst_n       (rst_n),
+  .axi_awid    (axi_awid),
+  .axi_awaddr  (axi_awaddr),
+  .axi_awlen   (axi_awlen),
+  .axi_awsize  (axi_awsize),
+  .axi_awburst (axi_awburst),
+  .axi_awcache (axi_awcache),
+  .axi_awprot  (axi_awprot),
+  .axi_awvalid (axi_awvalid),
+  .axi_awready (axi_awready),
+  .axi_wdata   (axi_wdata),
+  .axi_wstrb   (axi_wstrb),
+  .axi_wlast   (axi_wlast),
+  .axi_wvalid  (axi_wvalid),
+  .axi_wready  (axi_wready),
+  .axi_bid     (axi_bid),
+  .axi_bresp   (axi_bresp),
+  .axi_bvalid  (axi_bvalid),
+  .axi_bready  (axi_bready),
+  .axi_arid    (axi_arid),
+  .axi_araddr  (axi_araddr),
+  .axi_arlen   (axi_arlen),
+  .axi_arsize  (axi_arsize),
+  .axi_arburst (axi_arburst),
+  .axi_arcache (axi_arcache),
+  .axi_arprot  (axi_arprot),
+  .axi_arvalid (axi_arvalid),
+  .axi_arready (axi_arready),
+  .axi_rid     (axi_rid),
+  .axi_rdata   (axi_rdata),
+  .axi_rresp   (axi_rresp),
+  .axi_rlast   (axi_rlast),
+  .axi_rvalid  (axi_rvalid),
+  .axi_rready  (axi_rready)
+);
+
+bind dmn_regs dmn_apb_checker u_apb_checker (
+  .clk         (clk),
+  .rst_n       (rst_n),
+  .apb_psel    (apb_psel),
+  .apb_penable (apb_penable),
+  .apb_pwrite  (apb_pwrite),
+  .apb_paddr   (apb_paddr),
+  .apb_pwdata  (apb_pwdata),
+  .apb_pstrb   (apb_pstrb),
+  .apb_pprot   (apb_pprot),
+  .apb_prdata  (apb_prdata),
+  .apb_pready  (apb_pready),
+  .apb_pslverr (apb_pslverr)
+);

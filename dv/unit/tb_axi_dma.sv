@@ -1,0 +1,1276 @@
+// Unit testbench of the AXI4 master against the AXI4 memory model
+module tb_axi_dma;
+  import dmn_pkg::*;
+
+  localparam int unsigned HALF_PERIOD = 1;
+  localparam int unsigned RD_OUTSTANDING_MAX = 8;
+  localparam logic [ADDR_W-1:0] RD_REGION = 32'h0010_0000;
+  localparam logic [ADDR_W-1:0] WR_REGION = 32'h0080_0000;
+  localparam logic [ADDR_W-1:0] CLIENT_STRIDE = 32'h0010_0000;
+  localparam int unsigned WALK_MAX_BEATS = 40;
+
+  typedef logic [ADDR_W-1:0] addr_t;
+  typedef logic [DATA_W-1:0] data_t;
+
+  typedef struct packed {
+    addr_t addr;
+    int    beats;
+  } request_t;
+
+  typedef struct packed {
+    data_t data;
+    logic  last;
+  } rd_beat_t;
+
+  typedef struct packed {
+    data_t               data;
+    logic [STRB_W-1:0]   strb;
+  } wr_beat_t;
+
+  typedef struct packed {
+    addr_t      addr;
+    logic [7:0] len;
+  } burst_t;
+
+  // Clock and reset
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #(HALF_PERIOD) clk = ~clk;
+
+  // Design under test
+  logic [NUM_RD-1:0]              rd_req_valid;
+  logic [NUM_RD-1:0]              rd_req_ready;
+  logic [NUM_RD-1:0][ADDR_W-1:0]  rd_req_addr;
+  logic [NUM_RD-1:0][BEATS_W-1:0] rd_req_beats;
+  logic [NUM_RD-1:0]              rd_data_valid;
+  logic [NUM_RD-1:0]              rd_data_ready;
+  logic [NUM_RD-1:0][DATA_W-1:0]  rd_data;
+  logic [NUM_RD-1:0]              rd_data_last;
+  logic [NUM_WR-1:0]              wr_req_valid;
+  logic [NUM_WR-1:0]              wr_req_ready;
+  logic [NUM_WR-1:0][ADDR_W-1:0]  wr_req_addr;
+  logic [NUM_WR-1:0][BEATS_W-1:0] wr_req_beats;
+  logic [NUM_WR-1:0]              wr_data_valid;
+  logic [NUM_WR-1:0]              wr_data_ready;
+  logic [NUM_WR-1:0][DATA_W-1:0]  wr_data;
+  logic [NUM_WR-1:0][STRB_W-1:0]  wr_strb;
+  logic [NUM_WR-1:0]              wr_idle;
+  logic                           job_flush;
+  logic                           dma_error_clear;
+  logic                           dma_error;
+  logic                           dma_idle;
+
+  logic [AXI_ID_W-1:0] axi_awid;
+  logic [ADDR_W-1:0]   axi_awaddr;
+  logic [7:0]          axi_awlen;
+  logic [2:0]          axi_awsize;
+  logic [1:0]          axi_awburst;
+  logic [3:0]          axi_awcache;
+  logic [2:0]          axi_awprot;
+  logic                axi_awvalid;
+  logic                axi_awready;
+  logic [DATA_W-1:0]   axi_wdata;
+  logic [STRB_W-1:0]   axi_wstrb;
+  logic                axi_wlast;
+  logic                axi_wvalid;
+  logic                axi_wready;
+  logic [AXI_ID_W-1:0] axi_bid;
+  logic [1:0]          axi_bresp;
+  logic                axi_bvalid;
+  logic                axi_bready;
+  logic [AXI_ID_W-1:0] axi_arid;
+  logic [ADDR_W-1:0]   axi_araddr;
+  logic [7:0]          axi_arlen;
+  logic [2:0]          axi_arsize;
+  logic [1:0]          axi_arburst;
+  logic [3:0]          axi_arcache;
+  logic [2:0]          axi_arprot;
+  logic                axi_arvalid;
+  logic                axi_arready;
+  logic [AXI_ID_W-1:0] axi_rid;
+  logic [DATA_W-1:0]   axi_rdata;
+  logic [1:0]          axi_rresp;
+  logic                axi_rlast;
+  logic                axi_rvalid;
+  logic                axi_rready;
+
+  dmn_axi_dma dut (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .rd_req_valid    (rd_req_valid),
+    .rd_req_ready    (rd_req_ready),
+    .rd_req_addr     (rd_req_addr),
+    .rd_req_beats    (rd_req_beats),
+    .rd_data_valid   (rd_data_valid),
+    .rd_data_ready   (rd_data_ready),
+    .rd_data         (rd_data),
+    .rd_data_last    (rd_data_last),
+    .wr_req_valid    (wr_req_valid),
+    .wr_req_ready    (wr_req_ready),
+    .wr_req_addr     (wr_req_addr),
+    .wr_req_beats    (wr_req_beats),
+    .wr_data_valid   (wr_data_valid),
+    .wr_data_ready   (wr_data_ready),
+    .wr_data         (wr_data),
+    .wr_strb         (wr_strb),
+    .wr_idle         (wr_idle),
+    .job_flush       (job_flush),
+    .dma_error_clear (dma_error_clear),
+    .dma_error       (dma_error),
+    .dma_idle        (dma_idle),
+    .axi_awid        (axi_awid),
+    .axi_awaddr      (axi_awaddr),
+    .axi_awlen       (axi_awlen),
+    .axi_awsize      (axi_awsize),
+    .axi_awburst     (axi_awburst),
+    .axi_awcache     (axi_awcache),
+    .axi_awprot      (axi_awprot),
+    .axi_awvalid     (axi_awvalid),
+    .axi_awready     (axi_awready),
+    .axi_wdata       (axi_wdata),
+    .axi_wstrb       (axi_wstrb),
+    .axi_wlast       (axi_wlast),
+    .axi_wvalid      (axi_wvalid),
+    .axi_wready      (axi_wready),
+    .axi_bid         (axi_bid),
+    .axi_bresp       (axi_bresp),
+    .axi_bvalid      (axi_bvalid),
+    .axi_bready      (axi_bready),
+    .axi_arid        (axi_arid),
+    .axi_araddr      (axi_araddr),
+    .axi_arlen       (axi_arlen),
+    .axi_arsize      (axi_arsize),
+    .axi_arburst     (axi_arburst),
+    .axi_arcache     (axi_arcache),
+    .axi_arprot      (axi_arprot),
+    .axi_arvalid     (axi_arvalid),
+    .axi_arready     (axi_arready),
+    .axi_rid         (axi_rid),
+    .axi_rdata       (axi_rdata),
+    .axi_rresp       (axi_rresp),
+    .axi_rlast       (axi_rlast),
+    .axi_rvalid      (axi_rvalid),
+    .axi_rready      (axi_rready)
+  );
+
+  dmn_axi_mem #(
+    .ADDR_W   (ADDR_W),
+    .DATA_W   (DATA_W),
+    .ID_W     (AXI_ID_W)
+  ) u_mem (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .awid    (axi_awid),
+    .awaddr  (axi_awaddr),
+    .awlen   (axi_awlen),
+    .awsize  (axi_awsize),
+    .awburst (axi_awburst),
+    .awvalid (axi_awvalid),
+    .awready (axi_awready),
+    .wdata   (axi_wdata),
+    .wstrb   (axi_wstrb),
+    .wlast   (axi_wlast),
+    .wvalid  (axi_wvalid),
+    .wready  (axi_wready),
+    .bid     (axi_bid),
+    .bresp   (axi_bresp),
+    .bvalid  (axi_bvalid),
+    .bready  (axi_bready),
+    .arid    (axi_arid),
+    .araddr  (axi_araddr),
+    .arlen   (axi_arlen),
+    .arsize  (axi_arsize),
+    .arburst (axi_arburst),
+    .arvalid (axi_arvalid),
+    .arready (axi_arready),
+    .rid     (axi_rid),
+    .rdata   (axi_rdata),
+    .rresp   (axi_rresp),
+    .rlast   (axi_rlast),
+    .rvalid  (axi_rvalid),
+    .rready  (axi_rready)
+  );
+
+  dmn_axi_checker #(
+    .RD_OUTSTANDING_MAX (RD_OUTSTANDING_MAX)
+  ) u_axi_checker (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .axi_awid    (axi_awid),
+    .axi_awaddr  (axi_awaddr),
+    .axi_awlen   (axi_awlen),
+    .axi_awsize  (axi_awsize),
+    .axi_awburst (axi_awburst),
+    .axi_awcache (axi_awcache),
+    .axi_awprot  (axi_awprot),
+    .axi_awvalid (axi_awvalid),
+    .axi_awready (axi_awready),
+    .axi_wdata   (axi_wdata),
+    .axi_wstrb   (axi_wstrb),
+    .axi_wlast   (axi_wlast),
+    .axi_wvalid  (axi_wvalid),
+    .axi_wready  (axi_wready),
+    .axi_bid     (axi_bid),
+    .axi_bresp   (axi_bresp),
+    .axi_bvalid  (axi_bvalid),
+    .axi_bready  (axi_bready),
+    .axi_arid    (axi_arid),
+    .axi_araddr  (axi_araddr),
+    .axi_arlen   (axi_arlen),
+    .axi_arsize  (axi_arsize),
+    .axi_arburst (axi_arburst),
+    .axi_arcache (axi_arcache),
+    .axi_arprot  (axi_arprot),
+    .axi_arvalid (axi_arvalid),
+    .axi_arready (axi_arready),
+    .axi_rid     (axi_rid),
+    .axi_rdata   (axi_rdata),
+    .axi_rresp   (axi_rresp),
+    .axi_rlast   (axi_rlast),
+    .axi_rvalid  (axi_rvalid),
+    .axi_rready  (axi_rready)
+  );
+
+  // Client-side state
+  request_t    rd_req_q[NUM_RD][$];
+  rd_beat_t    rd_expect_q[NUM_RD][$];
+  int unsigned rd_delivered[NUM_RD];
+  request_t    wr_req_q[NUM_WR][$];
+  wr_beat_t    wr_beat_q[NUM_WR][$];
+  int unsigned wr_released[NUM_WR];
+  data_t       shadow[addr_t];
+  burst_t      ar_expect_q[NUM_RD][$];
+  burst_t      aw_expect_q[NUM_WR][$];
+  bit          split_check;
+  bit          flush_request;
+  bit          clear_request;
+
+  // Knobs, percent
+  int unsigned req_pct = 100;
+  int unsigned rd_ready_pct = 100;
+  int unsigned wr_valid_pct = 100;
+
+  // Idle and arbitration observations
+  bit          idle_check;
+  bit          clear_hold;
+  bit          late_check;
+  int unsigned rd_accepted_beats[NUM_RD];
+  int unsigned rd_arrived_beats[NUM_RD];
+  int unsigned wr_accepted_beats[NUM_WR];
+  int unsigned wr_answered_beats[NUM_WR];
+  int unsigned aw_len_q[NUM_WR][$];
+  int unsigned rd_wait_grants[NUM_RD];
+  int unsigned wr_wait_grants[NUM_WR];
+  bit          error_flag_seen;
+
+  // Bus observations
+  longint      cycle;
+  int          rd_open;
+  int          rd_open_max;
+  longint      error_cycle;
+  int unsigned late_bursts;
+  int unsigned ok_before_error[NUM_RD];
+  int unsigned aw_count;
+  int unsigned w_bursts_done;
+  int unsigned aw_overlap;
+  logic        ar_waiting;
+  logic        aw_waiting;
+
+  // Results
+  int unsigned tb_errors;
+  int unsigned tests_passed;
+  int unsigned tests_failed;
+  string       test_name;
+  int unsigned failures_at_start;
+  longint      test_start_cycle;
+
+  function automatic bit chance(int unsigned pct);
+    return ($urandom_range(99, 0) < pct) ? 1'b1 : 1'b0;
+  endfunction
+
+  function automatic void tb_fail(string message);
+    tb_errors++;
+    $display("ERROR [%s] cycle %0d: %s", test_name, cycle, message);
+  endfunction
+
+  function automatic data_t random_beat();
+    data_t value;
+    for (int word = 0; word < DATA_W / 32; word++) begin
+      value[word*32 +: 32] = $urandom();
+    end
+    return value;
+  endfunction
+
+  // Bursts expected from a request: at most BURST_MAX beats, none across 4 KB
+  function automatic void split_request(addr_t addr, int beats, ref burst_t bursts[$]);
+    while (beats > 0) begin
+      int page_left;
+      int cut;
+      burst_t burst;
+      page_left = 256 - int'(addr[11:4]);
+      cut = (beats < int'(BURST_MAX)) ? beats : int'(BURST_MAX);
+      if (page_left < cut) begin
+        cut = page_left;
+      end
+      burst.addr = addr;
+      burst.len = 8'(cut - 1);
+      bursts.push_back(burst);
+      addr = addr + addr_t'(cut * BEAT_BYTES);
+      beats -= cut;
+    end
+  endfunction
+
+  // Failures counted by the checkers
+  function automatic int unsigned checker_failures();
+    int unsigned total;
+    total = u_axi_checker.failures;
+    total += dut.u_rd.g_receive[0].u_track_fifo.u_fifo_checker.failures;
+    total += dut.u_rd.g_receive[1].u_track_fifo.u_fifo_checker.failures;
+    total += dut.u_rd.g_receive[2].u_track_fifo.u_fifo_checker.failures;
+    total += dut.u_rd.g_receive[0].u_rx_data_fifo.u_fifo_checker.failures;
+    total += dut.u_rd.g_receive[1].u_rx_data_fifo.u_fifo_checker.failures;
+    total += dut.u_rd.g_receive[2].u_rx_data_fifo.u_fifo_checker.failures;
+    total += dut.u_rd.g_receive[0].u_rx_last_fifo.u_fifo_checker.failures;
+    total += dut.u_rd.g_receive[1].u_rx_last_fifo.u_fifo_checker.failures;
+    total += dut.u_rd.g_receive[2].u_rx_last_fifo.u_fifo_checker.failures;
+    total += dut.u_wr.g_client[0].u_tx_data_fifo.u_fifo_checker.failures;
+    total += dut.u_wr.g_client[1].u_tx_data_fifo.u_fifo_checker.failures;
+    total += dut.u_wr.g_client[0].u_tx_strb_fifo.u_fifo_checker.failures;
+    total += dut.u_wr.g_client[1].u_tx_strb_fifo.u_fifo_checker.failures;
+    total += dut.u_wr.u_w_queue.u_fifo_checker.failures;
+    return total;
+  endfunction
+
+  // Queue a read; memory beats get a random value on first use
+  function automatic void queue_read(int client, addr_t addr, int beats);
+    request_t request;
+    for (int beat = 0; beat < beats; beat++) begin
+      addr_t beat_addr;
+      beat_addr = addr + addr_t'(beat * BEAT_BYTES);
+      if (!u_mem.has_beat(beat_addr)) begin
+        u_mem.write_beat(beat_addr, random_beat());
+      end
+    end
+    request.addr = addr;
+    request.beats = beats;
+    rd_req_q[client].push_back(request);
+  endfunction
+
+  // Queue a write with random data and strobes; the shadow holds the result
+  function automatic void queue_write(int client, addr_t addr, int beats);
+    request_t request;
+    for (int beat = 0; beat < beats; beat++) begin
+      addr_t    beat_addr;
+      wr_beat_t entry;
+      data_t    merged;
+      beat_addr = addr + addr_t'(beat * BEAT_BYTES);
+      entry.data = random_beat();
+      entry.strb = chance(50) ? '1 : STRB_W'($urandom());
+      merged = shadow.exists(beat_addr) ? shadow[beat_addr] : u_mem.read_beat(beat_addr);
+      for (int byte_index = 0; byte_index < STRB_W; byte_index++) begin
+        if (entry.strb[byte_index]) begin
+          merged[byte_index*8 +: 8] = entry.data[byte_index*8 +: 8];
+        end
+      end
+      shadow[beat_addr] = merged;
+      wr_beat_q[client].push_back(entry);
+    end
+    request.addr = addr;
+    request.beats = beats;
+    wr_req_q[client].push_back(request);
+  endfunction
+
+  function automatic void drop_read_state();
+    for (int client = 0; client < NUM_RD; client++) begin
+      rd_req_q[client].delete();
+      rd_expect_q[client].delete();
+      ar_expect_q[client].delete();
+    end
+  endfunction
+
+  function automatic void drop_write_state();
+    for (int client = 0; client < NUM_WR; client++) begin
+      wr_req_q[client].delete();
+      wr_beat_q[client].delete();
+      wr_released[client] = 0;
+      aw_expect_q[client].delete();
+    end
+  endfunction
+
+  function automatic bit clients_done();
+    for (int client = 0; client < NUM_RD; client++) begin
+      if (rd_req_q[client].size() != 0 || rd_expect_q[client].size() != 0 || rd_req_valid[client]) begin
+        return 1'b0;
+      end
+    end
+    for (int client = 0; client < NUM_WR; client++) begin
+      if (wr_req_q[client].size() != 0 || wr_beat_q[client].size() != 0 || wr_req_valid[client]) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // Read clients
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_req_valid  <= '0;
+      rd_req_addr   <= '0;
+      rd_req_beats  <= '0;
+      rd_data_ready <= '0;
+    end else begin
+      for (int client = 0; client < NUM_RD; client++) begin
+        if (rd_req_valid[client] && rd_req_ready[client]) begin
+          request_t request;
+          request = rd_req_q[client].pop_front();
+          for (int beat = 0; beat < request.beats; beat++) begin
+            rd_beat_t entry;
+            entry.data = u_mem.read_beat(request.addr + addr_t'(beat * BEAT_BYTES));
+            entry.last = (beat == request.beats - 1);
+            rd_expect_q[client].push_back(entry);
+          end
+          split_request(request.addr, request.beats, ar_expect_q[client]);
+          rd_accepted_beats[client] += request.beats;
+        end
+
+        if (rd_data_valid[client] && rd_data_ready[client]) begin
+          if (rd_expect_q[client].size() == 0) begin
+            tb_fail($sformatf("read client %0d: unexpected beat %h", client, rd_data[client]));
+          end else begin
+            rd_beat_t expected;
+            expected = rd_expect_q[client].pop_front();
+            if (rd_data[client] !== expected.data || rd_data_last[client] !== expected.last) begin
+              tb_fail($sformatf("read client %0d: got %h last %0d, expected %h last %0d",
+                                client, rd_data[client], rd_data_last[client], expected.data,
+                                expected.last));
+            end
+          end
+          rd_delivered[client]++;
+        end
+
+        if (flush_request) begin
+          rd_req_valid[client]  <= 1'b0;
+          rd_data_ready[client] <= 1'b0;
+        end else begin
+          if (!(rd_req_valid[client] && !rd_req_ready[client])) begin
+            if (rd_req_q[client].size() > 0 && chance(req_pct)) begin
+              rd_req_valid[client] <= 1'b1;
+              rd_req_addr[client]  <= rd_req_q[client][0].addr;
+              rd_req_beats[client] <= BEATS_W'(rd_req_q[client][0].beats);
+            end else begin
+              rd_req_valid[client] <= 1'b0;
+            end
+          end
+          rd_data_ready[client] <= chance(rd_ready_pct);
+        end
+      end
+
+      // A flush drops what the clients hold, after this edge's handshakes
+      if (flush_request) begin
+        drop_read_state();
+      end
+    end
+  end
+
+  // Write clients: the request first, then its data beats
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_req_valid  <= '0;
+      wr_req_addr   <= '0;
+      wr_req_beats  <= '0;
+      wr_data_valid <= '0;
+      wr_data       <= '0;
+      wr_strb       <= '0;
+    end else begin
+      for (int client = 0; client < NUM_WR; client++) begin
+        if (wr_req_valid[client] && wr_req_ready[client]) begin
+          request_t request;
+          request = wr_req_q[client].pop_front();
+          wr_released[client] += request.beats;
+          wr_accepted_beats[client] += request.beats;
+          split_request(request.addr, request.beats, aw_expect_q[client]);
+        end
+
+        if (wr_data_valid[client] && wr_data_ready[client]) begin
+          void'(wr_beat_q[client].pop_front());
+          wr_released[client]--;
+        end
+
+        if (flush_request) begin
+          wr_req_valid[client]  <= 1'b0;
+          wr_data_valid[client] <= 1'b0;
+        end else begin
+          if (!(wr_req_valid[client] && !wr_req_ready[client])) begin
+            if (wr_req_q[client].size() > 0 && chance(req_pct)) begin
+              wr_req_valid[client] <= 1'b1;
+              wr_req_addr[client]  <= wr_req_q[client][0].addr;
+              wr_req_beats[client] <= BEATS_W'(wr_req_q[client][0].beats);
+            end else begin
+              wr_req_valid[client] <= 1'b0;
+            end
+          end
+
+          if (!(wr_data_valid[client] && !wr_data_ready[client])) begin
+            if (wr_released[client] > 0 && chance(wr_valid_pct)) begin
+              wr_data_valid[client] <= 1'b1;
+              wr_data[client]       <= wr_beat_q[client][0].data;
+              wr_strb[client]       <= wr_beat_q[client][0].strb;
+            end else begin
+              wr_data_valid[client] <= 1'b0;
+            end
+          end
+        end
+      end
+
+      if (flush_request) begin
+        drop_write_state();
+      end
+    end
+  end
+
+  // Job control pulses, each high for the one edge its request spans
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_flush       <= 1'b0;
+      dma_error_clear <= 1'b0;
+    end else begin
+      job_flush       <= flush_request;
+      dma_error_clear <= clear_request || clear_hold;
+    end
+  end
+
+  // Bus monitor
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle <= 0;
+      rd_open = 0;
+      ar_waiting <= 1'b0;
+      aw_waiting <= 1'b0;
+    end else begin
+      bit error_now;
+      cycle <= cycle + 1;
+
+      error_now = (axi_rvalid && axi_rready && axi_rresp[1])
+                  || (axi_bvalid && axi_bready && axi_bresp[1]);
+
+      // New bursts presented after an error response
+      if (late_check && error_cycle >= 0 && cycle > error_cycle) begin
+        if ((axi_arvalid && !ar_waiting) || (axi_awvalid && !aw_waiting)) begin
+          late_bursts++;
+          tb_fail($sformatf("new burst presented after the error response of cycle %0d",
+                            error_cycle));
+        end
+      end
+      ar_waiting <= axi_arvalid && !axi_arready;
+      aw_waiting <= axi_awvalid && !axi_awready;
+
+      if (axi_rvalid && axi_rready && !error_now && error_cycle < 0
+          && int'(axi_rid) < NUM_RD) begin
+        ok_before_error[axi_rid]++;
+      end
+      if (error_now && error_cycle < 0) begin
+        error_cycle = cycle;
+      end
+
+      // Outstanding reads and the bursts of every request
+      if (axi_arvalid && axi_arready) begin
+        rd_open++;
+        if (rd_open > rd_open_max) begin
+          rd_open_max = rd_open;
+        end
+        if (split_check) begin
+          if (ar_expect_q[axi_arid].size() == 0) begin
+            tb_fail($sformatf("AR id %0d addr %h len %0d not expected", axi_arid, axi_araddr,
+                              axi_arlen));
+          end else begin
+            burst_t expected;
+            expected = ar_expect_q[axi_arid].pop_front();
+            if (expected.addr != axi_araddr || expected.len != axi_arlen) begin
+              tb_fail($sformatf("AR id %0d addr %h len %0d, expected addr %h len %0d", axi_arid,
+                                axi_araddr, axi_arlen, expected.addr, expected.len));
+            end
+          end
+        end
+      end
+      if (axi_rvalid && axi_rready && axi_rlast) begin
+        rd_open--;
+      end
+      if (axi_rvalid && axi_rready && int'(axi_rid) < NUM_RD) begin
+        rd_arrived_beats[axi_rid]++;
+      end
+      if (axi_awvalid && axi_awready && int'(axi_awid) < NUM_WR) begin
+        aw_len_q[int'(axi_awid)].push_back(int'(axi_awlen) + 1);
+      end
+      if (axi_bvalid && axi_bready && int'(axi_bid) < NUM_WR
+          && aw_len_q[int'(axi_bid)].size() > 0) begin
+        wr_answered_beats[int'(axi_bid)] += aw_len_q[int'(axi_bid)].pop_front();
+      end
+      if (dma_error) begin
+        error_flag_seen = 1'b1;
+      end
+
+      if (axi_awvalid && axi_awready) begin
+        if (aw_count > w_bursts_done) begin
+          aw_overlap++;
+        end
+        aw_count++;
+        if (split_check) begin
+          if (int'(axi_awid) >= NUM_WR || aw_expect_q[int'(axi_awid)].size() == 0) begin
+            tb_fail($sformatf("AW id %0d addr %h len %0d not expected", axi_awid, axi_awaddr,
+                              axi_awlen));
+          end else begin
+            burst_t expected;
+            expected = aw_expect_q[int'(axi_awid)].pop_front();
+            if (expected.addr != axi_awaddr || expected.len != axi_awlen) begin
+              tb_fail($sformatf("AW id %0d addr %h len %0d, expected addr %h len %0d", axi_awid,
+                                axi_awaddr, axi_awlen, expected.addr, expected.len));
+            end
+          end
+        end
+      end
+      if (axi_wvalid && axi_wready && axi_wlast) begin
+        w_bursts_done++;
+      end
+    end
+  end
+
+  // Idle flags never rise while an accepted transfer is unfinished
+  always @(negedge clk) begin
+    if (rst_n && idle_check) begin
+      bit all_done;
+      all_done = 1'b1;
+      for (int client = 0; client < NUM_WR; client++) begin
+        if (wr_accepted_beats[client] != wr_answered_beats[client]) begin
+          all_done = 1'b0;
+          if (wr_idle[client]) begin
+            tb_fail($sformatf("write client %0d idle with %0d of %0d beats answered", client,
+                              wr_answered_beats[client], wr_accepted_beats[client]));
+          end
+        end
+      end
+      for (int client = 0; client < NUM_RD; client++) begin
+        if (rd_accepted_beats[client] != rd_arrived_beats[client]) begin
+          all_done = 1'b0;
+        end
+      end
+      if (dma_idle && !all_done) begin
+        tb_fail("block idle with accepted transfers unfinished");
+      end
+    end
+  end
+
+  // Round-robin: an eligible burst waits for fewer grants than there are clients
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int client = 0; client < NUM_RD; client++) begin
+        if (!dut.u_rd.eligible[client] || dut.u_rd.grant[client]) begin
+          rd_wait_grants[client] = 0;
+        end else if (dut.u_rd.grant_any) begin
+          rd_wait_grants[client]++;
+          if (rd_wait_grants[client] >= NUM_RD) begin
+            tb_fail($sformatf("read client %0d passed over %0d times", client,
+                              rd_wait_grants[client]));
+          end
+        end
+      end
+      for (int client = 0; client < NUM_WR; client++) begin
+        if (!dut.u_wr.eligible[client] || dut.u_wr.grant[client]) begin
+          wr_wait_grants[client] = 0;
+        end else if (dut.u_wr.grant_any) begin
+          wr_wait_grants[client]++;
+          if (wr_wait_grants[client] >= NUM_WR) begin
+            tb_fail($sformatf("write client %0d passed over %0d times", client,
+                              wr_wait_grants[client]));
+          end
+        end
+      end
+    end
+  end
+
+  function automatic void restart_idle_check();
+    for (int client = 0; client < NUM_RD; client++) begin
+      rd_accepted_beats[client] = 0;
+      rd_arrived_beats[client] = 0;
+      rd_wait_grants[client] = 0;
+    end
+    for (int client = 0; client < NUM_WR; client++) begin
+      wr_accepted_beats[client] = 0;
+      wr_answered_beats[client] = 0;
+      aw_len_q[client].delete();
+      wr_wait_grants[client] = 0;
+    end
+    idle_check = 1'b1;
+  endfunction
+
+  // Test steps
+  task automatic clock(int cycles);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  task automatic reset_dut(int cycles);
+    @(negedge clk);
+    idle_check = 1'b0;
+    rst_n = 1'b0;
+    drop_read_state();
+    drop_write_state();
+    flush_request = 1'b0;
+    clear_request = 1'b0;
+    clock(cycles);
+    @(negedge clk);
+    rst_n = 1'b1;
+    clock(2);
+  endtask
+
+  task automatic begin_test(string name);
+    test_name = name;
+    reset_dut(4);
+    u_mem.clear_errors();
+    u_mem.clear_counters();
+    u_mem.set_stalls(0, 0, 0, 0, 0);
+    u_mem.set_latency(2, 2, 1, 1);
+    u_mem.interleave = 1'b0;
+    u_mem.reorder = 1'b0;
+    shadow.delete();
+    req_pct = 100;
+    rd_ready_pct = 100;
+    wr_valid_pct = 100;
+    split_check = 1'b1;
+    rd_open_max = 0;
+    error_cycle = -1;
+    late_bursts = 0;
+    aw_count = 0;
+    w_bursts_done = 0;
+    aw_overlap = 0;
+    for (int client = 0; client < NUM_RD; client++) begin
+      ok_before_error[client] = 0;
+      rd_delivered[client] = 0;
+    end
+    clear_hold = 1'b0;
+    late_check = 1'b1;
+    error_flag_seen = 1'b0;
+    restart_idle_check();
+    tb_errors = 0;
+    failures_at_start = checker_failures();
+    test_start_cycle = cycle;
+  endtask
+
+  task automatic end_test();
+    int unsigned checker_count;
+    longint unsigned read_beats;
+    longint unsigned write_beats;
+    read_beats = 0;
+    write_beats = 0;
+    for (int id = 0; id < (1 << AXI_ID_W); id++) begin
+      read_beats += u_mem.rd_beats[id];
+      write_beats += u_mem.wr_beats[id];
+    end
+    checker_count = checker_failures() - failures_at_start;
+    if (tb_errors == 0 && checker_count == 0) begin
+      tests_passed++;
+      $display("PASS %s: %0d cycles, %0d read beats, %0d write beats", test_name,
+               cycle - test_start_cycle, read_beats, write_beats);
+    end else begin
+      tests_failed++;
+      $display("FAIL %s: %0d testbench errors, %0d checker failures", test_name, tb_errors,
+               checker_count);
+    end
+  endtask
+
+  // Waits for every client and the bus to finish, within a cycle budget
+  task automatic wait_quiet(int budget);
+    int waited;
+    waited = 0;
+    while (!(clients_done() && dma_idle && (&wr_idle) && u_mem.pending_reads() == 0
+             && u_mem.pending_writes() == 0)) begin
+      if (waited == budget) begin
+        tb_fail($sformatf("watchdog: not finished after %0d cycles", budget));
+        return;
+      end
+      @(posedge clk);
+      waited++;
+    end
+    @(negedge clk);
+
+    // Every promised FIFO entry has been given back
+    for (int client = 0; client < NUM_RD; client++) begin
+      if (dut.u_rd.room_q[client] != 32) begin
+        tb_fail($sformatf("read client %0d: %0d FIFO entries free when quiet, expected 32",
+                          client, dut.u_rd.room_q[client]));
+      end
+    end
+  endtask
+
+  task automatic wait_error(int budget);
+    int waited;
+    waited = 0;
+    while (!dma_error) begin
+      if (waited == budget) begin
+        tb_fail($sformatf("watchdog: no error after %0d cycles", budget));
+        return;
+      end
+      @(posedge clk);
+      waited++;
+    end
+  endtask
+
+  // Flush, then wait until the block is idle and the bus quiet
+  task automatic flush_and_drain(int budget);
+    int waited;
+    @(negedge clk);
+    idle_check = 1'b0;
+    flush_request = 1'b1;
+    @(negedge clk);
+    flush_request = 1'b0;
+    if (!job_flush) begin
+      tb_fail("flush pulse not driven");
+    end
+    waited = 0;
+    while (!(dma_idle && (&wr_idle) && u_mem.pending_reads() == 0
+             && u_mem.pending_writes() == 0)) begin
+      if (waited == budget) begin
+        tb_fail($sformatf("watchdog: no drain after %0d cycles", budget));
+        return;
+      end
+      @(negedge clk);
+      waited++;
+    end
+    clock(40);
+    @(negedge clk);
+    for (int client = 0; client < NUM_RD; client++) begin
+      if (rd_data_valid[client]) begin
+        tb_fail($sformatf("read client %0d still offers data after the flush", client));
+      end
+    end
+  endtask
+
+  task automatic clear_error();
+    @(negedge clk);
+    clear_request = 1'b1;
+    @(negedge clk);
+    clear_request = 1'b0;
+    clock(2);
+    @(negedge clk);
+    if (dma_error) begin
+      tb_fail("error flag still set after the clear");
+    end
+    error_cycle = -1;
+  endtask
+
+  function automatic void check_memory();
+    foreach (shadow[beat_addr]) begin
+      data_t seen;
+      seen = u_mem.read_beat(beat_addr);
+      if (seen !== shadow[beat_addr]) begin
+        tb_fail($sformatf("memory at %h is %h, expected %h", beat_addr, seen, shadow[beat_addr]));
+      end
+    end
+  endfunction
+
+  function automatic void check_splits_done();
+    for (int client = 0; client < NUM_RD; client++) begin
+      if (ar_expect_q[client].size() != 0) begin
+        tb_fail($sformatf("read client %0d: %0d bursts never issued", client,
+                          ar_expect_q[client].size()));
+      end
+    end
+    for (int client = 0; client < NUM_WR; client++) begin
+      if (aw_expect_q[client].size() != 0) begin
+        tb_fail($sformatf("write client %0d: %0d bursts never issued", client,
+                          aw_expect_q[client].size()));
+      end
+    end
+  endfunction
+
+  function automatic addr_t random_addr(addr_t base, int span_beats);
+    return base + addr_t'($urandom_range(span_beats - 1, 0) * BEAT_BYTES);
+  endfunction
+
+  // Mixed random traffic on every client
+  task automatic queue_mixed(int requests, int max_beats, bit reads, bit writes);
+    for (int index = 0; index < requests; index++) begin
+      if (reads) begin
+        for (int client = 0; client < NUM_RD; client++) begin
+          queue_read(client, random_addr(RD_REGION + addr_t'(client) * CLIENT_STRIDE, 8192),
+                     $urandom_range(max_beats, 1));
+        end
+      end
+      if (writes) begin
+        for (int client = 0; client < NUM_WR; client++) begin
+          queue_write(client, random_addr(WR_REGION + addr_t'(client) * CLIENT_STRIDE, 8192),
+                      $urandom_range(max_beats, 1));
+        end
+      end
+    end
+  endtask
+
+  // Tests
+  task automatic test_read_basic();
+    begin_test("read_basic");
+    queue_read(RD_DESC, RD_REGION, 4);
+    queue_read(RD_SIG, RD_REGION + CLIENT_STRIDE, 64);
+    queue_read(RD_SY, RD_REGION + 2 * CLIENT_STRIDE + 32'h30, 7);
+    queue_read(RD_SY, RD_REGION + 2 * CLIENT_STRIDE + 32'h400, 1);
+    wait_quiet(2000);
+    check_splits_done();
+    end_test();
+  endtask
+
+  task automatic test_read_outstanding();
+    int three_clients;
+    int one_client;
+    begin_test("read_outstanding");
+    u_mem.set_latency(60, 80, 1, 1);
+    for (int index = 0; index < 4; index++) begin
+      for (int client = 0; client < NUM_RD; client++) begin
+        queue_read(client, RD_REGION + addr_t'(client) * CLIENT_STRIDE + addr_t'(index * 1024), 64);
+      end
+    end
+    wait_quiet(20000);
+    three_clients = rd_open_max;
+    rd_open_max = 0;
+    for (int index = 0; index < 40; index++) begin
+      queue_read(RD_SIG, RD_REGION + CLIENT_STRIDE + addr_t'(index * 64), 4);
+    end
+    wait_quiet(20000);
+    one_client = rd_open_max;
+    $display("read_outstanding: at most %0d bursts outstanding with three clients of 64-beat requests, %0d with one client of 4-beat requests",
+             three_clients, one_client);
+    if (three_clients < 4 || one_client < 4) begin
+      tb_fail("fewer than four read bursts outstanding");
+    end
+    if (three_clients > int'(RD_OUTSTANDING_MAX) || one_client > int'(RD_OUTSTANDING_MAX)) begin
+      tb_fail("more read bursts outstanding than allowed");
+    end
+    check_splits_done();
+    end_test();
+  endtask
+
+  task automatic test_read_interleave();
+    begin_test("read_interleave");
+    u_mem.interleave = 1'b1;
+    u_mem.reorder = 1'b1;
+    u_mem.set_latency(1, 40, 1, 1);
+    u_mem.set_stalls(20, 20, 0, 0, 0);
+    rd_ready_pct = 70;
+    queue_mixed(30, 100, 1'b1, 1'b0);
+    wait_quiet(60000);
+    check_splits_done();
+    end_test();
+  endtask
+
+  // Clients that take data slowly: bursts wait for FIFO room, RREADY stays high
+  task automatic test_read_slow_consumer();
+    begin_test("read_slow_consumer");
+    u_mem.interleave = 1'b1;
+    u_mem.set_latency(1, 3, 1, 1);
+    rd_ready_pct = 8;
+    queue_mixed(4, 64, 1'b1, 1'b0);
+    wait_quiet(100000);
+    check_splits_done();
+    end_test();
+  endtask
+
+  // Start addresses walk across a 4 KB boundary, lengths 1 to 40 beats
+  task automatic test_read_4k_walk();
+    int request_count;
+    begin_test("read_4k_walk");
+    u_mem.interleave = 1'b1;
+    u_mem.reorder = 1'b1;
+    u_mem.set_latency(1, 12, 1, 1);
+    request_count = 0;
+    for (int offset = 0; offset <= int'(WALK_MAX_BEATS) + 1; offset++) begin
+      for (int beats = 1; beats <= int'(WALK_MAX_BEATS); beats++) begin
+        int client;
+        addr_t start;
+        client = request_count % NUM_RD;
+        start = RD_REGION + addr_t'(client) * CLIENT_STRIDE + 32'h1000
+                - addr_t'(offset * BEAT_BYTES);
+        queue_read(client, start, beats);
+        request_count++;
+      end
+    end
+    wait_quiet(400000);
+    check_splits_done();
+    $display("read_4k_walk: %0d requests", request_count);
+    end_test();
+  endtask
+
+  task automatic test_write_4k_walk();
+    int request_count;
+    begin_test("write_4k_walk");
+    u_mem.reorder = 1'b1;
+    u_mem.set_latency(1, 1, 1, 20);
+    request_count = 0;
+    for (int offset = 0; offset <= int'(WALK_MAX_BEATS) + 1; offset++) begin
+      for (int beats = 1; beats <= int'(WALK_MAX_BEATS); beats++) begin
+        int client;
+        addr_t start;
+        client = request_count % NUM_WR;
+        start = WR_REGION + addr_t'(client) * CLIENT_STRIDE + 32'h1000
+                - addr_t'(offset * BEAT_BYTES);
+        queue_write(client, start, beats);
+        request_count++;
+      end
+    end
+    wait_quiet(400000);
+    check_splits_done();
+    check_memory();
+    $display("write_4k_walk: %0d requests", request_count);
+    end_test();
+  endtask
+
+  task automatic test_write_basic();
+    begin_test("write_basic");
+    queue_write(WR_RESULT, WR_REGION, 1);
+    queue_write(WR_RESULT, WR_REGION + 32'h100, 48);
+    queue_write(WR_COMPLETION, WR_REGION + CLIENT_STRIDE, 1);
+    queue_write(WR_COMPLETION, WR_REGION + CLIENT_STRIDE + 32'hff0, 3);
+    wait_quiet(4000);
+    check_splits_done();
+    check_memory();
+    end_test();
+  endtask
+
+  task automatic test_backpressure();
+    begin_test("backpressure");
+    u_mem.interleave = 1'b1;
+    u_mem.reorder = 1'b1;
+    u_mem.set_latency(1, 30, 1, 30);
+    u_mem.set_stalls(40, 40, 40, 60, 40);
+    req_pct = 30;
+    rd_ready_pct = 40;
+    wr_valid_pct = 60;
+    queue_mixed(25, 70, 1'b1, 1'b1);
+    wait_quiet(200000);
+    check_splits_done();
+    check_memory();
+    $display("backpressure: %0d of %0d write addresses issued before the previous burst's data ended",
+             aw_overlap, aw_count);
+    if (aw_overlap == 0) begin
+      tb_fail("every write address waited for the data of the burst before it");
+    end
+    end_test();
+  endtask
+
+  task automatic test_read_error(int client);
+    begin_test($sformatf("read_error_client%0d", client));
+    split_check = 1'b0;
+    u_mem.interleave = 1'b1;
+    u_mem.reorder = 1'b1;
+    u_mem.set_latency(1, 20, 1, 10);
+    u_mem.set_stalls(10, 20, 10, 10, 10);
+    rd_ready_pct = 60;
+    u_mem.fail_read_burst(client, 5, (client == RD_SY) ? AXI_RESP_DECERR : AXI_RESP_SLVERR);
+    queue_mixed(12, 60, 1'b1, 1'b1);
+    wait_error(20000);
+    clock(300);
+    rd_ready_pct = 100;
+    clock(100);
+    for (int other = 0; other < NUM_RD; other++) begin
+      if (rd_delivered[other] != ok_before_error[other]) begin
+        tb_fail($sformatf("read client %0d: %0d beats delivered, %0d good beats arrived before the error",
+                          other, rd_delivered[other], ok_before_error[other]));
+      end
+    end
+    flush_and_drain(20000);
+    if (!dma_error) begin
+      tb_fail("error flag lost before the clear");
+    end
+    clear_error();
+    restart_idle_check();
+    u_mem.clear_errors();
+    shadow.delete();
+    queue_mixed(4, 40, 1'b1, 1'b1);
+    wait_quiet(60000);
+    check_memory();
+    end_test();
+  endtask
+
+  task automatic test_write_error(int client);
+    begin_test($sformatf("write_error_client%0d", client));
+    split_check = 1'b0;
+    u_mem.reorder = 1'b1;
+    u_mem.set_latency(1, 20, 1, 20);
+    u_mem.set_stalls(10, 10, 20, 20, 20);
+    u_mem.fail_write_burst(client, (client == WR_COMPLETION) ? 1 : 4, AXI_RESP_SLVERR);
+    queue_mixed(10, 50, 1'b1, 1'b1);
+    wait_error(20000);
+    clock(200);
+    flush_and_drain(20000);
+    if (!dma_error) begin
+      tb_fail("error flag lost before the clear");
+    end
+    clear_error();
+    restart_idle_check();
+    u_mem.clear_errors();
+    shadow.delete();
+    for (int other = 0; other < NUM_RD; other++) begin
+      rd_expect_q[other].delete();
+    end
+    queue_mixed(4, 40, 1'b1, 1'b1);
+    wait_quiet(60000);
+    check_memory();
+    end_test();
+  endtask
+
+  // Short requests on every client keep the arbiters granting nearly every
+  // cycle, so the error response is likely to meet a grant
+  task automatic test_error_busy(int variant);
+    begin_test($sformatf("error_busy_%0d", variant));
+    split_check = 1'b0;
+    u_mem.interleave = 1'b1;
+    u_mem.reorder = 1'b1;
+    u_mem.set_latency(1, 6, 1, 6);
+    if (variant % 2 == 0) begin
+      u_mem.fail_read_burst(variant % NUM_RD, 10 + variant, AXI_RESP_SLVERR);
+    end else begin
+      u_mem.fail_write_burst(variant % NUM_WR, 10 + variant, AXI_RESP_SLVERR);
+    end
+    queue_mixed(40, 3, 1'b1, 1'b1);
+    wait_error(20000);
+    clock(100);
+    flush_and_drain(20000);
+    clear_error();
+    restart_idle_check();
+    u_mem.clear_errors();
+    shadow.delete();
+    queue_mixed(4, 20, 1'b1, 1'b1);
+    wait_quiet(60000);
+    check_memory();
+    end_test();
+  endtask
+
+  // An error response in a cycle with the clear still sets the flag, and
+  // the rest of the failing burst is dropped although the flag is clear again
+  task automatic test_error_meets_clear();
+    int waited;
+    begin_test("error_meets_clear");
+    split_check = 1'b0;
+    late_check = 1'b0;
+    clear_hold = 1'b1;
+    u_mem.fail_read_burst(RD_SIG, 2, AXI_RESP_SLVERR);
+    queue_read(RD_SIG, RD_REGION + CLIENT_STRIDE, 48);
+    waited = 0;
+    while (!error_flag_seen && waited < 2000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!error_flag_seen) begin
+      tb_fail("error flag never rose while the clear was held");
+    end
+    clock(100);
+    clear_hold = 1'b0;
+    if (rd_delivered[RD_SIG] != 32 || ok_before_error[RD_SIG] != 32) begin
+      tb_fail($sformatf("%0d beats delivered and %0d good beats seen, expected 32 and 32",
+                        rd_delivered[RD_SIG], ok_before_error[RD_SIG]));
+    end
+    flush_and_drain(20000);
+    restart_idle_check();
+    queue_mixed(2, 40, 1'b1, 1'b1);
+    wait_quiet(60000);
+    end_test();
+  endtask
+
+  task automatic test_flush(string name, bit reads, bit writes, int delay);
+    begin_test(name);
+    split_check = 1'b0;
+    u_mem.interleave = 1'b1;
+    u_mem.reorder = 1'b1;
+    u_mem.set_latency(5, 40, 1, 30);
+    u_mem.set_stalls(20, 30, 20, 30, 20);
+    rd_ready_pct = 20;
+    wr_valid_pct = 70;
+    queue_mixed(12, 80, reads, writes);
+    clock(delay);
+    flush_and_drain(20000);
+    if (dma_error) begin
+      tb_fail("error flag set by a flush");
+    end
+    restart_idle_check();
+    shadow.delete();
+    rd_ready_pct = 80;
+    queue_mixed(4, 40, 1'b1, 1'b1);
+    wait_quiet(60000);
+    check_memory();
+    end_test();
+  endtask
+
+  task automatic test_reset_mid_traffic(int delay);
+    begin_test($sformatf("reset_mid_traffic_%0d", delay));
+    split_check = 1'b0;
+    u_mem.interleave = 1'b1;
+    u_mem.reorder = 1'b1;
+    u_mem.set_latency(1, 30, 1, 30);
+    u_mem.set_stalls(20, 20, 20, 20, 20);
+    rd_ready_pct = 50;
+    queue_mixed(10, 60, 1'b1, 1'b1);
+    clock(delay);
+    reset_dut(5);
+    if (dma_error || !dma_idle || !(&wr_idle)) begin
+      tb_fail("block not idle and clean after reset");
+    end
+    restart_idle_check();
+    shadow.delete();
+    split_check = 1'b1;
+    queue_mixed(4, 40, 1'b1, 1'b1);
+    wait_quiet(60000);
+    check_splits_done();
+    check_memory();
+    end_test();
+  endtask
+
+  initial begin
+    tests_passed = 0;
+    tests_failed = 0;
+    flush_request = 1'b0;
+    clear_request = 1'b0;
+    error_cycle = -1;
+    test_name = "reset";
+
+    test_read_basic();
+    test_write_basic();
+    test_read_outstanding();
+    test_read_interleave();
+    test_read_slow_consumer();
+    test_read_4k_walk();
+    test_write_4k_walk();
+    test_backpressure();
+    for (int client = 0; client < NUM_RD; client++) begin
+      test_read_error(client);
+    end
+    for (int client = 0; client < NUM_WR; client++) begin
+      test_write_error(client);
+    end
+    for (int variant = 0; variant < 6; variant++) begin
+      test_error_busy(variant);
+    end
+    test_error_meets_clear();
+    test_flush("flush_reads", 1'b1, 1'b0, 150);
+    test_flush("flush_writes", 1'b0, 1'b1, 150);
+    test_flush("flush_mixed_early", 1'b1, 1'b1, 20);
+    test_flush("flush_mixed_late", 1'b1, 1'b1, 600);
+    test_reset_mid_traffic(37);
+    test_reset_mid_traffic(400);
+
+    if (tests_failed != 0) begin
+      $error("%0d DMA unit tests failed", tests_failed);
+    end
+    $display("%0d passed, %0d failed", tests_passed, tests_failed);
+    $finish;
+  end
+
+endmodule
+
+bind dmn_fifo dmn_fifo_checker #(
+  .DEPTH (DEPTH),
+  .WIDTH (WIDTH)
+) u_fifo_checker (
+  .clk   (clk),
+  .rst_n (rst_n),
+  .push  (push),
+  .full  (full),
+  .pop   (pop),
+  .empty (empty),
+  .count (count)
+);

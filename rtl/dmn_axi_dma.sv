@@ -1,0 +1,180 @@
+// AXI4 master shared by the read and write clients. The read and write
+// engines work independently. This level holds the sticky bus error, which
+// stops new bursts on both engines from the cycle an error response is
+// seen, and drives the fixed burst attributes.
+module dmn_axi_dma
+  import dmn_pkg::*;
+(
+  input  logic                           clk,
+  input  logic                           rst_n,
+
+  // Read clients
+  input  logic [NUM_RD-1:0]              rd_req_valid,
+  output logic [NUM_RD-1:0]              rd_req_ready,
+  input  logic [NUM_RD-1:0][ADDR_W-1:0]  rd_req_addr,
+  input  logic [NUM_RD-1:0][BEATS_W-1:0] rd_req_beats,
+  output logic [NUM_RD-1:0]              rd_data_valid,
+  input  logic [NUM_RD-1:0]              rd_data_ready,
+  output logic [NUM_RD-1:0][DATA_W-1:0]  rd_data,
+  output logic [NUM_RD-1:0]              rd_data_last,
+
+  // Write clients
+  input  logic [NUM_WR-1:0]              wr_req_valid,
+  output logic [NUM_WR-1:0]              wr_req_ready,
+  input  logic [NUM_WR-1:0][ADDR_W-1:0]  wr_req_addr,
+  input  logic [NUM_WR-1:0][BEATS_W-1:0] wr_req_beats,
+  input  logic [NUM_WR-1:0]              wr_data_valid,
+  output logic [NUM_WR-1:0]              wr_data_ready,
+  input  logic [NUM_WR-1:0][DATA_W-1:0]  wr_data,
+  input  logic [NUM_WR-1:0][STRB_W-1:0]  wr_strb,
+  output logic [NUM_WR-1:0]              wr_idle,
+
+  // Job control
+  input  logic                           job_flush,
+  input  logic                           dma_error_clear,
+  output logic                           dma_error,
+  output logic                           dma_idle,
+
+  // AXI4 master
+  output logic [AXI_ID_W-1:0]            axi_awid,
+  output logic [ADDR_W-1:0]              axi_awaddr,
+  output logic [7:0]                     axi_awlen,
+  output logic [2:0]                     axi_awsize,
+  output logic [1:0]                     axi_awburst,
+  output logic [3:0]                     axi_awcache,
+  output logic [2:0]                     axi_awprot,
+  output logic                           axi_awvalid,
+  input  logic                           axi_awready,
+  output logic [DATA_W-1:0]              axi_wdata,
+  output logic [STRB_W-1:0]              axi_wstrb,
+  output logic                           axi_wlast,
+  output logic                           axi_wvalid,
+  input  logic                           axi_wready,
+  input  logic [AXI_ID_W-1:0]            axi_bid,
+  input  logic [1:0]                     axi_bresp,
+  input  logic                           axi_bvalid,
+  output logic                           axi_bready,
+  output logic [AXI_ID_W-1:0]            axi_arid,
+  output logic [ADDR_W-1:0]              axi_araddr,
+  output logic [7:0]                     axi_arlen,
+  output logic [2:0]                     axi_arsize,
+  output logic [1:0]                     axi_arburst,
+  output logic [3:0]                     axi_arcache,
+  output logic [2:0]                     axi_arprot,
+  output logic                           axi_arvalid,
+  input  logic                           axi_arready,
+  input  logic [AXI_ID_W-1:0]            axi_rid,
+  input  logic [DATA_W-1:0]              axi_rdata,
+  input  logic [1:0]                     axi_rresp,
+  input  logic                           axi_rlast,
+  input  logic                           axi_rvalid,
+  output logic                           axi_rready
+);
+
+  localparam int unsigned RD_OUTSTANDING_MAX = 8;
+  localparam int unsigned WR_OUTSTANDING_MAX = 8;
+  localparam int unsigned RX_DEPTH = 32;
+  localparam logic [2:0] AXI_SIZE_BEAT = 3'($clog2(BEAT_BYTES));
+  localparam logic [1:0] AXI_BURST_INCR = 2'b01;
+  localparam logic [3:0] AXI_CACHE_MODIFIABLE = 4'b0011;
+
+  logic bus_error_now;
+  logic dma_error_q;
+  logic dma_issue_block;
+  logic rd_dma_idle;
+  logic wr_dma_idle;
+
+  // Sticky bus error; EXOKAY counts as good
+  assign bus_error_now = (axi_rvalid && axi_rready
+                          && (axi_rresp inside {AXI_RESP_SLVERR, AXI_RESP_DECERR}))
+                         || (axi_bvalid && axi_bready
+                             && (axi_bresp inside {AXI_RESP_SLVERR, AXI_RESP_DECERR}));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dma_error_q <= 1'b0;
+    end else begin
+      dma_error_q <= bus_error_now || (dma_error_q && !dma_error_clear);
+    end
+  end
+
+  assign dma_error = dma_error_q;
+
+  // No burst is granted in the cycle of an error response or a flush
+  assign dma_issue_block = dma_error_q || bus_error_now || job_flush;
+
+  dmn_axi_dma_rd #(
+    .OUTSTANDING_MAX (RD_OUTSTANDING_MAX),
+    .RX_DEPTH        (RX_DEPTH)
+  ) u_rd (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .rd_req_valid       (rd_req_valid),
+    .rd_req_ready       (rd_req_ready),
+    .rd_req_addr        (rd_req_addr),
+    .rd_req_beats       (rd_req_beats),
+    .rd_data_valid      (rd_data_valid),
+    .rd_data_ready      (rd_data_ready),
+    .rd_data            (rd_data),
+    .rd_data_last       (rd_data_last),
+    .job_flush          (job_flush),
+    .dma_rd_issue_block (dma_issue_block),
+    .dma_rd_bus_error   (dma_error_q),
+    .rd_dma_idle        (rd_dma_idle),
+    .axi_arid           (axi_arid),
+    .axi_araddr         (axi_araddr),
+    .axi_arlen          (axi_arlen),
+    .axi_arvalid        (axi_arvalid),
+    .axi_arready        (axi_arready),
+    .axi_rid            (axi_rid),
+    .axi_rdata          (axi_rdata),
+    .axi_rlast          (axi_rlast),
+    .axi_rvalid         (axi_rvalid),
+    .axi_rready         (axi_rready)
+  );
+
+  dmn_axi_dma_wr #(
+    .OUTSTANDING_MAX (WR_OUTSTANDING_MAX)
+  ) u_wr (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .wr_req_valid       (wr_req_valid),
+    .wr_req_ready       (wr_req_ready),
+    .wr_req_addr        (wr_req_addr),
+    .wr_req_beats       (wr_req_beats),
+    .wr_data_valid      (wr_data_valid),
+    .wr_data_ready      (wr_data_ready),
+    .wr_data            (wr_data),
+    .wr_strb            (wr_strb),
+    .wr_idle            (wr_idle),
+    .job_flush          (job_flush),
+    .dma_wr_issue_block (dma_issue_block),
+    .wr_dma_idle        (wr_dma_idle),
+    .axi_awid           (axi_awid),
+    .axi_awaddr         (axi_awaddr),
+    .axi_awlen          (axi_awlen),
+    .axi_awvalid        (axi_awvalid),
+    .axi_awready        (axi_awready),
+    .axi_wdata          (axi_wdata),
+    .axi_wstrb          (axi_wstrb),
+    .axi_wlast          (axi_wlast),
+    .axi_wvalid         (axi_wvalid),
+    .axi_wready         (axi_wready),
+    .axi_bid            (axi_bid),
+    .axi_bvalid         (axi_bvalid),
+    .axi_bready         (axi_bready)
+  );
+
+  assign dma_idle = rd_dma_idle && wr_dma_idle;
+
+  // Fixed burst attributes
+  assign axi_arsize  = AXI_SIZE_BEAT;
+  assign axi_arburst = AXI_BURST_INCR;
+  assign axi_arcache = AXI_CACHE_MODIFIABLE;
+  assign axi_arprot  = 3'b000;
+  assign axi_awsize  = AXI_SIZE_BEAT;
+  assign axi_awburst = AXI_BURST_INCR;
+  assign axi_awcache = AXI_CACHE_MODIFIABLE;
+  assign axi_awprot  = 3'b000;
+
+endmodule

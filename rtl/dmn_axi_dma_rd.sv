@@ -1,0 +1,399 @@
+// Read engine of the AXI4 master. Each client's request is cut into bursts
+// of at most BURST_MAX beats that stay inside a 4 KB page, and a round-robin
+// arbiter sends one burst a cycle to the AR register once the client's
+// receive FIFO has room for the whole burst. Read data is registered once,
+// then pushed into the FIFO of its ID, so RREADY never drops.
+module dmn_axi_dma_rd
+  import dmn_pkg::*;
+#(
+  parameter int unsigned OUTSTANDING_MAX = 8,
+  parameter int unsigned RX_DEPTH = 32
+) (
+  input  logic                           clk,
+  input  logic                           rst_n,
+
+  // Clients
+  input  logic [NUM_RD-1:0]              rd_req_valid,
+  output logic [NUM_RD-1:0]              rd_req_ready,
+  input  logic [NUM_RD-1:0][ADDR_W-1:0]  rd_req_addr,
+  input  logic [NUM_RD-1:0][BEATS_W-1:0] rd_req_beats,
+  output logic [NUM_RD-1:0]              rd_data_valid,
+  input  logic [NUM_RD-1:0]              rd_data_ready,
+  output logic [NUM_RD-1:0][DATA_W-1:0]  rd_data,
+  output logic [NUM_RD-1:0]              rd_data_last,
+
+  // Job control
+  input  logic                           job_flush,
+  input  logic                           dma_rd_issue_block,
+  input  logic                           dma_rd_bus_error,
+  output logic                           rd_dma_idle,
+
+  // AXI4 read channels
+  output logic [AXI_ID_W-1:0]            axi_arid,
+  output logic [ADDR_W-1:0]              axi_araddr,
+  output logic [7:0]                     axi_arlen,
+  output logic                           axi_arvalid,
+  input  logic                           axi_arready,
+  input  logic [AXI_ID_W-1:0]            axi_rid,
+  input  logic [DATA_W-1:0]              axi_rdata,
+  input  logic                           axi_rlast,
+  input  logic                           axi_rvalid,
+  output logic                           axi_rready
+);
+
+  localparam int unsigned LEN_W = $clog2(BURST_MAX);
+  localparam int unsigned CUT_W = LEN_W + 1;
+  localparam int unsigned PAGE_BEATS_W = 12 - $clog2(BEAT_BYTES) + 1;
+  localparam int unsigned RX_COUNT_W = $clog2(RX_DEPTH + 1);
+  localparam int unsigned OUT_COUNT_W = $clog2(OUTSTANDING_MAX + 1);
+  localparam int unsigned CLIENT_W = $clog2(NUM_RD);
+
+  typedef struct packed {
+    logic [ADDR_W-1:0] addr;
+    logic [LEN_W-1:0]  len;
+    logic              last;
+  } burst_t;
+
+  typedef struct packed {
+    logic [AXI_ID_W-1:0] id;
+    logic                last;
+  } beat_tag_t;
+
+  // Per-client state
+  logic [NUM_RD-1:0]                   req_active_q;
+  logic [NUM_RD-1:0][ADDR_W-1:0]       req_addr_q;
+  logic [NUM_RD-1:0][BEATS_W-1:0]      req_beats_q;
+  logic [NUM_RD-1:0][1:0]              burst_count_q;
+  burst_t [NUM_RD-1:0]                 burst_q;
+  burst_t [NUM_RD-1:0]                 burst_next_q;
+  logic [NUM_RD-1:0]                   burst_valid;
+  logic [NUM_RD-1:0][RX_COUNT_W-1:0]   room_q;
+  logic [NUM_RD-1:0][OUT_COUNT_W-1:0]  discard_q;
+  logic [NUM_RD-1:0]                   drain_q;
+
+  logic [NUM_RD-1:0]                   req_fire;
+  logic [NUM_RD-1:0]                   burst_push;
+  logic [NUM_RD-1:0]                   eligible;
+  logic [NUM_RD-1:0]                   grant;
+
+  logic [NUM_RD-1:0]                   rx_push;
+  logic [NUM_RD-1:0]                   rx_pop;
+  logic [NUM_RD-1:0]                   rx_empty;
+  logic [NUM_RD-1:0]                   track_pop;
+  logic [NUM_RD-1:0]                   track_last;
+  logic [NUM_RD-1:0][OUT_COUNT_W-1:0]  track_count;
+  logic [NUM_RD-1:0]                   beat_hit;
+
+  // Arbiter and AR register
+  logic [CLIENT_W-1:0]                 rr_last_q;
+  logic [CLIENT_W-1:0]                 grant_index;
+  logic [NUM_RD-1:0]                   grant_pick;
+  burst_t                              grant_burst;
+  logic                                grant_any;
+  logic                                ar_free;
+  logic [OUT_COUNT_W-1:0]              outstanding_q;
+  logic                                ar_valid_q;
+  logic [AXI_ID_W-1:0]                 ar_id_q;
+  logic [ADDR_W-1:0]                   ar_addr_q;
+  logic [LEN_W-1:0]                    ar_len_q;
+
+  // Read data stage
+  logic                                rready_q;
+  logic                                r_fire;
+  logic                                r_valid_s1_q;
+  beat_tag_t                           r_tag_s1_q;
+  logic [DATA_W-1:0]                   r_data_s1_q;
+  logic                                r_done_s1;
+
+  // Burst cutting and client handshakes
+  for (genvar client = 0; client < NUM_RD; client++) begin : g_client
+
+    logic [PAGE_BEATS_W-1:0] page_left;
+    logic [CUT_W-1:0]        cut;
+    burst_t                  burst_new;
+
+    assign rd_req_ready[client] = !req_active_q[client] && !drain_q[client];
+    assign req_fire[client] = rd_req_valid[client] && rd_req_ready[client];
+
+    // Beats to the next 4 KB boundary, 1 to 256
+    assign page_left = PAGE_BEATS_W'(1 << (PAGE_BEATS_W - 1))
+                       - PAGE_BEATS_W'(req_addr_q[client][11:$clog2(BEAT_BYTES)]);
+
+    always_comb begin
+      cut = CUT_W'(BURST_MAX);
+      if (req_beats_q[client] < BEATS_W'(BURST_MAX)) begin
+        cut = CUT_W'(req_beats_q[client]);
+      end
+      if (page_left < PAGE_BEATS_W'(cut)) begin
+        cut = CUT_W'(page_left);
+      end
+    end
+
+    assign burst_new.addr = req_addr_q[client];
+    assign burst_new.len  = LEN_W'(cut - 1'b1);
+    assign burst_new.last = (req_beats_q[client] == BEATS_W'(cut));
+
+    // Two cut bursts wait per client, so that cutting never waits on a grant
+    assign burst_push[client] = req_active_q[client] && (burst_count_q[client] != 2'd2);
+    assign burst_valid[client] = (burst_count_q[client] != '0);
+
+    // Free FIFO entries not yet promised to a granted burst
+    assign eligible[client] = burst_valid[client]
+                              && (room_q[client] > RX_COUNT_W'(burst_q[client].len));
+
+    // The request registers take no flush: a flush only clears the valid bits
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        req_addr_q[client]  <= '0;
+        req_beats_q[client] <= '0;
+      end else if (burst_push[client]) begin
+        req_addr_q[client]  <= req_addr_q[client] + (ADDR_W'(cut) << $clog2(BEAT_BYTES));
+        req_beats_q[client] <= req_beats_q[client] - BEATS_W'(cut);
+      end else if (req_fire[client]) begin
+        req_addr_q[client]  <= rd_req_addr[client];
+        req_beats_q[client] <= rd_req_beats[client];
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        req_active_q[client]  <= 1'b0;
+        burst_count_q[client] <= '0;
+        burst_q[client]       <= '0;
+        burst_next_q[client]  <= '0;
+      end else if (job_flush) begin
+        req_active_q[client]  <= 1'b0;
+        burst_count_q[client] <= '0;
+      end else begin
+        if (burst_push[client]) begin
+          req_active_q[client] <= (req_beats_q[client] != BEATS_W'(cut));
+        end else if (req_fire[client]) begin
+          req_active_q[client] <= (rd_req_beats[client] != '0);
+        end
+
+        // Head moves up on a grant; the second slot takes every new burst
+        if (grant[client] || burst_count_q[client] == '0) begin
+          burst_q[client] <= (burst_count_q[client] == 2'd2) ? burst_next_q[client] : burst_new;
+        end
+        if (burst_push[client]) begin
+          burst_next_q[client] <= burst_new;
+        end
+        if (burst_push[client] != grant[client]) begin
+          burst_count_q[client] <= burst_push[client] ? burst_count_q[client] + 1'b1
+                                                      : burst_count_q[client] - 1'b1;
+        end
+      end
+    end
+
+  end : g_client
+
+  // Round-robin pick, starting after the last client served
+  assign ar_free = !ar_valid_q || axi_arready;
+
+  always_comb begin
+    logic found_after;
+    logic found_first;
+    logic [NUM_RD-1:0] pick_after;
+    logic [NUM_RD-1:0] pick_first;
+    found_after = 1'b0;
+    found_first = 1'b0;
+    pick_after = '0;
+    pick_first = '0;
+    for (int client = 0; client < NUM_RD; client++) begin
+      if (eligible[client] && !found_after && (CLIENT_W'(client) > rr_last_q)) begin
+        found_after = 1'b1;
+        pick_after[client] = 1'b1;
+      end
+      if (eligible[client] && !found_first) begin
+        found_first = 1'b1;
+        pick_first[client] = 1'b1;
+      end
+    end
+    grant_pick = found_after ? pick_after : pick_first;
+    grant_any = found_first && ar_free && !dma_rd_issue_block
+                && (outstanding_q < OUT_COUNT_W'(OUTSTANDING_MAX));
+    grant = grant_any ? grant_pick : '0;
+  end
+
+  // Selected burst, as an AND-OR of the clients
+  always_comb begin
+    grant_index = '0;
+    grant_burst = '0;
+    for (int client = 0; client < NUM_RD; client++) begin
+      if (grant_pick[client]) begin
+        grant_index = grant_index | CLIENT_W'(client);
+        grant_burst = grant_burst | burst_q[client];
+      end
+    end
+  end
+
+  // AR register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rr_last_q  <= '0;
+      ar_valid_q <= 1'b0;
+      ar_id_q    <= '0;
+      ar_addr_q  <= '0;
+      ar_len_q   <= '0;
+    end else begin
+      if (grant_any) begin
+        rr_last_q  <= grant_index;
+        ar_valid_q <= 1'b1;
+        ar_id_q    <= AXI_ID_W'(grant_index);
+        ar_addr_q  <= grant_burst.addr;
+        ar_len_q   <= grant_burst.len;
+      end else if (axi_arready) begin
+        ar_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign axi_arvalid = ar_valid_q;
+  assign axi_arid    = ar_id_q;
+  assign axi_araddr  = ar_addr_q;
+  assign axi_arlen   = 8'(ar_len_q);
+
+  // Read data, registered before it is steered
+  assign axi_rready = rready_q;
+  assign r_fire = axi_rvalid && rready_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rready_q     <= 1'b0;
+      r_valid_s1_q <= 1'b0;
+      r_tag_s1_q   <= '0;
+    end else begin
+      rready_q     <= 1'b1;
+      r_valid_s1_q <= r_fire;
+      if (r_fire) begin
+        r_tag_s1_q.id   <= axi_rid;
+        r_tag_s1_q.last <= axi_rlast;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_fire) begin
+      r_data_s1_q <= axi_rdata;
+    end
+  end
+
+  assign r_done_s1 = r_valid_s1_q && r_tag_s1_q.last
+                     && (r_tag_s1_q.id < AXI_ID_W'(NUM_RD));
+
+  // Outstanding bursts
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding_q <= '0;
+    end else if (grant_any != r_done_s1) begin
+      outstanding_q <= grant_any ? outstanding_q + 1'b1 : outstanding_q - 1'b1;
+    end
+  end
+
+  // Receive side of each client
+  for (genvar client = 0; client < NUM_RD; client++) begin : g_receive
+
+    logic                   rx_last_push;
+    logic                   track_full_unused;
+    logic                   track_empty_unused;
+    logic                   rx_full_unused;
+    logic [RX_COUNT_W-1:0]  rx_count_unused;
+    logic                   last_full_unused;
+    logic                   last_empty_unused;
+    logic [RX_COUNT_W-1:0]  last_count_unused;
+
+    assign beat_hit[client] = r_valid_s1_q && (r_tag_s1_q.id == AXI_ID_W'(client));
+    assign track_pop[client] = beat_hit[client] && r_tag_s1_q.last;
+
+    // Beats are kept only until the first error or a flush. An error beat
+    // needs no test of its own, because the error flag is set from the bus
+    // in the cycle the beat arrives, one cycle before it reaches this stage.
+    assign rx_push[client] = beat_hit[client] && !dma_rd_bus_error
+                             && !job_flush && (discard_q[client] == '0);
+    assign rx_last_push = r_tag_s1_q.last && track_last[client];
+    assign rx_pop[client] = (drain_q[client] && !rx_empty[client])
+                            || (rd_data_valid[client] && rd_data_ready[client]);
+    assign rd_data_valid[client] = !rx_empty[client] && !drain_q[client];
+
+    // One entry per granted burst: set on the last burst of a request
+    dmn_fifo #(
+      .DEPTH (OUTSTANDING_MAX),
+      .WIDTH (1)
+    ) u_track_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (grant[client]),
+      .push_data (burst_q[client].last),
+      .full      (track_full_unused),
+      .pop       (track_pop[client]),
+      .pop_data  (track_last[client]),
+      .empty     (track_empty_unused),
+      .count     (track_count[client])
+    );
+
+    dmn_fifo #(
+      .DEPTH (RX_DEPTH),
+      .WIDTH (DATA_W)
+    ) u_rx_data_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (rx_push[client]),
+      .push_data (r_data_s1_q),
+      .full      (rx_full_unused),
+      .pop       (rx_pop[client]),
+      .pop_data  (rd_data[client]),
+      .empty     (rx_empty[client]),
+      .count     (rx_count_unused)
+    );
+
+    // Kept apart from the data so that each FIFO stays within the flop limit
+    dmn_fifo #(
+      .DEPTH (RX_DEPTH),
+      .WIDTH (1)
+    ) u_rx_last_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (rx_push[client]),
+      .push_data (rx_last_push),
+      .full      (last_full_unused),
+      .pop       (rx_pop[client]),
+      .pop_data  (rd_data_last[client]),
+      .empty     (last_empty_unused),
+      .count     (last_count_unused)
+    );
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        room_q[client]     <= RX_COUNT_W'(RX_DEPTH);
+        discard_q[client]  <= '0;
+        drain_q[client]    <= 1'b0;
+      end else begin
+        // Space is taken at the grant and given back as beats leave the
+        // FIFO or are dropped on arrival
+        room_q[client] <= room_q[client]
+                          - (grant[client] ? RX_COUNT_W'(burst_q[client].len) + 1'b1 : '0)
+                          + RX_COUNT_W'(rx_pop[client])
+                          + RX_COUNT_W'(beat_hit[client] && !rx_push[client]);
+
+        // Data of every burst still outstanding at a flush is dropped
+        if (job_flush) begin
+          discard_q[client] <= track_count[client] - OUT_COUNT_W'(track_pop[client]);
+        end else if (track_pop[client] && discard_q[client] != '0) begin
+          discard_q[client] <= discard_q[client] - 1'b1;
+        end
+
+        // Buffered beats are popped unseen, one a cycle, after a flush
+        if (job_flush) begin
+          drain_q[client] <= 1'b1;
+        end else if (rx_empty[client]) begin
+          drain_q[client] <= 1'b0;
+        end
+      end
+    end
+
+  end : g_receive
+
+  assign rd_dma_idle = !(|req_active_q) && !(|burst_valid) && !(|drain_q)
+                       && (outstanding_q == '0);
+
+endmodule

@@ -1,0 +1,25 @@
+# Commands of the simulator of record and of synthesis, for the Makefile
+
+# Simulator of record. It compiles and runs in one call, so there is no
+# separate compile step; the compiled image is kept in the build's folder.
+# The test runner fills in the fields in braces.
+DMN_SIM_COMPILE :=
+DMN_SIM_RUN := poppy sim --cache {build}/cache -f {filelist} --top {top} --seed {seed} {plusargs}
+DMN_SIM_RANDOM_INIT := --two-state=random:{seed} --two-state-module {top}
+export DMN_SIM_COMPILE DMN_SIM_RUN DMN_SIM_RANDOM_INIT
+
+# $(call DMN_SIM,file list,top,seed,plusargs,cache folder)
+DMN_SIM = poppy sim --cache $(5) -f $(1) --top $(2) --seed $(3) $(4)
+
+# Elaboration as synthesis reads the design; refuses latches, combinational
+# loops, undriven and multiply driven nets
+DMN_MACROS := fakeram7_64x256 fakeram7_256x256 fakeram7_2048x39 fakeregfile_64x64
+DMN_BLACKBOXES := $(DMN_MACROS)
+
+# $(call ELAB_CMD,top,file list,defines)
+ELAB_CMD = gatesyn lint --top $(1) --rules chip --no-latches \
+  $(addprefix --blackbox ,$(DMN_BLACKBOXES)) $(3) -f $(2)
+
+# Slow-corner synthesis with the macros' Liberty views
+# $(call SYNTH_CMD,top,file list,constraints,result folder)
+SYNTH_CMD = gatesyn tools/synth.tcl $(1) $(2) $(3) $(4)

@@ -105,7 +105,11 @@ module dmn_core
   logic         sig_ctrl_load_done;
   logic         engine_ctrl_done;
   engine_stats_t engine_ctrl_stats;
+  // Idle detection of the power controller will take the engine's busy
+  // flag; until then it is only observed by the testbench.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic         engine_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic         writer_ctrl_results_done;
   logic [COUNT_W-1:0] writer_ctrl_active_count;
   logic [COUNT_W-1:0] writer_ctrl_list_count;

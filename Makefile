@@ -1,0 +1,116 @@
+# Lint, tests, elaboration and synthesis of Dominica-AUD
+
+SHELL := /bin/bash
+.SHELLFLAGS := -o pipefail -c
+
+TOP := dmn_top_covariance
+TOP_LIST := rtl/$(TOP).f
+DEFINES_full :=
+DEFINES_small := +define+DMN_SMALL
+BUILD := build
+UNIT_TIMEOUT := 1800
+
+include tools/flow.mk
+
+LINT_WAIVERS := rtl/lint_waivers.vlt
+BUILDS := full small
+LINT_VERILATOR := $(addprefix lint-verilator-,$(BUILDS))
+LINT_SLANG := $(addprefix lint-slang-,$(BUILDS))
+ELAB := $(addprefix elab-,$(BUILDS))
+
+# Unit testbench runs: name | bench | build | vector generator | plusargs.
+# {out} stands for the run's own folder under build/unit.
+define UNIT_RUNS
+scalar_full     | tb_scalar   | full  | dv/unit/scalar_vectors.py {out}                    | +vectors={out}/scalar_vectors_full.txt
+scalar_small    | tb_scalar   | small | dv/unit/scalar_vectors.py {out} --small            | +vectors={out}/scalar_vectors_small.txt
+datapath_16_16  | tb_datapath | small | dv/unit/datapath_vectors.py --lanes 16 --rows 16 --out {out}   | +vectors={out}
+datapath_16_12  | tb_datapath | small | dv/unit/datapath_vectors.py --lanes 16 --rows 12 --out {out}   | +vectors={out}
+datapath_128_32 | tb_datapath | full  | dv/unit/datapath_vectors.py --lanes 128 --rows 32 --out {out}  | +vectors={out}
+datapath_128_65 | tb_datapath | full  | dv/unit/datapath_vectors.py --lanes 128 --rows 65 --out {out}  | +vectors={out}
+datapath_128_100| tb_datapath | full  | dv/unit/datapath_vectors.py --lanes 128 --rows 100 --out {out} | +vectors={out}
+datapath_128_128| tb_datapath | full  | dv/unit/datapath_vectors.py --lanes 128 --rows 128 --out {out} | +vectors={out}
+axi_dma         | tb_axi_dma  | full  |                                                    |
+endef
+export UNIT_RUNS
+
+.PHONY: all lint test elab synth fullsize roc wordlength model-check clean \
+  $(LINT_VERILATOR) $(LINT_SLANG) $(ELAB)
+
+all: lint test elab
+
+# Lint of both shipped builds
+lint: $(LINT_VERILATOR) $(LINT_SLANG)
+
+$(LINT_VERILATOR): lint-verilator-%:
+	verilator --lint-only -Wall --top-module $(TOP) $(DEFINES_$*) $(LINT_WAIVERS) -f $(TOP_LIST)
+
+$(LINT_SLANG): lint-slang-%:
+	slang --quiet -Werror --top $(TOP) $(DEFINES_$*) -f $(TOP_LIST)
+
+# Unit runs, then the system tests. Every unit testbench needs a run in
+# UNIT_RUNS. A unit run passes only if its vectors are written, the simulator
+# succeeds and the closing count shows checks and no failure. The last line
+# totals unit runs and system tests.
+test:
+	@mkdir -p $(BUILD); passed=0; failed=0; \
+	for list in dv/unit/tb_*.f; do \
+	  bench=$$(basename $$list .f); \
+	  if ! grep -Eq "\| *$$bench *\|" <<< "$$UNIT_RUNS"; then \
+	    echo "FAIL unit $$bench: no run in UNIT_RUNS"; failed=$$((failed + 1)); \
+	  fi; \
+	done; \
+	while IFS='|' read -r name bench build generator plusargs; do \
+	  name=$$(echo $$name); bench=$$(echo $$bench); build=$$(echo $$build); \
+	  [[ -n $$name ]] || continue; \
+	  out=$(abspath $(BUILD))/unit/$$name; \
+	  rm -rf $$out; mkdir -p $$out; \
+	  { [[ $$build == small ]] && echo '$(DEFINES_small)'; cat dv/unit/$$bench.f; } > $$out/files.f; \
+	  generator=$${generator//\{out\}/$$out}; plusargs=$${plusargs//\{out\}/$$out}; \
+	  if { [[ -z $${generator// /} ]] || python3 $$generator > $$out/vectors.log 2>&1; } \
+	    && timeout $(UNIT_TIMEOUT) $(call DMN_SIM,$$out/files.f,$$bench,1,$$plusargs,$(abspath $(BUILD))/unit/cache) \
+	      > $$out/sim.log 2>&1 \
+	    && tail -n 20 $$out/sim.log | grep -Eq '^([A-Za-z_]+: )?[1-9][0-9]* passed, 0 failed$$'; then \
+	    echo "PASS unit $$name"; passed=$$((passed + 1)); \
+	  else \
+	    echo "FAIL unit $$name (see $$out)"; failed=$$((failed + 1)); \
+	  fi; \
+	done <<< "$$UNIT_RUNS"; \
+	python3 dv/run_tests.py --list dv/tests/tests.txt --build-dir $(BUILD)/test \
+	  | tee $(BUILD)/test.log; \
+	status=$$?; \
+	counts=$$(grep -E '^([A-Za-z_]+: )?[0-9]+ passed, [0-9]+ failed' $(BUILD)/test.log | tail -n 1); \
+	if [[ $$counts =~ ([0-9]+)\ passed,\ ([0-9]+)\ failed ]]; then \
+	  passed=$$((passed + BASH_REMATCH[1])); failed=$$((failed + BASH_REMATCH[2])); \
+	else \
+	  echo "FAIL system tests: no closing count"; failed=$$((failed + 1)); \
+	fi; \
+	echo "$$passed passed, $$failed failed"; \
+	[[ $$status -eq 0 && $$failed -eq 0 ]]
+
+# Elaboration of both builds as synthesis reads them
+elab: $(ELAB)
+
+$(ELAB): elab-%:
+	$(call ELAB_CMD,$(TOP),$(TOP_LIST),$(DEFINES_$*))
+
+# Full-size synthesis at the slow corner; results in build/synth
+synth:
+	@mkdir -p $(BUILD)/synth
+	$(call SYNTH_CMD,$(TOP),$(TOP_LIST),syn/constraints.sdc,$(BUILD)/synth) \
+	  2>&1 | tee $(BUILD)/synth/synth.log
+	@cat $(BUILD)/synth/results.txt
+
+fullsize:
+	python3 dv/run_tests.py --list dv/tests/fullsize.txt --build-dir $(BUILD)/fullsize
+
+roc:
+	python3 dv/model/roc.py
+
+wordlength:
+	python3 dv/model/wordlength.py
+
+model-check:
+	python3 dv/model/check_inverse.py
+
+clean:
+	rm -rf $(BUILD)

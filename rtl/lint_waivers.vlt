@@ -1,0 +1,9 @@
+`verilator_config
+
+// The package holds the constants of every unit and of the testbench, so a
+// build of the design alone leaves some of them unused
+lint_off -rule UNUSEDPARAM -file "*/dmn_pkg.sv"
+
+// The reset synchronizer shifts its first stage into the second on the clock
+// and clears both asynchronously, which is its purpose
+lint_off -rule SYNCASYNCNET -file "*/dmn_reset_sync.sv"

@@ -170,7 +170,7 @@ def count_pending_writes(folder):
         if pending:
             count += 1
         g_value = int(words[g_column], 0)
-        rejected = rejected_column is not None and int(words[rejected_column], 0) != 0
+        rejected = rejected_column is not None and words[rejected_column] not in ("-", "0")
         pending = g_value != 0 and not rejected
     return count
 

@@ -6,11 +6,15 @@ module tb_top;
   localparam int HALF_PERIOD = 1389;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   logic test_mode = 1'b0;
   logic irq;
 
   always #HALF_PERIOD clk = ~clk;
+
+  // Power-on reset: a falling edge before the first clock edge, so the
+  // asynchronous reset acts at once even from a random initial state
+  initial #1 rst_n = 1'b0;
 
   // APB
   logic                  apb_psel;
@@ -209,6 +213,7 @@ module tb_top;
   int          completed = 0;
   int          cq_full_seen = 0;
   int          lost = 0;
+  int          visible_at_clear = 0;
 
   function automatic void fail(string message);
     errors++;
@@ -353,6 +358,9 @@ module tb_top;
       end
       case (key)
         "desc_addr":  job.desc_addr = parse_number(value);
+        "K":          job.num_users = parse_number(value);
+        "L":          job.sig_len = parse_number(value);
+        "sweep_limit": job.sweep_limit = parse_number(value);
         "num_list":   job.num_list = parse_number(value);
         "num_records": job.num_records = parse_number(value);
         "sweeps":     job.sweeps = parse_number(value);
@@ -597,12 +605,16 @@ module tb_top;
       end
       repeat (32) @(posedge clk);
     end
-    reg_read(REG_INT_STATUS, int_status);
-    if (!int_status[0]) begin
-      fail("INT_STATUS.DONE not set after a completion");
-    end
-    if (irq !== 1'b1) begin
-      fail("irq low with INT_STATUS.DONE set and enabled");
+    // An entry that was already visible when the host last cleared DONE may
+    // have had its DONE cleared with the earlier one
+    if (completed >= visible_at_clear) begin
+      reg_read(REG_INT_STATUS, int_status);
+      if (!int_status[0]) begin
+        fail("INT_STATUS.DONE not set after a completion");
+      end
+      if (irq !== 1'b1) begin
+        fail("irq low with INT_STATUS.DONE set and enabled");
+      end
     end
     check_completion(index, completed % cq_size);
     if (hold_cycles > 0) begin
@@ -623,6 +635,10 @@ module tb_top;
     completed++;
     cq_head = completed % (2 * cq_size);
     reg_write(REG_INT_STATUS, 32'h1);
+    reg_read(REG_CQ_TAIL, tail);
+    visible_at_clear = completed + (int'(tail[16]) * int'(cq_size) + int'(tail[15:0]) +
+                                    2 * int'(cq_size) - completed % (2 * int'(cq_size))) %
+                                   (2 * int'(cq_size));
     reg_write(REG_CQ_HEAD, 32'(ring_pointer(cq_head, cq_size)));
   endtask
 
@@ -944,6 +960,7 @@ module tb_top;
       configure_rings();
       mem.clear_counters();
       completed = 0;
+      visible_at_clear = 0;
       submitted = 0;
       load_job(0);
       load_job(1);
@@ -1013,6 +1030,7 @@ module tb_top;
     mem.clear_counters();
     submitted = 0;
     completed = 0;
+    visible_at_clear = 0;
     jobs.delete(0);
     run_jobs(0, 1);
   endtask

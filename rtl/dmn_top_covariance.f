@@ -12,6 +12,7 @@ rtl/dmn_mult_pipe.sv
 rtl/dmn_token_pipe.sv
 rtl/dmn_lane_role.sv
 rtl/dmn_row_bcast.sv
+rtl/dmn_add_select.sv
 rtl/dmn_sum_tree.sv
 rtl/dmn_adder_tree.sv
 rtl/dmn_mac_lane.sv

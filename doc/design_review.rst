@@ -1,0 +1,153 @@
+Design review
+=============
+
+Before any RTL was written, the microarchitecture plan was reviewed against
+the requirements alone. Concrete cases were worked through it step by step,
+its budgets were recomputed, and each fault was reported with its failing
+case. A second review of the corrected plan followed, and its cases are
+rows 10 to 13. The table keeps every finding, its fix and the test or run
+that covers it. Test names refer to the top-level test list
+(``dv/tests/tests.txt``) unless a make target is named.
+
+Findings
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 1
+     - The rank-1 update printed as Σ⁻¹ + d·bbᴴ/(1 + dc) is not the inverse of
+       Σ + d·aaᴴ. After one update at L = 100, σ² = 0.1 and d = 0.5 the
+       user's c is 1998 instead of 1.996, and a default job passes 2²⁰ in
+       Σ⁻¹ within the first sweep.
+     - critical
+     - g = −d/(1 + dc), the Sherman–Morrison sign, in both models and the
+       RTL. The datapath chapter explains the sign.
+     - ``make model-check`` (Σ⁻¹ against a direct inverse after every
+       update, and the printed sign shown to fail); every bit-exact test;
+       ``make roc``.
+   * - 2
+     - The γ̂ store is never cleared between jobs. A user active in job 1
+       and silent in job 2 starts job 2 with job 1's estimate, and after
+       reset the store holds random data.
+     - critical
+     - γ̂ reads as zero throughout sweep 1, and every visit writes the store
+       (see row 11).
+     - ``stale_gamma``; ``bitexact_k64_l16_b`` and ``reset_mid_traffic``
+       start from a random initial state.
+   * - 3
+     - The Σ_y pass sent only native lanes to the tree. At L = 100 element
+       (64, 65) sits in a reflected lane of wordline 63, and 630 of 4,950
+       off-diagonal terms of q are lost. At L ≤ 65 the fault is invisible.
+     - major
+     - Every lane whose row and column are present sends its term, native
+       or reflected.
+     - Bit-exact tests at L = 16 on the 16-lane build (reflected rows
+       present); ``perf_update_l100`` (bit-exact at L = 100); unit runs
+       ``datapath_128_100`` and ``datapath_128_128``.
+   * - 4
+     - Sample variant: the first covariance-build pass reads unwritten Σ⁻¹
+       wordlines as I/σ², so every Σ_y diagonal carries a bias of
+       (1/σ²)/M.
+     - major
+     - An unwritten wordline reads as zero in build passes and as I/σ² in
+       fused passes.
+     - Not built yet (sample variant). Planned: a sample-variant bit-exact
+       job with Σ_y read back before the sweeps.
+   * - 5
+     - The stream falls out of step with the descriptors after a sample job
+       that ends without consuming its samples (parameter error, abort with
+       a stalled source).
+     - major
+     - tlast marks a job's last beat; the front end counts frames owed and
+       drops beats through the next tlast. No completion waits for the
+       stream. Specified in the interface chapter, section Sample stream.
+     - Not built yet (sample variant). Planned: parameter error followed by
+       a good job on one stream; abort with the stream stalled; early and
+       missing tlast.
+   * - 6
+     - Abort during a signature load: a job with the old tag finds tag,
+       base, K and L equal, skips the reload and completes with status OK
+       on corrupted chips.
+     - major
+     - The set is invalid from before the first store write of a load until
+       its last beat lands with OKAY.
+     - ``abort_mid_load``, ``bus_error_old_tag`` (the job with the old tag
+       must reload and match the model); ``signature_reuse``.
+   * - 7
+     - The access-count target "read exactly once" contradicts the written
+       flags, and skipping the write of a zero rank-1 term breaks "written
+       once" on about 72% of default updates.
+     - medium
+     - A read served from a flag counts as the wordline's read. A wordline
+       is written once in an update whose rank-1 term is non-zero and never
+       otherwise, which saves that share of Σ⁻¹ write energy.
+     - ``perf_access_l128`` (one read per wordline per update, writes
+       exactly in the updates the model says carry a term, never two).
+   * - 8
+     - Abort arriving while the job's completion write is in flight could
+       give a duplicate entry or abort the next job.
+     - minor
+     - Abort acts only before the completion write is issued, and names
+       its job (row 13).
+     - ``abort_at_completion``, ``abort_stale_pointer``.
+   * - 9
+     - The cycle budget left out forming h = g·b_row (2–3 cycles) and
+       under-counted the scalar tail (26–34 cycles).
+     - minor
+     - Budget revised to at most 203 cycles per update at L = 100 against
+       225.
+     - ``perf_update_l100``; the whole-job count of ``make fullsize``.
+   * - 10
+     - Sample variant with power gating: after an abort with nothing queued,
+       the gates close while the front end still owes a frame. The rest of
+       the frame, tlast included, goes into a stopped clock, and the next
+       job's frame is dropped as the owed one.
+     - major
+     - The front end drives tready low whenever its clock is gated and keeps
+       its gate open while a frame is owed. Specified in the interface
+       chapter, section Sample stream.
+     - Not built yet (sample variant, power controller). Planned: an abort
+       followed by an idle period, then a clean job.
+   * - 11
+     - An update rejected in sweep 1 (c ≤ 0 after rounding) wrote nothing,
+       so the γ̂ store kept the previous job's estimate for that user, which
+       sweep 2 and the result scan then read.
+     - major
+     - Every update writes the γ̂ store, a rejected one with its old value,
+       which in sweep 1 is the zero read.
+     - ``stale_gamma`` (a job with large estimates, then a job with rejected
+       updates).
+   * - 12
+     - After a reset in mid-frame with the radio still running, the next job
+       takes the rest of the old frame, and every later job takes the
+       previous occasion's samples with status OK.
+     - major
+     - After reset the front end drops every beat until software, having
+       stopped the source at a frame boundary, sets CTRL.STREAM_ENABLE.
+       Specified in the interface chapter.
+     - Not built yet (sample variant). Planned: reset with the source left
+       running.
+   * - 13
+     - An abort meant for a finishing job can abort the next queued job,
+       because the register write does not say which job it means.
+     - major
+     - The ABORT write carries the descriptor's ring index and wrap bit and
+       is ignored unless they match the running job.
+     - ``abort_at_completion`` (an abort on each cycle around the job
+       change), ``abort_stale_pointer``.
+
+Budgets rechecked
+-----------------
+
+The reviews recomputed and confirmed: 64 wordlines a pass at L = 100; the
+1R1W Σ⁻¹ macro never reads and writes one wordline in the same cycle while
+the read-to-write latency is below the pass length; the signature and Σ_y
+fetch bandwidth; and Σ⁻¹ storage of 606,208 bits at full size, 50% of the
+full matrix.

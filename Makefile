@@ -33,7 +33,7 @@ axi_dma         | tb_axi_dma  | full  |                                         
 endef
 export UNIT_RUNS
 
-.PHONY: all lint test elab synth fullsize roc wordlength model-check clean \
+.PHONY: all lint test elab synth fullsize roc wordlength model-check mutants clean \
   $(LINT_VERILATOR) $(LINT_SLANG) $(ELAB)
 
 all: lint test elab
@@ -105,6 +105,11 @@ fullsize:
 
 roc:
 	python3 dv/model/roc.py
+
+# Deliberate test bugs, each applied to a copy of the RTL
+mutants:
+	@mkdir -p $(BUILD)
+	python3 dv/mutants/run.py --build-dir $(BUILD)/mutants -j 2 | tee $(BUILD)/mutants.log
 
 wordlength:
 	python3 dv/model/wordlength.py

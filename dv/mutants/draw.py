@@ -337,7 +337,10 @@ def elaborated_lines(root):
     return result
 
 
-# Candidates
+# Candidates. A line is eligible when it holds one whole statement (an
+# assignment, a return or an if header), occurs once in its file, is
+# elaborated in at least one build and takes an operator from the list.
+# Declarations, generate headers, loops and system tasks are left out.
 
 def candidates(root):
     elaborated = elaborated_lines(root)
@@ -516,6 +519,8 @@ def main():
                         help="print the eligible lines and draw nothing")
     parser.add_argument("--add", type=int, default=0,
                         help="append this many rows per class to an existing table")
+    parser.add_argument("--add-control", type=int, help="rows of control logic to append")
+    parser.add_argument("--add-datapath", type=int, help="rows of datapath logic to append")
     parser.add_argument("--seed", default=SEED)
     parser.add_argument("--table", default=str(TABLE))
     options = parser.parse_args()
@@ -532,11 +537,16 @@ def main():
 
     table = Path(options.table)
     existing = read_table(table) if table.exists() else []
-    if existing and not options.add:
+    adding = {"control": options.add, "datapath": options.add}
+    if options.add_control is not None:
+        adding["control"] = options.add_control
+    if options.add_datapath is not None:
+        adding["datapath"] = options.add_datapath
+    if existing and not any(adding.values()):
         sys.exit(f"{table} exists; a later draw only adds rows (--add)")
-    if options.add and not existing:
+    if any(adding.values()) and not existing:
         sys.exit("--add needs an existing table")
-    wanted = options.add or PER_CLASS
+    wanted = adding if existing else {"control": PER_CLASS, "datapath": PER_CLASS}
     taken = {(row["file"], row["old"]) for row in existing}
 
     by_key = {f"{row['file']}:{row['line']}": row for row in pool}
@@ -545,8 +555,8 @@ def main():
     drawn = []
     for kind in ("control", "datapath"):
         picked = [by_key[key] for key in order if by_key[key]["class"] == kind
-                  and (by_key[key]["file"], by_key[key]["old"]) not in taken][:wanted]
-        if len(picked) < wanted:
+                  and (by_key[key]["file"], by_key[key]["old"]) not in taken][:wanted[kind]]
+        if len(picked) < wanted[kind]:
             sys.exit(f"only {len(picked)} eligible {kind} lines left")
         drawn += picked
 

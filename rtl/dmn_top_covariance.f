@@ -16,6 +16,7 @@ rtl/dmn_add_select.sv
 rtl/dmn_sum_tree.sv
 rtl/dmn_adder_tree.sv
 rtl/dmn_mac_lane.sv
+rtl/dmn_mac_column.sv
 rtl/dmn_mac_array.sv
 rtl/dmn_tri_mem.sv
 rtl/dmn_sequencer.sv

@@ -1,0 +1,443 @@
+// Token order, Σ⁻¹ access, γ̂ and sweep invariants of the engine, bound to dmn_engine
+module dmn_engine_checker
+  import dmn_pkg::*;
+#(
+    parameter int unsigned ST_SUM = 13,
+    parameter int unsigned ST_SI_READ = 5,
+    parameter int unsigned ST_TERM = 8,
+    localparam int unsigned MIRROR_W = SI_W + 1
+) (
+    input logic                                         clk,
+    input logic                                         rst_n,
+    input job_params_t                                  job_params,
+    input logic                                         engine_start,
+    input logic                                         job_flush,
+    input logic                                         engine_busy,
+    input logic                                         engine_done,
+    input token_t       [  ST_SUM:0]                    tok,
+    input token_t                                       bcast_token,
+    input token_t                                       si_rd_token,
+    input token_t                                       sy_rd_token,
+    input logic                                         si_wr_valid,
+    input logic         [ LANES-1:0][1:0][    SI_W-1:0] si_wr_line,
+    input logic         [ LANES-1:0][1:0][MIRROR_W-1:0] mirror_line,
+    input logic         [ LANES-1:0]                    lane_native,
+    input logic         [ LANES-1:0]                    lane_reflected,
+    input logic         [ LANES-1:0]                    lane_present,
+    input logic                                         rank1_active,
+    input logic                                         sy_wr_valid,
+    input logic                                         c_valid,
+    input gamma_t                                       gamma_old,
+    input logic                                         result_valid,
+    input e_value_t                                     result_d,
+    input g_value_t                                     result_g,
+    input gamma_t                                       result_gamma,
+    input logic                                         result_rejected,
+    input logic                                         gamma_wr_valid,
+    input logic         [USER_W-1:0]                    gamma_wr_user,
+    input gamma_t                                       gamma_wr_data,
+    input logic                                         rec_valid,
+    input logic                                         rec_ready,
+    input conv_record_t                                 rec
+);
+
+  localparam int unsigned READ_TO_WRITE = ST_TERM - ST_SI_READ;
+  localparam int unsigned MIN_WORDLINES = (L_MIN < HALF) ? L_MIN : HALF;
+
+  // Failures seen, for testbenches that count them
+  int unsigned            failures = 0;
+
+  token_t                 seq;
+  logic        [WL_W-1:0] last_wordline;
+  logic                   seq_fused;
+  logic                   seq_sy;
+  logic                   seq_finalize;
+  logic                   seq_c;
+
+  assign seq = tok[0];
+  assign last_wordline = (job_params.sig_len > L_W'(HALF)) ? WL_W'(HALF - 1) :
+                                                           WL_W'(job_params.sig_len - L_W'(1));
+  assign seq_fused = seq.valid && seq.mode == PASS_FUSED;
+  assign seq_sy = seq.valid && seq.mode == PASS_SY;
+  assign seq_finalize = seq.valid && seq.mode == PASS_FINAL && seq.first && !seq.last;
+  assign seq_c = seq.valid && seq.mode == PASS_FINAL && !seq.first && seq.last;
+
+  // The write-back must land before a wordline can be read again
+  initial begin
+    if (READ_TO_WRITE >= MIN_WORDLINES) begin
+      $fatal(1, "dmn_engine_checker: read-to-write latency %0d not below the shortest pass %0d",
+             READ_TO_WRITE, MIN_WORDLINES);
+    end
+  end
+
+  // Token order: wordlines 0 to W-1 in consecutive cycles, first and last marked
+  fused_first_at_zero :
+  assert property (@(posedge clk) disable iff (!rst_n || job_flush)
+    (seq_fused || seq_sy) |-> (seq.first == (seq.wordline == '0)) &&
+                              (seq.last == (seq.wordline == last_wordline)))
+  else begin
+    failures++;
+    $error("dmn_engine_checker: wordline %0d marked first %0d last %0d", seq.wordline, seq.first,
+           seq.last);
+  end
+
+  fused_consecutive :
+  assert property (@(posedge clk) disable iff (!rst_n || job_flush)
+    (seq_fused && !seq.first) |->
+        $past(
+      seq_fused && !seq.last
+  ) && seq.wordline == $past(
+      seq.wordline
+  ) + WL_W'(1))
+  else begin
+    failures++;
+    $error("dmn_engine_checker: fused token out of order at wordline %0d", seq.wordline);
+  end
+
+  sy_consecutive :
+  assert property (@(posedge clk) disable iff (!rst_n || job_flush)
+    (seq_sy && !seq.first) |->
+        $past(
+      seq_sy && !seq.last
+  ) && seq.wordline == $past(
+      seq.wordline
+  ) + WL_W'(1))
+  else begin
+    failures++;
+    $error("dmn_engine_checker: Σ_y token out of order at wordline %0d", seq.wordline);
+  end
+
+  finalize_after_fused :
+  assert property (@(posedge clk) disable iff (!rst_n || job_flush) seq_finalize |-> $past(
+      seq_fused && seq.last
+  ))
+  else begin
+    failures++;
+    $error("dmn_engine_checker: finalize token without a finished fused pass");
+  end
+
+  // Pass order inside one update: fused, finalize, c, Σ_y, result
+  typedef enum logic [2:0] {
+    PHASE_WAIT,
+    PHASE_FUSED,
+    PHASE_FINAL,
+    PHASE_C,
+    PHASE_SY,
+    PHASE_SCALAR
+  } phase_e;
+
+  phase_e phase_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_q <= PHASE_WAIT;
+    end else if (job_flush) begin
+      phase_q <= PHASE_WAIT;
+    end else begin
+      if (seq_fused && seq.first) begin
+        if (phase_q != PHASE_WAIT) begin
+          failures++;
+          $error("dmn_engine_checker: fused pass started while an update is in flight");
+        end
+        phase_q <= PHASE_FUSED;
+      end
+      if (seq_finalize) begin
+        phase_q <= PHASE_FINAL;
+      end
+      if (seq_c) begin
+        if (phase_q != PHASE_FINAL) begin
+          failures++;
+          $error("dmn_engine_checker: c token before the finalize token");
+        end
+        phase_q <= PHASE_C;
+      end
+      if (seq_sy && seq.first) begin
+        if (phase_q != PHASE_C) begin
+          failures++;
+          $error("dmn_engine_checker: Σ_y pass before the c token");
+        end
+        phase_q <= PHASE_SY;
+      end
+      if (seq_sy && seq.last) begin
+        phase_q <= PHASE_SCALAR;
+      end
+      if (result_valid) begin
+        if (phase_q != PHASE_SCALAR) begin
+          failures++;
+          $error("dmn_engine_checker: scalar result outside its update");
+        end
+        phase_q <= PHASE_WAIT;
+      end
+    end
+  end
+
+  // The row broadcast serves one token at a time
+  bcast_single :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(seq_fused && tok[ST_SUM-1].valid && tok[ST_SUM-1].mode == PASS_SY))
+  else begin
+    failures++;
+    $error("dmn_engine_checker: fused and Σ_y tokens meet at the row broadcast");
+  end
+
+  // Σ⁻¹: a write lands on the wordline read READ_TO_WRITE cycles before
+  si_write_follows_read :
+  assert property (@(posedge clk) disable iff (!rst_n || job_flush) si_wr_valid |-> $past(
+      si_rd_token.valid, READ_TO_WRITE
+  ) && tok[ST_TERM].wordline == $past(
+      si_rd_token.wordline, READ_TO_WRITE
+  ))
+  else begin
+    failures++;
+    $error("dmn_engine_checker: Σ⁻¹ write of wordline %0d without its read",
+           tok[ST_TERM].wordline);
+  end
+
+  // A wordline is never read while its write-back is outstanding
+  logic [HALF-1:0] write_pending_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_pending_q <= '0;
+    end else if (job_flush || engine_start) begin
+      write_pending_q <= '0;
+    end else begin
+      if (si_rd_token.valid && write_pending_q[si_rd_token.wordline]) begin
+        failures++;
+        $error("dmn_engine_checker: wordline %0d read before its previous write",
+               si_rd_token.wordline);
+      end
+      if (si_wr_valid) begin
+        write_pending_q[tok[ST_TERM].wordline] <= 1'b0;
+      end
+      if (si_rd_token.valid && rank1_active) begin
+        write_pending_q[si_rd_token.wordline] <= 1'b1;
+      end
+    end
+  end
+
+  si_write_and_read_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (si_wr_valid && si_rd_token.valid) |-> tok[ST_TERM].wordline != si_rd_token.wordline)
+  else begin
+    failures++;
+    $error("dmn_engine_checker: Σ⁻¹ read and write of one wordline in one cycle");
+  end
+
+  // One read of every visited wordline per update, one write when the rank-1
+  // term is non-zero and none otherwise
+  logic [HALF-1:0][1:0] read_count_q;
+  logic [HALF-1:0][1:0] write_count_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_count_q  <= '0;
+      write_count_q <= '0;
+    end else if (job_flush || engine_start) begin
+      read_count_q  <= '0;
+      write_count_q <= '0;
+    end else if (c_valid) begin
+      for (int w = 0; w < HALF; w++) begin
+        if (read_count_q[w] != ((w <= int'(last_wordline)) ? 2'd1 : 2'd0)) begin
+          failures++;
+          $error("dmn_engine_checker: wordline %0d read %0d times in one update", w,
+                 read_count_q[w]);
+        end
+        if (write_count_q[w] != ((w <= int'(last_wordline) && rank1_active) ? 2'd1 : 2'd0)) begin
+          failures++;
+          $error("dmn_engine_checker: wordline %0d written %0d times in one update (rank-1 %0d)",
+                 w, write_count_q[w], rank1_active);
+        end
+      end
+      read_count_q  <= '0;
+      write_count_q <= '0;
+    end else begin
+      if (si_rd_token.valid && read_count_q[si_rd_token.wordline] != 2'd3) begin
+        read_count_q[si_rd_token.wordline] <= read_count_q[si_rd_token.wordline] + 2'd1;
+      end
+      if (si_wr_valid && write_count_q[tok[ST_TERM].wordline] != 2'd3) begin
+        write_count_q[tok[ST_TERM].wordline] <= write_count_q[tok[ST_TERM].wordline] + 2'd1;
+      end
+    end
+  end
+
+  // Σ_y: its single port never reads and writes at once, and it is filled only
+  // between jobs
+  sy_port_single :
+  assert property (@(posedge clk) disable iff (!rst_n) !(sy_wr_valid && sy_rd_token.valid))
+  else begin
+    failures++;
+    $error("dmn_engine_checker: Σ_y read and write in one cycle");
+  end
+
+  sy_fill_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) sy_wr_valid |-> !engine_busy)
+  else begin
+    failures++;
+    $error("dmn_engine_checker: Σ_y write while the engine runs");
+  end
+
+  // Mirror halves: the conjugate formed from the stored conjugate equals the
+  // conjugate of the written word in every present off-diagonal lane
+  always @(posedge clk) begin
+    if (rst_n && tok[ST_TERM].valid && tok[ST_TERM].mode == PASS_FUSED) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (lane_present[lane] && (lane_native[lane] || lane_reflected[lane])) begin
+          if (mirror_line[lane][0] != MIRROR_W'($signed(
+                  si_wr_line[lane][0]
+              )) || mirror_line[lane][1] != -MIRROR_W'($signed(
+                  si_wr_line[lane][1]
+              ))) begin
+            failures++;
+            $error("dmn_engine_checker: lane %0d mirror is not the conjugate of its word", lane);
+          end
+        end
+      end
+    end
+  end
+
+  // γ̂: the new estimate is γ̂_old + d and never negative; a rejected update
+  // keeps γ̂ and has no rank-1 term
+  logic signed [E_W+1:0] gamma_sum;
+
+  assign gamma_sum = (E_W + 2)'(signed'({1'b0, gamma_old})) + (E_W + 2)'(result_d);
+
+  gamma_follows_d :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    result_valid |-> gamma_sum >= 0 && gamma_sum == (E_W + 2)'(signed'({1'b0, result_gamma})))
+  else begin
+    failures++;
+    $error("dmn_engine_checker: γ̂ %0d is not γ̂_old %0d + d %0d", result_gamma, gamma_old,
+           result_d);
+  end
+
+  rejected_is_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (result_valid && result_rejected) |-> result_d == '0 && result_g == '0)
+  else begin
+    failures++;
+    $error("dmn_engine_checker: rejected update with d or g non-zero");
+  end
+
+  no_rank1_without_d :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (result_valid && result_d == '0) |-> result_g == '0)
+  else begin
+    failures++;
+    $error("dmn_engine_checker: g non-zero with d = 0");
+  end
+
+  gamma_written_each_update :
+  assert property (@(posedge clk) disable iff (!rst_n || job_flush)
+    result_valid |=> gamma_wr_valid && gamma_wr_data == $past(
+      result_gamma
+  ))
+  else begin
+    failures++;
+    $error("dmn_engine_checker: update without its γ̂ write");
+  end
+
+  // Every user exactly once a sweep, in the order (2i-1)·j mod K
+  logic        [K_MAX-1:0] visited_q;
+  int unsigned             index_q;
+  int unsigned             sweep_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      visited_q <= '0;
+      index_q   <= 0;
+      sweep_q   <= 1;
+    end else if (job_flush || engine_start) begin
+      visited_q <= '0;
+      index_q   <= 0;
+      sweep_q   <= 1;
+    end else if (gamma_wr_valid) begin
+      int unsigned expected;
+      expected = ((2 * sweep_q - 1) * index_q) % int'(job_params.num_users);
+      if (visited_q[gamma_wr_user]) begin
+        failures++;
+        $error("dmn_engine_checker: user %0d visited twice in sweep %0d", gamma_wr_user, sweep_q);
+      end
+      if (int'(gamma_wr_user) != expected) begin
+        failures++;
+        $error("dmn_engine_checker: user %0d at step %0d of sweep %0d, expected %0d",
+               gamma_wr_user, index_q, sweep_q, expected);
+      end
+      if (index_q + 1 == int'(job_params.num_users)) begin
+        visited_q <= '0;
+        index_q   <= 0;
+        sweep_q   <= sweep_q + 1;
+      end else begin
+        visited_q[gamma_wr_user] <= 1'b1;
+        index_q <= index_q + 1;
+      end
+    end
+  end
+
+  // A record comes only once the sweep's K updates are done
+  logic record_new;
+  logic record_taken_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_taken_q <= 1'b1;
+    end else begin
+      record_taken_q <= !rec_valid || rec_ready;
+    end
+  end
+
+  assign record_new = rec_valid && record_taken_q;
+
+  record_after_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n || job_flush)
+    record_new |-> index_q == 0 && int'(rec.sweep) == sweep_q - 1)
+  else begin
+    failures++;
+    $error("dmn_engine_checker: record of sweep %0d after %0d users", rec.sweep, index_q);
+  end
+
+  record_held :
+  assert property (@(posedge clk) disable iff (!rst_n || job_flush)
+    (rec_valid && !rec_ready) |=> rec_valid && $stable(
+      rec
+  ))
+  else begin
+    failures++;
+    $error("dmn_engine_checker: record dropped or changed before it was taken");
+  end
+
+  // Flush empties the pipeline at once
+  logic token_in_flight;
+
+  always_comb begin
+    token_in_flight = 1'b0;
+    for (int stage = 0; stage <= ST_SUM; stage++) begin
+      token_in_flight = token_in_flight || tok[stage].valid;
+    end
+  end
+
+  flush_clears :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    job_flush |=> !engine_busy && !rec_valid && !gamma_wr_valid && !token_in_flight)
+  else begin
+    failures++;
+    $error("dmn_engine_checker: work left after a flush");
+  end
+
+  done_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) engine_done |=> !engine_busy)
+  else begin
+    failures++;
+    $error("dmn_engine_checker: engine busy after done");
+  end
+
+  // Bcast token is the only selector of the row registers
+  bcast_from_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bcast_token.valid |-> bcast_token.mode == PASS_FUSED || bcast_token.mode == PASS_SY)
+  else begin
+    failures++;
+    $error("dmn_engine_checker: row broadcast selected by a token of mode %0d", bcast_token.mode);
+  end
+
+endmodule

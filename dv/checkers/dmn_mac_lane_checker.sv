@@ -1,0 +1,59 @@
+// Operand isolation of one MAC lane, bound to every dmn_mac_lane
+module dmn_mac_lane_checker
+  import dmn_pkg::*;
+#(
+    parameter int unsigned LANE = 0
+) (
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        rank1_active,
+    input token_t                      op_token,
+    input logic        [4:0]           role_op,
+    input logic signed [3:0][ B_W-1:0] op_x_q,
+    input logic signed [3:0][ B_W-1:0] op_y_q,
+    input logic        [1:0][SY_W-1:0] sy_word,
+    input token_t                      comb_token,
+    input logic                        comb_present,
+    input logic        [1:0][SI_W-1:0] si_word
+);
+
+  // Failures seen, for testbenches that count them
+  int unsigned failures = 0;
+
+  // An absent lane, or any lane while no rank-1 term is pending, keeps its
+  // multiplier operands
+  absent_operands_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (op_token.valid && (!role_op[3] || (op_token.mode == PASS_FUSED && !rank1_active))) |=>
+        $stable(
+      op_x_q
+  ) && $stable(
+      op_y_q
+  ))
+  else begin
+    failures++;
+    $error("dmn_mac_lane_checker: lane %0d operands moved while isolated", LANE);
+  end
+
+  // Stored words of an absent lane do not move either
+  absent_sy_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (op_token.valid && op_token.mode == PASS_SY && !role_op[3]) |-> $stable(
+      sy_word
+  ))
+  else begin
+    failures++;
+    $error("dmn_mac_lane_checker: lane %0d Σ_y word moved while absent", LANE);
+  end
+
+  absent_si_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (comb_token.valid && comb_token.mode == PASS_FUSED && !comb_present) |-> $stable(
+      si_word
+  ))
+  else begin
+    failures++;
+    $error("dmn_mac_lane_checker: lane %0d Σ⁻¹ word moved while absent", LANE);
+  end
+
+endmodule

@@ -1,0 +1,265 @@
+#!/usr/bin/env python3
+"""Vectors for the datapath unit testbench.
+
+A full-matrix implementation of the coordinate update in the datapath
+specification, section "One update, exactly", written without the folded
+layout. It writes the job inputs (input.txt) and, event by event, the values
+the engine must produce (expect.txt) into the folder given by --out.
+"""
+
+import argparse
+import os
+import random
+
+SI_W, SI_F = 37, 33
+B_W, B_F = 30, 22
+H_W, H_F = 30, 25
+G_W, G_F = 48, 30
+Q_W = 36
+E_W = 41
+GAMMA_W = 39
+
+
+def rnd(value, shift):
+    if shift <= 0:
+        return value << (-shift)
+    return (value + (1 << (shift - 1))) >> shift
+
+
+SATURATED = [False]
+
+
+def sat(value, width):
+    top = (1 << (width - 1)) - 1
+    clamped = max(-top - 1, min(top, value))
+    if clamped != value:
+        SATURATED[0] = True
+    return clamped
+
+
+def recip(x):
+    n = x.bit_length() - 1
+    xt = x >> (n - 31) if n > 31 else x << (31 - n)
+    return ((1 << 63) - 1) // xt, n
+
+
+def scalar(c, q, gamma_old):
+    """d, g, new gamma, rejected for one update."""
+    if c <= 0:
+        return 0, 0, gamma_old, True
+    m, n = recip(c * c)
+    e = sat(rnd((q * 1024 - c) * m, n + 32 - 44), E_W)
+    f = gamma_old + e
+    if f >= 0:
+        gamma_new = min(f, (1 << GAMMA_W) - 1)
+        SATURATED[0] |= gamma_new != f
+        d = gamma_new - gamma_old
+    else:
+        gamma_new = 0
+        d = -gamma_old
+    if d == 0:
+        return 0, 0, gamma_new, False
+    big_d = (1 << 44) + d * c
+    if big_d <= 0:
+        return 0, 0, gamma_old, True
+    m, n = recip(big_d)
+    g = sat(rnd(-d * m, n + 32 - 52), G_W)
+    return d, g, gamma_new, False
+
+
+def chip(code):
+    return [(1, 0), (0, 1), (-1, 0), (0, -1)][code]
+
+
+def cmul(x, y):
+    return (x[0] * y[0] - x[1] * y[1], x[0] * y[1] + x[1] * y[0])
+
+
+def conj(x):
+    return (x[0], -x[1])
+
+
+def make_random_sigma_y(rng, num_rows, scale):
+    """Hermitian matrix that need not be positive semi-definite."""
+    upper = {}
+    for r in range(num_rows):
+        for j in range(r, num_rows):
+            re = rng.randint(-scale, scale)
+            im = 0 if r == j else rng.randint(-scale, scale)
+            upper[(r, j)] = (re, im)
+    return upper
+
+
+def make_sigma_y(rng, lanes, num_rows, users, codes, active, sigma2):
+    """Exact covariance of a few active users plus noise, rounded to S15."""
+    matrix = [[[0, 0] for _ in range(num_rows)] for _ in range(num_rows)]
+    for r in range(num_rows):
+        matrix[r][r][0] = sigma2
+    for user, power in active.items():
+        a = [chip(codes[user][j]) for j in range(num_rows)]
+        for r in range(num_rows):
+            for j in range(num_rows):
+                term = cmul(a[r], conj(a[j]))
+                matrix[r][j][0] += power * term[0]
+                matrix[r][j][1] += power * term[1]
+    upper = {}
+    for r in range(num_rows):
+        for j in range(r, num_rows):
+            re = matrix[r][j][0] + rng.randint(-12, 12)
+            im = 0 if r == j else matrix[r][j][1] + rng.randint(-12, 12)
+            upper[(r, j)] = (max(-(1 << 14), min((1 << 14) - 1, re)),
+                             max(-(1 << 14), min((1 << 14) - 1, im)))
+    return upper
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--lanes", type=int, required=True)
+    parser.add_argument("--rows", type=int, required=True, help="L")
+    parser.add_argument("--users", type=int, default=8, help="K, a power of two")
+    parser.add_argument("--sweeps", type=int, default=2)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--sigma2", type=int, default=256, help="noise power in Σ_y units")
+    parser.add_argument("--power", type=int, default=1, help="scale of the active users' powers")
+    parser.add_argument("--inv-sigma2", type=int, help="1/σ² in U3.29, overriding --sigma2")
+    parser.add_argument("--random-sigma-y", type=int, default=0,
+                        help="Hermitian Σ_y with parts up to this size instead of a covariance")
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+
+    rng = random.Random(args.seed)
+    lanes, num_rows, users = args.lanes, args.rows, args.users
+    half = lanes // 2
+    wordlines = min(num_rows, half)
+
+    codes = [[rng.randrange(4) for _ in range(lanes)] for _ in range(users)]
+    active = {}
+    for user in rng.sample(range(users), max(1, users // 3)):
+        active[user] = args.power * rng.choice([150, 300, 600, 900])
+    if args.random_sigma_y:
+        sigma_y = make_random_sigma_y(rng, num_rows, args.random_sigma_y)
+    else:
+        sigma_y = make_sigma_y(rng, lanes, num_rows, users, codes, active, args.sigma2)
+    inv_sigma2 = args.inv_sigma2 if args.inv_sigma2 else (1 << 29) // args.sigma2
+    exit_threshold = 1 << 10
+    decision_threshold = 50 << 22
+
+    os.makedirs(args.out, exist_ok=True)
+    with open(os.path.join(args.out, "input.txt"), "w") as out:
+        out.write(f"P {num_rows} {users} {args.sweeps} {inv_sigma2} "
+                  f"{exit_threshold} {decision_threshold}\n")
+        for user in range(users):
+            word = 0
+            for j in range(lanes):
+                word |= codes[user][j] << (2 * j)
+            out.write(f"A {user} {word:x}\n")
+        for (r, j), (re, im) in sorted(sigma_y.items()):
+            out.write(f"Y {r} {j} {re} {im}\n")
+        out.write("X\n")
+
+    # Full Hermitian Σ⁻¹ kept as its upper triangle
+    inverse = {}
+    for r in range(num_rows):
+        for j in range(r, num_rows):
+            inverse[(r, j)] = (inv_sigma2 << 4 if r == j else 0, 0)
+
+    def element(r, j):
+        return inverse[(r, j)] if r <= j else conj(inverse[(j, r)])
+
+    gamma = [rng.getrandbits(GAMMA_W) for _ in range(users)]
+    pending = None
+    updates = 0
+    sweeps_run = 0
+    active_count = 0
+    flag_rejected = False
+    early_exit = False
+    lines = []
+
+    for sweep in range(1, args.sweeps + 1):
+        max_d = 0
+        rejected_count = 0
+        for index in range(users):
+            user = ((2 * sweep - 1) * index) % users
+            a = [chip(codes[user][j]) for j in range(num_rows)]
+            lines.append(f"U {user} {int(pending is not None)}")
+
+            # Rank-1 correction of the previous user
+            if pending is not None:
+                g, b_prev = pending
+                h = [(sat(rnd(g * b[0], G_F + B_F - H_F), H_W),
+                      sat(rnd(g * b[1], G_F + B_F - H_F), H_W)) for b in b_prev]
+                shift = H_F + B_F - SI_F
+                for r in range(num_rows):
+                    for j in range(r, num_rows):
+                        s = inverse[(r, j)]
+                        if r == j:
+                            p = h[r][0] * b_prev[r][0] + h[r][1] * b_prev[r][1]
+                            inverse[(r, j)] = (sat(s[0] + rnd(p, shift), SI_W), 0)
+                        else:
+                            p = cmul(h[r], conj(b_prev[j]))
+                            inverse[(r, j)] = (sat(s[0] + rnd(p[0], shift), SI_W),
+                                               sat(s[1] + rnd(p[1], shift), SI_W))
+
+            # b and c from the full matrix
+            b = []
+            for r in range(num_rows):
+                acc = [0, 0]
+                for j in range(num_rows):
+                    term = cmul(element(r, j), a[j])
+                    acc[0] += term[0]
+                    acc[1] += term[1]
+                shift = SI_F - B_F
+                b.append((sat(rnd(acc[0], shift), B_W), sat(rnd(acc[1], shift), B_W)))
+            c = sum(cmul(conj(a[r]), b[r])[0] for r in range(num_rows))
+            for r in range(num_rows):
+                lines.append(f"B {r} {b[r][0]} {b[r][1]}")
+            lines.append(f"C {c}")
+            for r in range(num_rows):
+                for j in range(r, num_rows):
+                    re, im = inverse[(r, j)]
+                    lines.append(f"S {r} {j} {re} {im}")
+
+            # Row sums of Σ_y·b with doubled off-diagonal terms
+            t = []
+            for r in range(num_rows):
+                acc = [0, 0]
+                for j in range(r, num_rows):
+                    term = cmul(sigma_y[(r, j)], b[j])
+                    weight = 1 if j == r else 2
+                    acc[0] += weight * term[0]
+                    acc[1] += weight * term[1]
+                t.append(acc)
+            q_sum = sum(rnd(cmul(conj(b[r]), t[r])[0], 2 * B_F - 12) for r in range(num_rows))
+            q = sat(q_sum, Q_W)
+            for w in range(wordlines):
+                rows = [w, lanes - 1 - w]
+                values = []
+                for row in rows:
+                    values += t[row] if row < num_rows else [0, 0]
+                lines.append(f"T {w} {int(rows[1] < num_rows)} " + " ".join(map(str, values)))
+
+            gamma_old = 0 if sweep == 1 else gamma[user]
+            d, g, gamma_new, rejected = scalar(c, q, gamma_old)
+            lines.append(f"R {user} {d} {g} {gamma_new} {int(rejected)}")
+            active_count += int(gamma_new > decision_threshold) - int(gamma_old > decision_threshold)
+            gamma[user] = gamma_new
+            max_d = max(max_d, abs(d))
+            rejected_count += int(rejected)
+            flag_rejected |= rejected
+            updates += 1
+            pending = (g, b) if g != 0 else None
+
+        sweeps_run = sweep
+        lines.append(f"E {sweep} {active_count} {max_d} {rejected_count}")
+        if max_d <= exit_threshold and sweep < args.sweeps:
+            early_exit = True
+            break
+    lines.append(f"D {updates} {sweeps_run} {active_count} {int(flag_rejected)} {int(early_exit)} "
+                 f"{int(SATURATED[0])}")
+
+    with open(os.path.join(args.out, "expect.txt"), "w") as out:
+        out.write("\n".join(lines) + "\n")
+
+
+if __name__ == "__main__":
+    main()

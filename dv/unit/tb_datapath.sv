@@ -1,0 +1,552 @@
+// Datapath unit testbench: one short job through dmn_engine against the full-matrix vectors
+module tb_datapath;
+  import dmn_pkg::*;
+
+  localparam int unsigned WATCHDOG_CYCLES = 20000;
+
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  // DUT
+  job_params_t                job_params;
+  logic                       engine_start;
+  logic                       job_flush;
+  logic                       engine_done;
+  engine_stats_t              engine_stats;
+  logic                       engine_busy;
+  logic                       sy_wr_valid;
+  logic          [  WL_W-1:0] sy_wr_wordline;
+  sy_line_t                   sy_wr_line;
+  logic                       sig_rd_valid;
+  logic          [USER_W-1:0] sig_rd_user;
+  sig_word_t                  sig_rd_data;
+  logic                       gamma_rd_valid;
+  logic          [USER_W-1:0] gamma_rd_user;
+  gamma_t                     gamma_rd_data;
+  logic                       gamma_wr_valid;
+  logic          [USER_W-1:0] gamma_wr_user;
+  gamma_t                     gamma_wr_data;
+  logic                       rec_valid;
+  logic                       rec_ready;
+  conv_record_t               rec;
+
+  dmn_engine u_dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .job_params    (job_params),
+      .engine_start  (engine_start),
+      .job_flush     (job_flush),
+      .engine_done   (engine_done),
+      .engine_stats  (engine_stats),
+      .engine_busy   (engine_busy),
+      .sy_wr_valid   (sy_wr_valid),
+      .sy_wr_wordline(sy_wr_wordline),
+      .sy_wr_line    (sy_wr_line),
+      .sig_rd_valid  (sig_rd_valid),
+      .sig_rd_user   (sig_rd_user),
+      .sig_rd_data   (sig_rd_data),
+      .gamma_rd_valid(gamma_rd_valid),
+      .gamma_rd_user (gamma_rd_user),
+      .gamma_rd_data (gamma_rd_data),
+      .gamma_wr_valid(gamma_wr_valid),
+      .gamma_wr_user (gamma_wr_user),
+      .gamma_wr_data (gamma_wr_data),
+      .rec_valid     (rec_valid),
+      .rec_ready     (rec_ready),
+      .rec           (rec)
+  );
+
+  // Signature and γ̂ stores
+  sig_word_t sig_mem   [K_MAX];
+  gamma_t    gamma_mem [K_MAX];
+
+  always @(posedge clk) begin
+    if (sig_rd_valid) begin
+      sig_rd_data <= sig_mem[sig_rd_user];
+    end
+    if (gamma_rd_valid) begin
+      gamma_rd_data <= gamma_mem[gamma_rd_user];
+    end
+    if (gamma_wr_valid) begin
+      gamma_mem[gamma_wr_user] <= gamma_wr_data;
+    end
+  end
+
+  always @(posedge clk) begin
+    rec_ready <= ($urandom_range(3) != 0);
+  end
+
+  // Checks
+  int passed = 0;
+  int failed = 0;
+
+  task automatic check(string what, longint got, longint expected);
+    if (got == expected) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("%s: got %0d, expected %0d", what, got, expected);
+    end
+  endtask
+
+  // Expected values, in event order
+  longint b_queue[$];
+  longint c_queue[$];
+  longint s_queue[$];
+  longint t_queue[$];
+  longint r_queue[$];
+  longint e_queue[$];
+  longint d_queue[$];
+  longint gamma_queue[$];
+  longint u_queue[$];
+
+  int num_rows;
+  int num_users;
+  int sweeps;
+  longint inv_sigma2;
+  longint exit_threshold;
+  longint decision_threshold;
+  int wordlines;
+
+  // Σ_y upper triangle from the input file
+  longint sy_re[LANES][LANES];
+  longint sy_im[LANES][LANES];
+
+  task automatic read_vectors(string folder);
+    int        fd;
+    int        count;
+    string     tag;
+    int        r;
+    int        j;
+    longint    value [6];
+    sig_word_t word;
+
+    fd = $fopen({folder, "/input.txt"}, "r");
+    if (fd == 0) begin
+      $fatal(1, "cannot open %s/input.txt", folder);
+    end
+    forever begin
+      count = $fscanf(fd, "%s", tag);
+      if (count != 1 || tag == "X") begin
+        break;
+      end
+      if (tag == "P") begin
+        count = $fscanf(
+            fd,
+            "%d %d %d %d %d %d",
+            num_rows,
+            num_users,
+            sweeps,
+            inv_sigma2,
+            exit_threshold,
+            decision_threshold
+        );
+      end else if (tag == "A") begin
+        count = $fscanf(fd, "%d %h", r, word);
+        sig_mem[r] = word;
+      end else if (tag == "Y") begin
+        count = $fscanf(fd, "%d %d %d %d", r, j, value[0], value[1]);
+        sy_re[r][j] = value[0];
+        sy_im[r][j] = value[1];
+      end else begin
+        $fatal(1, "unknown input tag %s", tag);
+      end
+    end
+    $fclose(fd);
+  endtask
+
+  task automatic read_expected(string folder);
+    int     fd;
+    int     count;
+    string  tag;
+    int     r;
+    int     j;
+    longint value [6];
+
+    b_queue.delete();
+    c_queue.delete();
+    s_queue.delete();
+    t_queue.delete();
+    r_queue.delete();
+    e_queue.delete();
+    d_queue.delete();
+    gamma_queue.delete();
+    u_queue.delete();
+    fd = $fopen({folder, "/expect.txt"}, "r");
+    if (fd == 0) begin
+      $fatal(1, "cannot open %s/expect.txt", folder);
+    end
+    forever begin
+      count = $fscanf(fd, "%s", tag);
+      if (count != 1) begin
+        break;
+      end
+      if (tag == "U") begin
+        count = $fscanf(fd, "%d %d", value[0], value[1]);
+        u_queue.push_back(value[1]);
+      end else if (tag == "B") begin
+        count = $fscanf(fd, "%d %d %d", r, value[0], value[1]);
+        b_queue.push_back(value[0]);
+        b_queue.push_back(value[1]);
+      end else if (tag == "C") begin
+        count = $fscanf(fd, "%d", value[0]);
+        c_queue.push_back(value[0]);
+      end else if (tag == "S") begin
+        count = $fscanf(fd, "%d %d %d %d", r, j, value[0], value[1]);
+        s_queue.push_back(value[0]);
+        s_queue.push_back(value[1]);
+      end else if (tag == "T") begin
+        count =
+            $fscanf(fd, "%d %d %d %d %d %d", r, value[0], value[1], value[2], value[3], value[4]);
+        for (int i = 0; i < 5; i++) begin
+          t_queue.push_back(value[i]);
+        end
+      end else if (tag == "R") begin
+        count = $fscanf(fd, "%d %d %d %d %d", value[0], value[1], value[2], value[3], value[4]);
+        for (int i = 0; i < 5; i++) begin
+          r_queue.push_back(value[i]);
+        end
+      end else if (tag == "E") begin
+        count = $fscanf(fd, "%d %d %d %d", value[0], value[1], value[2], value[3]);
+        for (int i = 0; i < 4; i++) begin
+          e_queue.push_back(value[i]);
+        end
+      end else if (tag == "D") begin
+        count = $fscanf(fd, "%d %d %d %d %d %d", value[0], value[1], value[2], value[3], value[4],
+                        value[5]);
+        for (int i = 0; i < 6; i++) begin
+          d_queue.push_back(value[i]);
+        end
+      end else begin
+        $fatal(1, "unknown expect tag %s", tag);
+      end
+    end
+    $fclose(fd);
+  endtask
+
+  // Folded Σ_y wordline as the covariance source writes it
+  function automatic sy_line_t fold_sigma_y(int w);
+    sy_line_t line;
+    int       reflected;
+    line = '0;
+    reflected = LANES - 1 - w;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (lane == w) begin
+        line[lane].re = SY_W'(sy_re[w][w]);
+        line[lane].im = (reflected < num_rows) ? SY_W'(sy_re[reflected][reflected]) : '0;
+      end else if (lane > w) begin
+        if (lane < num_rows) begin
+          line[lane].re = SY_W'(sy_re[w][lane]);
+          line[lane].im = SY_W'(sy_im[w][lane]);
+        end
+      end else if (LANES - 1 - lane < num_rows) begin
+        line[lane].re = SY_W'(sy_re[reflected][LANES-1-lane]);
+        line[lane].im = SY_W'(sy_im[reflected][LANES-1-lane]);
+      end
+    end
+    return line;
+  endfunction
+
+  // Σ⁻¹ as written back, seen at the write port
+  logic [LANES-1:0][1:0][SI_W-1:0] si_shadow[HALF];
+
+  always @(posedge clk) begin
+    if (u_dut.u_si_mem.wr_valid) begin
+      si_shadow[u_dut.u_si_mem.wr_wordline] <= u_dut.u_si_mem.wr_line;
+    end
+  end
+
+  // Element (r, j), r <= j, of the stored triangle
+  function automatic void stored_element(int r, int j, output longint re, output longint im);
+    int w;
+    int lane;
+    int part;
+    logic [HALF-1:0] written;
+    logic signed [SI_W-1:0] part_re;
+    logic signed [SI_W-1:0] part_im;
+    written = u_dut.u_si_mem.written;
+    w = (r < HALF) ? r : LANES - 1 - r;
+    lane = (r < HALF) ? j : LANES - 1 - j;
+    if (!written[w]) begin
+      re = (r == j) ? (inv_sigma2 << 4) : 0;
+      im = 0;
+    end else if (r == j) begin
+      part = (r < HALF) ? 0 : 1;
+      part_re = si_shadow[w][lane][part];
+      re = longint'(part_re);
+      im = 0;
+    end else begin
+      part_re = si_shadow[w][lane][0];
+      part_im = si_shadow[w][lane][1];
+      re = longint'(part_re);
+      im = longint'(part_im);
+    end
+  endfunction
+
+  // Monitors
+  int     cycle = 0;
+  int     last_progress = 0;
+  int     update_count = 0;
+  int     wordline_seen = 0;
+  int     last_result_cycle = -1;
+  int     min_update_cycles = 0;
+  int     max_update_cycles = 0;
+  int     steady_updates = 0;
+  longint steady_total = 0;
+  logic   done_seen = 1'b0;
+  logic   checking = 1'b0;
+  int     si_reads = 0;
+  int     si_writes = 0;
+
+  always @(posedge clk) begin
+    cycle = cycle + 1;
+  end
+
+  // Σ⁻¹ accesses of one update, a read served from a flag included
+  always @(posedge clk) begin
+    if (rst_n && u_dut.si_rd_token.valid) begin
+      si_reads++;
+    end
+    if (rst_n && u_dut.si_wr_valid) begin
+      si_writes++;
+    end
+  end
+
+  // b, c and the written-back Σ⁻¹ when c reaches the scalar
+  always @(posedge clk) begin
+    if (rst_n && checking && u_dut.c_valid) begin
+      longint  re;
+      longint  im;
+      longint  pending;
+      b_word_t b;
+      last_progress = cycle;
+      pending = u_queue.pop_front();
+      check($sformatf("update %0d Σ⁻¹ reads", update_count), longint'(si_reads),
+            longint'(wordlines));
+      check($sformatf("update %0d Σ⁻¹ writes", update_count), longint'(si_writes),
+            (pending != 0) ? longint'(wordlines) : 0);
+      si_reads  = 0;
+      si_writes = 0;
+      for (int r = 0; r < num_rows; r++) begin
+        b = u_dut.col_b[r];
+        check($sformatf("update %0d b[%0d].re", update_count, r), longint'(b.re),
+              b_queue.pop_front());
+        check($sformatf("update %0d b[%0d].im", update_count, r), longint'(b.im),
+              b_queue.pop_front());
+      end
+      check($sformatf("update %0d c", update_count), longint'(u_dut.c_value), c_queue.pop_front());
+      for (int r = 0; r < num_rows; r++) begin
+        for (int j = r; j < num_rows; j++) begin
+          stored_element(r, j, re, im);
+          check($sformatf("update %0d S(%0d,%0d).re", update_count, r, j), re, s_queue.pop_front());
+          check($sformatf("update %0d S(%0d,%0d).im", update_count, r, j), im, s_queue.pop_front());
+        end
+      end
+    end
+  end
+
+  // Row sums of the Σ_y pass and the row broadcast of b
+  always @(posedge clk) begin
+    if (rst_n && checking && u_dut.q_valid) begin
+      longint  reflected_present;
+      b_word_t b_native;
+      b_word_t b_reflected;
+      t_part_t native_re;
+      t_part_t native_im;
+      t_part_t reflected_re;
+      t_part_t reflected_im;
+      native_re = u_dut.native_sum.re;
+      native_im = u_dut.native_sum.im;
+      reflected_re = u_dut.reflected_sum.re;
+      reflected_im = u_dut.reflected_sum.im;
+      reflected_present = t_queue.pop_front();
+      check($sformatf("update %0d t[%0d].re", update_count, wordline_seen), longint'(native_re),
+            t_queue.pop_front());
+      check($sformatf("update %0d t[%0d].im", update_count, wordline_seen), longint'(native_im),
+            t_queue.pop_front());
+      check($sformatf("update %0d t[%0d].re", update_count, LANES - 1 - wordline_seen),
+            longint'(reflected_re), t_queue.pop_front());
+      check($sformatf("update %0d t[%0d].im", update_count, LANES - 1 - wordline_seen),
+            longint'(reflected_im), t_queue.pop_front());
+      check("reflected row present", longint'(u_dut.sum_token.reflected_present),
+            reflected_present);
+      b_native = u_dut.row_b_native;
+      b_reflected = u_dut.row_b_reflected;
+      check("row broadcast b native", longint'(b_native), longint'(u_dut.col_b[wordline_seen]));
+      if (reflected_present != 0) begin
+        check("row broadcast b reflected", longint'(b_reflected),
+              longint'(u_dut.col_b[LANES-1-wordline_seen]));
+      end
+      check("q_last on the last wordline", longint'(u_dut.sum_token.last),
+            longint'(wordline_seen == wordlines - 1));
+      wordline_seen = u_dut.sum_token.last ? 0 : wordline_seen + 1;
+    end
+  end
+
+  // Scalar results, γ̂ writes and the cycles between updates
+  always @(posedge clk) begin
+    if (rst_n && checking && u_dut.result_valid) begin
+      longint user;
+      last_progress = cycle;
+      user = r_queue.pop_front();
+      check($sformatf("update %0d d", update_count), longint'(u_dut.result_d), r_queue.pop_front());
+      check($sformatf("update %0d g", update_count), longint'(u_dut.result_g), r_queue.pop_front());
+      gamma_queue.push_back(user);
+      gamma_queue.push_back(r_queue[0]);
+      check($sformatf("update %0d gamma", update_count), longint'(u_dut.result_gamma),
+            r_queue.pop_front());
+      check($sformatf("update %0d rejected", update_count), longint'(u_dut.result_rejected),
+            r_queue.pop_front());
+      if (last_result_cycle >= 0 && (update_count % num_users) != 0) begin
+        int span;
+        span = cycle - last_result_cycle;
+        if (steady_updates == 0 || span < min_update_cycles) begin
+          min_update_cycles = span;
+        end
+        if (span > max_update_cycles) begin
+          max_update_cycles = span;
+        end
+        steady_updates++;
+        steady_total += longint'(span);
+      end
+      last_result_cycle = cycle;
+      update_count++;
+    end
+    if (rst_n && checking && gamma_wr_valid) begin
+      check("gamma write user", longint'(gamma_wr_user), gamma_queue.pop_front());
+      check("gamma write value", longint'(gamma_wr_data), gamma_queue.pop_front());
+    end
+  end
+
+  // Convergence records and the end of the job
+  always @(posedge clk) begin
+    if (rst_n && checking && rec_valid && rec_ready) begin
+      check("record sweep", longint'(rec.sweep), e_queue.pop_front());
+      check("record active count", longint'(rec.active_count), e_queue.pop_front());
+      check("record max |d|", longint'(rec.max_abs_d), e_queue.pop_front());
+      check("record rejected count", longint'(rec.rejected_count), e_queue.pop_front());
+    end
+    if (rst_n && checking && engine_done) begin
+      check("stats updates", longint'(engine_stats.updates), d_queue.pop_front());
+      check("stats sweeps", longint'(engine_stats.sweeps), d_queue.pop_front());
+      check("stats active count", longint'(engine_stats.active_count), d_queue.pop_front());
+      check("stats rejected", longint'(engine_stats.rejected), d_queue.pop_front());
+      check("stats early exit", longint'(engine_stats.early_exit), d_queue.pop_front());
+      check("stats saturated", longint'(engine_stats.saturated), d_queue.pop_front());
+      done_seen = 1'b1;
+    end
+  end
+
+  // Stimulus
+  initial begin
+    string folder;
+    int    flush_cycle;
+    int    runs;
+
+    if (!$value$plusargs("flush_cycle=%d", flush_cycle)) begin
+      flush_cycle = 0;
+    end
+    if (!$value$plusargs("runs=%d", runs)) begin
+      runs = 1;
+    end
+    if (!$value$plusargs("vectors=%s", folder)) begin
+      $fatal(1, "no +vectors=FOLDER given");
+    end
+    for (int user = 0; user < K_MAX; user++) begin
+      gamma_mem[user] = GAMMA_W'({$urandom(), $urandom()});
+    end
+    read_vectors(folder);
+    wordlines = (num_rows < HALF) ? num_rows : HALF;
+
+    job_params = '0;
+    job_params.num_users = K_W'(num_users);
+    job_params.log2_users = LOGK_W'($clog2(num_users));
+    job_params.sig_len = L_W'(num_rows);
+    job_params.sweep_limit = SWEEP_W'(sweeps);
+    job_params.inv_sigma2 = INV_SIGMA2_W'(inv_sigma2);
+    job_params.exit_threshold = GAMMA_W'(exit_threshold);
+    job_params.decision_threshold = GAMMA_W'(decision_threshold);
+    engine_start = 1'b0;
+    job_flush = 1'b0;
+    sy_wr_valid = 1'b0;
+    sy_wr_wordline = '0;
+    sy_wr_line = '0;
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+
+    // Σ_y fill, one wordline a cycle
+    for (int w = 0; w < wordlines; w++) begin
+      sy_wr_valid <= 1'b1;
+      sy_wr_wordline <= WL_W'(w);
+      sy_wr_line <= fold_sigma_y(w);
+      @(posedge clk);
+    end
+    sy_wr_valid <= 1'b0;
+    @(posedge clk);
+
+    // Optional aborted run: flush in mid-job, then the pipeline must be empty
+    if (flush_cycle > 0) begin
+      engine_start <= 1'b1;
+      @(posedge clk);
+      engine_start <= 1'b0;
+      repeat (flush_cycle) @(posedge clk);
+      job_flush <= 1'b1;
+      @(posedge clk);
+      job_flush <= 1'b0;
+      repeat (2) @(posedge clk);
+      for (int wait_cycle = 0; wait_cycle < 64; wait_cycle++) begin
+        check(
+            "idle after flush",
+            longint'(engine_busy || gamma_wr_valid || rec_valid || sig_rd_valid || gamma_rd_valid),
+            0);
+        @(posedge clk);
+      end
+    end
+
+    // Clean runs of the job, each checked in full
+    for (int run = 0; run < runs; run++) begin
+      read_expected(folder);
+      update_count = 0;
+      last_result_cycle = -1;
+      si_reads = 0;
+      si_writes = 0;
+      done_seen = 1'b0;
+      checking = 1'b1;
+      engine_start <= 1'b1;
+      last_progress = cycle;
+      @(posedge clk);
+      engine_start <= 1'b0;
+
+      while (!done_seen && cycle - last_progress < WATCHDOG_CYCLES) begin
+        @(posedge clk);
+      end
+      if (!done_seen) begin
+        failed++;
+        $error("watchdog: no engine progress for %0d cycles", WATCHDOG_CYCLES);
+      end
+      repeat (4) @(posedge clk);
+      checking = 1'b0;
+    end
+
+    check("no expected b left", longint'(b_queue.size()), 0);
+    check("no expected row sums left", longint'(t_queue.size()), 0);
+    check("no expected results left", longint'(r_queue.size()), 0);
+    check("no expected records left", longint'(e_queue.size()), 0);
+    if (steady_updates > 0) begin
+      $display("L = %0d: cycles per update min %0d max %0d mean %0.1f over %0d updates", num_rows,
+               min_update_cycles, max_update_cycles, real'(steady_total) / steady_updates,
+               steady_updates);
+    end
+    check("engine checker failures", longint'(u_dut.u_engine_checker.failures), 0);
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule

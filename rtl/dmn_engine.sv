@@ -1,0 +1,384 @@
+// Detection datapath: sequencer, the Σ⁻¹ and Σ_y triangles, row broadcast,
+// MAC array, adder tree and scalar element. Every token from the sequencer
+// moves down one delay line, and each unit takes it at its own stage, so the
+// stage numbers below are the whole schedule of a pass.
+module dmn_engine
+  import dmn_pkg::*;
+(
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  job_params_t                job_params,
+    input  logic                       engine_start,
+    input  logic                       job_flush,
+    output logic                       engine_done,
+    output engine_stats_t              engine_stats,
+    output logic                       engine_busy,
+    // Σ_y wordline writes
+    input  logic                       sy_wr_valid,
+    input  logic          [  WL_W-1:0] sy_wr_wordline,
+    input  sy_line_t                   sy_wr_line,
+    // signature read
+    output logic                       sig_rd_valid,
+    output logic          [USER_W-1:0] sig_rd_user,
+    input  sig_word_t                  sig_rd_data,
+    // γ̂ store
+    output logic                       gamma_rd_valid,
+    output logic          [USER_W-1:0] gamma_rd_user,
+    input  gamma_t                     gamma_rd_data,
+    output logic                       gamma_wr_valid,
+    output logic          [USER_W-1:0] gamma_wr_user,
+    output gamma_t                     gamma_wr_data,
+    // convergence record
+    output logic                       rec_valid,
+    input  logic                       rec_ready,
+    output conv_record_t               rec
+);
+
+  localparam int unsigned TERM_W = SY_W + B_W + 2;
+  localparam int unsigned MIRROR_W = SI_W + 1;
+
+  // Stage of each step, counted from the sequencer's token register
+  localparam int unsigned ST_SY_READ = 2;
+  localparam int unsigned ST_OPERAND = 4;
+  localparam int unsigned ST_SI_READ = 6;
+  localparam int unsigned ST_COMBINE = 8;
+  localparam int unsigned ST_TERM = 9;
+  localparam int unsigned ST_ACC = 10;
+  localparam int unsigned ST_CHIPS = ST_TERM + 1;
+
+  // Sum stages of the tree: carry-save groups of 16 until two vectors are
+  // left, then one carry-propagate stage
+  function automatic int unsigned tree_registers(int unsigned inputs);
+    int unsigned vectors;
+    int unsigned stages;
+    vectors = inputs;
+    stages  = 1;
+    while (vectors > 2) begin
+      vectors = 2 * ((vectors + 15) / 16);
+      stages++;
+    end
+    return stages;
+  endfunction
+
+  localparam int unsigned TREE_REGISTERS = tree_registers(LANES);
+  localparam int unsigned ST_SUM = ST_TERM + 1 + TREE_REGISTERS;
+
+  // Spacing of the tokens: b is final one cycle after the finalize token's
+  // row-sum stage, and the chips land one cycle after the load token's
+  localparam int unsigned LOAD_GAP = ST_CHIPS + 1;
+  localparam int unsigned C_GAP = ST_SUM + 1 - ST_COMBINE;
+  localparam int unsigned SY_GAP = ST_SUM + 1 - ST_OPERAND;
+
+  // Token delay line
+  token_t            seq_token;
+  token_t [ST_SUM:1] stage_token;
+  token_t [ST_SUM:0] tok;
+
+  dmn_token_pipe #(
+      .DEPTH(ST_SUM)
+  ) u_token (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (job_flush),
+      .in_token   (seq_token),
+      .stage_token(stage_token)
+  );
+
+  always_comb begin
+    tok[0] = seq_token;
+    for (int stage = 1; stage <= ST_SUM; stage++) begin
+      tok[stage] = stage_token[stage];
+    end
+  end
+
+  // Sequencer
+  logic                  rank1_active;
+  g_value_t              rank1_g;
+  logic     [USER_W-1:0] next_user;
+  logic     [USER_W-1:0] current_user;
+  gamma_t                gamma_old;
+  logic                  result_valid;
+  e_value_t              result_d;
+  g_value_t              result_g;
+  gamma_t                result_gamma;
+  logic                  result_rejected;
+  logic                  result_saturated;
+  logic                  datapath_saturated;
+
+  dmn_sequencer #(
+      .LOAD_GAP(LOAD_GAP),
+      .C_GAP   (C_GAP),
+      .SY_GAP  (SY_GAP)
+  ) u_sequencer (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .job_params        (job_params),
+      .engine_start      (engine_start),
+      .job_flush         (job_flush),
+      .engine_done       (engine_done),
+      .engine_stats      (engine_stats),
+      .engine_busy       (engine_busy),
+      .issue_token       (seq_token),
+      .rank1_active      (rank1_active),
+      .rank1_g           (rank1_g),
+      .next_user         (next_user),
+      .gamma_rd_valid    (gamma_rd_valid),
+      .gamma_rd_user     (gamma_rd_user),
+      .gamma_rd_data     (gamma_rd_data),
+      .gamma_wr_valid    (gamma_wr_valid),
+      .gamma_wr_user     (gamma_wr_user),
+      .gamma_wr_data     (gamma_wr_data),
+      .gamma_old         (gamma_old),
+      .result_valid      (result_valid),
+      .result_d          (result_d),
+      .result_g          (result_g),
+      .result_gamma      (result_gamma),
+      .result_rejected   (result_rejected),
+      .result_saturated  (result_saturated),
+      .datapath_saturated(datapath_saturated),
+      .rec_valid         (rec_valid),
+      .rec_ready         (rec_ready),
+      .rec               (rec)
+  );
+
+  assign current_user = gamma_rd_user;
+
+  // Column registers
+  b_word_t [LANES-1:0]      col_b;
+  logic    [LANES-1:0][1:0] col_code;
+
+  // Row broadcast: fused tokens select at issue, Σ_y tokens one cycle
+  // before their row sums. The two never meet, because a fused pass starts
+  // only after the scalar result of the previous Σ_y pass.
+  token_t                   bcast_token;
+  b_word_t                  row_b_native;
+  b_word_t                  row_b_reflected;
+  h_word_t                  h_native;
+  h_word_t                  h_reflected;
+  logic    [      1:0]      h_code_native;
+  logic    [      1:0]      h_code_reflected;
+  logic                     h_saturated;
+
+  always_comb begin
+    bcast_token = tok[0];
+    bcast_token.valid = tok[0].valid && tok[0].mode == PASS_FUSED;
+    if (tok[ST_SUM-1].valid && tok[ST_SUM-1].mode == PASS_SY) begin
+      bcast_token = tok[ST_SUM-1];
+    end
+  end
+
+  dmn_row_bcast u_row_bcast (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .flush           (job_flush),
+      .sel_token       (bcast_token),
+      .rank1_active    (rank1_active),
+      .rank1_g         (rank1_g),
+      .col_b           (col_b),
+      .col_code        (col_code),
+      .row_b_native    (row_b_native),
+      .row_b_reflected (row_b_reflected),
+      .h_native        (h_native),
+      .h_reflected     (h_reflected),
+      .h_code_native   (h_code_native),
+      .h_code_reflected(h_code_reflected),
+      .h_saturated     (h_saturated)
+  );
+
+  // Σ_y triangle
+  token_t                            sy_rd_token;
+  logic   [LANES-1:0][1:0][SY_W-1:0] sy_lane_word;
+
+  always_comb begin
+    sy_rd_token = tok[ST_SY_READ];
+    sy_rd_token.valid = tok[ST_SY_READ].valid && tok[ST_SY_READ].mode == PASS_SY;
+  end
+
+  // verilator lint_off PINCONNECTEMPTY
+  dmn_tri_mem #(
+      .PART_W  (SY_W),
+      .TWO_PORT(1'b0)
+  ) u_sy_mem (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .flush          (job_flush),
+      .flags_clear    (1'b0),
+      .num_rows       (job_params.sig_len),
+      .inv_sigma2     (job_params.inv_sigma2),
+      .rd_token       (sy_rd_token),
+      .lane_token     (),
+      .lane_word      (sy_lane_word),
+      .lane_mirror_im (),
+      .lane_native    (),
+      .lane_reflected (),
+      .lane_diagonal  (),
+      .lane_present   (),
+      .lane_present_im(),
+      .wr_valid       (sy_wr_valid),
+      .wr_wordline    (sy_wr_wordline),
+      .wr_line        (sy_wr_line),
+      .written        ()
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  // Σ⁻¹ triangle: read at ST_SI_READ, written back at ST_TERM
+  token_t                               si_rd_token;
+  logic   [LANES-1:0][   1:0][SI_W-1:0] si_lane_word;
+  logic   [LANES-1:0][SI_W:0]           si_lane_mirror_im;
+  logic   [LANES-1:0][   1:0][SI_W-1:0] si_wr_line;
+  logic                                 si_wr_valid;
+
+  always_comb begin
+    si_rd_token = tok[ST_SI_READ];
+    si_rd_token.valid = tok[ST_SI_READ].valid && tok[ST_SI_READ].mode == PASS_FUSED;
+  end
+
+  assign si_wr_valid = tok[ST_TERM].valid && tok[ST_TERM].mode == PASS_FUSED && rank1_active;
+
+  // verilator lint_off PINCONNECTEMPTY
+  dmn_tri_mem #(
+      .PART_W  (SI_W),
+      .TWO_PORT(1'b1)
+  ) u_si_mem (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .flush          (job_flush),
+      .flags_clear    (engine_start),
+      .num_rows       (job_params.sig_len),
+      .inv_sigma2     (job_params.inv_sigma2),
+      .rd_token       (si_rd_token),
+      .lane_token     (),
+      .lane_word      (si_lane_word),
+      .lane_mirror_im (si_lane_mirror_im),
+      .lane_native    (),
+      .lane_reflected (),
+      .lane_diagonal  (),
+      .lane_present   (),
+      .lane_present_im(),
+      .wr_valid       (si_wr_valid),
+      .wr_wordline    (tok[ST_TERM].wordline),
+      .wr_line        (si_wr_line),
+      .written        ()
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  // Chips of the next user: read with the c token, loaded one cycle later
+  logic chips_load;
+
+  assign sig_rd_valid = tok[ST_TERM].valid && tok[ST_TERM].mode == PASS_FINAL && tok[ST_TERM].last;
+  assign sig_rd_user = tok[ST_TERM].first ? current_user : next_user;
+  assign chips_load = tok[ST_CHIPS].valid && tok[ST_CHIPS].mode == PASS_FINAL && tok[ST_CHIPS].last;
+
+  // MAC array and tree
+  logic    [LANES-1:0][1:0][  TERM_W-1:0] lane_term;
+  logic    [LANES-1:0]                    lane_native;
+  logic    [LANES-1:0]                    lane_diagonal;
+  logic    [LANES-1:0]                    lane_present;
+
+  // Lanes at or above LANES/2 are never reflected or diagonal, so the tree
+  // takes the lower half of these
+  // verilator lint_off UNUSEDSIGNAL
+  logic    [LANES-1:0][1:0][  TERM_W-1:0] lane_term_diag;
+  logic    [LANES-1:0]                    lane_reflected;
+  logic    [LANES-1:0]                    lane_present_im;
+  // verilator lint_on UNUSEDSIGNAL
+  // Observed by the bound checker only
+  // verilator lint_off UNUSEDSIGNAL
+  logic    [LANES-1:0][1:0][MIRROR_W-1:0] mirror_line;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                                   array_saturated;
+  token_t                                 sum_token;
+  t_word_t                                native_sum;
+  t_word_t                                reflected_sum;
+
+  dmn_mac_array u_array (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .num_rows        (job_params.sig_len),
+      .rank1_active    (rank1_active),
+      .op_token        (tok[ST_OPERAND]),
+      .h_native        (h_native),
+      .h_reflected     (h_reflected),
+      .h_code_native   (h_code_native),
+      .h_code_reflected(h_code_reflected),
+      .sy_word         (sy_lane_word),
+      .comb_token      (tok[ST_COMBINE]),
+      .si_word         (si_lane_word),
+      .si_mirror_im    (si_lane_mirror_im),
+      .term_token      (tok[ST_TERM]),
+      .lane_term       (lane_term),
+      .lane_term_diag  (lane_term_diag),
+      .lane_native     (lane_native),
+      .lane_reflected  (lane_reflected),
+      .lane_diagonal   (lane_diagonal),
+      .lane_present    (lane_present),
+      .lane_present_im (lane_present_im),
+      .wr_line         (si_wr_line),
+      .mirror_line     (mirror_line),
+      .acc_token       (tok[ST_ACC]),
+      .sum_token       (sum_token),
+      .native_sum      (native_sum),
+      .reflected_sum   (reflected_sum),
+      .a_load          (chips_load),
+      .a_chips         (sig_rd_data),
+      .col_b           (col_b),
+      .col_code        (col_code),
+      .saturated       (array_saturated)
+  );
+
+  dmn_adder_tree #(
+      .LATENCY(TREE_REGISTERS)
+  ) u_tree (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .flush          (job_flush),
+      .in_token       (tok[ST_TERM]),
+      .lane_term      (lane_term),
+      .lane_term_diag (lane_term_diag[HALF-1:0]),
+      .lane_native    (lane_native),
+      .lane_reflected (lane_reflected[HALF-1:0]),
+      .lane_diagonal  (lane_diagonal),
+      .lane_present   (lane_present),
+      .lane_present_im(lane_present_im[HALF-1:0]),
+      .col_code       (col_code),
+      .out_token      (sum_token),
+      .native_sum     (native_sum),
+      .reflected_sum  (reflected_sum)
+  );
+
+  assign datapath_saturated = array_saturated || h_saturated;
+
+  // Scalar element
+  logic     c_valid;
+  c_value_t c_value;
+  logic     q_valid;
+
+  assign c_valid = sum_token.valid && sum_token.mode == PASS_FINAL && sum_token.last &&
+      !sum_token.first;
+  assign c_value = C_W'(native_sum.re);
+  assign q_valid = sum_token.valid && sum_token.mode == PASS_SY;
+
+  dmn_scalar u_scalar (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .flush              (job_flush),
+      .c_valid            (c_valid),
+      .c_value            (c_value),
+      .gamma_old          (gamma_old),
+      .q_valid            (q_valid),
+      .q_last             (q_valid && sum_token.last),
+      .q_native_present   (sum_token.native_present),
+      .q_b_native         (row_b_native),
+      .q_t_native         (native_sum),
+      .q_reflected_present(sum_token.reflected_present),
+      .q_b_reflected      (row_b_reflected),
+      .q_t_reflected      (reflected_sum),
+      .result_valid       (result_valid),
+      .result_d           (result_d),
+      .result_g           (result_g),
+      .result_gamma       (result_gamma),
+      .result_rejected    (result_rejected),
+      .result_saturated   (result_saturated)
+  );
+
+endmodule

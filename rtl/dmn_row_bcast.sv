@@ -1,0 +1,162 @@
+// Row broadcast of the two rows of a wordline to every lane.
+// A token selects b and the chip code of row w and of row LANES-1-w from the
+// column registers. In a fused pass with a pending rank-1 term the selected b
+// is scaled to h = sat(rnd(g·b_row)) over three more pipelined stages.
+module dmn_row_bcast
+  import dmn_pkg::*;
+(
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic                      flush,
+    input  token_t                    sel_token,
+    input  logic                      rank1_active,
+    input  g_value_t                  rank1_g,
+    input  b_word_t  [LANES-1:0]      col_b,
+    input  logic     [LANES-1:0][1:0] col_code,
+    // one cycle after the select
+    output b_word_t                   row_b_native,
+    output b_word_t                   row_b_reflected,
+    // four cycles after the select
+    output h_word_t                   h_native,
+    output h_word_t                   h_reflected,
+    output logic     [      1:0]      h_code_native,
+    output logic     [      1:0]      h_code_reflected,
+    output logic                      h_saturated
+);
+
+  localparam int unsigned PROD_W = G_W + B_W;
+  localparam int unsigned SHIFT = G_F + B_F - H_F;
+  localparam int unsigned RND_W = PROD_W - SHIFT + 1;
+  localparam int unsigned ROUND_HALF = 2 ** (SHIFT - 1);
+
+  // Select stage
+  token_t  [   3:0] token_q;
+  logic    [WL_W:0] sel_reflected;
+  b_word_t          b_native_q;
+  b_word_t          b_reflected_q;
+  logic    [   1:0] code_native_q   [4];
+  logic    [   1:0] code_reflected_q[4];
+
+  assign sel_reflected = (WL_W + 1)'(LANES - 1) - (WL_W + 1)'(sel_token.wordline);
+
+  dmn_token_pipe #(
+      .DEPTH(4)
+  ) u_token (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (flush),
+      .in_token   (sel_token),
+      .stage_token(token_q)
+  );
+
+  always_ff @(posedge clk) begin
+    if (sel_token.valid) begin
+      b_native_q <= col_b[sel_token.wordline];
+      b_reflected_q <= col_b[sel_reflected];
+      code_native_q[0] <= col_code[sel_token.wordline];
+      code_reflected_q[0] <= col_code[sel_reflected];
+    end
+    for (int stage = 1; stage < 4; stage++) begin
+      if (token_q[stage-1].valid) begin
+        code_native_q[stage] <= code_native_q[stage-1];
+        code_reflected_q[stage] <= code_reflected_q[stage-1];
+      end
+    end
+  end
+
+  assign row_b_native = b_native_q;
+  assign row_b_reflected = b_reflected_q;
+
+  // Scale by g: four products, only while a rank-1 term is pending. The
+  // rounding stage adds the carry-save pair and 2^26 in one carry-select sum.
+  localparam int unsigned SAVE_W = PROD_W + 2;
+
+  logic                mult_load;
+  logic                save_load;
+  logic                round_load;
+  logic [3:0][B_W-1:0] mult_b;
+  logic [3:0][H_W-1:0] h_part_q;
+  logic [3:0]          part_saturated;
+  logic                saturated_q;
+
+  assign mult_load = token_q[0].valid && token_q[0].mode == PASS_FUSED && rank1_active;
+  assign save_load = token_q[1].valid && token_q[1].mode == PASS_FUSED && rank1_active;
+  assign round_load = token_q[2].valid && token_q[2].mode == PASS_FUSED && rank1_active;
+  assign mult_b = {b_reflected_q.im, b_reflected_q.re, b_native_q.im, b_native_q.re};
+
+  for (genvar part = 0; part < 4; part++) begin : g_part
+    logic        [SAVE_W-1:0] pair_sum;
+    logic        [SAVE_W-1:0] pair_carry;
+    logic        [SAVE_W-1:0] round_sum;
+    logic        [SAVE_W-1:0] round_carry;
+    logic        [SAVE_W-1:0] total;
+    logic signed [ RND_W-1:0] rounded;
+    logic                     too_high;
+    logic                     too_low;
+
+    dmn_mult_pipe #(
+        .A_W    (G_W),
+        .B_W    (B_W),
+        .CHUNK_A(12),
+        .CHUNK_B(10),
+        .SAVE_W (SAVE_W)
+    ) u_mult (
+        .clk      (clk),
+        .in_load  (mult_load),
+        .in_a     (rank1_g),
+        .in_b     (mult_b[part]),
+        .save_load(save_load),
+        .out_sum  (pair_sum),
+        .out_carry(pair_carry)
+    );
+
+    // rnd(v, 27) then clamp to 30 bits
+    assign round_sum = pair_sum ^ pair_carry ^ SAVE_W'(ROUND_HALF);
+    assign round_carry = ((pair_sum & pair_carry) | (pair_sum & SAVE_W'(ROUND_HALF)) |
+                          (pair_carry & SAVE_W'(ROUND_HALF))) << 1;
+
+    dmn_add_select #(
+        .WIDTH   (SAVE_W),
+        .SEGMENTS(5)
+    ) u_round (
+        .in_a   (round_sum),
+        .in_b   (round_carry),
+        .out_sum(total)
+    );
+
+    assign rounded = RND_W'($signed(total) >>> SHIFT);
+    assign too_high = rounded > RND_W'(2 ** (H_W - 1) - 1);
+    assign too_low = rounded < -RND_W'(2 ** (H_W - 1));
+    assign part_saturated[part] = too_high || too_low;
+
+    always_ff @(posedge clk) begin
+      if (round_load) begin
+        if (too_high) begin
+          h_part_q[part] <= {1'b0, {(H_W - 1) {1'b1}}};
+        end else if (too_low) begin
+          h_part_q[part] <= {1'b1, {(H_W - 1) {1'b0}}};
+        end else begin
+          h_part_q[part] <= H_W'(rounded);
+        end
+      end
+    end
+  end
+
+  // Saturation counts only for present rows
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      saturated_q <= 1'b0;
+    end else begin
+      saturated_q <= round_load && (
+          (token_q[2].native_present && (part_saturated[0] || part_saturated[1])) ||
+          (token_q[2].reflected_present && (part_saturated[2] || part_saturated[3])));
+    end
+  end
+
+  assign h_native = '{im: h_part_q[1], re: h_part_q[0]};
+  assign h_reflected = '{im: h_part_q[3], re: h_part_q[2]};
+  assign h_code_native = code_native_q[3];
+  assign h_code_reflected = code_reflected_q[3];
+  assign h_saturated = saturated_q;
+
+endmodule

@@ -1,0 +1,380 @@
+// Coordinate sequencer. It visits the users of sweep i in the order
+// p = (2i-1)·j mod K, kept as a running sum, and for each update issues the
+// fused Σ⁻¹ pass, the finalize and c tokens and the Σ_y pass, one token per
+// wordline. The scalar result sets the pending rank-1 term for the next fused
+// pass, writes γ̂ and feeds the sweep statistics, the convergence record and
+// the stop decision. The gaps between passes cover the pipeline hazards on b.
+module dmn_sequencer
+  import dmn_pkg::*;
+#(
+    parameter int unsigned LOAD_GAP = 10,
+    parameter int unsigned C_GAP = 7,
+    parameter int unsigned SY_GAP = 10
+) (
+    input  logic                       clk,
+    input  logic                       rst_n,
+    // verilator lint_off UNUSEDSIGNAL
+    input  job_params_t                job_params,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                       engine_start,
+    input  logic                       job_flush,
+    output logic                       engine_done,
+    output engine_stats_t              engine_stats,
+    output logic                       engine_busy,
+    // tokens and pending rank-1 term
+    output token_t                     issue_token,
+    output logic                       rank1_active,
+    output g_value_t                   rank1_g,
+    output logic          [USER_W-1:0] next_user,
+    // γ̂ store
+    output logic                       gamma_rd_valid,
+    output logic          [USER_W-1:0] gamma_rd_user,
+    input  gamma_t                     gamma_rd_data,
+    output logic                       gamma_wr_valid,
+    output logic          [USER_W-1:0] gamma_wr_user,
+    output gamma_t                     gamma_wr_data,
+    output gamma_t                     gamma_old,
+    // scalar result
+    input  logic                       result_valid,
+    input  e_value_t                   result_d,
+    input  g_value_t                   result_g,
+    input  gamma_t                     result_gamma,
+    input  logic                       result_rejected,
+    input  logic                       result_saturated,
+    input  logic                       datapath_saturated,
+    // convergence record
+    output logic                       rec_valid,
+    input  logic                       rec_ready,
+    output conv_record_t               rec
+);
+
+  localparam int unsigned GAP_W = 5;
+  localparam int unsigned LOAD_WAIT = LOAD_GAP - 2;
+  localparam int unsigned SY_WAIT = SY_GAP - C_GAP - 2;
+
+  typedef enum logic [3:0] {
+    SEQ_IDLE,
+    SEQ_LOAD,
+    SEQ_FUSED,
+    SEQ_FINALIZE,
+    SEQ_GAP_C,
+    SEQ_GAP_SY,
+    SEQ_SY,
+    SEQ_RESULT,
+    SEQ_SWEEP_END,
+    SEQ_DONE
+  } seq_state_e;
+
+  seq_state_e               state_q;
+  logic       [   WL_W-1:0] wordline_q;
+  logic       [  GAP_W-1:0] gap_q;
+  logic       [ USER_W-1:0] user_q;
+  logic       [ USER_W-1:0] step_q;
+  logic       [    K_W-1:0] index_q;
+  logic       [SWEEP_W-1:0] sweep_q;
+  token_t                   token_q;
+
+  // Job shape
+  logic       [ USER_W-1:0] user_mask;
+  logic       [   WL_W-1:0] last_wordline;
+  logic                     sweep_last_user;
+
+  assign user_mask = USER_W'(job_params.num_users - K_W'(1));
+  assign last_wordline = (job_params.sig_len > L_W'(HALF)) ? WL_W'(HALF - 1) :
+                                                           WL_W'(job_params.sig_len - L_W'(1));
+  assign sweep_last_user = index_q == job_params.num_users - K_W'(1);
+  assign next_user = sweep_last_user ? '0 : (user_q + step_q) & user_mask;
+
+  // Token of one wordline
+  function automatic token_t wordline_token(pass_mode_e mode, logic [WL_W-1:0] wordline,
+                                            logic [WL_W-1:0] last, logic [L_W-1:0] num_rows);
+    token_t token;
+    token.valid = 1'b1;
+    token.mode = mode;
+    token.wordline = wordline;
+    token.row_native = ROW_W'(wordline);
+    token.row_reflected = ROW_W'(LANES - 1) - ROW_W'(wordline);
+    token.native_present = L_W'(token.row_native) < num_rows;
+    token.reflected_present = L_W'(token.row_reflected) < num_rows;
+    token.first = wordline == '0;
+    token.last = wordline == last;
+    return token;
+  endfunction
+
+  // Finalize (first), c and chip load (last) and chip load alone (both)
+  function automatic token_t final_token(logic first, logic last);
+    token_t token;
+    token = '0;
+    token.valid = 1'b1;
+    token.mode = PASS_FINAL;
+    token.first = first;
+    token.last = last;
+    return token;
+  endfunction
+
+  // Update bookkeeping
+  gamma_t               gamma_old_q;
+  logic                 gamma_rd_q;
+  logic                 gamma_wait_q;
+  // |d| stays below 2^39 because both estimates are in range
+  // verilator lint_off UNUSEDSIGNAL
+  logic   [    E_W-1:0] abs_d;
+  // verilator lint_on UNUSEDSIGNAL
+  gamma_t               abs_d_gamma;
+  logic                 above_old;
+  logic                 above_new;
+  gamma_t               max_d_q;
+  gamma_t               max_d_next;
+  logic   [COUNT_W-1:0] rejected_count_q;
+  logic   [COUNT_W-1:0] rejected_count_next;
+  logic   [COUNT_W-1:0] active_q;
+  logic   [COUNT_W-1:0] active_next;
+  logic                 stop_limit;
+  logic                 stop_exit;
+  logic                 record_free;
+
+  assign abs_d = result_d[E_W-1] ? E_W'(-result_d) : E_W'(result_d);
+  assign abs_d_gamma = GAMMA_W'(abs_d);
+  assign above_old = gamma_old_q > job_params.decision_threshold;
+  assign above_new = result_gamma > job_params.decision_threshold;
+  assign max_d_next = (abs_d_gamma > max_d_q) ? abs_d_gamma : max_d_q;
+  assign rejected_count_next = rejected_count_q + COUNT_W'(result_rejected);
+  assign active_next = active_q + COUNT_W'(above_new) - COUNT_W'(above_old);
+  assign stop_limit = sweep_q >= job_params.sweep_limit;
+  assign stop_exit = max_d_q <= job_params.exit_threshold;
+  assign record_free = !rec_valid || rec_ready;
+
+  // Stats
+  logic         [       31:0] updates_q;
+  logic                       stat_rejected_q;
+  logic                       stat_saturated_q;
+  logic                       stat_early_exit_q;
+  logic         [SWEEP_W-1:0] stat_sweeps_q;
+  logic                       done_q;
+  logic                       rank1_active_q;
+  g_value_t                   rank1_g_q;
+  logic                       gamma_wr_valid_q;
+  logic         [ USER_W-1:0] gamma_wr_user_q;
+  gamma_t                     gamma_wr_data_q;
+  logic                       rec_valid_q;
+  conv_record_t               rec_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= SEQ_IDLE;
+      wordline_q <= '0;
+      gap_q <= '0;
+      user_q <= '0;
+      step_q <= '0;
+      index_q <= '0;
+      sweep_q <= '0;
+      token_q <= '0;
+      gamma_old_q <= '0;
+      gamma_rd_q <= 1'b0;
+      gamma_wait_q <= 1'b0;
+      max_d_q <= '0;
+      rejected_count_q <= '0;
+      active_q <= '0;
+      updates_q <= '0;
+      stat_rejected_q <= 1'b0;
+      stat_saturated_q <= 1'b0;
+      stat_early_exit_q <= 1'b0;
+      stat_sweeps_q <= '0;
+      done_q <= 1'b0;
+      rank1_active_q <= 1'b0;
+      rank1_g_q <= '0;
+      gamma_wr_valid_q <= 1'b0;
+      gamma_wr_user_q <= '0;
+      gamma_wr_data_q <= '0;
+      rec_valid_q <= 1'b0;
+      rec_q <= '0;
+    end else if (job_flush) begin
+      state_q <= SEQ_IDLE;
+      token_q.valid <= 1'b0;
+      gamma_rd_q <= 1'b0;
+      gamma_wait_q <= 1'b0;
+      gamma_wr_valid_q <= 1'b0;
+      rec_valid_q <= 1'b0;
+      rank1_active_q <= 1'b0;
+      done_q <= 1'b0;
+    end else begin
+      token_q.valid <= 1'b0;
+      done_q <= 1'b0;
+      gamma_wr_valid_q <= 1'b0;
+      gamma_rd_q <= 1'b0;
+      if (rec_valid_q && rec_ready) begin
+        rec_valid_q <= 1'b0;
+      end
+
+      // γ̂ of the user arrives the cycle after its read
+      gamma_wait_q <= gamma_rd_q;
+      if (gamma_wait_q) begin
+        gamma_old_q <= gamma_rd_data;
+      end
+
+      if (datapath_saturated && state_q != SEQ_IDLE) begin
+        stat_saturated_q <= 1'b1;
+      end
+
+      unique case (state_q)
+        SEQ_IDLE: begin
+          if (engine_start) begin
+            user_q <= '0;
+            step_q <= USER_W'(1);
+            index_q <= '0;
+            sweep_q <= SWEEP_W'(1);
+            max_d_q <= '0;
+            rejected_count_q <= '0;
+            active_q <= '0;
+            updates_q <= '0;
+            stat_rejected_q <= 1'b0;
+            stat_saturated_q <= 1'b0;
+            stat_early_exit_q <= 1'b0;
+            stat_sweeps_q <= '0;
+            rank1_active_q <= 1'b0;
+            gap_q <= GAP_W'(LOAD_WAIT);
+            token_q <= final_token(1'b1, 1'b1);
+            state_q <= SEQ_LOAD;
+          end
+        end
+
+        SEQ_LOAD: begin
+          gap_q <= gap_q - GAP_W'(1);
+          if (gap_q == '0) begin
+            wordline_q <= '0;
+            state_q <= SEQ_FUSED;
+          end
+        end
+
+        SEQ_FUSED: begin
+          token_q <= wordline_token(PASS_FUSED, wordline_q, last_wordline, job_params.sig_len);
+          wordline_q <= wordline_q + WL_W'(1);
+          if (wordline_q == '0 && sweep_q == SWEEP_W'(1)) begin
+            gamma_old_q <= '0;
+          end
+          if (wordline_q == last_wordline) begin
+            gamma_rd_q <= sweep_q != SWEEP_W'(1);
+            state_q <= SEQ_FINALIZE;
+          end
+        end
+
+        SEQ_FINALIZE: begin
+          token_q <= final_token(1'b1, 1'b0);
+          gap_q   <= GAP_W'(C_GAP - 1);
+          state_q <= SEQ_GAP_C;
+        end
+
+        SEQ_GAP_C: begin
+          gap_q <= gap_q - GAP_W'(1);
+          if (gap_q == '0) begin
+            token_q <= final_token(1'b0, 1'b1);
+            gap_q   <= GAP_W'(SY_WAIT);
+            state_q <= SEQ_GAP_SY;
+          end
+        end
+
+        SEQ_GAP_SY: begin
+          gap_q <= gap_q - GAP_W'(1);
+          if (gap_q == '0) begin
+            wordline_q <= '0;
+            state_q <= SEQ_SY;
+          end
+        end
+
+        SEQ_SY: begin
+          token_q <= wordline_token(PASS_SY, wordline_q, last_wordline, job_params.sig_len);
+          wordline_q <= wordline_q + WL_W'(1);
+          if (wordline_q == last_wordline) begin
+            state_q <= SEQ_RESULT;
+          end
+        end
+
+        SEQ_RESULT: begin
+          if (result_valid) begin
+            gamma_wr_valid_q <= 1'b1;
+            gamma_wr_user_q <= user_q;
+            gamma_wr_data_q <= result_gamma;
+            max_d_q <= max_d_next;
+            rejected_count_q <= rejected_count_next;
+            active_q <= active_next;
+            updates_q <= updates_q + 32'd1;
+            stat_rejected_q <= stat_rejected_q || result_rejected;
+            stat_saturated_q <= stat_saturated_q || result_saturated;
+            rank1_active_q <= result_g != '0;
+            rank1_g_q <= result_g;
+            if (sweep_last_user) begin
+              state_q <= SEQ_SWEEP_END;
+            end else begin
+              user_q <= next_user;
+              index_q <= index_q + K_W'(1);
+              token_q <= wordline_token(PASS_FUSED, '0, last_wordline, job_params.sig_len);
+              wordline_q <= WL_W'(1);
+              state_q <= SEQ_FUSED;
+            end
+          end
+        end
+
+        SEQ_SWEEP_END: begin
+          if (record_free) begin
+            rec_valid_q <= 1'b1;
+            rec_q <= '0;
+            rec_q.sweep <= sweep_q;
+            rec_q.active_count <= active_q;
+            rec_q.max_abs_d <= max_d_q;
+            rec_q.rejected_count <= rejected_count_q;
+            if (stop_limit || stop_exit) begin
+              stat_sweeps_q <= sweep_q;
+              stat_early_exit_q <= stop_exit && !stop_limit;
+              state_q <= SEQ_DONE;
+            end else begin
+              sweep_q <= sweep_q + SWEEP_W'(1);
+              step_q <= step_q + USER_W'(2);
+              user_q <= '0;
+              index_q <= '0;
+              max_d_q <= '0;
+              rejected_count_q <= '0;
+              wordline_q <= '0;
+              state_q <= SEQ_FUSED;
+            end
+          end
+        end
+
+        SEQ_DONE: begin
+          if (!rec_valid_q || rec_ready) begin
+            done_q  <= 1'b1;
+            state_q <= SEQ_IDLE;
+          end
+        end
+
+        default: state_q <= SEQ_IDLE;
+      endcase
+    end
+  end
+
+  assign issue_token = token_q;
+  assign rank1_active = rank1_active_q;
+  assign rank1_g = rank1_g_q;
+  assign engine_busy = state_q != SEQ_IDLE;
+  assign engine_done = done_q;
+
+  assign gamma_rd_valid = gamma_rd_q;
+  assign gamma_rd_user = user_q;
+  assign gamma_wr_valid = gamma_wr_valid_q;
+  assign gamma_wr_user = gamma_wr_user_q;
+  assign gamma_wr_data = gamma_wr_data_q;
+  assign gamma_old = gamma_old_q;
+
+  assign rec_valid = rec_valid_q;
+  assign rec = rec_q;
+
+  always_comb begin
+    engine_stats = '0;
+    engine_stats.updates = updates_q;
+    engine_stats.sweeps = stat_sweeps_q;
+    engine_stats.active_count = active_q;
+    engine_stats.rejected = stat_rejected_q;
+    engine_stats.saturated = stat_saturated_q;
+    engine_stats.early_exit = stat_early_exit_q;
+  end
+
+endmodule

@@ -1,0 +1,48 @@
+// Delay line for pass tokens; a payload is held while no token passes
+module dmn_token_pipe
+  import dmn_pkg::*;
+#(
+    parameter int unsigned DEPTH = 1
+) (
+    input  logic               clk,
+    input  logic               rst_n,
+    input  logic               flush,
+    input  token_t             in_token,
+    output token_t [DEPTH-1:0] stage_token
+);
+
+  logic   [DEPTH-1:0] valid_q;
+  token_t [DEPTH-1:0] payload_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+    end else if (flush) begin
+      valid_q <= '0;
+    end else begin
+      valid_q[0] <= in_token.valid;
+      for (int stage = 1; stage < DEPTH; stage++) begin
+        valid_q[stage] <= valid_q[stage-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_token.valid) begin
+      payload_q[0] <= in_token;
+    end
+    for (int stage = 1; stage < DEPTH; stage++) begin
+      if (valid_q[stage-1]) begin
+        payload_q[stage] <= payload_q[stage-1];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int stage = 0; stage < DEPTH; stage++) begin
+      stage_token[stage] = payload_q[stage];
+      stage_token[stage].valid = valid_q[stage];
+    end
+  end
+
+endmodule

@@ -1,0 +1,216 @@
+// Folded triangle memory for one Hermitian matrix (Σ⁻¹ or Σ_y).
+// Wordline w holds row w natively in lanes w and up and row LANES-1-w reflected
+// into lanes below w, with both real diagonals sharing lane w. A read token gives
+// every lane its stored word, the conjugate mirror and its role two cycles later.
+// The Σ⁻¹ instance keeps a written flag per wordline and serves a wordline that
+// was not written since the last clear from the flag instead of the RAM.
+module dmn_tri_mem
+  import dmn_pkg::*;
+#(
+    parameter int unsigned PART_W   = SI_W,
+    parameter bit          TWO_PORT = 1'b1
+) (
+    input  logic                                            clk,
+    input  logic                                            rst_n,
+    input  logic                                            flush,
+    input  logic                                            flags_clear,
+    input  logic   [         L_W-1:0]                       num_rows,
+    input  logic   [INV_SIGMA2_W-1:0]                       inv_sigma2,
+    // read token and lane operands
+    input  token_t                                          rd_token,
+    output token_t                                          lane_token,
+    output logic   [       LANES-1:0][     1:0][PART_W-1:0] lane_word,
+    output logic   [       LANES-1:0][PART_W:0]             lane_mirror_im,
+    output logic   [       LANES-1:0]                       lane_native,
+    output logic   [       LANES-1:0]                       lane_reflected,
+    output logic   [       LANES-1:0]                       lane_diagonal,
+    output logic   [       LANES-1:0]                       lane_present,
+    output logic   [       LANES-1:0]                       lane_present_im,
+    // whole-wordline write
+    input  logic                                            wr_valid,
+    input  logic   [        WL_W-1:0]                       wr_wordline,
+    input  logic   [       LANES-1:0][     1:0][PART_W-1:0] wr_line,
+    output logic   [        HALF-1:0]                       written
+);
+
+  localparam int unsigned LINE_W = LANES * 2 * PART_W;
+
+  logic   [LINE_W-1:0] ram_rd_data;
+  logic                rd_from_ram;
+  logic                served_q;
+  token_t              token_q;
+
+  // Written flags
+  logic   [  HALF-1:0] written_q;
+
+  if (TWO_PORT) begin : g_flags
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        written_q <= '0;
+      end else if (flags_clear) begin
+        written_q <= '0;
+      end else if (wr_valid) begin
+        written_q[wr_wordline] <= 1'b1;
+      end
+    end
+  end else begin : g_no_flags
+    // A single-port triangle is filled from outside and never served from flags
+    // verilator lint_off UNUSEDSIGNAL
+    logic unused_flags;
+    // verilator lint_on UNUSEDSIGNAL
+
+    assign unused_flags = flags_clear;
+    assign written_q = '1;
+  end
+
+  assign written = written_q;
+  assign rd_from_ram = rd_token.valid && written_q[rd_token.wordline];
+
+  // RAM
+  if (TWO_PORT) begin : g_ram_1r1w
+    dmn_ram_1r1w #(
+        .DEPTH(HALF),
+        .WIDTH(LINE_W)
+    ) u_ram (
+        .clk    (clk),
+        .rd_en  (rd_from_ram),
+        .rd_addr(rd_token.wordline),
+        .rd_data(ram_rd_data),
+        .wr_en  (wr_valid),
+        .wr_addr(wr_wordline),
+        .wr_data(wr_line)
+    );
+  end else begin : g_ram_1rw
+    logic            ram_en;
+    logic [WL_W-1:0] ram_addr;
+
+    assign ram_en   = wr_valid || rd_from_ram;
+    assign ram_addr = wr_valid ? wr_wordline : rd_token.wordline;
+
+    dmn_ram_1rw #(
+        .DEPTH(HALF),
+        .WIDTH(LINE_W)
+    ) u_ram (
+        .clk      (clk),
+        .ram_en   (ram_en),
+        .ram_we   (wr_valid),
+        .ram_addr (ram_addr),
+        .ram_wdata(wr_line),
+        .ram_rdata(ram_rd_data)
+    );
+  end
+
+  // Read stage: token follows the RAM access
+  token_t [1:0] token_stage;
+
+  dmn_token_pipe #(
+      .DEPTH(2)
+  ) u_token (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (flush),
+      .in_token   (rd_token),
+      .stage_token(token_stage)
+  );
+
+  assign token_q = token_stage[0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      served_q <= 1'b0;
+    end else if (rd_token.valid) begin
+      served_q <= !rd_from_ram;
+    end
+  end
+
+  // Value of an unwritten wordline: I/σ² in fused passes, zero otherwise
+  logic [PART_W-1:0] identity_part;
+
+  if (TWO_PORT) begin : g_identity
+    assign identity_part = PART_W'({inv_sigma2, 4'b0000});
+  end else begin : g_no_identity
+    // verilator lint_off UNUSEDSIGNAL
+    logic unused_identity;
+    // verilator lint_on UNUSEDSIGNAL
+
+    assign unused_identity = ^inv_sigma2;
+    assign identity_part   = '0;
+  end
+
+  // Output stage, one register per lane held while the lane is absent
+  assign lane_token = token_stage[1];
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    logic                   read_native;
+    logic                   read_reflected;
+    logic                   read_diagonal;
+    logic                   read_present;
+    logic                   read_present_im;
+    logic [1:0][PART_W-1:0] served_word;
+    logic [1:0][PART_W-1:0] read_word;
+    logic [1:0][PART_W-1:0] word_q;
+    logic                   native_q;
+    logic                   reflected_q;
+    logic                   diagonal_q;
+    logic                   present_q;
+    logic                   present_im_q;
+
+    dmn_lane_role #(
+        .LANE(lane)
+    ) u_role (
+        .token          (token_q),
+        .num_rows       (num_rows),
+        .role_native    (read_native),
+        .role_reflected (read_reflected),
+        .role_diagonal  (read_diagonal),
+        .role_present   (read_present),
+        .role_present_im(read_present_im)
+    );
+
+    always_comb begin
+      served_word = '0;
+      if (read_diagonal && token_q.mode == PASS_FUSED) begin
+        served_word[0] = read_present ? identity_part : '0;
+        served_word[1] = read_present_im ? identity_part : '0;
+      end
+    end
+
+    assign read_word = served_q ? served_word : ram_rd_data[lane*2*PART_W+:2*PART_W];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        word_q <= '0;
+        native_q <= 1'b0;
+        reflected_q <= 1'b0;
+        diagonal_q <= 1'b0;
+        present_q <= 1'b0;
+        present_im_q <= 1'b0;
+      end else if (token_q.valid) begin
+        native_q <= read_native;
+        reflected_q <= read_reflected;
+        diagonal_q <= read_diagonal;
+        present_q <= read_present;
+        present_im_q <= read_present_im;
+        if (read_present) begin
+          word_q <= read_word;
+        end
+      end
+    end
+
+    // Conjugate mirror, whose real half is the word's; the two halves of the
+    // diagonal word are both real
+    assign lane_mirror_im[lane] = diagonal_q ? (PART_W + 1)'($signed(
+        word_q[1]
+    )) : -(PART_W + 1)'($signed(
+        word_q[1]
+    ));
+
+    assign lane_word[lane] = word_q;
+    assign lane_native[lane] = native_q;
+    assign lane_reflected[lane] = reflected_q;
+    assign lane_diagonal[lane] = diagonal_q;
+    assign lane_present[lane] = present_q;
+    assign lane_present_im[lane] = present_im_q;
+  end
+
+endmodule

@@ -1,0 +1,547 @@
+"""Bit-accurate transaction-level model of the detector."""
+
+import os
+
+for _name in ("OPENBLAS_NUM_THREADS", "OMP_NUM_THREADS", "MKL_NUM_THREADS"):
+    os.environ.setdefault(_name, "1")
+
+from dataclasses import dataclass, field
+
+import numpy as np
+
+# Formats: total bits and fraction bits
+SY_W = 15
+SI_W, SI_F = 37, 33
+B_W, B_F = 30, 22
+H_W, H_F = 30, 25
+Q_W, Q_F = 36, 12
+E_W, E_F = 41, 22
+GAMMA_W, GAMMA_F = 39, 22
+G_W, G_F = 48, 30
+INV_SIGMA2_F = 29
+GAMMA_MAX = (1 << GAMMA_W) - 1
+ONE_DC = 1 << 44
+
+STATUS_OK = 0
+STATUS_PARAM_ERROR = 1
+
+FLAG_REJECTED = 1 << 0
+FLAG_SATURATED = 1 << 1
+FLAG_LIST_OVERFLOW = 1 << 2
+FLAG_EARLY_EXIT = 1 << 3
+
+# Per-update saturation bits of the trace
+SAT_B = 1 << 0
+SAT_H = 1 << 1
+SAT_SIGMA_INV = 1 << 2
+SAT_Q = 1 << 3
+SAT_E = 1 << 4
+SAT_GAMMA = 1 << 5
+SAT_G = 1 << 6
+SAT_NAMES = ((SAT_B, "b"), (SAT_H, "h"), (SAT_SIGMA_INV, "sigma_inv"), (SAT_Q, "q"),
+             (SAT_E, "e"), (SAT_GAMMA, "gamma"), (SAT_G, "g"))
+
+REJECT_NONE = 0
+REJECT_C = 1
+REJECT_DC = 2
+
+
+@dataclass(frozen=True)
+class Build:
+    name: str
+    lanes: int
+    k_min: int
+    k_max: int
+    l_min: int
+
+    @property
+    def l_max(self):
+        return self.lanes
+
+
+BUILDS = {
+    "full": Build("full", 128, 256, 2048, 32),
+    "small": Build("small", 16, 64, 256, 8),
+}
+
+# Descriptor fields: name, byte offset, bytes
+DESCRIPTOR_FIELDS = (
+    ("job_tag", 0x00, 4),
+    ("num_users", 0x04, 2),
+    ("sig_len", 0x06, 1),
+    ("sweep_limit", 0x07, 1),
+    ("num_antennas", 0x08, 2),
+    ("inv_m", 0x0A, 2),
+    ("inv_sigma2", 0x0C, 4),
+    ("sig_tag", 0x10, 4),
+    ("sig_base", 0x14, 4),
+    ("sy_base", 0x18, 4),
+    ("sy_pitch", 0x1C, 4),
+    ("list_base", 0x20, 4),
+    ("list_capacity", 0x24, 2),
+    ("sample_shift", 0x26, 1),
+    ("reserved_27", 0x27, 1),
+    ("conv_base", 0x28, 4),
+    ("reserved_2c", 0x2C, 4),
+    ("exit_threshold", 0x30, 8),
+    ("decision_threshold", 0x38, 8),
+)
+DESCRIPTOR_BYTES = 64
+
+
+def parse_descriptor(raw):
+    raw = bytes(raw)
+    return {name: int.from_bytes(raw[offset:offset + size], "little")
+            for name, offset, size in DESCRIPTOR_FIELDS}
+
+
+def pack_descriptor(fields):
+    raw = bytearray(DESCRIPTOR_BYTES)
+    for name, offset, size in DESCRIPTOR_FIELDS:
+        value = fields.get(name, 0)
+        if not 0 <= value < (1 << (8 * size)):
+            raise ValueError(f"{name} = {value} does not fit {size} bytes")
+        raw[offset:offset + size] = value.to_bytes(size, "little")
+    return bytes(raw)
+
+
+def descriptor_errors(fields, build):
+    """Names of the fields that are outside their legal values for this build."""
+    errors = []
+    num_users = fields["num_users"]
+    sig_len = fields["sig_len"]
+    if not (build.k_min <= num_users <= build.k_max and num_users & (num_users - 1) == 0):
+        errors.append("num_users")
+    if not build.l_min <= sig_len <= build.l_max:
+        errors.append("sig_len")
+    if not 1 <= fields["sweep_limit"] <= 255:
+        errors.append("sweep_limit")
+    if not 16 <= fields["num_antennas"] <= 256:
+        errors.append("num_antennas")
+    if fields["inv_sigma2"] == 0:
+        errors.append("inv_sigma2")
+    if fields["sig_base"] % 32:
+        errors.append("sig_base")
+    if fields["sy_base"] % 16:
+        errors.append("sy_base")
+    if fields["sy_pitch"] % 16 or fields["sy_pitch"] < 4 * sig_len:
+        errors.append("sy_pitch")
+    if fields["list_base"] % 16:
+        errors.append("list_base")
+    if fields["list_capacity"] > num_users:
+        errors.append("list_capacity")
+    if fields["sample_shift"] > 7:
+        errors.append("sample_shift")
+    if fields["conv_base"] % 16:
+        errors.append("conv_base")
+    if fields["exit_threshold"] >> GAMMA_W:
+        errors.append("exit_threshold")
+    if fields["decision_threshold"] >> GAMMA_W:
+        errors.append("decision_threshold")
+    return errors
+
+
+class Memory:
+    """Sparse byte memory in 16-byte beats; unwritten bytes read as zero."""
+
+    def __init__(self):
+        self.beats = {}
+
+    def write(self, address, data):
+        data = bytes(data)
+        position = 0
+        while position < len(data):
+            beat = (address + position) & ~15
+            offset = (address + position) - beat
+            count = min(16 - offset, len(data) - position)
+            line = self.beats.setdefault(beat, bytearray(16))
+            line[offset:offset + count] = data[position:position + count]
+            position += count
+
+    def read(self, address, size):
+        out = bytearray(size)
+        position = 0
+        while position < size:
+            beat = (address + position) & ~15
+            offset = (address + position) - beat
+            count = min(16 - offset, size - position)
+            line = self.beats.get(beat)
+            if line is not None:
+                out[position:position + count] = line[offset:offset + count]
+            position += count
+        return bytes(out)
+
+
+# Arithmetic helpers on Python ints
+
+def rnd(value, shift):
+    if shift > 0:
+        return (value + (1 << (shift - 1))) >> shift
+    return value << (-shift)
+
+
+def sat(value, width):
+    top = (1 << (width - 1)) - 1
+    if value > top:
+        return top, True
+    if value < -top - 1:
+        return -top - 1, True
+    return value, False
+
+
+def recip(value):
+    """Mantissa m and exponent n with 1/value ≈ m·2^-(n+32)."""
+    n = value.bit_length() - 1
+    top = value >> (n - 31) if n > 31 else value << (31 - n)
+    return ((1 << 63) - 1) // top, n
+
+
+# The same on int64 vectors
+
+def rnd_vec(value, shift):
+    return (value + (1 << (shift - 1))) >> shift
+
+
+def sat_vec(value, width):
+    top = (1 << (width - 1)) - 1
+    if value.max() <= top and value.min() >= -top - 1:
+        return value, False
+    return np.clip(value, -top - 1, top), True
+
+
+def round_product_27(b, g):
+    """rnd(b·g, 27) for int64 vector b (30 bits) and a 48-bit integer g.
+
+    The product needs 77 bits, so g is split at bit 24 and the two partial
+    products are recombined without leaving int64.
+    """
+    g_high = g >> 24
+    g_low = g & ((1 << 24) - 1)
+    high = b * g_high
+    low = b * g_low + (1 << 26)
+    return (high >> 3) + ((((high & 7) << 24) + low) >> 27)
+
+
+def chip_parts(codes):
+    """Real and imaginary parts of a = j**code as int64 vectors."""
+    codes = np.asarray(codes, dtype=np.int64) & 3
+    real = np.choose(codes, (1, 0, -1, 0)).astype(np.int64)
+    imag = np.choose(codes, (0, 1, 0, -1)).astype(np.int64)
+    return real, imag
+
+
+def load_signatures(memory, base, num_users, sig_len):
+    raw = memory.read(base, 32 * num_users)
+    words = np.frombuffer(raw, dtype=np.uint8).reshape(num_users, 32)
+    bits = np.unpackbits(words, axis=1, bitorder="little").reshape(num_users, 128, 2)
+    codes = bits[:, :, 0].astype(np.int64) | (bits[:, :, 1].astype(np.int64) << 1)
+    return codes[:, :sig_len]
+
+
+def load_sigma_y(memory, base, pitch, sig_len):
+    """Upper triangle of Σ_y as full Hermitian int64 parts, and the saturation flag."""
+    real = np.zeros((sig_len, sig_len), dtype=np.int64)
+    imag = np.zeros((sig_len, sig_len), dtype=np.int64)
+    saturated = False
+    limit = (1 << (SY_W - 1)) - 1
+    for row in range(sig_len):
+        raw = memory.read(base + row * pitch, 4 * sig_len)
+        words = np.frombuffer(raw, dtype="<u4").astype(np.int64)
+        part_re = ((words & 0xFFFF) ^ 0x8000) - 0x8000
+        part_im = ((words >> 16) ^ 0x8000) - 0x8000
+        part_im[row] = 0
+        clipped_re = np.clip(part_re[row:], -limit - 1, limit)
+        clipped_im = np.clip(part_im[row:], -limit - 1, limit)
+        if np.any(clipped_re != part_re[row:]) or np.any(clipped_im != part_im[row:]):
+            saturated = True
+        real[row, row:] = clipped_re
+        imag[row, row:] = clipped_im
+    real = np.triu(real) + np.triu(real, 1).T
+    imag = np.triu(imag, 1) - np.triu(imag, 1).T
+    return real, imag, saturated
+
+
+@dataclass
+class Update:
+    sweep: int
+    step: int
+    user: int
+    c: int
+    q: int
+    e: int
+    d: int
+    g: int
+    gamma_old: int
+    gamma_new: int
+    rejected: int
+    saturated: int
+
+
+@dataclass
+class Result:
+    status: int
+    completion: bytes
+    fields: dict
+    errors: list = field(default_factory=list)
+    gamma: np.ndarray = None
+    list_entries: list = field(default_factory=list)
+    records: list = field(default_factory=list)
+    trace: list = field(default_factory=list)
+    flags: int = 0
+    sweeps: int = 0
+    active_count: int = 0
+    sigma_y_saturated: bool = False
+    hits: dict = field(default_factory=dict)
+
+
+class Engine:
+    """Coordinate descent exactly as the datapath chapter defines it."""
+
+    def __init__(self, codes, sy_re, sy_im, inv_sigma2, keep_trace=False):
+        self.codes = np.asarray(codes, dtype=np.int64)
+        self.num_users, self.sig_len = self.codes.shape
+        self.chip_re, self.chip_im = chip_parts(self.codes)
+        self.keep_trace = keep_trace
+        size = self.sig_len
+
+        # Σ_y rows with off-diagonal terms doubled, upper triangle only
+        weight = np.triu(np.full((size, size), 2, dtype=np.int64), 1) + np.eye(size, dtype=np.int64)
+        self.t_re = (np.triu(sy_re) * weight).astype(np.float64)
+        self.t_im = (np.triu(sy_im) * weight).astype(np.float64)
+
+        # Σ⁻¹ = I/σ², kept as the full Hermitian matrix
+        self.s_re = np.diag(np.full(size, inv_sigma2 << 4, dtype=np.int64))
+        self.s_im = np.zeros((size, size), dtype=np.int64)
+        self.s_re_f = self.s_re.astype(np.float64)
+        self.s_im_f = self.s_im.astype(np.float64)
+        self.upper = np.triu(np.ones((size, size), dtype=bool))
+        self.strict_upper = np.triu(np.ones((size, size), dtype=bool), 1)
+        self.diagonal = np.diag_indices(size)
+
+        self.gamma = np.zeros(self.num_users, dtype=np.int64)
+        self.pending_g = 0
+        self.pending_b = None
+        self.saturated = False
+        self.rejected = False
+        self.trace = []
+
+    def _apply_pending(self):
+        """Fused pass: the previous user's rank-1 correction. Returns saturation bits."""
+        bits = 0
+        b_re, b_im = self.pending_b
+        h_re, sat_re = sat_vec(round_product_27(b_re, self.pending_g), H_W)
+        h_im, sat_im = sat_vec(round_product_27(b_im, self.pending_g), H_W)
+        if sat_re or sat_im:
+            bits |= SAT_H
+
+        # S' = S + rnd(h_r·conj(b_j), 14) on the upper triangle; the lower
+        # triangle mirrors it and the diagonal stays real
+        p_re = np.multiply.outer(h_re, b_re) + np.multiply.outer(h_im, b_im)
+        p_im = np.multiply.outer(h_im, b_re) - np.multiply.outer(h_re, b_im)
+        new_re = self.s_re + rnd_vec(p_re, 14)
+        new_im = self.s_im + rnd_vec(p_im, 14)
+        new_re = np.where(self.upper, new_re, new_re.T)
+        new_im = np.where(self.strict_upper, new_im, -new_im.T)
+        new_im[self.diagonal] = 0
+        new_re, sat_re = sat_vec(new_re, SI_W)
+        new_im, sat_im = sat_vec(new_im, SI_W)
+        if sat_re or sat_im:
+            bits |= SAT_SIGMA_INV
+        self.s_re = new_re
+        self.s_im = new_im
+        self.s_re_f = new_re.astype(np.float64)
+        self.s_im_f = new_im.astype(np.float64)
+        return bits
+
+    def update(self, sweep, step, user):
+        bits = 0
+        if self.pending_g != 0:
+            bits |= self._apply_pending()
+            self.pending_g = 0
+            self.pending_b = None
+
+        # b = sat(rnd(S'·a, 11)) and c. The float sums are exact: every
+        # term is below 2^36 and at most 128 of them are added.
+        a_re = self.chip_re[user]
+        a_im = self.chip_im[user]
+        a_re_f = a_re.astype(np.float64)
+        a_im_f = a_im.astype(np.float64)
+        sum_re = (self.s_re_f @ a_re_f - self.s_im_f @ a_im_f).astype(np.int64)
+        sum_im = (self.s_re_f @ a_im_f + self.s_im_f @ a_re_f).astype(np.int64)
+        b_re, sat_re = sat_vec(rnd_vec(sum_re, 11), B_W)
+        b_im, sat_im = sat_vec(rnd_vec(sum_im, 11), B_W)
+        if sat_re or sat_im:
+            bits |= SAT_B
+        c = int(np.dot(a_re, b_re) + np.dot(a_im, b_im))
+
+        # t = row sums of the Σ_y pass, below 2^53 so exact in floats
+        b_re_f = b_re.astype(np.float64)
+        b_im_f = b_im.astype(np.float64)
+        t_re = (self.t_re @ b_re_f - self.t_im @ b_im_f).astype(np.int64)
+        t_im = (self.t_re @ b_im_f + self.t_im @ b_re_f).astype(np.int64)
+
+        # rnd(Re(conj(b)·t), 32) per row, with t split at bit 32 to stay in int64
+        high = b_re * (t_re >> 32) + b_im * (t_im >> 32)
+        low = b_re * (t_re & 0xFFFFFFFF) + b_im * (t_im & 0xFFFFFFFF)
+        rows = high + ((low + (1 << 31)) >> 32)
+        q, q_sat = sat(int(rows.sum()), Q_W)
+        if q_sat:
+            bits |= SAT_Q
+
+        gamma_old = int(self.gamma[user]) if sweep > 1 else 0
+        e = 0
+        g = 0
+        rejected = REJECT_NONE
+        if c <= 0:
+            rejected = REJECT_C
+        else:
+            mantissa, exponent = recip(c * c)
+            numerator = (q << 10) - c
+            e, e_sat = sat(rnd(numerator * mantissa, exponent + 32 - 44), E_W)
+            if e_sat:
+                bits |= SAT_E
+
+            f = gamma_old + e
+            if f >= 0:
+                gamma_new = min(f, GAMMA_MAX)
+                if gamma_new != f:
+                    bits |= SAT_GAMMA
+            else:
+                gamma_new = 0
+            d = gamma_new - gamma_old
+
+            if d != 0:
+                denominator = ONE_DC + d * c
+                if denominator <= 0:
+                    rejected = REJECT_DC
+                else:
+                    mantissa, exponent = recip(denominator)
+                    g, g_sat = sat(rnd(-d * mantissa, exponent + 32 - 52), G_W)
+                    if g_sat:
+                        bits |= SAT_G
+
+        if rejected:
+            gamma_new = gamma_old
+            d = 0
+            g = 0
+            self.rejected = True
+        if bits:
+            self.saturated = True
+
+        self.gamma[user] = gamma_new
+        if g != 0:
+            self.pending_g = g
+            self.pending_b = (b_re, b_im)
+        if self.keep_trace:
+            self.trace.append(Update(sweep, step, user, c, q, e, d, g, gamma_old, gamma_new,
+                                     rejected, bits))
+        return d, gamma_old, gamma_new, rejected
+
+
+def run_engine(engine, sweep_limit, exit_threshold, decision_threshold):
+    """Sweeps with early exit. Returns records as (sweep, active, max |d|, rejected)."""
+    num_users = engine.num_users
+    records = []
+    active = 0
+    early_exit = False
+    for sweep in range(1, sweep_limit + 1):
+        stride = 2 * sweep - 1
+        largest = 0
+        rejected_count = 0
+        user = 0
+        for step in range(num_users):
+            d, gamma_old, gamma_new, rejected = engine.update(sweep, step, user)
+            if abs(d) > largest:
+                largest = abs(d)
+            if rejected:
+                rejected_count += 1
+            active += (gamma_new > decision_threshold) - (gamma_old > decision_threshold)
+            user = (user + stride) & (num_users - 1)
+        records.append((sweep, active, largest, rejected_count))
+        if largest <= exit_threshold and sweep < sweep_limit:
+            early_exit = True
+            break
+    return records, active, early_exit
+
+
+def completion_entry(tag, index, wrap, status, flags=0, sweeps=0, active=0, listed=0):
+    value = (tag | index << 32 | (wrap & 1) << 48 | status << 56 | flags << 64 | sweeps << 72
+             | active << 80 | listed << 96)
+    return value.to_bytes(16, "little")
+
+
+def list_entry(user, gamma):
+    return (user | gamma << 32).to_bytes(16, "little")
+
+
+def record_entry(sweep, active, largest, rejected):
+    return (sweep | active << 16 | largest << 32 | rejected << 96).to_bytes(16, "little")
+
+
+def run_job(descriptor, memory, build="full", desc_index=0, desc_wrap=0, keep_trace=False):
+    """Runs one job from its 64-byte descriptor and the memory image."""
+    if isinstance(build, str):
+        build = BUILDS[build]
+    fields = parse_descriptor(descriptor)
+    errors = descriptor_errors(fields, build)
+    if errors:
+        entry = completion_entry(fields["job_tag"], desc_index, desc_wrap, STATUS_PARAM_ERROR)
+        return Result(STATUS_PARAM_ERROR, entry, fields, errors=errors)
+
+    num_users = fields["num_users"]
+    sig_len = fields["sig_len"]
+    codes = load_signatures(memory, fields["sig_base"], num_users, sig_len)
+    sy_re, sy_im, sy_saturated = load_sigma_y(memory, fields["sy_base"], fields["sy_pitch"],
+                                              sig_len)
+
+    engine = Engine(codes, sy_re, sy_im, fields["inv_sigma2"], keep_trace=keep_trace)
+    threshold = fields["decision_threshold"]
+    records, active, early_exit = run_engine(engine, fields["sweep_limit"],
+                                             fields["exit_threshold"], threshold)
+
+    capacity = fields["list_capacity"]
+    above = np.flatnonzero(engine.gamma > threshold)
+    listed = [list_entry(int(user), int(engine.gamma[user])) for user in above[:capacity]]
+
+    flags = 0
+    if engine.rejected:
+        flags |= FLAG_REJECTED
+    if engine.saturated or sy_saturated:
+        flags |= FLAG_SATURATED
+    if active > capacity:
+        flags |= FLAG_LIST_OVERFLOW
+    if early_exit:
+        flags |= FLAG_EARLY_EXIT
+
+    entry = completion_entry(fields["job_tag"], desc_index, desc_wrap, STATUS_OK, flags,
+                             len(records), active, len(listed))
+    result = Result(STATUS_OK, entry, fields,
+                    gamma=engine.gamma.copy(),
+                    list_entries=listed,
+                    records=[record_entry(*record) for record in records],
+                    trace=engine.trace,
+                    flags=flags,
+                    sweeps=len(records),
+                    active_count=active,
+                    sigma_y_saturated=sy_saturated)
+    result.hits = corner_hits(engine.trace, active > capacity) if keep_trace else {}
+    return result
+
+
+def corner_hits(trace, list_overflow):
+    hits = {"gamma_to_zero": 0, "rejected_dc": 0, "rejected_c": 0, "q_saturated": 0}
+    for update in trace:
+        if update.gamma_old > 0 and update.gamma_new == 0:
+            hits["gamma_to_zero"] += 1
+        if update.rejected == REJECT_DC:
+            hits["rejected_dc"] += 1
+        if update.rejected == REJECT_C:
+            hits["rejected_c"] += 1
+        if update.saturated & SAT_Q:
+            hits["q_saturated"] += 1
+    hits["list_overflow"] = int(list_overflow)
+    return hits
+
+
+def saturation_names(bits):
+    return ",".join(name for bit, name in SAT_NAMES if bits & bit) or "-"

@@ -1,0 +1,288 @@
+#!/usr/bin/env python3
+"""Writes one detection job and the model's expected results for the testbench."""
+
+import os
+
+for _name in ("OPENBLAS_NUM_THREADS", "OMP_NUM_THREADS", "MKL_NUM_THREADS"):
+    os.environ.setdefault(_name, "1")
+
+import argparse
+import sys
+import time
+
+import numpy as np
+
+import dmn_model
+import scenario
+
+DEFAULT_SHAPES = {"small": (64, 16, 32), "full": (2048, 100, 196)}
+
+# Decision threshold in units of σ², near the equal-error point of the
+# default scenario (make roc)
+DECISION_SNR = 0.9
+
+FIELD_ALIASES = {
+    "K": "num_users",
+    "L": "sig_len",
+    "M": "num_antennas",
+    "sweeps": "sweep_limit",
+    "pitch": "sy_pitch",
+    "tag": "job_tag",
+}
+
+
+def number(text):
+    return int(text, 0)
+
+
+def parse_arguments(argv):
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--build", choices=sorted(dmn_model.BUILDS), default="small")
+    parser.add_argument("--seed", type=number, default=1)
+    parser.add_argument("--K", type=number)
+    parser.add_argument("--L", type=number)
+    parser.add_argument("--M", type=number)
+    parser.add_argument("--sweeps", type=number, default=6)
+    parser.add_argument("--activity", type=float, default=0.1)
+    parser.add_argument("--snr", type=float, default=10.0, help="mean user SNR in dB")
+    parser.add_argument("--shadowing", type=float, default=scenario.SHADOWING_DB,
+                        help="spread of the user SNR in dB")
+    parser.add_argument("--agc-rms", type=float, default=scenario.AGC_RMS,
+                        help="sample RMS per part after the AGC, in LSB")
+    parser.add_argument("--exit-threshold", type=number, default=0, help="U17.22")
+    parser.add_argument("--decision-threshold", type=number, help="U17.22")
+    parser.add_argument("--list-capacity", type=number)
+    parser.add_argument("--tag", type=number)
+    parser.add_argument("--sig-tag", type=number)
+    parser.add_argument("--desc-addr", type=number, default=0x1000)
+    parser.add_argument("--desc-index", type=number, default=0)
+    parser.add_argument("--desc-wrap", type=number, default=0)
+    parser.add_argument("--sig-base", type=number)
+    parser.add_argument("--sy-base", type=number)
+    parser.add_argument("--pitch", type=number)
+    parser.add_argument("--list-base", type=number)
+    parser.add_argument("--conv-base", type=number)
+    parser.add_argument("--no-active", action="store_true")
+    parser.add_argument("--nonpsd", action="store_true")
+    parser.add_argument("--big", action="store_true")
+    parser.add_argument("--override", action="append", default=[], metavar="FIELD=VALUE")
+    parser.add_argument("--no-trace", action="store_true")
+    return parser.parse_args(argv)
+
+
+def next_region(address, size, align=0x1000):
+    end = address + size
+    return (end + align - 1) // align * align
+
+
+def nonpsd_sigma_y(rng, codes, noise):
+    """Hermitian Σ_y from overloaded users, some with negative power."""
+    num_users, sig_len = codes.shape
+    count = max(4, (5 * sig_len) // 4)
+    chosen = rng.choice(num_users, size=min(count, num_users), replace=False)
+    chips = scenario.chips(codes[chosen])
+    power = rng.uniform(-0.2, 1.0, size=chosen.size) * (16000.0 / chosen.size)
+    matrix = (chips.T * power) @ chips.conj() + noise * np.eye(sig_len)
+    return np.round(matrix.real), np.round(matrix.imag)
+
+
+def make_inputs(args, num_users, sig_len, num_antennas):
+    """Signatures, 16-bit Σ_y parts as written to memory, and 1/σ²."""
+    rng = np.random.default_rng([args.seed, 7])
+    job = scenario.generate(args.seed, num_users, sig_len, num_antennas, args.activity,
+                            args.snr, shadowing_db=args.shadowing, no_active=args.no_active,
+                            agc_rms=args.agc_rms)
+    sy_re = job.sigma_y.real.astype(np.int64)
+    sy_im = job.sigma_y.imag.astype(np.int64)
+    inv_sigma2 = job.inv_sigma2
+
+    if args.nonpsd:
+        noise = 8.0
+        real, imag = nonpsd_sigma_y(rng, job.codes, noise)
+        sy_re = np.clip(real, -16384, 16383).astype(np.int64)
+        sy_im = np.clip(imag, -16384, 16383).astype(np.int64)
+        inv_sigma2 = int(round(2 ** 29 / noise))
+
+    if args.big:
+        # Σ_y at full scale with a few words beyond S15, 1/σ² near 8
+        scale = 16383.0 / max(1.0, float(np.max(np.abs(job.sigma_y.real.diagonal()))))
+        sy_re = np.round(job.sigma_y.real * scale).astype(np.int64)
+        sy_im = np.round(job.sigma_y.imag * scale).astype(np.int64)
+        for _ in range(max(2, sig_len // 8)):
+            row, column = sorted(rng.integers(0, sig_len, size=2))
+            sy_re[row, column] = int(rng.choice([-1, 1])) * int(rng.integers(16384, 32768))
+            if row != column:
+                sy_im[row, column] = int(rng.choice([-1, 1])) * int(rng.integers(16384, 32768))
+        inv_sigma2 = (1 << 32) - 1 - int(rng.integers(0, 1 << 20))
+
+    return job, sy_re, sy_im, inv_sigma2, rng
+
+
+def write_signatures(memory, rng, base, codes):
+    num_users, sig_len = codes.shape
+    padded = rng.integers(0, 4, size=(num_users, 128), dtype=np.int64)
+    padded[:, :sig_len] = codes
+    packed = np.zeros((num_users, 32), dtype=np.uint8)
+    for byte in range(32):
+        chunk = padded[:, 4 * byte:4 * byte + 4]
+        packed[:, byte] = chunk[:, 0] | chunk[:, 1] << 2 | chunk[:, 2] << 4 | chunk[:, 3] << 6
+    memory.write(base, packed.tobytes())
+
+
+def write_sigma_y(memory, rng, base, pitch, sy_re, sy_im):
+    """Row-major Σ_y words. The upper triangle carries the values; the lower
+    triangle, the diagonal imaginary parts and the columns past L hold other
+    data that the loader must ignore."""
+    sig_len = sy_re.shape[0]
+    columns = (4 * sig_len + 15) // 16 * 4
+    for row in range(sig_len):
+        real = np.zeros(columns, dtype=np.int64)
+        imag = np.zeros(columns, dtype=np.int64)
+        real[row:sig_len] = sy_re[row, row:]
+        imag[row + 1:sig_len] = sy_im[row, row + 1:]
+        real[:row] = np.clip(sy_re[:row, row], -16384, 16383)
+        imag[:row] = np.clip(-sy_im[:row, row], -16384, 16383)
+        imag[row] = rng.integers(-16384, 16384)
+        real[sig_len:] = rng.integers(-32768, 32768, size=columns - sig_len)
+        imag[sig_len:] = rng.integers(-32768, 32768, size=columns - sig_len)
+        words = (real & 0xFFFF) | (imag & 0xFFFF) << 16
+        memory.write(base + row * pitch, words.astype("<u4").tobytes())
+
+
+def apply_overrides(fields, overrides):
+    for item in overrides:
+        name, _, value = item.partition("=")
+        name = FIELD_ALIASES.get(name, name)
+        if name not in fields:
+            raise SystemExit(f"unknown descriptor field {name}")
+        fields[name] = int(value, 0)
+
+
+def main(argv=None):
+    args = parse_arguments(argv)
+    start = time.time()
+    build = dmn_model.BUILDS[args.build]
+    default_k, default_l, default_m = DEFAULT_SHAPES[args.build]
+    num_users = args.K if args.K is not None else default_k
+    sig_len = args.L if args.L is not None else default_l
+    num_antennas = args.M if args.M is not None else default_m
+    os.makedirs(args.out, exist_ok=True)
+
+    job, sy_re, sy_im, inv_sigma2, rng = make_inputs(args, num_users, sig_len, num_antennas)
+
+    # memory map
+    pitch = args.pitch if args.pitch is not None else (4 * sig_len + 15) // 16 * 16
+    sig_base = args.sig_base if args.sig_base is not None else 0x10000
+    sy_base = args.sy_base if args.sy_base is not None else next_region(sig_base, 32 * num_users)
+    list_base = (args.list_base if args.list_base is not None
+                 else next_region(sy_base, pitch * sig_len))
+    conv_base = (args.conv_base if args.conv_base is not None
+                 else next_region(list_base, 16 * num_users))
+
+    noise_power = 2.0 ** 29 / inv_sigma2
+    if args.decision_threshold is not None:
+        decision = args.decision_threshold
+    else:
+        decision = min(int(round(DECISION_SNR * noise_power * 2 ** 22)), dmn_model.GAMMA_MAX)
+
+    fields = {
+        "job_tag": args.tag if args.tag is not None else (0x5A000000 | (args.seed & 0xFFFFFF)),
+        "num_users": num_users,
+        "sig_len": sig_len,
+        "sweep_limit": args.sweeps,
+        "num_antennas": num_antennas,
+        "inv_m": min(int(round(65536 / num_antennas)), 0xFFFF),
+        "inv_sigma2": inv_sigma2,
+        "sig_tag": args.sig_tag if args.sig_tag is not None else 0x51600000 | (args.seed & 0xFFFF),
+        "sig_base": sig_base,
+        "sy_base": sy_base,
+        "sy_pitch": pitch,
+        "list_base": list_base,
+        "list_capacity": args.list_capacity if args.list_capacity is not None else num_users,
+        "sample_shift": 0,
+        "reserved_27": int(rng.integers(0, 256)),
+        "conv_base": conv_base,
+        "reserved_2c": int(rng.integers(0, 1 << 32)),
+        "exit_threshold": args.exit_threshold,
+        "decision_threshold": decision,
+    }
+    apply_overrides(fields, args.override)
+
+    # memory image
+    memory = dmn_model.Memory()
+    descriptor = dmn_model.pack_descriptor(fields)
+    memory.write(args.desc_addr, descriptor)
+    write_signatures(memory, rng, sig_base, job.codes)
+    write_sigma_y(memory, rng, sy_base, pitch, sy_re, sy_im)
+    with open(os.path.join(args.out, "image.hex"), "w") as image:
+        for address in sorted(memory.beats):
+            value = int.from_bytes(memory.beats[address], "little")
+            image.write(f"{address:08x} {value:032x}\n")
+
+    result = dmn_model.run_job(descriptor, memory, build, args.desc_index, args.desc_wrap,
+                               keep_trace=not args.no_trace)
+
+    with open(os.path.join(args.out, "expect.hex"), "w") as expect:
+        expect.write(f"completion 0 {int.from_bytes(result.completion, 'little'):032x}\n")
+        for index, entry in enumerate(result.list_entries):
+            expect.write(f"list {index} {int.from_bytes(entry, 'little'):032x}\n")
+        for index, record in enumerate(result.records):
+            expect.write(f"record {index} {int.from_bytes(record, 'little'):032x}\n")
+        if result.gamma is not None:
+            for user, value in enumerate(result.gamma):
+                expect.write(f"gamma {user} {int(value):010x}\n")
+
+    with open(os.path.join(args.out, "trace.txt"), "w") as trace:
+        trace.write("# sweep step user c q e d g gamma_old gamma_new rejected saturated\n")
+        for update in result.trace:
+            rejected = ("-", "c", "dc")[update.rejected]
+            trace.write(f"{update.sweep} {update.step} {update.user} {update.c} {update.q} "
+                        f"{update.e} {update.d} {update.g} {update.gamma_old} "
+                        f"{update.gamma_new} {rejected} "
+                        f"{dmn_model.saturation_names(update.saturated)}\n")
+
+    hits = result.hits or {}
+    summary = {
+        "build": args.build,
+        "seed": args.seed,
+        "desc_addr": f"0x{args.desc_addr:08x}",
+        "desc_index": args.desc_index,
+        "desc_wrap": args.desc_wrap,
+        "job_tag": f"0x{fields['job_tag']:08x}",
+        "sig_tag": f"0x{fields['sig_tag']:08x}",
+        "sig_base": f"0x{fields['sig_base']:08x}",
+        "sy_base": f"0x{fields['sy_base']:08x}",
+        "pitch": fields["sy_pitch"],
+        "list_base": f"0x{fields['list_base']:08x}",
+        "list_capacity": fields["list_capacity"],
+        "conv_base": f"0x{fields['conv_base']:08x}",
+        "K": fields["num_users"],
+        "L": fields["sig_len"],
+        "M": fields["num_antennas"],
+        "sweep_limit": fields["sweep_limit"],
+        "sweeps": result.sweeps,
+        "updates": len(result.trace),
+        "status": result.status,
+        "param_errors": ",".join(result.errors) or "-",
+        "flags": result.flags,
+        "active_count": result.active_count,
+        "num_list": len(result.list_entries),
+        "num_records": len(result.records),
+        "true_active": int(np.sum(job.active)),
+        "sigma_y_saturated": int(result.sigma_y_saturated),
+        "gamma_to_zero": hits.get("gamma_to_zero", 0),
+        "rejected_dc": hits.get("rejected_dc", 0),
+        "rejected_c": hits.get("rejected_c", 0),
+        "q_saturated": hits.get("q_saturated", 0),
+        "list_overflow": int(bool(result.flags & dmn_model.FLAG_LIST_OVERFLOW)),
+        "model_seconds": f"{time.time() - start:.2f}",
+    }
+    with open(os.path.join(args.out, "job.txt"), "w") as job_file:
+        for key, value in summary.items():
+            job_file.write(f"{key}={value}\n")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,211 @@
+#!/usr/bin/env python3
+"""Word-length study: node maxima over the run-time range and fraction bits one node at a time."""
+
+import os
+
+for _name in ("OPENBLAS_NUM_THREADS", "OMP_NUM_THREADS", "MKL_NUM_THREADS"):
+    os.environ.setdefault(_name, "1")
+
+import argparse
+import math
+import multiprocessing
+import sys
+import time
+
+import numpy as np
+
+import dmn_double
+import dmn_model
+import roc
+import scenario
+
+SWEEPS = 6
+
+# Formats of the datapath chapter: integer bits (sign included for signed
+# nodes) and fraction bits. Reciprocals carry a 32-bit mantissa.
+FORMATS = {
+    "sigma_inv": ("Σ⁻¹", True, 4, 33),
+    "b": ("b", True, 8, 22),
+    "c": ("c", True, 16, 22),
+    "t": ("Σ_y·b row sum t", True, 32, 22),
+    "q_terms": ("q row term", True, None, 12),
+    "q": ("q", True, 24, 12),
+    "inv_c2": ("1/c²", False, None, 32),
+    "e": ("e", True, 19, 22),
+    "d": ("d", True, 19, 22),
+    "gamma": ("γ̂", False, 17, 22),
+    "d_c": ("1 + dc", True, None, 44),
+    "inv_d": ("1/(1 + dc)", False, None, 32),
+    "g": ("g", True, 18, 30),
+    "h": ("h", True, 5, 25),
+}
+
+# Nodes that are rounded in the datapath, and the fraction bits tried for each
+FRACTION_NODES = ("sigma_inv", "b", "h", "q_terms", "e", "gamma", "g", "inv_c2", "inv_d")
+FRACTION_STEPS = (-8, -4, 0, 4)
+
+RANGE_SHAPES = [(k, l, m) for k in (256, 2048) for l in (32, 100, 128) for m in (16, 196, 256)]
+DEFAULT_SHAPE = (2048, 100, 196)
+AGC_TARGETS = (16.0, 32.0, 64.0)
+NOTICEABLE = 1.02
+
+
+def maxima_job(task):
+    shape, seed = task
+    num_users, sig_len, num_antennas = shape
+    job = scenario.generate(seed, num_users, sig_len, num_antennas)
+    model = dmn_double.DoubleModel(job.codes, job.sigma_y_float, job.noise_power, watch=True)
+    minima = {"inv_c2": math.inf, "d_c": math.inf, "inv_d": math.inf}
+    original = model._node
+
+    def node(name, value):
+        if name in minima and np.ndim(value) == 0 and value > 0:
+            minima[name] = min(minima[name], float(value))
+        return original(name, value)
+
+    model._node = node
+    model.run(SWEEPS)
+    return shape, model.maxima, minima, 1.0 / job.noise_power
+
+
+def eer_job(task):
+    seed, quant = task
+    job = scenario.generate(seed)
+    model = dmn_double.DoubleModel(job.codes, job.sigma_y_float, job.noise_power, quant=quant)
+    gamma, _ = model.run(SWEEPS)
+    return gamma / job.noise_power, job.active
+
+
+def fixed_job(task):
+    seed, agc_rms = task
+    job = scenario.generate(seed, agc_rms=agc_rms)
+    engine = dmn_model.Engine(job.codes, job.sigma_y.real.astype(np.int64),
+                              job.sigma_y.imag.astype(np.int64), job.inv_sigma2)
+    dmn_model.run_engine(engine, SWEEPS, 0, dmn_model.GAMMA_MAX)
+    noise = 2.0 ** dmn_model.INV_SIGMA2_F / job.inv_sigma2
+    reference, _ = dmn_double.run_scenario(job, SWEEPS)
+    return (engine.gamma / 2.0 ** dmn_model.GAMMA_F / noise, reference / job.noise_power,
+            job.active, engine.saturated, job.sample_saturated)
+
+
+def integer_bits(peak, signed):
+    if peak <= 0:
+        return 1 if signed else 0
+    bits = math.floor(math.log2(peak)) + 1
+    return bits + 1 if signed else bits
+
+
+def collect_maxima(results):
+    peak = {name: (0.0, None) for name in FORMATS}
+    low = {"inv_c2": (math.inf, None), "d_c": (math.inf, None), "inv_d": (math.inf, None)}
+    inv_sigma2 = (math.inf, 0.0)
+    for shape, maxima, minima, inverse_noise in results:
+        inv_sigma2 = (min(inv_sigma2[0], inverse_noise), max(inv_sigma2[1], inverse_noise))
+        for name, value in maxima.items():
+            if name in peak and value > peak[name][0]:
+                peak[name] = (value, shape)
+        for name, value in minima.items():
+            if value < low[name][0]:
+                low[name] = (value, shape)
+    return peak, low, inv_sigma2
+
+
+def study_maxima(pool, range_seed, default_seeds):
+    tasks = [(shape, range_seed) for shape in RANGE_SHAPES]
+    tasks += [(DEFAULT_SHAPE, seed) for seed in default_seeds]
+    results = pool.map(maxima_job, tasks, chunksize=1)
+    range_peak, range_low, range_noise = collect_maxima(results[:len(RANGE_SHAPES)])
+    default_peak, default_low, default_noise = collect_maxima(results[len(RANGE_SHAPES):])
+
+    print(f"Node maxima of the double model: {len(RANGE_SHAPES)} shapes of the run-time range "
+          f"(K 256, 2048; L 32, 100, 128; M 16, 196, 256; one job each), and "
+          f"{len(default_seeds)} default-scenario jobs")
+    print(f"1/sigma2 from {range_noise[0]:.4f} to {range_noise[1]:.4f} over the range, "
+          f"{default_noise[0]:.4f} to {default_noise[1]:.4f} in the default scenario")
+    print(f"{'node':20s} {'range max':>12s} {'at K,L,M':>12s} {'bits':>5s} "
+          f"{'default max':>12s} {'bits':>5s} {'spec':>5s}")
+    for name, (label, signed, spec, _) in FORMATS.items():
+        value, shape = range_peak[name]
+        default_value, _ = default_peak[name]
+        where = ",".join(map(str, shape)) if shape else "-"
+        spec_text = "-" if spec is None else str(spec)
+        print(f"{label:20s} {value:12.5g} {where:>12s} {integer_bits(value, signed):5d} "
+              f"{default_value:12.5g} {integer_bits(default_value, signed):5d} {spec_text:>5s}")
+    for name in range_low:
+        value, shape = range_low[name]
+        where = ",".join(map(str, shape)) if shape else "-"
+        print(f"smallest {FORMATS[name][0]:11s} {value:12.5g} {where:>12s} {'':5s} "
+              f"{default_low[name][0]:12.5g}")
+    return range_peak, default_peak
+
+
+def study_fractions(pool, seeds):
+    base = pool.map(eer_job, [(seed, {}) for seed in seeds], chunksize=1)
+    actives = [active for _, active in base]
+    reference, _ = roc.equal_error([gamma for gamma, _ in base], actives)
+
+    rows = []
+    for name in FRACTION_NODES:
+        spec = FORMATS[name][3]
+        for step in FRACTION_STEPS:
+            bits = spec + step
+            result = pool.map(eer_job, [(seed, {name: bits}) for seed in seeds], chunksize=1)
+            probability, _ = roc.equal_error([gamma for gamma, _ in result], actives)
+            rows.append((name, bits, spec, probability))
+
+    every = {name: FORMATS[name][3] for name in FRACTION_NODES}
+    every["d"] = FORMATS["d"][3]
+    result = pool.map(eer_job, [(seed, every) for seed in seeds], chunksize=1)
+    combined, _ = roc.equal_error([gamma for gamma, _ in result], actives)
+
+    print()
+    print(f"Fraction bits, one node quantized at a time, default scenario, {len(seeds)} trials "
+          f"(seeds {seeds[0]}..{seeds[-1]})")
+    print(f"double model equal-error probability {reference:.5f}")
+    print(f"{'node':14s} {'frac bits':>9s} {'spec':>5s} {'equal error':>12s} {'ratio':>7s}")
+    for name, bits, spec, probability in rows:
+        ratio = probability / reference if reference > 0 else float("inf")
+        mark = "" if ratio <= NOTICEABLE else "  worse"
+        print(f"{FORMATS[name][0]:14s} {bits:9d} {spec:5d} {probability:12.5f} {ratio:7.3f}{mark}")
+    print(f"{'all at spec':14s} {'':9s} {'':5s} {combined:12.5f} "
+          f"{combined / reference if reference > 0 else float('inf'):7.3f}")
+    return reference, rows
+
+
+def study_scaling(pool, seeds):
+    print()
+    print(f"Input scaling: AGC target (RMS per part, LSB) against the bit-accurate model, "
+          f"{len(seeds)} trials")
+    print(f"{'AGC RMS':>8s} {'bit-accurate':>13s} {'double':>9s} {'ratio':>7s} "
+          f"{'SATURATED jobs':>15s} {'clipped-sample jobs':>20s}")
+    for target in AGC_TARGETS:
+        result = pool.map(fixed_job, [(seed, target) for seed in seeds], chunksize=1)
+        actives = [item[2] for item in result]
+        fixed, _ = roc.equal_error([item[0] for item in result], actives)
+        double, _ = roc.equal_error([item[1] for item in result], actives)
+        saturated = sum(item[3] for item in result)
+        clipped = sum(item[4] for item in result)
+        ratio = fixed / double if double > 0 else float("inf")
+        print(f"{target:8.0f} {fixed:13.5f} {double:9.5f} {ratio:7.3f} {saturated:15d} "
+              f"{clipped:20d}")
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--trials", type=int, default=10)
+    parser.add_argument("--jobs", type=int, default=min(4, os.cpu_count() or 1))
+    args = parser.parse_args(argv)
+    jobs = max(1, min(4, args.jobs))
+    seeds = [roc.trial_seed(index) for index in range(args.trials)]
+
+    started = time.time()
+    with multiprocessing.Pool(jobs) as pool:
+        study_maxima(pool, 2000, seeds)
+        study_fractions(pool, seeds)
+        study_scaling(pool, seeds)
+    print(f"\n{jobs} processes, {time.time() - started:.0f} s")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,199 @@
+Word-length study
+=================
+
+Every node of the datapath is a fixed-point number (see the datapath chapter,
+section Number formats). The widths of the chips, the samples, Σ_y, Σ⁻¹ and
+the integer part of q are set by the requirements. This chapter checks all
+formats against a double-precision model of the same algorithm, with the
+method of the reference paper ("Coordinate descent activity detection
+architecture", section III-C). We look at one node at a time. The integer
+bits come from the largest value the node takes in the double model, and the
+fraction bits from the equal-error probability of the double model with only
+that node rounded.
+
+The figures below were produced by ``make wordlength`` (the study, 10 trials
+of the default scenario) and ``make roc`` (the equal-error target, 100
+trials), unless another command is named next to them. All runs use fixed
+seeds, so a rerun gives the same numbers.
+
+Scenario
+--------
+
+The default scenario is the one of the requirements.
+
+=====================  ==================================================
+parameter              value
+=====================  ==================================================
+users K                2048
+signature length L     100
+antennas M             196
+activity               each user active with probability 0.1
+chips                  {1, j, −1, −j}, uniform and independent
+channel                Rayleigh block fading, CN(0, 1) per antenna and user
+user SNR               log-normal, 10 dB mean and 3 dB standard deviation
+sweeps                 6, in the order of the datapath chapter
+=====================  ==================================================
+
+The received block is Y = Σ_k √γ_k·a_k·h_kᵀ + Z, with h_k of M independent
+CN(0, 1) gains and Z white with power σ². The SNR of an active user,
+γ_k/σ², is drawn in dB from a normal distribution with a mean of 10 dB and a
+standard deviation of 3 dB, which stands for the spread that open-loop power
+control leaves. We need the spread because with equal power at 10 dB the
+double model reaches an equal-error probability of only 3·10⁻⁵ over 20
+trials at M = 196, about one error, which cannot resolve a 10% difference
+(``python3 dv/model/roc.py --shadowing 0 --trials 20``).
+
+A block AGC scales the L × M samples so that their RMS is 16 LSB a part. The
+scaled samples are rounded half up and saturated to S9.0, and Σ_y is formed
+as the sample variant forms it: the exact sum of y_r·conj(y_j) over the
+antennas, scaled by 1/M = round(2¹⁶/M) in U0.16, rounded by 16 bits and
+saturated to S15.0. The noise power is taken as known, so 1/σ² is
+round(2²⁹/σ²) of the scaled noise power, in U3.29. In the default scenario
+this gives σ² between 0.17 and 0.23 LSB² and a Σ_y diagonal near 512. The
+input level is part of the formats, and section Input scaling shows why we
+chose it.
+
+Detection compares γ̂_k/σ² with one threshold for all trials. The miss and
+false-alarm probabilities are averaged over the trials as in the reference
+paper (section II), and the equal-error probability is read where they
+cross, by linear interpolation between neighbouring thresholds.
+
+Integer bits
+------------
+
+The table lists the largest magnitude of each node (either part of a complex
+node) in the double model. One job was run for each of 18 shapes that span
+the run-time range (K of 256 and 2048, L of 32, 100 and 128, M of 16, 196 and
+256), and 10 jobs of the default scenario. Bits are the integer bits needed,
+sign included for signed nodes.
+
+======================  ==========  ============  ====  ===========  ====  ======
+node                    range max   at K, L, M    bits  default max  bits  format
+======================  ==========  ============  ====  ===========  ====  ======
+Σ⁻¹                     6.05        2048,128,16   4     5.99         4     4
+b                       11.4        2048,128,16   5     12.3         5     8
+c                       780         2048,128,16   11    605          11    16
+t, row sum of Σ_y·b     29,550      2048,128,16   16    12,555       15    32
+q, one row term         2.18·10⁵    2048,128,16   19    98,864       18
+q                       4.05·10⁶    2048,128,16   23    2.70·10⁶     23    24
+e, d                    785         2048,32,16    11    351          10    19
+γ̂                       785         2048,32,16    10    351          9     17
+g                       2.24·10⁵    256,100,256   19    18,190       16    18
+h                       106         256,100,256   8     1.31         2     5
+======================  ==========  ============  ====  ===========  ====  ======
+
+The reciprocals need no integer bits of their own because they carry an
+exponent. Over the range, 1/c² ran from 1.6·10⁻⁶ to 6.4·10⁵ and 1 + dc went
+as low as 3.2·10⁻⁴. With this input level, 1/σ² ran from 0.29 to 6.1.
+
+The largest g and h come from one event. When a later sweep removes a user
+that an earlier one overestimated, d = −γ̂ and 1 + dc = 1/(1 + γ̂c₀), where c₀
+is the c the user would have without its own estimate. With γ̂c₀ in the thousands,
+g = γ̂(1 + γ̂c₀) and h = g·b grow far past the rest of the job.
+
+Fraction bits
+-------------
+
+Each row rounds one node to the given number of fraction bits (round half
+up) in an otherwise double model. The reciprocals 1/c² and 1/(1 + dc) are
+rounded to the given number of mantissa bits. The q node is rounded row by
+row before the sum, as the datapath does. The rank-1 term is formed on the
+upper triangle and mirrored, as in the datapath, so that a rounded h keeps
+Σ⁻¹ Hermitian. The reference is the double model on the same 10 trials,
+with an equal-error probability of 0.02591. Each entry is the ratio of the
+equal-error probabilities, and a ratio above 1.02 is marked ✗.
+
+==============  ========  ========  ========  ========  ========
+node            fraction  −8 bits   −4 bits   as is     +4 bits
+==============  ========  ========  ========  ========  ========
+Σ⁻¹             33        1.412 ✗   1.033 ✗   1.000     1.000
+b               22        5.983 ✗   1.312 ✗   1.010     1.005
+h               25        6.247 ✗   1.405 ✗   0.989     1.000
+q (row terms)   12        16.76 ✗   1.838 ✗   1.018     1.000
+e, d            22        1.000     1.000     1.000     1.000
+γ̂               22        1.000     1.000     1.000     1.000
+g               30        1.354 ✗   1.018     1.000     1.000
+1/c²            32        1.000     1.000     1.000     1.000
+1/(1 + dc)      32        1.000     1.000     1.000     1.000
+==============  ========  ========  ========  ========  ========
+
+With every node at its format at once, the ratio was 1.002 on the same
+trials. Ten trials resolve a change of a few percent at best, so the rows
+near 1.02 are within the noise of the run.
+
+Input scaling
+-------------
+
+The fraction bits above only hold at one input level, because nearly every
+node scales with it. The study therefore also runs the bit-accurate model
+at three AGC targets on the same 10 trials.
+
+========  ============  =======  =====  ==============  ===================
+AGC RMS   bit-accurate  double   ratio  SATURATED jobs  jobs with clipping
+========  ============  =======  =====  ==============  ===================
+16        0.02634       0.02591  1.016  0               0
+32        0.02639       0.02591  1.019  0               0
+64        0.04901       0.02591  1.891  6               10
+========  ============  =======  =====  ==============  ===================
+
+Ten trials do not separate 16 from 32 LSB, but 100 do. At 32 LSB the
+bit-accurate model reaches 0.01955 against 0.01769 for the double model, a
+ratio of 1.105 that misses the target, and four jobs raise SATURATED
+(``python3 dv/model/roc.py --agc-rms 32``). At 64 LSB the noise power in LSB²
+is 16 times that at 16 LSB, so b and Σ⁻¹ lose four fraction bits of signal,
+and six of the ten jobs saturate. At 16 LSB the maxima of Σ⁻¹ and q also fill
+their integer parts, as the requirements intend (q needs 23 integer bits with
+the sign, close to the 23 of the reference paper). We therefore use 16 LSB,
+and a system that drives the detector should keep its samples near that
+level.
+
+Equal-error target
+------------------
+
+``make roc`` runs 100 trials of the default scenario (seeds 1000 to 1099,
+20,246 active users) through the bit-accurate model and the double model.
+
+================================  =======================  ===============
+model                             equal-error probability  threshold (σ²)
+================================  =======================  ===============
+bit-accurate                      0.01818                  0.905
+double                            0.01769                  0.902
+double, on the rounded Σ_y        0.01791                  0.903
+================================  =======================  ===============
+
+The ratio is 1.028 against a target of at most 1.10, so the target is met.
+Rounding the samples and Σ_y accounts for 1.2% (third row) and the datapath
+for the rest. No job raised SATURATED or REJECTED, and no sample or Σ_y word
+was clipped.
+
+Conclusions
+-----------
+
+At an input level of 16 LSB the formats of Σ⁻¹ (S4.33), b (S8.22) and c
+(S16.22) are confirmed. Σ⁻¹ uses all of its integer bits and needs its 33
+fraction bits. b has 3 spare integer bits and c has 5. The integer part of q
+(23 magnitude bits) is what the study needs.
+
+Three formats are narrower than the study asks for, and the chapter lacks one
+condition:
+
+* h. S5.25 holds ±16, and the removal of an overestimated user drives h to
+  106 in the run-time range (K = 256, L = 100, M = 256), which needs 8
+  integer bits. The fraction bits are right. When h saturates, Σ⁻¹ no longer
+  matches γ̂ and the job can diverge into c ≤ 0 rejections and q saturation
+  (``python3 dv/model/gen_job.py --build full --K 256 --L 100 --out DIR``
+  reports 927 rejections).
+* g. S18.30 holds ±131,072. The default scenario needs 16 integer bits, but
+  the same removal needs 19 over the range.
+* q. Its 12 fraction bits cost 1.8% in the study and 16 bits cost nothing.
+  For a user that is already fitted, q is close to c, but q keeps 10 fraction
+  bits fewer than c, so the rounding of q sets the error of e = (q − c)/c².
+  The margin shrinks as the input level rises (section Input scaling).
+* The input level. The fraction bits of b, q and Σ⁻¹ are only sufficient with
+  σ² near 0.2 LSB², which the datapath chapter does not state.
+
+Some formats are wider than needed. e and d (S19.22) need 11 integer bits,
+and 14 fraction bits did as well as 22 in this study. γ̂ (U17.22) needs 10
+integer bits, the row sums t have 16 spare bits, and the reciprocals lose
+nothing with a 24-bit mantissa. We leave them as they are because they cost
+little and leave room for higher SNR or activity than the default.

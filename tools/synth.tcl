@@ -48,7 +48,10 @@ set_reset_inputs rst_n
 read_sdc $sdc_file
 
 set_thread_count 2
-synthesize -effort medium
+# The balanced goal rebuilds the carry-save and carry-select adders of the
+# datapath as ripple chains and misses the clock on them; the speed goal keeps
+# them, for about 17% more cell area
+synthesize -goal speed
 
 # Reports
 report_results > $out_dir/results.txt

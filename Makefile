@@ -13,6 +13,14 @@ UNIT_TIMEOUT := 1800
 include tools/flow.mk
 
 LINT_WAIVERS := rtl/lint_waivers.vlt
+
+# The same top-level testbench under Verilator, on a subset of the tests
+VERILATOR_TESTS := '^bitexact_k64_l16_b$$' '^corner_rejected$$' '^bus_error_signature$$' \
+  '^abort_mid_sweep$$' '^reset_mid_traffic$$' '^registers$$'
+VERILATOR_COMPILE := verilator --binary --timing --assert -j 4 -Wno-fatal -Wno-lint -Wno-style \
+  --x-assign unique --x-initial unique --top-module {top} -f {filelist} -Mdir {build}/obj
+VERILATOR_RUN := {build}/obj/V{top} +verilator+seed+{seed} {plusargs}
+VERILATOR_RANDOM_INIT := +verilator+rand+reset+2
 BUILDS := full small
 LINT_VERILATOR := $(addprefix lint-verilator-,$(BUILDS))
 LINT_SLANG := $(addprefix lint-slang-,$(BUILDS))
@@ -78,12 +86,19 @@ test:
 	python3 dv/run_tests.py --list dv/tests/tests.txt --build-dir $(BUILD)/test \
 	  | tee $(BUILD)/test.log; \
 	status=$$?; \
-	counts=$$(grep -E '^([A-Za-z_]+: )?[0-9]+ passed, [0-9]+ failed' $(BUILD)/test.log | tail -n 1); \
-	if [[ $$counts =~ ([0-9]+)\ passed,\ ([0-9]+)\ failed ]]; then \
-	  passed=$$((passed + BASH_REMATCH[1])); failed=$$((failed + BASH_REMATCH[2])); \
-	else \
-	  echo "FAIL system tests: no closing count"; failed=$$((failed + 1)); \
-	fi; \
+	DMN_SIM_COMPILE='$(VERILATOR_COMPILE)' DMN_SIM_RUN='$(VERILATOR_RUN)' \
+	  DMN_SIM_RANDOM_INIT='$(VERILATOR_RANDOM_INIT)' \
+	  python3 dv/run_tests.py --list dv/tests/tests.txt $(addprefix --only ,$(VERILATOR_TESTS)) \
+	  --build-dir $(BUILD)/verilator | tee $(BUILD)/verilator.log; \
+	(( status |= $$? )); \
+	for log in $(BUILD)/test.log $(BUILD)/verilator.log; do \
+	  counts=$$(grep -E '^([A-Za-z_]+: )?[0-9]+ passed, [0-9]+ failed' $$log | tail -n 1); \
+	  if [[ $$counts =~ ([0-9]+)\ passed,\ ([0-9]+)\ failed ]]; then \
+	    passed=$$((passed + BASH_REMATCH[1])); failed=$$((failed + BASH_REMATCH[2])); \
+	  else \
+	    echo "FAIL $$log: no closing count"; failed=$$((failed + 1)); \
+	  fi; \
+	done; \
 	echo "$$passed passed, $$failed failed"; \
 	[[ $$status -eq 0 && $$failed -eq 0 ]]
 

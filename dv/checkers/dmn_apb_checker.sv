@@ -76,12 +76,17 @@ module dmn_apb_checker
       $error("dmn_apb_checker: unknown PREADY, PSLVERR or PRDATA");
     end
 
-  // No transfer completes in reset
+  // No transfer completes in reset. From a random initial state, a reset
+  // that is already low at time zero gives the flops no edge, so they only
+  // clear at the first clock edge; the check starts after it.
+  logic first_edge_seen = 1'b0;
+
   always @(posedge clk) begin
-    if (!rst_n && apb_pready) begin
+    if (first_edge_seen && !rst_n && apb_pready) begin
       failures++;
       $error("dmn_apb_checker: PREADY high during reset");
     end
+    first_edge_seen <= 1'b1;
   end
 
 endmodule

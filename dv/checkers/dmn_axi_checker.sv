@@ -171,9 +171,14 @@ module dmn_axi_checker
       $error("dmn_axi_checker: RREADY or BREADY low out of reset");
     end
 
-  // Nothing valid or ready in reset
+  // Nothing valid or ready in reset. From a random initial state, a reset
+  // that is already low at time zero gives the flops no edge, so they only
+  // clear at the first clock edge; the check starts after it.
+  logic first_edge_seen = 1'b0;
+
   always @(posedge clk) begin
-    if (!rst_n && (axi_arvalid || axi_awvalid || axi_wvalid || axi_rready || axi_bready)) begin
+    first_edge_seen <= 1'b1;
+    if (first_edge_seen && !rst_n && (axi_arvalid || axi_awvalid || axi_wvalid || axi_rready || axi_bready)) begin
       failures++;
       $error("dmn_axi_checker: AR %0d AW %0d W %0d R ready %0d B ready %0d during reset",
              axi_arvalid, axi_awvalid, axi_wvalid, axi_rready, axi_bready);

@@ -231,8 +231,10 @@ module tb_top;
   end
 
   // Bus rules that the memory model does not know
+  // The first clock edge is left out: from a random initial state it is the
+  // edge that clears flops whose reset was already low at time zero
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n && cycle > 0) begin
       if (axi_arvalid || axi_awvalid || axi_wvalid || axi_rready || axi_bready) begin
         fail("AXI VALID or READY high in reset");
       end

@@ -4,6 +4,7 @@ module tb_axi_dma;
 
   localparam int unsigned HALF_PERIOD = 1;
   localparam int unsigned RD_OUTSTANDING_MAX = 8;
+  localparam int unsigned WR_OUTSTANDING_MAX = 8;
   localparam logic [ADDR_W-1:0] RD_REGION = 32'h0010_0000;
   localparam logic [ADDR_W-1:0] WR_REGION = 32'h0080_0000;
   localparam logic [ADDR_W-1:0] CLIENT_STRIDE = 32'h0010_0000;
@@ -268,6 +269,8 @@ module tb_axi_dma;
   longint      cycle;
   int          rd_open;
   int          rd_open_max;
+  int          wr_open;
+  int          wr_open_max;
   longint      error_cycle;
   int unsigned late_bursts;
   int unsigned ok_before_error[NUM_RD];
@@ -545,6 +548,7 @@ module tb_axi_dma;
     if (!rst_n) begin
       cycle <= 0;
       rd_open = 0;
+      wr_open = 0;
       ar_waiting <= 1'b0;
       aw_waiting <= 1'b0;
     end else begin
@@ -599,6 +603,18 @@ module tb_axi_dma;
       if (axi_rvalid && axi_rready && int'(axi_rid) < NUM_RD) begin
         rd_arrived_beats[axi_rid]++;
       end
+
+      // Outstanding writes, from the address to the response
+      if (axi_awvalid && axi_awready) begin
+        wr_open++;
+        if (wr_open > wr_open_max) begin
+          wr_open_max = wr_open;
+        end
+      end
+      if (axi_bvalid && axi_bready) begin
+        wr_open--;
+      end
+
       if (axi_awvalid && axi_awready && int'(axi_awid) < NUM_WR) begin
         aw_len_q[int'(axi_awid)].push_back(int'(axi_awlen) + 1);
       end
@@ -737,6 +753,7 @@ module tb_axi_dma;
     wr_valid_pct = 100;
     split_check = 1'b1;
     rd_open_max = 0;
+    wr_open_max = 0;
     error_cycle = -1;
     late_bursts = 0;
     aw_count = 0;
@@ -943,6 +960,32 @@ module tb_axi_dma;
       tb_fail("more read bursts outstanding than allowed");
     end
     check_splits_done();
+    end_test();
+  endtask
+
+  // Slow write responses, so the write limit is what holds bursts back
+  task automatic test_write_outstanding();
+    begin_test("write_outstanding");
+    u_mem.set_latency(1, 1, 300, 400);
+    for (int index = 0; index < 4; index++) begin
+      for (int client = 0; client < NUM_WR; client++) begin
+        queue_write(client, WR_REGION + addr_t'(client) * CLIENT_STRIDE + addr_t'(index * 1024), 64);
+      end
+    end
+    wait_quiet(40000);
+    $display("write_outstanding: at most %0d bursts outstanding with two clients of 64-beat requests",
+             wr_open_max);
+    if (wr_open_max < 4) begin
+      tb_fail("fewer than four write bursts outstanding");
+    end
+    if (wr_open_max > int'(WR_OUTSTANDING_MAX)) begin
+      tb_fail("more write bursts outstanding than allowed");
+    end
+    if (wr_open != 0) begin
+      tb_fail($sformatf("%0d write bursts still open when quiet", wr_open));
+    end
+    check_splits_done();
+    check_memory();
     end_test();
   endtask
 
@@ -1231,6 +1274,7 @@ module tb_axi_dma;
     test_read_basic();
     test_write_basic();
     test_read_outstanding();
+    test_write_outstanding();
     test_read_interleave();
     test_read_slow_consumer();
     test_read_4k_walk();

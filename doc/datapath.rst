@@ -62,18 +62,20 @@ sample y                       S9.0         sample variant
 Σ⁻¹                            S4.33        37 bits a part
 1/σ²                           U3.29        descriptor field
 b                              S8.22        30 bits a part
-h = g·b_row                    S5.25        30 bits a part
+h = g·b_row                    S8.25        33 bits a part
 c                              S16.22       exact, cannot overflow
-q = bᴴΣ_y b                    S24.12       23 magnitude bits
+q = bᴴΣ_y b                    S24.16       23 magnitude bits
 1/c², 1/(1 + dc)               32-bit       mantissa and shift, see below
 e, d                           S19.22
 γ̂, thresholds                  U17.22       39 bits, one 2048x39 macro
-g                              S18.30
+g                              S20.30
 =============================  ===========  =========================================
 
 The widths of Σ_y, Σ⁻¹, the samples, the chips and the integer part of q are
 set by the requirements. The other widths come from the word-length study
-below.
+below. They assume an input level at which the samples have an RMS of about
+16 LSB a part, so that σ² is a fraction of an LSB² (see the word-length
+study). Inputs several times stronger lose fraction bits in b, h and q.
 
 Rounding and saturation
 -----------------------
@@ -103,7 +105,7 @@ No rank-1 correction is pending.
 update left a pending correction (g ≠ 0) with vector b_prev, each row r < L
 first forms
 
-  h_r = sat_30(rnd(g·b_prev,r, 27))      (each part; g is real)
+  h_r = sat_33(rnd(g·b_prev,r, 27))      (each part; g is real)
 
 and every stored element (r, j), r ≤ j < L, becomes
 
@@ -111,8 +113,11 @@ and every stored element (r, j), r ≤ j < L, becomes
 
 On the diagonal only the real part is formed,
 S'(r, r) = sat_37(S(r, r) + rnd(Re(h_r)·Re(b_r) + Im(h_r)·Im(b_r), 14)), and
-the imaginary part stays zero. Without a pending correction S' = S and
-nothing is written.
+the imaginary part stays zero. The lower triangle is never stored: element
+(j, r) is conj(S'(r, j)), the conjugate of the saturated upper element. The
+negation is exact, one bit wider than the stored part, so an imaginary part
+of −2³⁶ mirrors to +2³⁶.
+Without a pending correction S' = S and nothing is written.
 
 **b and c.** With the full Hermitian matrix S' (S'(j, r) = conj(S'(r, j)) for
 j < r):
@@ -124,7 +129,7 @@ terms instead of visiting the lower triangle:
 
   t_r = Σ_{r ≤ j < L} m_rj·Σ_y(r, j)·b_j,   m_rr = 1, m_rj = 2 for j > r,
 
-  q = sat_36(Σ_{r<L} rnd(Re(conj(b_r)·t_r), 32)).
+  q = sat_40(Σ_{r<L} rnd(Re(conj(b_r)·t_r), 28)).
 
 Each row's product is rounded before the sum, and the sum is saturated once.
 
@@ -134,7 +139,7 @@ xt = floor(x·2^(31 − n)) (a truncation when n > 31, exact otherwise), and
 m = floor((2⁶³ − 1)/xt). Then 2³¹ ≤ m < 2³² and 1/x ≈ m·2^(−(n + 32)).
 
 **e.** If c ≤ 0 the update is rejected (see below). Otherwise, with
-(m, n) = recip(c²) and N = q·2¹⁰ − c,
+(m, n) = recip(c²) and N = q·2⁶ − c,
 
   e = sat_41(rnd(N·m, n + 32 − 44)).
 
@@ -146,7 +151,7 @@ bind when e has saturated or γ̂ is near its top, and it sets SATURATED.
 D = 2⁴⁴ + d·c. If D ≤ 0 the update is rejected. Otherwise, with
 (m, n) = recip(D),
 
-  g = sat_48(rnd(−d·m, n + 32 − 52)).
+  g = sat_50(rnd(−d·m, n + 32 − 52)).
 
 Forcing γ̂ to zero when f < 0 is the clamp of the algorithm, not a
 saturation, so it does not set SATURATED.
@@ -166,10 +171,12 @@ when the job ends.
 Sweep control
 -------------
 
-Each sweep tracks the largest |d| of its updates, the number of rejected
+Each sweep tracks the largest \|d\| of its updates, the number of rejected
 updates, and the number of users whose γ̂ is above the decision threshold
 (γ̂ > threshold). The count is kept by comparing each user's γ̂_old and
 γ̂_new with the threshold, with γ̂_old taken as zero in sweep 1. At the end
 of sweep i a convergence record is written. The job stops after the sweep
-limit, or earlier when the sweep's largest |d| is at or below the early-exit
-threshold, which sets the EARLY_EXIT flag.
+limit, or earlier when the sweep's largest \|d\| is at or below the
+early-exit threshold. EARLY_EXIT is set only when the job stops before the
+sweep limit, so a job whose last allowed sweep also meets the threshold does
+not set it.

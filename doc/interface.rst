@@ -222,7 +222,7 @@ Entry i is at active-list base + 16·i.
 **Convergence record.** One 16-byte record for each sweep, written when the
 sweep ends, at record base + 16·(sweep − 1): the sweep number (from 1) in
 bits 7:0, the number of users above the decision threshold at the sweep's end
-in bits 31:16, the sweep's largest |d| (U17.22) in bits 70:32 and the number
+in bits 31:16, the sweep's largest \|d\| (U17.22) in bits 70:32 and the number
 of rejected updates of the sweep in bits 111:96; other bits are zero.
 
 **Completion entry.** 16 bytes:

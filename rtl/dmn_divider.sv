@@ -3,24 +3,26 @@
 // keeps the top 32 bits xt. Sixteen radix-4 restoring stages then divide
 // 2^63 - 1 by xt, two quotient bits a stage, so m = floor((2^63 - 1) / xt)
 // leaves after 17 cycles. Every stage takes a new operand each cycle.
-module dmn_divider #(
+module dmn_divider
+  import dmn_pkg::*;
+#(
     parameter  int unsigned X_W   = 78,
     parameter  int unsigned TAG_W = 1,
     localparam int unsigned EXP_W = $clog2(X_W)
 ) (
-    input  logic             clk,
-    input  logic             rst_n,
-    input  logic             flush,
-    input  logic             in_valid,
-    input  logic [TAG_W-1:0] in_tag,
-    input  logic [  X_W-1:0] in_value,
-    output logic             out_valid,
-    output logic [TAG_W-1:0] out_tag,
-    output logic [     31:0] out_mantissa,
-    output logic [EXP_W-1:0] out_exponent
+    input  logic               clk,
+    input  logic               rst_n,
+    input  logic               flush,
+    input  logic               in_valid,
+    input  logic [  TAG_W-1:0] in_tag,
+    input  logic [    X_W-1:0] in_value,
+    output logic               out_valid,
+    output logic [  TAG_W-1:0] out_tag,
+    output logic [RECIP_T-1:0] out_mantissa,
+    output logic [  EXP_W-1:0] out_exponent
 );
 
-  localparam int unsigned MANT_W = 32;
+  localparam int unsigned MANT_W = RECIP_T;
   localparam int unsigned STEPS = MANT_W / 2;
   localparam int unsigned NORM_LEVELS = EXP_W;
 

@@ -49,20 +49,17 @@ module dmn_mac_lane
 );
 
   localparam bit LOW_LANE = LANE < HALF;
-  localparam int unsigned PROD_W = 2 * B_W;
+  localparam int unsigned X_W = (H_W > SY_W) ? H_W : SY_W;
+  localparam int unsigned PROD_W = X_W + B_W;
   localparam int unsigned RANK1_SHIFT = H_F + B_F - SI_F;
-  localparam int unsigned PRE_W = TERM_W;
+  localparam int unsigned RANK1_W = PROD_W + 1 - RANK1_SHIFT;
+  localparam int unsigned PRE_W = (RANK1_W > TERM_W) ? RANK1_W : TERM_W;
   localparam int unsigned ROUND_HALF = 2 ** (RANK1_SHIFT - 1);
   localparam int unsigned ROLE_STAGES = 5;
   localparam int unsigned SAVE_W = PROD_W + 2;
 
   localparam logic signed [SI_W-1:0] SI_MAX = {1'b0, {(SI_W - 1) {1'b1}}};
   localparam logic signed [SI_W-1:0] SI_MIN = {1'b1, {(SI_W - 1) {1'b0}}};
-
-  // A rounded rank-1 term and a doubled Σ_y term share the rounding registers
-  if (PROD_W + 1 - RANK1_SHIFT != PRE_W) begin : g_width_check
-    $error("dmn_mac_lane: rounded rank-1 term is not %0d bits wide", PRE_W);
-  end
 
   // Role at the operand stage, carried to the term stage; role_q[k] belongs
   // to the token k + 1 stages behind the operand stage
@@ -110,11 +107,17 @@ module dmn_mac_lane
   b_word_t                        b_select;
   b_word_t                        b_second;
   h_word_t                        h_select;
-  logic signed [B_W-1:0]          sy_re;
-  logic signed [B_W-1:0]          sy_im;
-  logic signed [    3:0][B_W-1:0] op_x;
+  logic signed [X_W-1:0]          sy_re;
+  logic signed [X_W-1:0]          sy_im;
+  logic signed [X_W-1:0]          h_native_re;
+  logic signed [X_W-1:0]          h_native_im;
+  logic signed [X_W-1:0]          h_reflected_re;
+  logic signed [X_W-1:0]          h_reflected_im;
+  logic signed [X_W-1:0]          h_select_re;
+  logic signed [X_W-1:0]          h_select_im;
+  logic signed [    3:0][X_W-1:0] op_x;
   logic signed [    3:0][B_W-1:0] op_y;
-  logic signed [    3:0][B_W-1:0] op_x_q;
+  logic signed [    3:0][X_W-1:0] op_x_q;
   logic signed [    3:0][B_W-1:0] op_y_q;
 
   assign op_load = op_token.valid && role_op[3] &&
@@ -123,8 +126,14 @@ module dmn_mac_lane
   assign b_select = role_op[1] ? partner_b : own_b;
   assign b_second = role_op[2] ? partner_b : b_select;
   assign h_select = role_op[1] ? h_reflected : h_native;
-  assign sy_re = B_W'($signed(sy_word[0]));
-  assign sy_im = B_W'($signed(sy_word[1]));
+  assign sy_re = X_W'($signed(sy_word[0]));
+  assign sy_im = X_W'($signed(sy_word[1]));
+  assign h_native_re = X_W'($signed(h_native.re));
+  assign h_native_im = X_W'($signed(h_native.im));
+  assign h_reflected_re = X_W'($signed(h_reflected.re));
+  assign h_reflected_im = X_W'($signed(h_reflected.im));
+  assign h_select_re = X_W'($signed(h_select.re));
+  assign h_select_im = X_W'($signed(h_select.im));
 
   always_comb begin
     if (op_token.mode == PASS_SY) begin
@@ -135,9 +144,9 @@ module dmn_mac_lane
       end
     end else begin
       if (role_op[2]) begin
-        op_x = {h_reflected.im, h_reflected.re, h_native.im, h_native.re};
+        op_x = {h_reflected_im, h_reflected_re, h_native_im, h_native_re};
       end else begin
-        op_x = {h_select.re, h_select.im, h_select.im, h_select.re};
+        op_x = {h_select_re, h_select_im, h_select_im, h_select_re};
       end
     end
     op_y = {b_second.im, b_second.re, b_select.im, b_select.re};
@@ -169,10 +178,10 @@ module dmn_mac_lane
 
   for (genvar mult = 0; mult < 4; mult++) begin : g_mult
     dmn_mult_pipe #(
-        .A_W    (B_W),
+        .A_W    (X_W),
         .B_W    (B_W),
-        .CHUNK_A(15),
-        .CHUNK_B(15),
+        .CHUNK_A((X_W + 1) / 2),
+        .CHUNK_B((B_W + 1) / 2),
         .SAVE_W (SAVE_W)
     ) u_mult (
         .clk      (clk),
@@ -428,8 +437,8 @@ module dmn_mac_lane
       term_next[0] = TERM_W'(new_re);
       term_next[1] = TERM_W'(new_im);
     end else if (comb_sy) begin
-      term_next[0] = pre_q[0];
-      term_next[1] = pre_q[1];
+      term_next[0] = TERM_W'(pre_q[0]);
+      term_next[1] = TERM_W'(pre_q[1]);
     end else begin
       term_next[0] = TERM_W'(own_b.re);
       term_next[1] = TERM_W'(own_b.im);
@@ -458,8 +467,8 @@ module dmn_mac_lane
       if (!rst_n) begin
         term_diag_q <= '0;
       end else if (term_load && comb_sy && comb_diagonal) begin
-        term_diag_q[0] <= pre_q[2];
-        term_diag_q[1] <= pre_q[3];
+        term_diag_q[0] <= TERM_W'(pre_q[2]);
+        term_diag_q[1] <= TERM_W'(pre_q[3]);
       end
     end
   end else begin : g_no_diag_term

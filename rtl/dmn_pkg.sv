@@ -44,17 +44,17 @@ package dmn_pkg;
   localparam int unsigned INV_M_F = 16;
   localparam int unsigned B_W = 30;              // S8.22 per part
   localparam int unsigned B_F = 22;
-  localparam int unsigned H_W = 30;              // S5.25 per part
+  localparam int unsigned H_W = 33;              // S8.25 per part
   localparam int unsigned H_F = 25;
   localparam int unsigned C_W = 38;              // S16.22
   localparam int unsigned C_F = 22;
-  localparam int unsigned Q_W = 36;              // S24.12, 23 magnitude bits
-  localparam int unsigned Q_F = 12;
+  localparam int unsigned Q_W = 40;              // S24.16, 23 magnitude bits
+  localparam int unsigned Q_F = 16;
   localparam int unsigned GAMMA_W = 39;          // U17.22
   localparam int unsigned GAMMA_F = 22;
   localparam int unsigned E_W = 41;              // S19.22, e and d
   localparam int unsigned E_F = 22;
-  localparam int unsigned G_W = 48;              // S18.30
+  localparam int unsigned G_W = 50;              // S20.30
   localparam int unsigned G_F = 30;
   localparam int unsigned RECIP_T = 32;          // reciprocal mantissa bits
 

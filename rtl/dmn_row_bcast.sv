@@ -68,7 +68,8 @@ module dmn_row_bcast
   assign row_b_reflected = b_reflected_q;
 
   // Scale by g: four products, only while a rank-1 term is pending. The
-  // rounding stage adds the carry-save pair and 2^26 in one carry-select sum.
+  // rounding stage adds the carry-save pair and the rounding half in one
+  // carry-select sum.
   localparam int unsigned SAVE_W = PROD_W + 2;
 
   logic                mult_load;
@@ -97,8 +98,8 @@ module dmn_row_bcast
     dmn_mult_pipe #(
         .A_W    (G_W),
         .B_W    (B_W),
-        .CHUNK_A(12),
-        .CHUNK_B(10),
+        .CHUNK_A((G_W + 3) / 4),
+        .CHUNK_B((B_W + 2) / 3),
         .SAVE_W (SAVE_W)
     ) u_mult (
         .clk      (clk),
@@ -110,7 +111,7 @@ module dmn_row_bcast
         .out_carry(pair_carry)
     );
 
-    // rnd(v, 27) then clamp to 30 bits
+    // Round, then clamp to the h format
     assign round_sum = pair_sum ^ pair_carry ^ SAVE_W'(ROUND_HALF);
     assign round_carry = ((pair_sum & pair_carry) | (pair_sum & SAVE_W'(ROUND_HALF)) |
                           (pair_carry & SAVE_W'(ROUND_HALF))) << 1;

@@ -31,23 +31,48 @@ module dmn_scalar
   // Row terms rnd(Re(conj(b)·t), 2·B_F − Q_F) and their exact sum
   localparam int unsigned ROW_SHIFT = 2 * B_F - Q_F;
   localparam int unsigned ROW_P_W = B_W + T_W + 1;
+  localparam int unsigned ROW_LO_W = ROW_P_W / 2;
+  localparam int unsigned ROW_A_SLICE = (B_W + 1) / 2;
+  localparam int unsigned ROW_B_SLICE = (T_W + 3) / 4;
   localparam int unsigned TERM_W = ROW_P_W - ROW_SHIFT;
   localparam int unsigned ACC_W = TERM_W + LANE_W;
 
-  // Shared multiplier: a is at most q·2^10, b at most c or a mantissa
-  localparam int unsigned MUL_A_W = Q_W + 10;
-  localparam int unsigned MUL_B_W = C_W;
-  localparam int unsigned MUL_P_W = 80;
-  localparam int unsigned MUL_ADD_W = 72;
-  localparam int unsigned MUL_PRE = 21;
-  localparam int unsigned MUL_OUT_W = MUL_P_W + MUL_PRE;
-  localparam int unsigned SHIFT_W = 7;
+  // Scale steps of N = q·2^Q_ALIGN − c, D = 2^DENOM_SHIFT + d·c and the
+  // rounding shifts n + RECIP_T − E_SHIFT of e and n + RECIP_T − G_SHIFT of g
+  localparam int unsigned Q_ALIGN = C_F - Q_F;
+  localparam int unsigned DENOM_SHIFT = E_F + C_F;
+  localparam int unsigned E_SHIFT = C_F + E_F;
+  localparam int unsigned G_SHIFT = C_F + G_F;
 
-  // Reciprocal operands: c^2 < 2^74, D = 2^44 + d·c < 2^78
-  localparam int unsigned RECIP_X_W = 78;
+  // Reciprocal operands: c^2 and D = 2^DENOM_SHIFT + d·c, both positive
+  localparam int unsigned SQUARE_W = 2 * (C_W - 1);
+  localparam int unsigned DENOM_W = E_W + C_W - 1;
+  localparam int unsigned RECIP_X_W = SQUARE_W > DENOM_W ? SQUARE_W : DENOM_W;
   localparam int unsigned EXP_W = $clog2(RECIP_X_W);
 
-  // e and g before saturation: W = v·2^(1-s) rounds to floor((W + 1) / 2)
+  // Shared multiplier: a is q·2^Q_ALIGN, −c, d or −d, b is c or a mantissa.
+  // The widest results are N·m, with |N| < 2^(Q_SCALED_W − 1) + 2^(C_W − 1),
+  // and d·c + 2^DENOM_SHIFT.
+  localparam int unsigned Q_SCALED_W = Q_W + Q_ALIGN;
+  localparam int unsigned MUL_A_MIN = E_W + 1 > C_W ? E_W + 1 : C_W;
+  localparam int unsigned MUL_A_W = Q_SCALED_W > MUL_A_MIN ? Q_SCALED_W : MUL_A_MIN;
+  localparam int unsigned MUL_B_W = C_W > RECIP_T + 1 ? C_W : RECIP_T + 1;
+  localparam int unsigned E_PRODUCT_W = Q_SCALED_W + RECIP_T + 1;
+  localparam int unsigned DC_PRODUCT_W = E_W + C_W;
+  localparam int unsigned MUL_P_W = E_PRODUCT_W > DC_PRODUCT_W ? E_PRODUCT_W : DC_PRODUCT_W;
+  localparam int unsigned MUL_LO_W = MUL_P_W / 2;
+  localparam int unsigned MUL_A_SLICE = (MUL_A_W + 2) / 3;
+  localparam int unsigned MUL_B_SLICE = (MUL_B_W + 2) / 3;
+  localparam int unsigned CM_W = C_W + RECIP_T;
+  localparam int unsigned MUL_ADD_W = CM_W > DENOM_SHIFT + 2 ? CM_W : DENOM_SHIFT + 2;
+
+  // The output shifter returns W = v·2^(1−s) for e and g, and W then rounds
+  // to floor((W + 1) / 2). MUL_PRE keeps every right shift at zero or above.
+  localparam int unsigned E_PRE = E_SHIFT - RECIP_T + 1;
+  localparam int unsigned G_PRE = G_SHIFT - RECIP_T + 1;
+  localparam int unsigned MUL_PRE = E_PRE > G_PRE ? E_PRE : G_PRE;
+  localparam int unsigned MUL_OUT_W = MUL_P_W + MUL_PRE;
+  localparam int unsigned SHIFT_W = $clog2(RECIP_X_W + MUL_PRE);
   localparam int unsigned E_WIDE = E_W + 2;
   localparam int unsigned G_WIDE = G_W + 2;
 
@@ -116,11 +141,11 @@ module dmn_scalar
       .NUM_PRODUCTS(2),
       .A_W(B_W),
       .B_W(T_W),
-      .A_SLICE(15),
-      .B_SLICE(14),
+      .A_SLICE(ROW_A_SLICE),
+      .B_SLICE(ROW_B_SLICE),
       .ADD_W(ROW_SHIFT + 1),
       .P_W(ROW_P_W),
-      .LO_W(40),
+      .LO_W(ROW_LO_W),
       .PRE_SHIFT(0),
       .SHIFT_W(1),
       .TAG_W($bits(row_tag_t))
@@ -143,11 +168,11 @@ module dmn_scalar
       .NUM_PRODUCTS(2),
       .A_W(B_W),
       .B_W(T_W),
-      .A_SLICE(15),
-      .B_SLICE(14),
+      .A_SLICE(ROW_A_SLICE),
+      .B_SLICE(ROW_B_SLICE),
       .ADD_W(ROW_SHIFT + 1),
       .P_W(ROW_P_W),
-      .LO_W(40),
+      .LO_W(ROW_LO_W),
       .PRE_SHIFT(0),
       .SHIFT_W(1),
       .TAG_W(1)
@@ -281,27 +306,27 @@ module dmn_scalar
       mul_in_b[0]  = MUL_B_W'(div_out_mantissa);
     end
     if (launch_e) begin
-      // N·m = q·2^10·m − c·m, then W = N·m·2^13 >> n
+      // N·m = q·2^Q_ALIGN·m − c·m, then W = N·m·2^E_PRE >> n
       mul_in_valid  = 1'b1;
       mul_in_op     = MUL_E;
-      mul_in_a[0]   = {q_value, 10'b0};
+      mul_in_a[0]   = MUL_A_W'(q_value) <<< Q_ALIGN;
       mul_in_b[0]   = MUL_B_W'(c_mantissa_s0);
       mul_in_addend = neg_cm_s0;
-      mul_in_shift  = SHIFT_W'(c_exponent_s0) + SHIFT_W'(MUL_PRE - 13);
+      mul_in_shift  = SHIFT_W'(c_exponent_s0) + SHIFT_W'(MUL_PRE - E_PRE);
     end
     if (launch_dc) begin
       mul_in_valid  = 1'b1;
       mul_in_op     = MUL_DC;
       mul_in_a[0]   = MUL_A_W'(d_s0);
-      mul_in_addend = MUL_ADD_W'(1) <<< 44;
+      mul_in_addend = MUL_ADD_W'(1) <<< DENOM_SHIFT;
     end
     if (launch_g) begin
-      // W = −d·m·2^21 >> n
+      // W = −d·m·2^G_PRE >> n
       mul_in_valid = 1'b1;
       mul_in_op    = MUL_G;
       mul_in_a[0]  = MUL_A_W'(d_neg_s1);
       mul_in_b[0]  = MUL_B_W'(div_out_mantissa);
-      mul_in_shift = SHIFT_W'(div_out_exponent);
+      mul_in_shift = SHIFT_W'(div_out_exponent) + SHIFT_W'(MUL_PRE - G_PRE);
     end
   end
 
@@ -309,11 +334,11 @@ module dmn_scalar
       .NUM_PRODUCTS(1),
       .A_W(MUL_A_W),
       .B_W(MUL_B_W),
-      .A_SLICE(16),
-      .B_SLICE(13),
+      .A_SLICE(MUL_A_SLICE),
+      .B_SLICE(MUL_B_SLICE),
       .ADD_W(MUL_ADD_W),
       .P_W(MUL_P_W),
-      .LO_W(40),
+      .LO_W(MUL_LO_W),
       .PRE_SHIFT(MUL_PRE),
       .SHIFT_W(SHIFT_W),
       .TAG_W($bits(mul_op_e))

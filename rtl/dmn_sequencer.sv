@@ -144,6 +144,12 @@ module dmn_sequencer
   assign stop_exit = max_d_q <= job_params.exit_threshold;
   assign record_free = !rec_valid || rec_ready;
 
+  // Saturation from the lanes and the row broadcast, or from the scalar
+  logic saturated_event;
+
+  assign saturated_event = (datapath_saturated && state_q != SEQ_IDLE) ||
+      (result_saturated && result_valid && state_q == SEQ_RESULT);
+
   // Stats
   logic         [       31:0] updates_q;
   logic                       stat_rejected_q;
@@ -212,7 +218,8 @@ module dmn_sequencer
         gamma_old_q <= gamma_rd_data;
       end
 
-      if (datapath_saturated && state_q != SEQ_IDLE) begin
+      // Both sources set the flag here, so that neither masks the other
+      if (saturated_event) begin
         stat_saturated_q <= 1'b1;
       end
 
@@ -299,7 +306,6 @@ module dmn_sequencer
             active_q <= active_next;
             updates_q <= updates_q + 32'd1;
             stat_rejected_q <= stat_rejected_q || result_rejected;
-            stat_saturated_q <= stat_saturated_q || result_saturated;
             rank1_active_q <= result_g != '0;
             rank1_g_q <= result_g;
             if (sweep_last_user) begin

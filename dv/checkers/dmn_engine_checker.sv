@@ -7,38 +7,44 @@ module dmn_engine_checker
     parameter int unsigned ST_TERM = 8,
     localparam int unsigned MIRROR_W = SI_W + 1
 ) (
-    input logic                                         clk,
-    input logic                                         rst_n,
-    input job_params_t                                  job_params,
-    input logic                                         engine_start,
-    input logic                                         job_flush,
-    input logic                                         engine_busy,
-    input logic                                         engine_done,
-    input token_t       [  ST_SUM:0]                    tok,
-    input token_t                                       bcast_token,
-    input token_t                                       si_rd_token,
-    input token_t                                       sy_rd_token,
-    input logic                                         si_wr_valid,
-    input logic         [ LANES-1:0][1:0][    SI_W-1:0] si_wr_line,
-    input logic         [ LANES-1:0][1:0][MIRROR_W-1:0] mirror_line,
-    input logic         [ LANES-1:0]                    lane_native,
-    input logic         [ LANES-1:0]                    lane_reflected,
-    input logic         [ LANES-1:0]                    lane_present,
-    input logic                                         rank1_active,
-    input logic                                         sy_wr_valid,
-    input logic                                         c_valid,
-    input gamma_t                                       gamma_old,
-    input logic                                         result_valid,
-    input e_value_t                                     result_d,
-    input g_value_t                                     result_g,
-    input gamma_t                                       result_gamma,
-    input logic                                         result_rejected,
-    input logic                                         gamma_wr_valid,
-    input logic         [USER_W-1:0]                    gamma_wr_user,
-    input gamma_t                                       gamma_wr_data,
-    input logic                                         rec_valid,
-    input logic                                         rec_ready,
-    input conv_record_t                                 rec
+    input logic                                          clk,
+    input logic                                          rst_n,
+    input job_params_t                                   job_params,
+    input logic                                          engine_start,
+    input logic                                          job_flush,
+    input logic                                          engine_busy,
+    input logic                                          engine_done,
+    input token_t        [  ST_SUM:0]                    tok,
+    input token_t                                        bcast_token,
+    input token_t                                        si_rd_token,
+    input token_t                                        sy_rd_token,
+    input logic                                          si_wr_valid,
+    input logic          [ LANES-1:0][1:0][    SI_W-1:0] si_wr_line,
+    input logic          [ LANES-1:0][1:0][MIRROR_W-1:0] mirror_line,
+    input logic          [ LANES-1:0]                    lane_native,
+    input logic          [ LANES-1:0]                    lane_reflected,
+    input logic          [ LANES-1:0]                    lane_present,
+    input logic                                          rank1_active,
+    input logic                                          sy_wr_valid,
+    input logic                                          c_valid,
+    input gamma_t                                        gamma_old,
+    input logic                                          result_valid,
+    input e_value_t                                      result_d,
+    input g_value_t                                      result_g,
+    input gamma_t                                        result_gamma,
+    input logic                                          result_rejected,
+    input logic                                          gamma_wr_valid,
+    input logic          [USER_W-1:0]                    gamma_wr_user,
+    input gamma_t                                        gamma_wr_data,
+    input logic                                          rec_valid,
+    input logic                                          rec_ready,
+    input conv_record_t                                  rec,
+    input logic                                          chips_load,
+    input sig_word_t                                     sig_rd_data,
+    input logic          [ LANES-1:0][1:0]               col_code,
+    input logic                                          datapath_saturated,
+    input logic                                          result_saturated,
+    input engine_stats_t                                 engine_stats
 );
 
   localparam int unsigned READ_TO_WRITE = ST_TERM - ST_SI_READ;
@@ -429,6 +435,79 @@ module dmn_engine_checker
   else begin
     failures++;
     $error("dmn_engine_checker: engine busy after done");
+  end
+
+  // Chip codes: a present lane takes the read chip on a load and holds it
+  // until the next load
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_chip
+    logic       lane_load;
+    logic       lane_load_q;
+    logic [1:0] chip_q;
+
+    assign lane_load = chips_load && (L_W'(lane) < job_params.sig_len);
+
+    // Load and chip of the previous cycle are registered here, because the
+    // |=> form failed on lanes that take no load under Verilator 5.052
+    always @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        lane_load_q <= 1'b0;
+        chip_q <= '0;
+      end else begin
+        lane_load_q <= lane_load;
+        chip_q <= sig_rd_data[2*lane+:2];
+      end
+    end
+
+    chip_taken_on_load :
+    assert property (@(posedge clk) disable iff (!rst_n) lane_load_q |-> col_code[lane] == chip_q)
+    else begin
+      failures++;
+      $error("dmn_engine_checker: lane %0d chip code not loaded", lane);
+    end
+
+    chip_held_between_loads :
+    assert property (@(posedge clk) disable iff (!rst_n) $changed(col_code[lane]) |-> lane_load_q)
+    else begin
+      failures++;
+      $error("dmn_engine_checker: lane %0d chip code changed without a load", lane);
+    end
+  end
+
+  // SATURATED: every saturation pulse of a running job reaches the flag, and
+  // the flag rises only on one
+  saturation_from_datapath :
+  assert property (@(posedge clk) disable iff (!rst_n || job_flush)
+    (engine_busy && datapath_saturated) |=> engine_stats.saturated)
+  else begin
+    failures++;
+    $error("dmn_engine_checker: datapath saturation lost");
+  end
+
+  saturation_from_scalar :
+  assert property (@(posedge clk) disable iff (!rst_n || job_flush)
+    (engine_busy && result_valid && result_saturated) |=> engine_stats.saturated)
+  else begin
+    failures++;
+    $error("dmn_engine_checker: scalar saturation lost");
+  end
+
+  saturation_sticky :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (engine_stats.saturated && !engine_start) |=> engine_stats.saturated)
+  else begin
+    failures++;
+    $error("dmn_engine_checker: SATURATED cleared inside a job");
+  end
+
+  saturation_has_source :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      engine_stats.saturated
+  ) |-> $past(
+      datapath_saturated || (result_valid && result_saturated)
+  ))
+  else begin
+    failures++;
+    $error("dmn_engine_checker: SATURATED set without a saturation");
   end
 
   // Bcast token is the only selector of the row registers

@@ -2,14 +2,15 @@
 module dmn_mac_lane_checker
   import dmn_pkg::*;
 #(
-    parameter int unsigned LANE = 0
+    parameter  int unsigned LANE = 0,
+    localparam int unsigned X_W  = (H_W > SY_W) ? H_W : SY_W
 ) (
     input logic                        clk,
     input logic                        rst_n,
     input logic                        rank1_active,
     input token_t                      op_token,
     input logic        [4:0]           role_op,
-    input logic signed [3:0][ B_W-1:0] op_x_q,
+    input logic signed [3:0][ X_W-1:0] op_x_q,
     input logic signed [3:0][ B_W-1:0] op_y_q,
     input logic        [1:0][SY_W-1:0] sy_word,
     input token_t                      comb_token,

@@ -122,10 +122,10 @@ module dmn_scalar_checker
   // γ̂_new = γ̂_old + d keeps the estimate inside [0, 2^39 - 1]
   a_gamma_moves_by_d :
   assert property (@(posedge clk) disable iff (!rst_n) result_valid && !result_rejected |-> $signed(
-      {2'b00, result_gamma}
+      (E_W + 1)'(result_gamma)
   ) == $signed(
-      {2'b00, gamma_expected}
-  ) + result_d);
+      (E_W + 1)'(gamma_expected)
+  ) + (E_W + 1)'(result_d));
 
   a_g_opposes_d :
   assert property (@(posedge clk) disable iff (!rst_n)

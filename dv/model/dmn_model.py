@@ -13,14 +13,25 @@ import numpy as np
 SY_W = 15
 SI_W, SI_F = 37, 33
 B_W, B_F = 30, 22
-H_W, H_F = 30, 25
-Q_W, Q_F = 36, 12
+H_W, H_F = 33, 25
+C_F = 22
+Q_W, Q_F = 40, 16
 E_W, E_F = 41, 22
 GAMMA_W, GAMMA_F = 39, 22
-G_W, G_F = 48, 30
+G_W, G_F = 50, 30
 INV_SIGMA2_F = 29
 GAMMA_MAX = (1 << GAMMA_W) - 1
-ONE_DC = 1 << 44
+ONE_DC = 1 << (E_F + C_F)
+
+# Rounding shifts that follow from the formats. The reciprocal scales are
+# the binary points of N·m and d·m, before the exponent of recip is taken off.
+B_SHIFT = SI_F - B_F
+H_SHIFT = G_F + B_F - H_F
+S_SHIFT = H_F + B_F - SI_F
+Q_SHIFT = 2 * B_F - Q_F
+N_SHIFT = C_F - Q_F
+E_SCALE = C_F + E_F
+G_SCALE = C_F + G_F
 
 STATUS_OK = 0
 STATUS_PARAM_ERROR = 1
@@ -209,17 +220,19 @@ def sat_vec(value, width):
     return np.clip(value, -top - 1, top), True
 
 
-def round_product_27(b, g):
-    """rnd(b·g, 27) for int64 vector b (30 bits) and a 48-bit integer g.
+def round_product(b, g, shift, split=24):
+    """rnd(b·g, shift) for an int64 vector b of B_W bits and a G_W-bit integer g.
 
-    The product needs 77 bits, so g is split at bit 24 and the two partial
-    products are recombined without leaving int64.
+    The product needs 80 bits, so g is split at bit 24 and the two partial
+    products (at most 56 bits each) are recombined without leaving int64.
     """
-    g_high = g >> 24
-    g_low = g & ((1 << 24) - 1)
+    assert shift >= split
+    g_high = g >> split
+    g_low = g & ((1 << split) - 1)
     high = b * g_high
-    low = b * g_low + (1 << 26)
-    return (high >> 3) + ((((high & 7) << 24) + low) >> 27)
+    low = b * g_low + (1 << (shift - 1))
+    carry = shift - split
+    return (high >> carry) + ((((high & ((1 << carry) - 1)) << split) + low) >> shift)
 
 
 def chip_parts(codes):
@@ -316,7 +329,6 @@ class Engine:
         self.s_im_f = self.s_im.astype(np.float64)
         self.upper = np.triu(np.ones((size, size), dtype=bool))
         self.strict_upper = np.triu(np.ones((size, size), dtype=bool), 1)
-        self.diagonal = np.diag_indices(size)
 
         self.gamma = np.zeros(self.num_users, dtype=np.int64)
         self.pending_g = 0
@@ -324,33 +336,37 @@ class Engine:
         self.saturated = False
         self.rejected = False
         self.trace = []
+        self.peak_h = 0
+        self.peak_g = 0
 
     def _apply_pending(self):
         """Fused pass: the previous user's rank-1 correction. Returns saturation bits."""
         bits = 0
         b_re, b_im = self.pending_b
-        h_re, sat_re = sat_vec(round_product_27(b_re, self.pending_g), H_W)
-        h_im, sat_im = sat_vec(round_product_27(b_im, self.pending_g), H_W)
+        h_re, sat_re = sat_vec(round_product(b_re, self.pending_g, H_SHIFT), H_W)
+        h_im, sat_im = sat_vec(round_product(b_im, self.pending_g, H_SHIFT), H_W)
         if sat_re or sat_im:
             bits |= SAT_H
+        self.peak_h = max(self.peak_h, int(np.abs(h_re).max()), int(np.abs(h_im).max()))
 
-        # S' = S + rnd(h_r·conj(b_j), 14) on the upper triangle; the lower
-        # triangle mirrors it and the diagonal stays real
+        # S' = S + rnd(h_r·conj(b_j), 14) on the upper triangle. Each part
+        # of P sums two products of at most 2^61, so int64 holds it exactly.
         p_re = np.multiply.outer(h_re, b_re) + np.multiply.outer(h_im, b_im)
         p_im = np.multiply.outer(h_im, b_re) - np.multiply.outer(h_re, b_im)
-        new_re = self.s_re + rnd_vec(p_re, 14)
-        new_im = self.s_im + rnd_vec(p_im, 14)
-        new_re = np.where(self.upper, new_re, new_re.T)
-        new_im = np.where(self.strict_upper, new_im, -new_im.T)
-        new_im[self.diagonal] = 0
-        new_re, sat_re = sat_vec(new_re, SI_W)
-        new_im, sat_im = sat_vec(new_im, SI_W)
+        upper_re = np.where(self.upper, self.s_re + rnd_vec(p_re, S_SHIFT), 0)
+        upper_im = np.where(self.strict_upper, self.s_im + rnd_vec(p_im, S_SHIFT), 0)
+        upper_re, sat_re = sat_vec(upper_re, SI_W)
+        upper_im, sat_im = sat_vec(upper_im, SI_W)
         if sat_re or sat_im:
             bits |= SAT_SIGMA_INV
-        self.s_re = new_re
-        self.s_im = new_im
-        self.s_re_f = new_re.astype(np.float64)
-        self.s_im_f = new_im.astype(np.float64)
+
+        # The lower triangle is the conjugate of the saturated upper one. An
+        # imaginary part clipped to -2^36 mirrors to +2^36, one past the
+        # format, and is kept exact.
+        self.s_re = upper_re + np.triu(upper_re, 1).T
+        self.s_im = upper_im - upper_im.T
+        self.s_re_f = self.s_re.astype(np.float64)
+        self.s_im_f = self.s_im.astype(np.float64)
         return bits
 
     def update(self, sweep, step, user):
@@ -368,8 +384,8 @@ class Engine:
         a_im_f = a_im.astype(np.float64)
         sum_re = (self.s_re_f @ a_re_f - self.s_im_f @ a_im_f).astype(np.int64)
         sum_im = (self.s_re_f @ a_im_f + self.s_im_f @ a_re_f).astype(np.int64)
-        b_re, sat_re = sat_vec(rnd_vec(sum_re, 11), B_W)
-        b_im, sat_im = sat_vec(rnd_vec(sum_im, 11), B_W)
+        b_re, sat_re = sat_vec(rnd_vec(sum_re, B_SHIFT), B_W)
+        b_im, sat_im = sat_vec(rnd_vec(sum_im, B_SHIFT), B_W)
         if sat_re or sat_im:
             bits |= SAT_B
         c = int(np.dot(a_re, b_re) + np.dot(a_im, b_im))
@@ -380,10 +396,12 @@ class Engine:
         t_re = (self.t_re @ b_re_f - self.t_im @ b_im_f).astype(np.int64)
         t_im = (self.t_re @ b_im_f + self.t_im @ b_re_f).astype(np.int64)
 
-        # rnd(Re(conj(b)·t), 32) per row, with t split at bit 32 to stay in int64
-        high = b_re * (t_re >> 32) + b_im * (t_im >> 32)
-        low = b_re * (t_re & 0xFFFFFFFF) + b_im * (t_im & 0xFFFFFFFF)
-        rows = high + ((low + (1 << 31)) >> 32)
+        # rnd(Re(conj(b)·t), 28) per row, with t split at the rounding point
+        # to stay in int64
+        mask = (1 << Q_SHIFT) - 1
+        high = b_re * (t_re >> Q_SHIFT) + b_im * (t_im >> Q_SHIFT)
+        low = b_re * (t_re & mask) + b_im * (t_im & mask)
+        rows = high + ((low + (1 << (Q_SHIFT - 1))) >> Q_SHIFT)
         q, q_sat = sat(int(rows.sum()), Q_W)
         if q_sat:
             bits |= SAT_Q
@@ -396,8 +414,8 @@ class Engine:
             rejected = REJECT_C
         else:
             mantissa, exponent = recip(c * c)
-            numerator = (q << 10) - c
-            e, e_sat = sat(rnd(numerator * mantissa, exponent + 32 - 44), E_W)
+            numerator = (q << N_SHIFT) - c
+            e, e_sat = sat(rnd(numerator * mantissa, exponent + 32 - E_SCALE), E_W)
             if e_sat:
                 bits |= SAT_E
 
@@ -416,9 +434,10 @@ class Engine:
                     rejected = REJECT_DC
                 else:
                     mantissa, exponent = recip(denominator)
-                    g, g_sat = sat(rnd(-d * mantissa, exponent + 32 - 52), G_W)
+                    g, g_sat = sat(rnd(-d * mantissa, exponent + 32 - G_SCALE), G_W)
                     if g_sat:
                         bits |= SAT_G
+                    self.peak_g = max(self.peak_g, abs(g))
 
         if rejected:
             gamma_new = gamma_old

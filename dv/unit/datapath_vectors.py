@@ -4,7 +4,9 @@
 A full-matrix implementation of the coordinate update in the datapath
 specification, section "One update, exactly", written without the folded
 layout. It writes the job inputs (input.txt) and, event by event, the values
-the engine must produce (expect.txt) into the folder given by --out.
+the engine must produce (expect.txt) into the folder given by --out, among
+them the Σ⁻¹ elements that each update clamps and the SATURATED flag after
+each update.
 """
 
 import argparse
@@ -13,9 +15,10 @@ import random
 
 SI_W, SI_F = 37, 33
 B_W, B_F = 30, 22
-H_W, H_F = 30, 25
-G_W, G_F = 48, 30
-Q_W = 36
+H_W, H_F = 33, 25
+G_W, G_F = 50, 30
+C_F = 22
+Q_W, Q_F = 40, 16
 E_W = 41
 GAMMA_W = 39
 
@@ -26,14 +29,19 @@ def rnd(value, shift):
     return (value + (1 << (shift - 1))) >> shift
 
 
-SATURATED = [False]
+# Clamps that changed a value, by node
+SATURATIONS = {}
 
 
-def sat(value, width):
+def in_range(value, width):
+    return -(1 << (width - 1)) <= value < (1 << (width - 1))
+
+
+def sat(value, width, node):
     top = (1 << (width - 1)) - 1
     clamped = max(-top - 1, min(top, value))
     if clamped != value:
-        SATURATED[0] = True
+        SATURATIONS[node] = SATURATIONS.get(node, 0) + 1
     return clamped
 
 
@@ -48,11 +56,12 @@ def scalar(c, q, gamma_old):
     if c <= 0:
         return 0, 0, gamma_old, True
     m, n = recip(c * c)
-    e = sat(rnd((q * 1024 - c) * m, n + 32 - 44), E_W)
+    e = sat(rnd((q * (1 << (C_F - Q_F)) - c) * m, n + 32 - 44), E_W, "e")
     f = gamma_old + e
     if f >= 0:
         gamma_new = min(f, (1 << GAMMA_W) - 1)
-        SATURATED[0] |= gamma_new != f
+        if gamma_new != f:
+            SATURATIONS["gamma"] = SATURATIONS.get("gamma", 0) + 1
         d = gamma_new - gamma_old
     else:
         gamma_new = 0
@@ -63,7 +72,7 @@ def scalar(c, q, gamma_old):
     if big_d <= 0:
         return 0, 0, gamma_old, True
     m, n = recip(big_d)
-    g = sat(rnd(-d * m, n + 32 - 52), G_W)
+    g = sat(rnd(-d * m, n + 32 - 52), G_W, "g")
     return d, g, gamma_new, False
 
 
@@ -112,22 +121,10 @@ def make_sigma_y(rng, lanes, num_rows, users, codes, active, sigma2):
     return upper
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("--lanes", type=int, required=True)
-    parser.add_argument("--rows", type=int, required=True, help="L")
-    parser.add_argument("--users", type=int, default=8, help="K, a power of two")
-    parser.add_argument("--sweeps", type=int, default=2)
-    parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--sigma2", type=int, default=256, help="noise power in Σ_y units")
-    parser.add_argument("--power", type=int, default=1, help="scale of the active users' powers")
-    parser.add_argument("--inv-sigma2", type=int, help="1/σ² in U3.29, overriding --sigma2")
-    parser.add_argument("--random-sigma-y", type=int, default=0,
-                        help="Hermitian Σ_y with parts up to this size instead of a covariance")
-    parser.add_argument("--out", required=True)
-    args = parser.parse_args()
-
-    rng = random.Random(args.seed)
+def run_job(args, seed):
+    """Input and expected lines of one job drawn from seed."""
+    SATURATIONS.clear()
+    rng = random.Random(seed)
     lanes, num_rows, users = args.lanes, args.rows, args.users
     half = lanes // 2
     wordlines = min(num_rows, half)
@@ -144,20 +141,19 @@ def main():
     exit_threshold = 1 << 10
     decision_threshold = 50 << 22
 
-    os.makedirs(args.out, exist_ok=True)
-    with open(os.path.join(args.out, "input.txt"), "w") as out:
-        out.write(f"P {num_rows} {users} {args.sweeps} {inv_sigma2} "
-                  f"{exit_threshold} {decision_threshold}\n")
-        for user in range(users):
-            word = 0
-            for j in range(lanes):
-                word |= codes[user][j] << (2 * j)
-            out.write(f"A {user} {word:x}\n")
-        for (r, j), (re, im) in sorted(sigma_y.items()):
-            out.write(f"Y {r} {j} {re} {im}\n")
-        out.write("X\n")
+    inputs = [f"P {num_rows} {users} {args.sweeps} {inv_sigma2} "
+              f"{exit_threshold} {decision_threshold}"]
+    for user in range(users):
+        word = 0
+        for j in range(lanes):
+            word |= codes[user][j] << (2 * j)
+        inputs.append(f"A {user} {word:x}")
+    for (r, j), (re, im) in sorted(sigma_y.items()):
+        inputs.append(f"Y {r} {j} {re} {im}")
+    inputs.append("X")
 
-    # Full Hermitian Σ⁻¹ kept as its upper triangle
+    # Upper triangle of Σ⁻¹; the lower one is the conjugate of the stored,
+    # already saturated element
     inverse = {}
     for r in range(num_rows):
         for j in range(r, num_rows):
@@ -173,6 +169,7 @@ def main():
     active_count = 0
     flag_rejected = False
     early_exit = False
+    first_clamps = None
     lines = []
 
     for sweep in range(1, args.sweeps + 1):
@@ -182,23 +179,37 @@ def main():
             user = ((2 * sweep - 1) * index) % users
             a = [chip(codes[user][j]) for j in range(num_rows)]
             lines.append(f"U {user} {int(pending is not None)}")
+            clamps_before = dict(SATURATIONS)
 
             # Rank-1 correction of the previous user
+            clamped = []
             if pending is not None:
                 g, b_prev = pending
-                h = [(sat(rnd(g * b[0], G_F + B_F - H_F), H_W),
-                      sat(rnd(g * b[1], G_F + B_F - H_F), H_W)) for b in b_prev]
+                h = [(sat(rnd(g * b[0], G_F + B_F - H_F), H_W, "h"),
+                      sat(rnd(g * b[1], G_F + B_F - H_F), H_W, "h")) for b in b_prev]
                 shift = H_F + B_F - SI_F
                 for r in range(num_rows):
                     for j in range(r, num_rows):
                         s = inverse[(r, j)]
                         if r == j:
                             p = h[r][0] * b_prev[r][0] + h[r][1] * b_prev[r][1]
-                            inverse[(r, j)] = (sat(s[0] + rnd(p, shift), SI_W), 0)
+                            re_sum = s[0] + rnd(p, shift)
+                            if not in_range(re_sum, SI_W):
+                                clamped.append((r, j))
+                            inverse[(r, j)] = (sat(re_sum, SI_W, "diagonal"), 0)
                         else:
                             p = cmul(h[r], conj(b_prev[j]))
-                            inverse[(r, j)] = (sat(s[0] + rnd(p[0], shift), SI_W),
-                                               sat(s[1] + rnd(p[1], shift), SI_W))
+                            re_sum = s[0] + rnd(p[0], shift)
+                            im_sum = s[1] + rnd(p[1], shift)
+                            node = "off-diagonal"
+                            if in_range(re_sum, SI_W) and not in_range(im_sum, SI_W):
+                                node = "off-diagonal im high" if im_sum > 0 else "off-diagonal im low"
+                            if not (in_range(re_sum, SI_W) and in_range(im_sum, SI_W)):
+                                clamped.append((r, j))
+                            inverse[(r, j)] = (sat(re_sum, SI_W, node), sat(im_sum, SI_W, node))
+
+            lines.append(f"K {len(clamped)}")
+            lines += [f"Z {r} {j}" for r, j in clamped]
 
             # b and c from the full matrix
             b = []
@@ -209,7 +220,7 @@ def main():
                     acc[0] += term[0]
                     acc[1] += term[1]
                 shift = SI_F - B_F
-                b.append((sat(rnd(acc[0], shift), B_W), sat(rnd(acc[1], shift), B_W)))
+                b.append((sat(rnd(acc[0], shift), B_W, "b"), sat(rnd(acc[1], shift), B_W, "b")))
             c = sum(cmul(conj(a[r]), b[r])[0] for r in range(num_rows))
             for r in range(num_rows):
                 lines.append(f"B {r} {b[r][0]} {b[r][1]}")
@@ -229,8 +240,8 @@ def main():
                     acc[0] += weight * term[0]
                     acc[1] += weight * term[1]
                 t.append(acc)
-            q_sum = sum(rnd(cmul(conj(b[r]), t[r])[0], 2 * B_F - 12) for r in range(num_rows))
-            q = sat(q_sum, Q_W)
+            q_sum = sum(rnd(cmul(conj(b[r]), t[r])[0], 2 * B_F - Q_F) for r in range(num_rows))
+            q = sat(q_sum, Q_W, "q")
             for w in range(wordlines):
                 rows = [w, lanes - 1 - w]
                 values = []
@@ -240,7 +251,10 @@ def main():
 
             gamma_old = 0 if sweep == 1 else gamma[user]
             d, g, gamma_new, rejected = scalar(c, q, gamma_old)
-            lines.append(f"R {user} {d} {g} {gamma_new} {int(rejected)}")
+            lines.append(f"R {user} {d} {g} {gamma_new} {int(rejected)} {int(bool(SATURATIONS))}")
+            if first_clamps is None and SATURATIONS:
+                first_clamps = {node for node, count in SATURATIONS.items()
+                                if count != clamps_before.get(node, 0)}
             active_count += int(gamma_new > decision_threshold) - int(gamma_old > decision_threshold)
             gamma[user] = gamma_new
             max_d = max(max_d, abs(d))
@@ -255,8 +269,45 @@ def main():
             early_exit = True
             break
     lines.append(f"D {updates} {sweeps_run} {active_count} {int(flag_rejected)} {int(early_exit)} "
-                 f"{int(SATURATED[0])}")
+                 f"{int(bool(SATURATIONS))}")
+    return inputs, lines, dict(SATURATIONS), first_clamps or set()
 
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--lanes", type=int, required=True)
+    parser.add_argument("--rows", type=int, required=True, help="L")
+    parser.add_argument("--users", type=int, default=8, help="K, a power of two")
+    parser.add_argument("--sweeps", type=int, default=2)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--sigma2", type=int, default=256, help="noise power in Σ_y units")
+    parser.add_argument("--power", type=int, default=1, help="scale of the active users' powers")
+    parser.add_argument("--inv-sigma2", type=int, help="1/σ² in U3.29, overriding --sigma2")
+    parser.add_argument("--random-sigma-y", type=int, default=0,
+                        help="Hermitian Σ_y with parts up to this size instead of a covariance")
+    parser.add_argument("--im-saturation", type=int, default=0, metavar="TRIES",
+                        help="draw jobs from --seed on until one clamps the imaginary part of "
+                             "an off-diagonal Σ⁻¹ element upwards while its real part stays "
+                             "in range; fail after TRIES draws")
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+
+    seed = args.seed
+    for tries in range(1, max(1, args.im_saturation) + 1):
+        inputs, lines, saturations, first_clamps = run_job(args, seed)
+        if not args.im_saturation or "off-diagonal im high" in saturations:
+            break
+        if tries == args.im_saturation:
+            raise SystemExit(f"no job in {tries} draws from seed {args.seed} clamps an "
+                             f"imaginary part alone")
+        seed += 1
+    print(f"seed {seed}, clamps by node: " +
+          (", ".join(f"{node} {count}" for node, count in sorted(saturations.items())) or "none") +
+          "; first clamped update: " + (", ".join(sorted(first_clamps)) or "none"))
+
+    os.makedirs(args.out, exist_ok=True)
+    with open(os.path.join(args.out, "input.txt"), "w") as out:
+        out.write("\n".join(inputs) + "\n")
     with open(os.path.join(args.out, "expect.txt"), "w") as out:
         out.write("\n".join(lines) + "\n")
 

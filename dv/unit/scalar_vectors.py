@@ -16,14 +16,22 @@ B_W = 30
 B_F = 22
 SY_W = 15
 C_W = 38
-Q_W = 36
-Q_F = 12
+C_F = 22
+Q_W = 40
+Q_F = 16
 GAMMA_W = 39
 E_W = 41
-G_W = 48
+E_F = 22
+G_W = 50
+G_F = 30
 RECIP_T = 32
 
 GAMMA_MAX = (1 << GAMMA_W) - 1
+ROW_SHIFT = 2 * B_F - Q_F    # row terms rnd(Re(conj(b)·t), ROW_SHIFT)
+Q_ALIGN = C_F - Q_F          # N = q·2^Q_ALIGN − c
+E_SHIFT = C_F + E_F          # e = rnd(N·m, n + 32 − E_SHIFT)
+G_SHIFT = C_F + G_F          # g = rnd(−d·m, n + 32 − G_SHIFT)
+DENOM_ONE = 1 << (E_F + C_F)  # the one of D = 1 + d·c
 
 
 def t_width(small):
@@ -58,7 +66,7 @@ def recip(x):
 
 
 def row_term(b_re, b_im, t_re, t_im):
-    return rnd(b_re * t_re + b_im * t_im, 2 * B_F - Q_F)
+    return rnd(b_re * t_re + b_im * t_im, ROW_SHIFT)
 
 
 def update(c, gamma_old, cycles):
@@ -70,8 +78,8 @@ def update(c, gamma_old, cycles):
         if cycle["ref"]:
             acc += row_term(*cycle["ref_val"])
     q, q_sat = sat(acc, Q_W)
-    out = {"q": q, "e": None, "D": None, "e_sat": False, "clip": False,
-           "g_sat": False}
+    out = {"q": q, "q_sat": q_sat, "e": None, "D": None, "e_sat": False,
+           "clip": False, "g_sat": False}
 
     def finish(d, g, gamma, rejected, saturated):
         out.update(d=d, g=g, gamma=gamma, rejected=rejected,
@@ -82,8 +90,8 @@ def update(c, gamma_old, cycles):
         return finish(0, 0, gamma_old, True, q_sat)
 
     m, n = recip(c * c)
-    big_n = q * (1 << 10) - c
-    e, e_sat = sat(rnd(big_n * m, n + 32 - 44), E_W)
+    big_n = q * (1 << Q_ALIGN) - c
+    e, e_sat = sat(rnd(big_n * m, n + RECIP_T - E_SHIFT), E_W)
     out["e"] = e
     out["e_sat"] = e_sat
     f = gamma_old + e
@@ -101,13 +109,13 @@ def update(c, gamma_old, cycles):
     if d == 0:
         return finish(0, 0, gamma_new, False, saturated)
 
-    big_d = (1 << 44) + d * c
+    big_d = DENOM_ONE + d * c
     out["D"] = big_d
     if big_d <= 0:
         return finish(0, 0, gamma_old, True, saturated)
 
     m, n = recip(big_d)
-    g, g_sat = sat(rnd(-d * m, n + 32 - 52), G_W)
+    g, g_sat = sat(rnd(-d * m, n + RECIP_T - G_SHIFT), G_W)
     out["g_sat"] = g_sat
     return finish(d, g, gamma_new, False, saturated or g_sat)
 
@@ -140,9 +148,10 @@ def cycles_for_q(q_value, t_w, gap=0):
     """One wordline whose single native row sums to q_value exactly."""
     cycle = empty_cycle(gap)
     cycle["nat"] = 1
-    cycle["nat_val"] = (1 << B_F, 0, q_value << 10, 0)
+    t_value = q_value << (ROW_SHIFT - B_F)
+    cycle["nat_val"] = (1 << B_F, 0, t_value, 0)
     assert row_term(*cycle["nat_val"]) == q_value
-    assert signed_range(t_w)[0] <= (q_value << 10) <= signed_range(t_w)[1]
+    assert signed_range(t_w)[0] <= t_value <= signed_range(t_w)[1]
     return [cycle]
 
 
@@ -191,7 +200,7 @@ def random_case(rng, t_w, max_cycles):
     c_max = (1 << (C_W - 1)) - 1
     if mode < 0.55 and q != 0:
         # c near q so that e stays in range
-        target = abs(q) << 10
+        target = abs(q) << Q_ALIGN
         c = int(target * 2.0 ** rng.uniform(-3.0, 3.0)) + rng.randint(-3, 3)
     elif mode < 0.93:
         c = log_int(rng, C_W - 1, signed=False)
@@ -222,29 +231,34 @@ def directed_cases(rng, t_w):
 
     one = 1 << 22
     # q - c negative, moderate e
-    add("n_negative", 1 << 30, 1 << 30, cycles_for_q(100, t_w),
+    add("n_negative", 1 << 30, 1 << 30, cycles_for_q(1600, t_w),
         lambda r: r["e"] < 0 and not r["e_sat"] and not r["rejected"])
     # f < 0 clamps the estimate to zero
-    add("f_negative", 1 << 24, 1 << 19, cycles_for_q(-(1 << 16), t_w),
+    add("f_negative", 1 << 24, 1 << 19, cycles_for_q(-(1 << 20), t_w),
         lambda r: r["gamma"] == 0 and r["d"] == -(1 << 19))
     # f == 0 exactly
-    base = update(one, 0, cycles_for_q(1 << 11, t_w))
+    base = update(one, 0, cycles_for_q(1 << 15, t_w))
     assert base["e"] < 0
-    add("f_zero", one, -base["e"], cycles_for_q(1 << 11, t_w),
+    add("f_zero", one, -base["e"], cycles_for_q(1 << 15, t_w),
         lambda r: r["gamma"] == 0 and r["d"] == base["e"] and r["g"] != 0)
     # 1 + d*c < 0 without e saturation
-    add("dc_negative", 1 << 24, 1 << 37, cycles_for_q(-(1 << 32), t_w),
+    add("dc_negative", 1 << 24, 1 << 37, cycles_for_q(-(1 << 36), t_w),
         lambda r: r["rejected"] and r["D"] < 0 and not r["saturated"])
     # 1 + d*c == 0 exactly
-    add("dc_zero", one, one, cycles_for_q(-(1 << 20), t_w),
+    add("dc_zero", one, one, cycles_for_q(-(1 << 24), t_w),
         lambda r: r["rejected"] and r["D"] == 0)
     # 1 + d*c == 1 LSB: g saturates positive
-    add("dc_one", one - 1, one + 1, cycles_for_q(-(1 << 20), t_w),
-        lambda r: r["D"] == 1 and r["g_sat"] and r["g"] == (1 << 47) - 1)
+    add("dc_one", one - 1, one + 1, cycles_for_q(-(1 << 24), t_w),
+        lambda r: r["D"] == 1 and r["g_sat"]
+        and r["g"] == (1 << (G_W - 1)) - 1)
+    # D = 2^26 puts g just below 2^48, inside its range
+    add("g_large", one - 16, one, cycles_for_q(-(1 << 24), t_w),
+        lambda r: r["D"] == 1 << 26 and r["g"] > (1 << 47)
+        and not r["saturated"])
     # c <= 0
-    add("c_zero", 0, 12345, cycles_for_q(1 << 10, t_w),
+    add("c_zero", 0, 12345, cycles_for_q(1 << 14, t_w),
         lambda r: r["rejected"] and r["gamma"] == 12345)
-    add("c_negative", -5, 777, cycles_for_q(1 << 10, t_w),
+    add("c_negative", -5, 777, cycles_for_q(1 << 14, t_w),
         lambda r: r["rejected"])
     add("c_most_negative", -(1 << 37), 0, cycles_for_q(-3, t_w),
         lambda r: r["rejected"])
@@ -254,7 +268,7 @@ def directed_cases(rng, t_w):
     add("c_one_lsb_down", 1, 1 << 30, cycles_for_q(0, t_w),
         lambda r: r["e_sat"] and r["gamma"] == 0)
     # largest c
-    add("c_max", (1 << 37) - 1, 1 << 25, cycles_for_q(1 << 27, t_w),
+    add("c_max", (1 << 37) - 1, 1 << 25, cycles_for_q(1 << 31, t_w),
         lambda r: not r["rejected"])
     # q saturates, both signs
     high = ((1 << 29) - 1, (1 << 29) - 1, (1 << (t_w - 1)) - 1,
@@ -265,17 +279,21 @@ def directed_cases(rng, t_w):
               for _ in range(8)]
     sat_down = [dict(empty_cycle(), nat=1, nat_val=low, ref=1, ref_val=low)
                 for _ in range(8)]
+    q_max = (1 << (Q_W - 1)) - 1
     add("q_sat_high", 1 << 36, 0, sat_up,
-        lambda r: r["q"] == (1 << 35) - 1 and r["saturated"])
+        lambda r: r["q"] == q_max and r["saturated"])
     add("q_sat_low", 1 << 36, 1 << 20, sat_down,
-        lambda r: r["q"] == -(1 << 35) and r["saturated"])
+        lambda r: r["q"] == -q_max - 1 and r["saturated"])
     # q exactly at its limits, no saturation
-    add("q_at_max", 1 << 36, 0, cycles_for_q((1 << 35) - 1, t_w),
-        lambda r: r["q"] == (1 << 35) - 1 and not r["saturated"])
+    add("q_at_max", 1 << 36, 0, cycles_for_q(q_max, t_w),
+        lambda r: r["q"] == q_max and not r["saturated"])
+    add("q_at_min", 1 << 36, 1 << 20, cycles_for_q(-q_max - 1, t_w),
+        lambda r: r["q"] == -q_max - 1 and not r["q_sat"])
     # one row rounding ties, both signs
     tie_up = empty_cycle()
-    tie_up.update(nat=1, nat_val=(1, 0, 1 << 31, 0),
-                  ref=1, ref_val=(0, -1, 0, 1 << 31))
+    half = 1 << (ROW_SHIFT - 1)
+    tie_up.update(nat=1, nat_val=(1, 0, half, 0),
+                  ref=1, ref_val=(0, -1, 0, half))
     add("row_tie", 1 << 20, 0, [tie_up] + cycles_for_q(1 << 8, t_w),
         lambda r: r["q"] == 1 + 0 + (1 << 8))
     # e saturates, both signs
@@ -284,24 +302,24 @@ def directed_cases(rng, t_w):
     add("e_sat_low", 1 << 12, 1 << 38, cycles_for_q(-(1 << 30), t_w),
         lambda r: r["e_sat"] and r["e"] == -(1 << 40))
     # d == 0: N == 0, gamma 0 with e < 0, gamma at max with e > 0
-    add("d_zero_n", 1 << 30, 1 << 33, cycles_for_q(1 << 20, t_w),
+    add("d_zero_n", 1 << 30, 1 << 33, cycles_for_q(1 << 24, t_w),
         lambda r: r["e"] == 0 and r["d"] == 0 and r["g"] == 0)
-    add("d_zero_floor", 1 << 26, 0, cycles_for_q(-(1 << 10), t_w),
+    add("d_zero_floor", 1 << 26, 0, cycles_for_q(-(1 << 14), t_w),
         lambda r: r["e"] < 0 and r["d"] == 0 and not r["rejected"])
-    add("d_zero_top", 1 << 26, GAMMA_MAX, cycles_for_q(1 << 20, t_w),
+    add("d_zero_top", 1 << 26, GAMMA_MAX, cycles_for_q(1 << 24, t_w),
         lambda r: r["e"] > 0 and r["d"] == 0 and r["clip"])
     # gamma clips at its maximum without e saturation
     add("gamma_clip", 1 << 26, GAMMA_MAX - (1 << 20),
-        cycles_for_q(1 << 20, t_w),
+        cycles_for_q(1 << 24, t_w),
         lambda r: r["clip"] and not r["e_sat"]
         and r["gamma"] == GAMMA_MAX)
     # gamma lands exactly on its maximum
-    base = update(1 << 26, 0, cycles_for_q(1 << 20, t_w))
+    base = update(1 << 26, 0, cycles_for_q(1 << 24, t_w))
     add("gamma_exact_max", 1 << 26, GAMMA_MAX - base["e"],
-        cycles_for_q(1 << 20, t_w),
+        cycles_for_q(1 << 24, t_w),
         lambda r: r["gamma"] == GAMMA_MAX and not r["saturated"])
     # single-wordline pass, right after c: the scalar waits for 1/c^2
-    add("short_pass", 1 << 28, 1 << 22, cycles_for_q(1 << 17, t_w),
+    add("short_pass", 1 << 28, 1 << 22, cycles_for_q(1 << 21, t_w),
         lambda r: not r["rejected"], first_gap=1)
     # all rows absent
     add("rows_absent", 1 << 22, 1 << 22, [empty_cycle(), empty_cycle()],
@@ -315,9 +333,11 @@ def directed_cases(rng, t_w):
         for target in (-(1 << 40), -(1 << 40) - 1):
             if target in found:
                 continue
-            q_guess = round((target * c * c / 2.0 ** 44 + c) / 1024)
+            q_guess = round((target * c * c / 2.0 ** E_SHIFT + c)
+                            / 2 ** Q_ALIGN)
             for q in (q_guess - 1, q_guess, q_guess + 1):
-                if rnd((q * 1024 - c) * m, n - 12) == target:
+                if rnd((q * (1 << Q_ALIGN) - c) * m,
+                       n + RECIP_T - E_SHIFT) == target:
                     found[target] = (c, q)
         if len(found) == 2:
             break

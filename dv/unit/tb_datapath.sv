@@ -104,6 +104,8 @@ module tb_datapath;
   longint d_queue[$];
   longint gamma_queue[$];
   longint u_queue[$];
+  longint k_queue[$];
+  longint z_queue[$];
 
   int num_rows;
   int num_users;
@@ -177,6 +179,8 @@ module tb_datapath;
     d_queue.delete();
     gamma_queue.delete();
     u_queue.delete();
+    k_queue.delete();
+    z_queue.delete();
     fd = $fopen({folder, "/expect.txt"}, "r");
     if (fd == 0) begin
       $fatal(1, "cannot open %s/expect.txt", folder);
@@ -189,6 +193,13 @@ module tb_datapath;
       if (tag == "U") begin
         count = $fscanf(fd, "%d %d", value[0], value[1]);
         u_queue.push_back(value[1]);
+      end else if (tag == "K") begin
+        count = $fscanf(fd, "%d", value[0]);
+        k_queue.push_back(value[0]);
+      end else if (tag == "Z") begin
+        count = $fscanf(fd, "%d %d", r, j);
+        z_queue.push_back(longint'(r));
+        z_queue.push_back(longint'(j));
       end else if (tag == "B") begin
         count = $fscanf(fd, "%d %d %d", r, value[0], value[1]);
         b_queue.push_back(value[0]);
@@ -207,8 +218,9 @@ module tb_datapath;
           t_queue.push_back(value[i]);
         end
       end else if (tag == "R") begin
-        count = $fscanf(fd, "%d %d %d %d %d", value[0], value[1], value[2], value[3], value[4]);
-        for (int i = 0; i < 5; i++) begin
+        count = $fscanf(fd, "%d %d %d %d %d %d", value[0], value[1], value[2], value[3], value[4],
+                        value[5]);
+        for (int i = 0; i < 6; i++) begin
           r_queue.push_back(value[i]);
         end
       end else if (tag == "E") begin
@@ -302,6 +314,9 @@ module tb_datapath;
   logic   checking = 1'b0;
   int     si_reads = 0;
   int     si_writes = 0;
+  int     clamp_checks = 0;
+  logic   flag_due = 1'b0;
+  longint flag_expected = 0;
 
   always @(posedge clk) begin
     cycle = cycle + 1;
@@ -317,21 +332,66 @@ module tb_datapath;
     end
   end
 
+  // Lanes that flagged a clamp of the word they wrote back, by wordline
+  logic [HALF-1:0][LANES-1:0] clamp_seen;
+
+  always @(posedge clk) begin
+    if (!rst_n || !checking) begin
+      clamp_seen <= '0;
+    end else if (u_dut.c_valid) begin
+      clamp_seen <= '0;
+    end else if (u_dut.u_si_mem.wr_valid) begin
+      clamp_seen[u_dut.u_si_mem.wr_wordline] <= u_dut.u_array.term_saturated;
+    end
+  end
+
+  // Elements (r, j) that the update clamps, in the folded layout
+  function automatic logic [HALF-1:0][LANES-1:0] expected_clamps();
+    logic   [HALF-1:0][LANES-1:0] clamps;
+    longint                       count;
+    int                           r;
+    int                           j;
+    clamps = '0;
+    count  = k_queue.pop_front();
+    for (longint element = 0; element < count; element++) begin
+      r = int'(z_queue.pop_front());
+      j = int'(z_queue.pop_front());
+      if (r < HALF) begin
+        clamps[r][j] = 1'b1;
+      end else begin
+        clamps[LANES-1-r][LANES-1-j] = 1'b1;
+      end
+    end
+    return clamps;
+  endfunction
+
   // b, c and the written-back Σ⁻¹ when c reaches the scalar
   always @(posedge clk) begin
     if (rst_n && checking && u_dut.c_valid) begin
-      longint  re;
-      longint  im;
-      longint  pending;
-      b_word_t b;
+      longint                        re;
+      longint                        im;
+      longint                        pending;
+      b_word_t                       b;
+      logic    [HALF-1:0][LANES-1:0] clamps;
+      string                         what;
       last_progress = cycle;
       pending = u_queue.pop_front();
       check($sformatf("update %0d Σ⁻¹ reads", update_count), longint'(si_reads),
             longint'(wordlines));
       check($sformatf("update %0d Σ⁻¹ writes", update_count), longint'(si_writes),
             (pending != 0) ? longint'(wordlines) : 0);
-      si_reads  = 0;
+      si_reads = 0;
       si_writes = 0;
+      clamps = expected_clamps();
+      for (int w = 0; w < HALF; w++) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          if (clamps[w][lane] || clamp_seen[w][lane]) begin
+            what = $sformatf("update %0d clamp of wordline %0d lane %0d", update_count, w, lane);
+            check(what, longint'(clamp_seen[w][lane]), longint'(clamps[w][lane]));
+            clamp_checks++;
+          end
+        end
+      end
       for (int r = 0; r < num_rows; r++) begin
         b = u_dut.col_b[r];
         check($sformatf("update %0d b[%0d].re", update_count, r), longint'(b.re),
@@ -402,6 +462,8 @@ module tb_datapath;
             r_queue.pop_front());
       check($sformatf("update %0d rejected", update_count), longint'(u_dut.result_rejected),
             r_queue.pop_front());
+      flag_expected = r_queue.pop_front();
+      flag_due = 1'b1;
       if (last_result_cycle >= 0 && (update_count % num_users) != 0) begin
         int span;
         span = cycle - last_result_cycle;
@@ -416,6 +478,11 @@ module tb_datapath;
       end
       last_result_cycle = cycle;
       update_count++;
+    end
+    if (flag_due && !u_dut.result_valid) begin
+      check($sformatf("update %0d SATURATED so far", update_count - 1),
+            longint'(engine_stats.saturated), flag_expected);
+      flag_due = 1'b0;
     end
     if (rst_n && checking && gamma_wr_valid) begin
       check("gamma write user", longint'(gamma_wr_user), gamma_queue.pop_front());
@@ -539,11 +606,13 @@ module tb_datapath;
     check("no expected row sums left", longint'(t_queue.size()), 0);
     check("no expected results left", longint'(r_queue.size()), 0);
     check("no expected records left", longint'(e_queue.size()), 0);
+    check("no expected clamps left", longint'(k_queue.size() + z_queue.size()), 0);
     if (steady_updates > 0) begin
       $display("L = %0d: cycles per update min %0d max %0d mean %0.1f over %0d updates", num_rows,
                min_update_cycles, max_update_cycles, real'(steady_total) / steady_updates,
                steady_updates);
     end
+    $display("%0d clamped Σ⁻¹ words checked", clamp_checks);
     check("engine checker failures", longint'(u_dut.u_engine_checker.failures), 0);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;

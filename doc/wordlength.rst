@@ -11,10 +11,17 @@ bits come from the largest value the node takes in the double model, and the
 fraction bits from the equal-error probability of the double model with only
 that node rounded.
 
-The figures below were produced by ``make wordlength`` (the study, 10 trials
-of the default scenario) and ``make roc`` (the equal-error target, 100
-trials), unless another command is named next to them. All runs use fixed
-seeds, so a rerun gives the same numbers.
+The requirements ask for two attempts at the widths. The first attempt found
+h, g and the fraction of q too narrow, so the second attempt widened them
+(section Second attempt). Figures of the first attempt are kept as they were
+measured and are marked as such.
+
+The figures of the first attempt were produced by ``make wordlength`` (the
+study, 10 trials of the default scenario) and ``make roc`` (the equal-error
+target, 100 trials), unless another command is named next to them. For the
+second attempt, only the parts named in section Second attempt were rerun,
+each with the command given there. All runs use fixed seeds, so a rerun
+gives the same numbers.
 
 Scenario
 --------
@@ -67,20 +74,26 @@ the run-time range (K of 256 and 2048, L of 32, 100 and 128, M of 16, 196 and
 256), and 10 jobs of the default scenario. Bits are the integer bits needed,
 sign included for signed nodes.
 
-======================  ==========  ============  ====  ===========  ====  ======
-node                    range max   at K, L, M    bits  default max  bits  format
-======================  ==========  ============  ====  ===========  ====  ======
-Σ⁻¹                     6.05        2048,128,16   4     5.99         4     4
-b                       11.4        2048,128,16   5     12.3         5     8
-c                       780         2048,128,16   11    605          11    16
-t, row sum of Σ_y·b     29,550      2048,128,16   16    12,555       15    32
+The last two columns give the integer bits of the format in each attempt.
+
+======================  ==========  ============  ====  ===========  ====  =====  ======
+node                    range max   at K, L, M    bits  default max  bits  first  second
+======================  ==========  ============  ====  ===========  ====  =====  ======
+Σ⁻¹                     6.05        2048,128,16   4     5.99         4     4      4
+b                       11.4        2048,128,16   5     12.3         5     8      8
+c                       780         2048,128,16   11    605          11    16     16
+t, row sum of Σ_y·b     29,550      2048,128,16   16    12,555       15    32     32
 q, one row term         2.18·10⁵    2048,128,16   19    98,864       18
-q                       4.05·10⁶    2048,128,16   23    2.70·10⁶     23    24
-e, d                    785         2048,32,16    11    351          10    19
-γ̂                       785         2048,32,16    10    351          9     17
-g                       2.24·10⁵    256,100,256   19    18,190       16    18
-h                       106         256,100,256   8     1.31         2     5
-======================  ==========  ============  ====  ===========  ====  ======
+q                       4.05·10⁶    2048,128,16   23    2.70·10⁶     23    24     24
+e, d                    785         2048,32,16    11    351          10    19     19
+γ̂                       785         2048,32,16    10    351          9     17     17
+g                       2.24·10⁵    256,100,256   19    18,190       16    18     20
+h                       106         256,100,256   8     1.31         2     5      8
+======================  ==========  ============  ====  ===========  ====  =====  ======
+
+The double model does not depend on the formats, and a rerun for the second
+attempt gave the same maxima
+(``python3 dv/model/wordlength.py --part maxima``).
 
 The reciprocals need no integer bits of their own because they carry an
 exponent. Over the range, 1/c² ran from 1.6·10⁻⁶ to 6.4·10⁵ and 1 + dc went
@@ -95,8 +108,9 @@ Fraction bits
 -------------
 
 Each row rounds one node to the given number of fraction bits (round half
-up) in an otherwise double model. The reciprocals 1/c² and 1/(1 + dc) are
-rounded to the given number of mantissa bits. The q node is rounded row by
+up) in an otherwise double model. The table is that of the first attempt,
+and "as is" is the fraction of the first attempt. The reciprocals 1/c² and
+1/(1 + dc) are rounded to the given number of mantissa bits. The q node is rounded row by
 row before the sum, as the datapath does. The rank-1 term is formed on the
 upper triangle and mirrored, as in the datapath, so that a rounded h keeps
 Σ⁻¹ Hermitian. The reference is the double model on the same 10 trials,
@@ -121,24 +135,43 @@ With every node at its format at once, the ratio was 1.002 on the same
 trials. Ten trials resolve a change of a few percent at best, so the rows
 near 1.02 are within the noise of the run.
 
+For the second attempt the rows of q, h and g were rerun
+(``python3 dv/model/wordlength.py --part fractions --node q_terms --node h
+--node g``). The h and g rows came out as above. The q row now starts from
+the 16 fraction bits of the second attempt:
+
+==============  ========  ========  ========  ========  ========
+node            fraction  −8 bits   −4 bits   as is     +4 bits
+==============  ========  ========  ========  ========  ========
+q (row terms)   16        1.838 ✗   1.018     1.000     1.000
+==============  ========  ========  ========  ========  ========
+
+The all-at-format row was not rerun for the second attempt.
+
 Input scaling
 -------------
 
 The fraction bits above only hold at one input level, because nearly every
 node scales with it. The study therefore also runs the bit-accurate model
-at three AGC targets on the same 10 trials.
+at three AGC targets on the same 10 trials. The second attempt was rerun
+with ``python3 dv/model/wordlength.py --part scaling``.
 
-========  ============  =======  =====  ==============  ===================
-AGC RMS   bit-accurate  double   ratio  SATURATED jobs  jobs with clipping
-========  ============  =======  =====  ==============  ===================
-16        0.02634       0.02591  1.016  0               0
-32        0.02639       0.02591  1.019  0               0
-64        0.04901       0.02591  1.891  6               10
-========  ============  =======  =====  ==============  ===================
+========  =========  ============  =======  =====  ==============  ==================
+AGC RMS   attempt    bit-accurate  double   ratio  SATURATED jobs  jobs with clipping
+========  =========  ============  =======  =====  ==============  ==================
+16        first      0.02634       0.02591  1.016  0               0
+32        first      0.02639       0.02591  1.019  0               0
+64        first      0.04901       0.02591  1.891  6               10
+16        second     0.02683       0.02591  1.035  0               0
+32        second     0.02732       0.02591  1.054  0               0
+64        second     0.03543       0.02591  1.367  1               10
+========  =========  ============  =======  =====  ==============  ==================
 
-Ten trials do not separate 16 from 32 LSB, but 100 do. At 32 LSB the
-bit-accurate model reaches 0.01955 against 0.01769 for the double model, a
-ratio of 1.105 that misses the target, and four jobs raise SATURATED
+Ten trials do not separate 16 from 32 LSB, and the first and second rows at
+16 LSB differ by about one error, but 100 trials do separate them (section
+Equal-error target). With the formats of the first attempt the bit-accurate
+model reached 0.01955 at 32 LSB against 0.01769 for the double model, a
+ratio of 1.105 that missed the target, and four jobs raised SATURATED
 (``python3 dv/model/roc.py --agc-rms 32``). At 64 LSB the noise power in LSB²
 is 16 times that at 16 LSB, so b and Σ⁻¹ lose four fraction bits of signal,
 and six of the ten jobs saturate. At 16 LSB the maxima of Σ⁻¹ and q also fill
@@ -152,22 +185,32 @@ Equal-error target
 
 ``make roc`` runs 100 trials of the default scenario (seeds 1000 to 1099,
 20,246 active users) through the bit-accurate model and the double model.
+It was rerun for the second attempt, together with
+``python3 dv/model/roc.py --agc-rms 32`` for an input level twice the
+intended one.
 
-================================  =======================  ===============
-model                             equal-error probability  threshold (σ²)
-================================  =======================  ===============
-bit-accurate                      0.01818                  0.905
-double                            0.01769                  0.902
-double, on the rounded Σ_y        0.01791                  0.903
-================================  =======================  ===============
+==================================  =======================  ===============
+model                               equal-error probability  threshold (σ²)
+==================================  =======================  ===============
+bit-accurate, first attempt         0.01818                  0.905
+bit-accurate, second attempt        0.01795                  0.909
+double                              0.01769                  0.902
+double, on the rounded Σ_y          0.01791                  0.903
+bit-accurate, second, 32 LSB        0.01920                  0.929
+double, 32 LSB                      0.01769                  0.902
+double, on the rounded Σ_y, 32 LSB  0.01770                  0.901
+==================================  =======================  ===============
 
-The ratio is 1.028 against a target of at most 1.10, so the target is met.
-Rounding the samples and Σ_y accounts for 1.2% (third row) and the datapath
-for the rest. No job raised SATURATED or REJECTED, and no sample or Σ_y word
-was clipped.
+The target is an equal-error probability at most 1.10 times that of the
+double model. The first attempt reached a ratio of 1.028 and the second
+attempt reaches 1.015, so the target is met. Rounding the samples and Σ_y
+accounts for 1.2% (fourth row) and the datapath for the rest. At 32 LSB the
+second attempt reaches 1.085, which also meets the target, where the first
+attempt reached 1.105. No job of either run raised SATURATED or REJECTED,
+and no sample or Σ_y word was clipped.
 
-Conclusions
------------
+Conclusions of the first attempt
+--------------------------------
 
 At an input level of 16 LSB the formats of Σ⁻¹ (S4.33), b (S8.22) and c
 (S16.22) are confirmed. Σ⁻¹ uses all of its integer bits and needs its 33
@@ -197,3 +240,83 @@ and 14 fraction bits did as well as 22 in this study. γ̂ (U17.22) needs 10
 integer bits, the row sums t have 16 spare bits, and the reciprocals lose
 nothing with a 24-bit mantissa. We leave them as they are because they cost
 little and leave room for higher SNR or activity than the default.
+
+Second attempt
+--------------
+
+The second attempt widens the three formats and states the input level in
+the datapath chapter (section Number formats).
+
+=====  ==============  ===============  ===============================
+node   first attempt   second attempt   reason
+=====  ==============  ===============  ===============================
+h      S5.25           S8.25            8 integer bits over the range
+q      S24.12          S24.16           1.8% for 12 fraction bits
+g      S18.30          S20.30           19 integer bits over the range
+=====  ==============  ===============  ===============================
+
+The rounding shifts of h, of the rank-1 term and of g are unchanged. The row
+terms of q are rounded by 28 bits instead of 32, and the numerator of e
+becomes N = q·2⁶ − c. Like the first attempt, these formats assume samples
+near 16 LSB RMS a part (section Input scaling), and every figure below was
+measured at that level unless another is named.
+
+The default scenario meets its target with a ratio of 1.015 (section
+Equal-error target), and the input scaling rows are in section Input
+scaling. The bit-accurate model was also run on one job of each of the 18
+shapes of the run-time range, the jobs behind the integer-bit table
+(``python3 dv/model/wordlength.py --part range``).
+
+============  ======  ==========  ========  ============================
+K, L, M       max h   max g       rejected  saturated nodes
+============  ======  ==========  ========  ============================
+256,32,16     2.48    2,632       0
+256,32,196    3.28    2,825       0
+256,32,256    4.00    2,808       0
+256,100,16    78.6    87,781      503       b, Σ⁻¹, q, e, γ̂
+256,100,196   77.5    65,498      3
+256,100,256   56.2    52,014      230       b, Σ⁻¹, q, e, γ̂
+256,128,16    9.52    11,411      0
+256,128,196   12.3    17,968      0
+256,128,256   7.69    10,882      0
+2048,32,16    3.63    42,028      0
+2048,32,196   2.21    17,482      0
+2048,32,256   2.46    17,818      0
+2048,100,16   1.24    10,506      0
+2048,100,196  0.89    6,899       0
+2048,100,256  0.97    7,713       0
+2048,128,16   1.29    12,250      0
+2048,128,196  1.10    13,539      0
+2048,128,256  1.10    12,767      0
+============  ======  ==========  ========  ============================
+
+Neither h nor g saturates on these jobs, and the largest values need 8 and
+18 integer bits. The job that diverged in the first attempt (K = 256,
+L = 100, M = 196, seed 1, from
+``python3 dv/model/gen_job.py --build full --K 256 --L 100 --out DIR``) now
+runs six sweeps with no rejection and no saturation, and it lists exactly
+the 34 active users.
+
+Two of the shapes above still diverge, and both have K = 256 and L = 100.
+We ran the three shapes with that K and L with seeds 1, 3 and 2000, nine
+jobs in all. The double model, on the rounded Σ_y, detects every user of all
+nine without error. With the formats of the first attempt the bit-accurate
+model saturated h and made wrong decisions on all nine. With those of the
+second attempt it still diverges on four (seed 2000 with M = 16 and 256,
+seed 3 with M = 16 and 256), with 102 to 503 rejected updates and 22 to 85
+wrong decisions a job, and h saturates in one of them (seed 3, M = 16).
+
+In each of the four the trajectory leaves that of the double model in sweep
+2, while users that sweep 1 overestimated are removed one after another
+with 1 + dc down to 10⁻³ and g in the hundreds to tens of thousands. No node
+saturates and no update is rejected before that point, so the cause is
+rounding, not range. With K/L near 2.5 the estimates of sweep 1 are poor,
+and the correction of Σ⁻¹ is ill-conditioned when they are undone. Rounding
+Σ⁻¹, b, h, g or q alone at its format in the double model gave no wrong
+decision on three of these jobs (b alone gave 35 rejected updates on one),
+so the effect comes from the nodes together, and the fraction bits of the
+study, measured on the default scenario, do not cover these shapes. The
+REJECTED and SATURATED flags are raised on all four jobs. This is an open
+issue of the second attempt. The figures of these two paragraphs come from
+one-off runs of the bit-accurate and double models on those jobs, not from
+a make target.

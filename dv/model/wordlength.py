@@ -28,16 +28,16 @@ FORMATS = {
     "b": ("b", True, 8, 22),
     "c": ("c", True, 16, 22),
     "t": ("Σ_y·b row sum t", True, 32, 22),
-    "q_terms": ("q row term", True, None, 12),
-    "q": ("q", True, 24, 12),
+    "q_terms": ("q row term", True, None, 16),
+    "q": ("q", True, 24, 16),
     "inv_c2": ("1/c²", False, None, 32),
     "e": ("e", True, 19, 22),
     "d": ("d", True, 19, 22),
     "gamma": ("γ̂", False, 17, 22),
     "d_c": ("1 + dc", True, None, 44),
     "inv_d": ("1/(1 + dc)", False, None, 32),
-    "g": ("g", True, 18, 30),
-    "h": ("h", True, 5, 25),
+    "g": ("g", True, 20, 30),
+    "h": ("h", True, 8, 25),
 }
 
 # Nodes that are rounded in the datapath, and the fraction bits tried for each
@@ -47,6 +47,8 @@ FRACTION_STEPS = (-8, -4, 0, 4)
 RANGE_SHAPES = [(k, l, m) for k in (256, 2048) for l in (32, 100, 128) for m in (16, 196, 256)]
 DEFAULT_SHAPE = (2048, 100, 196)
 AGC_TARGETS = (16.0, 32.0, 64.0)
+RANGE_SEED = 2000
+PARTS = ("maxima", "range", "fractions", "scaling")
 NOTICEABLE = 1.02
 
 
@@ -86,6 +88,22 @@ def fixed_job(task):
     reference, _ = dmn_double.run_scenario(job, SWEEPS)
     return (engine.gamma / 2.0 ** dmn_model.GAMMA_F / noise, reference / job.noise_power,
             job.active, engine.saturated, job.sample_saturated)
+
+
+def range_fixed_job(task):
+    shape, seed = task
+    num_users, sig_len, num_antennas = shape
+    job = scenario.generate(seed, num_users, sig_len, num_antennas)
+    engine = dmn_model.Engine(job.codes, job.sigma_y.real.astype(np.int64),
+                              job.sigma_y.imag.astype(np.int64), job.inv_sigma2,
+                              keep_trace=True)
+    dmn_model.run_engine(engine, SWEEPS, 0, dmn_model.GAMMA_MAX)
+    bits = 0
+    for update in engine.trace:
+        bits |= update.saturated
+    rejected = sum(1 for update in engine.trace if update.rejected)
+    return (shape, engine.peak_h / 2.0 ** dmn_model.H_F, engine.peak_g / 2.0 ** dmn_model.G_F,
+            bits, rejected)
 
 
 def integer_bits(peak, signed):
@@ -139,13 +157,29 @@ def study_maxima(pool, range_seed, default_seeds):
     return range_peak, default_peak
 
 
-def study_fractions(pool, seeds):
+def study_range_fixed(pool, range_seed):
+    results = pool.map(range_fixed_job, [(shape, range_seed) for shape in RANGE_SHAPES],
+                       chunksize=1)
+    print()
+    print(f"Bit-accurate model over the run-time range, one job a shape (seed {range_seed})")
+    print(f"{'K,L,M':>12s} {'max h':>10s} {'max g':>12s} {'rejected':>9s}  saturated nodes")
+    for shape, peak_h, peak_g, bits, rejected in results:
+        where = ",".join(map(str, shape))
+        print(f"{where:>12s} {peak_h:10.4g} {peak_g:12.6g} {rejected:9d}  "
+              f"{dmn_model.saturation_names(bits)}")
+    peak_h = max(item[1] for item in results)
+    peak_g = max(item[2] for item in results)
+    print(f"largest h {peak_h:.4g} ({integer_bits(peak_h, True)} bits), "
+          f"largest g {peak_g:.6g} ({integer_bits(peak_g, True)} bits)")
+
+
+def study_fractions(pool, seeds, nodes=FRACTION_NODES):
     base = pool.map(eer_job, [(seed, {}) for seed in seeds], chunksize=1)
     actives = [active for _, active in base]
     reference, _ = roc.equal_error([gamma for gamma, _ in base], actives)
 
     rows = []
-    for name in FRACTION_NODES:
+    for name in nodes:
         spec = FORMATS[name][3]
         for step in FRACTION_STEPS:
             bits = spec + step
@@ -153,10 +187,12 @@ def study_fractions(pool, seeds):
             probability, _ = roc.equal_error([gamma for gamma, _ in result], actives)
             rows.append((name, bits, spec, probability))
 
-    every = {name: FORMATS[name][3] for name in FRACTION_NODES}
-    every["d"] = FORMATS["d"][3]
-    result = pool.map(eer_job, [(seed, every) for seed in seeds], chunksize=1)
-    combined, _ = roc.equal_error([gamma for gamma, _ in result], actives)
+    combined = None
+    if tuple(nodes) == FRACTION_NODES:
+        every = {name: FORMATS[name][3] for name in FRACTION_NODES}
+        every["d"] = FORMATS["d"][3]
+        result = pool.map(eer_job, [(seed, every) for seed in seeds], chunksize=1)
+        combined, _ = roc.equal_error([gamma for gamma, _ in result], actives)
 
     print()
     print(f"Fraction bits, one node quantized at a time, default scenario, {len(seeds)} trials "
@@ -167,18 +203,19 @@ def study_fractions(pool, seeds):
         ratio = probability / reference if reference > 0 else float("inf")
         mark = "" if ratio <= NOTICEABLE else "  worse"
         print(f"{FORMATS[name][0]:14s} {bits:9d} {spec:5d} {probability:12.5f} {ratio:7.3f}{mark}")
-    print(f"{'all at spec':14s} {'':9s} {'':5s} {combined:12.5f} "
-          f"{combined / reference if reference > 0 else float('inf'):7.3f}")
+    if combined is not None:
+        print(f"{'all at spec':14s} {'':9s} {'':5s} {combined:12.5f} "
+              f"{combined / reference if reference > 0 else float('inf'):7.3f}")
     return reference, rows
 
 
-def study_scaling(pool, seeds):
+def study_scaling(pool, seeds, targets=AGC_TARGETS):
     print()
     print(f"Input scaling: AGC target (RMS per part, LSB) against the bit-accurate model, "
           f"{len(seeds)} trials")
     print(f"{'AGC RMS':>8s} {'bit-accurate':>13s} {'double':>9s} {'ratio':>7s} "
           f"{'SATURATED jobs':>15s} {'clipped-sample jobs':>20s}")
-    for target in AGC_TARGETS:
+    for target in targets:
         result = pool.map(fixed_job, [(seed, target) for seed in seeds], chunksize=1)
         actives = [item[2] for item in result]
         fixed, _ = roc.equal_error([item[0] for item in result], actives)
@@ -194,15 +231,27 @@ def main(argv=None):
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--trials", type=int, default=10)
     parser.add_argument("--jobs", type=int, default=min(4, os.cpu_count() or 1))
+    parser.add_argument("--part", action="append", choices=PARTS,
+                        help="run only this part of the study (repeatable); default all")
+    parser.add_argument("--node", action="append", choices=FRACTION_NODES,
+                        help="fraction part: only this node (repeatable)")
+    parser.add_argument("--agc-rms", type=float, action="append",
+                        help="scaling part: only this AGC target (repeatable)")
     args = parser.parse_args(argv)
     jobs = max(1, min(4, args.jobs))
     seeds = [roc.trial_seed(index) for index in range(args.trials)]
+    parts = args.part or PARTS
 
     started = time.time()
     with multiprocessing.Pool(jobs) as pool:
-        study_maxima(pool, 2000, seeds)
-        study_fractions(pool, seeds)
-        study_scaling(pool, seeds)
+        if "maxima" in parts:
+            study_maxima(pool, RANGE_SEED, seeds)
+        if "range" in parts:
+            study_range_fixed(pool, RANGE_SEED)
+        if "fractions" in parts:
+            study_fractions(pool, seeds, tuple(args.node or FRACTION_NODES))
+        if "scaling" in parts:
+            study_scaling(pool, seeds, tuple(args.agc_rms or AGC_TARGETS))
     print(f"\n{jobs} processes, {time.time() - started:.0f} s")
     return 0
 

@@ -37,6 +37,13 @@ datapath_128_32 | tb_datapath | full  | dv/unit/datapath_vectors.py --lanes 128 
 datapath_128_65 | tb_datapath | full  | dv/unit/datapath_vectors.py --lanes 128 --rows 65 --out {out}  | +vectors={out}
 datapath_128_100| tb_datapath | full  | dv/unit/datapath_vectors.py --lanes 128 --rows 100 --out {out} | +vectors={out}
 datapath_128_128| tb_datapath | full  | dv/unit/datapath_vectors.py --lanes 128 --rows 128 --out {out} | +vectors={out}
+datapath_16_16_k64      | tb_datapath | small | dv/unit/datapath_vectors.py --lanes 16 --rows 16 --users 64 --sweeps 4 --seed 3 --out {out} | +vectors={out}
+datapath_16_16_stress   | tb_datapath | small | dv/unit/datapath_vectors.py --lanes 16 --rows 16 --users 16 --sweeps 3 --seed 22 --inv-sigma2 4294967295 --random-sigma-y 16000 --out {out} | +vectors={out}
+datapath_16_13_big      | tb_datapath | small | dv/unit/datapath_vectors.py --lanes 16 --rows 13 --users 16 --sweeps 3 --seed 6 --inv-sigma2 4294967295 --sigma2 4000 --power 20 --out {out} | +vectors={out}
+datapath_16_12_im_sat   | tb_datapath | small | dv/unit/datapath_vectors.py --lanes 16 --rows 12 --users 16 --sweeps 3 --seed 53 --inv-sigma2 4294967295 --random-sigma-y 16000 --im-saturation 20 --out {out} | +vectors={out}
+datapath_16_16_flush    | tb_datapath | small | dv/unit/datapath_vectors.py --lanes 16 --rows 16 --out {out} | +vectors={out} +runs=2 +flush_cycle=300
+datapath_128_100_random | tb_datapath | full  | dv/unit/datapath_vectors.py --lanes 128 --rows 100 --random-sigma-y 16000 --inv-sigma2 4294967295 --out {out} | +vectors={out}
+datapath_128_100_flush  | tb_datapath | full  | dv/unit/datapath_vectors.py --lanes 128 --rows 100 --out {out} | +vectors={out} +runs=2 +flush_cycle=300
 axi_dma         | tb_axi_dma  | full  |                                                    |
 endef
 export UNIT_RUNS

@@ -9,6 +9,7 @@ module tb_axi_dma;
   localparam logic [ADDR_W-1:0] WR_REGION = 32'h0080_0000;
   localparam logic [ADDR_W-1:0] CLIENT_STRIDE = 32'h0010_0000;
   localparam int unsigned WALK_MAX_BEATS = 40;
+  localparam int unsigned FLUSH_OFFSET_MAX = 60;
 
   typedef logic [ADDR_W-1:0] addr_t;
   typedef logic [DATA_W-1:0] data_t;
@@ -264,6 +265,7 @@ module tb_axi_dma;
   int unsigned rd_wait_grants[NUM_RD];
   int unsigned wr_wait_grants[NUM_WR];
   bit          error_flag_seen;
+  int unsigned flush_pop_hits;
 
   // Bus observations
   longint      cycle;
@@ -701,6 +703,13 @@ module tb_axi_dma;
           end
         end
       end
+    end
+  end
+
+  // Flushes that meet the last beat of a tracked read burst
+  always @(posedge clk) begin
+    if (rst_n && job_flush && (|dut.u_rd.track_pop)) begin
+      flush_pop_hits++;
     end
   end
 
@@ -1239,6 +1248,71 @@ module tb_axi_dma;
     end_test();
   endtask
 
+  // A flush in the cycle a burst's last beat leaves the tracking FIFO must
+  // still drop exactly the bursts left in flight. We sweep the flush across a
+  // read stream and check that fresh reads after each flush arrive whole.
+  task automatic test_flush_on_pop();
+    int unsigned fresh_beats[NUM_RD];
+    int          failed_offset;
+    begin_test("flush_on_pop");
+    u_mem.interleave = 1'b1;
+    u_mem.set_latency(2, 12, 1, 1);
+    flush_pop_hits = 0;
+    failed_offset = -1;
+    for (int offset = 0; offset <= int'(FLUSH_OFFSET_MAX); offset++) begin
+      addr_t stream_base;
+      addr_t fresh_base;
+
+      // Stream to be cut short
+      split_check = 1'b0;
+      for (int client = 0; client < NUM_RD; client++) begin
+        stream_base = RD_REGION + addr_t'(client) * CLIENT_STRIDE + addr_t'(offset) * 32'h1000;
+        for (int index = 0; index < 10; index++) begin
+          queue_read(client, stream_base + addr_t'(index) * 32'h100, $urandom_range(12, 1));
+        end
+      end
+      clock(offset);
+      flush_and_drain(5000);
+
+      // Fresh reads from addresses the stream never touched
+      restart_idle_check();
+      split_check = 1'b1;
+      for (int client = 0; client < NUM_RD; client++) begin
+        fresh_base = RD_REGION + addr_t'(client) * CLIENT_STRIDE + 32'h8_0000
+                     + addr_t'(offset) * 32'h1000;
+        rd_delivered[client] = 0;
+        fresh_beats[client] = 0;
+        for (int index = 0; index < 2; index++) begin
+          int beats;
+          beats = $urandom_range(24, 1);
+          queue_read(client, fresh_base + addr_t'(index) * 32'h200, beats);
+          fresh_beats[client] += beats;
+        end
+      end
+      wait_quiet(5000);
+      check_splits_done();
+      for (int client = 0; client < NUM_RD; client++) begin
+        if (rd_delivered[client] != fresh_beats[client]) begin
+          tb_fail($sformatf("flush at offset %0d: read client %0d got %0d fresh beats, expected %0d",
+                            offset, client, rd_delivered[client], fresh_beats[client]));
+        end
+      end
+      if (tb_errors != 0) begin
+        failed_offset = offset;
+        break;
+      end
+    end
+    $display("flush_on_pop: %0d of %0d flushes met the last beat of a tracked burst",
+             flush_pop_hits, FLUSH_OFFSET_MAX + 1);
+    if (failed_offset >= 0) begin
+      $display("flush_on_pop: sweep stopped at offset %0d", failed_offset);
+    end
+    if (flush_pop_hits == 0) begin
+      tb_fail("no flush met the last beat of a tracked burst");
+    end
+    end_test();
+  endtask
+
   task automatic test_reset_mid_traffic(int delay);
     begin_test($sformatf("reset_mid_traffic_%0d", delay));
     split_check = 1'b0;
@@ -1294,13 +1368,15 @@ module tb_axi_dma;
     test_flush("flush_writes", 1'b0, 1'b1, 150);
     test_flush("flush_mixed_early", 1'b1, 1'b1, 20);
     test_flush("flush_mixed_late", 1'b1, 1'b1, 600);
+    test_flush_on_pop();
     test_reset_mid_traffic(37);
     test_reset_mid_traffic(400);
 
+    // Summary ahead of the error, which stops some simulators at once
+    $display("%0d passed, %0d failed", tests_passed, tests_failed);
     if (tests_failed != 0) begin
       $error("%0d DMA unit tests failed", tests_failed);
     end
-    $display("%0d passed, %0d failed", tests_passed, tests_failed);
     $finish;
   end
 

@@ -22,6 +22,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+PROVED = "equivalent, proved by eqy"
 COLUMNS = ["id", "file", "old", "new", "unit", "class", "test", "operator", "waiver"]
 TOP = "dmn_top_covariance"
 TOP_LIST = "rtl/dmn_top_covariance.f"
@@ -249,7 +250,10 @@ def main():
         print("no mutants selected")
         print("0 passed, 1 failed")
         return 1
-    waived_rows = [row for row in read_table(options.table) if row["waiver"].strip()]
+    table = read_table(options.table)
+    proved_rows = [row for row in table if row["waiver"].strip().startswith(PROVED)]
+    waived_rows = [row for row in table
+                   if row["waiver"].strip() and row not in proved_rows]
 
     build_dir = Path(options.build_dir).resolve()
     build_dir.mkdir(parents=True, exist_ok=True)
@@ -312,8 +316,46 @@ def main():
     if len(waived_rows) > WAIVERS_MAX:
         print(f"more than {WAIVERS_MAX} waivers in the table")
         failed += 1
+
+    # Survivors claimed equivalent are proved again on every run
+    for row in proved_rows:
+        if options.only and row["id"] not in options.only:
+            continue
+        if not prove_equivalent(row, snapshot, build_dir):
+            print(f"{row['id']} equivalence not proved")
+            failed += 1
+        else:
+            print(f"{row['id']} equivalence proved by eqy")
     print(f"{counts.get('killed', 0)} passed, {failed} failed")
     return 1 if failed else 0
+
+
+def prove_equivalent(row, snapshot, build_dir):
+    """Runs the row's eqy proof of the mutated file against the product."""
+    folder = build_dir / "eqy" / row["id"]
+    shutil.rmtree(folder, ignore_errors=True)
+    folder.mkdir(parents=True)
+    config = snapshot / "dv" / "mutants" / "eqy" / f"{row['id']}.eqy"
+    if not config.exists():
+        return False
+    for path in (config.parent).glob("*.sv"):
+        shutil.copy(path, folder / path.name)
+    shutil.copy(snapshot / "rtl" / "dmn_pkg.sv", folder / "dmn_pkg.sv")
+    source = (snapshot / row["file"]).read_text()
+    lines = source.split("\n")
+    matches = [index for index, line in enumerate(lines) if line.strip() == row["old"]]
+    if len(matches) != 1:
+        return False
+    (folder / "gold.sv").write_text(source)
+    line = lines[matches[0]]
+    lines[matches[0]] = line[:len(line) - len(line.lstrip())] + row["new"]
+    (folder / "gate.sv").write_text("\n".join(lines))
+    shutil.copy(config, folder / config.name)
+    log = folder / "eqy.log"
+    with open(log, "w") as handle:
+        status = subprocess.run(["eqy", "-f", config.name], cwd=folder, stdout=handle,
+                                stderr=subprocess.STDOUT, timeout=1800).returncode
+    return status == 0 and "DONE (PASS" in log.read_text(errors="replace")
 
 
 if __name__ == "__main__":

@@ -299,8 +299,10 @@ An ABORT write with REQUEST set names a job by its descriptor's ring pointer
 (index and wrap bit). It takes effect only if a job is running, its
 descriptor pointer matches, and its completion write has not yet been
 issued. Otherwise the write has no effect. A job counts as running from
-the cycle its descriptor read is requested. The ABORT write acts one cycle
-after its APB access phase. Naming the job removes a race: a
+the cycle its descriptor read is requested. The completion write counts as
+issued when the job controller hands it to the AXI master, a few cycles
+before its AWVALID. The ABORT write acts one cycle after its APB access
+phase. Naming the job removes a race: a
 host that decides to abort job A while A finishes and B starts cannot abort
 B by mistake.
 

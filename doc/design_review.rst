@@ -122,8 +122,9 @@ Findings
      - major
      - Every update writes the γ̂ store, a rejected one with its old value,
        which in sweep 1 is the zero read.
-     - ``stale_gamma`` (a job with large estimates, then a job with rejected
-       updates).
+     - ``stale_gamma_rejected`` (a job with large estimates, then a job in
+       which every sweep-1 update is rejected because c rounds to zero);
+       ``stale_gamma``.
    * - 12
      - After a reset in mid-frame with the radio still running, the next job
        takes the rest of the old frame, and every later job takes the

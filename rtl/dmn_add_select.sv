@@ -3,12 +3,12 @@
 // the result, so that no carry chain is longer than one segment. SEGMENTS
 // must be at least two.
 module dmn_add_select #(
-    parameter int unsigned WIDTH    = 60,
-    parameter int unsigned SEGMENTS = 2
+  parameter int unsigned WIDTH    = 60,
+  parameter int unsigned SEGMENTS = 2
 ) (
-    input  logic [WIDTH-1:0] in_a,
-    input  logic [WIDTH-1:0] in_b,
-    output logic [WIDTH-1:0] out_sum
+  input  logic [WIDTH-1:0] in_a,
+  input  logic [WIDTH-1:0] in_b,
+  output logic [WIDTH-1:0] out_sum
 );
 
   localparam int unsigned SEGMENT_W = (WIDTH + SEGMENTS - 1) / SEGMENTS;

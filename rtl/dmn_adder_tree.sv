@@ -7,24 +7,24 @@
 module dmn_adder_tree
   import dmn_pkg::*;
 #(
-    parameter  int unsigned LATENCY = 3,
-    localparam int unsigned TERM_W  = SY_W + B_W + 2
+  parameter  int unsigned LATENCY = 3,
+  localparam int unsigned TERM_W  = SY_W + B_W + 2
 ) (
-    input  logic                                 clk,
-    input  logic                                 rst_n,
-    input  logic                                 flush,
-    input  token_t                               in_token,
-    input  logic    [LANES-1:0][1:0][TERM_W-1:0] lane_term,
-    input  logic    [ HALF-1:0][1:0][TERM_W-1:0] lane_term_diag,
-    input  logic    [LANES-1:0]                  lane_native,
-    input  logic    [ HALF-1:0]                  lane_reflected,
-    input  logic    [LANES-1:0]                  lane_diagonal,
-    input  logic    [LANES-1:0]                  lane_present,
-    input  logic    [ HALF-1:0]                  lane_present_im,
-    input  logic    [LANES-1:0][1:0]             col_code,
-    output token_t                               out_token,
-    output t_word_t                              native_sum,
-    output t_word_t                              reflected_sum
+  input  logic                                 clk,
+  input  logic                                 rst_n,
+  input  logic                                 flush,
+  input  token_t                               in_token,
+  input  logic    [LANES-1:0][1:0][TERM_W-1:0] lane_term,
+  input  logic    [ HALF-1:0][1:0][TERM_W-1:0] lane_term_diag,
+  input  logic    [LANES-1:0]                  lane_native,
+  input  logic    [ HALF-1:0]                  lane_reflected,
+  input  logic    [LANES-1:0]                  lane_diagonal,
+  input  logic    [LANES-1:0]                  lane_present,
+  input  logic    [ HALF-1:0]                  lane_present_im,
+  input  logic    [LANES-1:0][1:0]             col_code,
+  output token_t                               out_token,
+  output t_word_t                              native_sum,
+  output t_word_t                              reflected_sum
 );
 
   // Multiply by j^code. A negated part comes out complemented with its flag
@@ -83,11 +83,11 @@ module dmn_adder_tree
   dmn_token_pipe #(
       .DEPTH(LATENCY + 1)
   ) u_token (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .flush      (flush),
-      .in_token   (in_token),
-      .stage_token(token_q)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .flush      (flush),
+    .in_token   (in_token),
+    .stage_token(token_q)
   );
 
   // Input stage: route and rotate
@@ -189,22 +189,22 @@ module dmn_adder_tree
       .INPUTS (LANES),
       .LATENCY(LATENCY)
   ) u_native (
-      .clk       (clk),
-      .stage_load(stage_load),
-      .in_word   (native_in_q),
-      .in_negate (native_negate_q),
-      .out_sum   (native_sum)
+    .clk       (clk),
+    .stage_load(stage_load),
+    .in_word   (native_in_q),
+    .in_negate (native_negate_q),
+    .out_sum   (native_sum)
   );
 
   dmn_sum_tree #(
       .INPUTS (HALF),
       .LATENCY(LATENCY)
   ) u_reflected (
-      .clk       (clk),
-      .stage_load(stage_load),
-      .in_word   (reflected_in_q),
-      .in_negate (reflected_negate_q),
-      .out_sum   (reflected_sum)
+    .clk       (clk),
+    .stage_load(stage_load),
+    .in_word   (reflected_in_q),
+    .in_negate (reflected_negate_q),
+    .out_sum   (reflected_sum)
   );
 
   assign out_token = token_q[LATENCY];

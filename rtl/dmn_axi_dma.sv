@@ -104,8 +104,8 @@ module dmn_axi_dma
   assign dma_issue_block = dma_error_q || bus_error_now || job_flush;
 
   dmn_axi_dma_rd #(
-    .OUTSTANDING_MAX (RD_OUTSTANDING_MAX),
-    .RX_DEPTH        (RX_DEPTH)
+      .OUTSTANDING_MAX (RD_OUTSTANDING_MAX),
+      .RX_DEPTH        (RX_DEPTH)
   ) u_rd (
     .clk                (clk),
     .rst_n              (rst_n),
@@ -134,7 +134,7 @@ module dmn_axi_dma
   );
 
   dmn_axi_dma_wr #(
-    .OUTSTANDING_MAX (WR_OUTSTANDING_MAX)
+      .OUTSTANDING_MAX(WR_OUTSTANDING_MAX)
   ) u_wr (
     .clk                (clk),
     .rst_n              (rst_n),

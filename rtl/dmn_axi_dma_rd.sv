@@ -278,8 +278,7 @@ module dmn_axi_dma_rd
     end
   end
 
-  assign r_done_s1 = r_valid_s1_q && r_tag_s1_q.last
-                     && (r_tag_s1_q.id < AXI_ID_W'(NUM_RD));
+  assign r_done_s1 = r_valid_s1_q && r_tag_s1_q.last && (r_tag_s1_q.id < AXI_ID_W'(NUM_RD));
 
   // Outstanding bursts
   always_ff @(posedge clk or negedge rst_n) begin
@@ -317,8 +316,8 @@ module dmn_axi_dma_rd
 
     // One entry per granted burst: set on the last burst of a request
     dmn_fifo #(
-      .DEPTH (OUTSTANDING_MAX),
-      .WIDTH (1)
+        .DEPTH (OUTSTANDING_MAX),
+        .WIDTH (1)
     ) u_track_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -332,8 +331,8 @@ module dmn_axi_dma_rd
     );
 
     dmn_fifo #(
-      .DEPTH (RX_DEPTH),
-      .WIDTH (DATA_W)
+        .DEPTH (RX_DEPTH),
+        .WIDTH (DATA_W)
     ) u_rx_data_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -348,8 +347,8 @@ module dmn_axi_dma_rd
 
     // Kept apart from the data so that each FIFO stays within the flop limit
     dmn_fifo #(
-      .DEPTH (RX_DEPTH),
-      .WIDTH (1)
+        .DEPTH (RX_DEPTH),
+        .WIDTH (1)
     ) u_rx_last_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -393,7 +392,6 @@ module dmn_axi_dma_rd
 
   end : g_receive
 
-  assign rd_dma_idle = !(|req_active_q) && !(|burst_valid) && !(|drain_q)
-                       && (outstanding_q == '0);
+  assign rd_dma_idle = !(|req_active_q) && !(|burst_valid) && !(|drain_q) && (outstanding_q == '0);
 
 endmodule

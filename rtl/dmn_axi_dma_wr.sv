@@ -219,8 +219,8 @@ module dmn_axi_dma_wr
     assign tx_count[client] = TX_COUNT_W'(count);
 
     dmn_fifo #(
-      .DEPTH (DEPTH),
-      .WIDTH (DATA_W)
+        .DEPTH (DEPTH),
+        .WIDTH (DATA_W)
     ) u_tx_data_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -235,8 +235,8 @@ module dmn_axi_dma_wr
 
     // Kept apart from the data so that each FIFO stays within the flop limit
     dmn_fifo #(
-      .DEPTH (DEPTH),
-      .WIDTH (STRB_W)
+        .DEPTH (DEPTH),
+        .WIDTH (STRB_W)
     ) u_tx_strb_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -345,8 +345,8 @@ module dmn_axi_dma_wr
 
   // Bursts granted and waiting for their data phase
   dmn_fifo #(
-    .DEPTH (W_QUEUE_DEPTH),
-    .WIDTH ($bits(w_entry_t))
+      .DEPTH (W_QUEUE_DEPTH),
+      .WIDTH ($bits(w_entry_t))
   ) u_w_queue (
     .clk       (clk),
     .rst_n     (rst_n),

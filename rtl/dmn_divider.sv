@@ -6,20 +6,20 @@
 module dmn_divider
   import dmn_pkg::*;
 #(
-    parameter  int unsigned X_W   = 78,
-    parameter  int unsigned TAG_W = 1,
-    localparam int unsigned EXP_W = $clog2(X_W)
+  parameter  int unsigned X_W   = 78,
+  parameter  int unsigned TAG_W = 1,
+  localparam int unsigned EXP_W = $clog2(X_W)
 ) (
-    input  logic               clk,
-    input  logic               rst_n,
-    input  logic               flush,
-    input  logic               in_valid,
-    input  logic [  TAG_W-1:0] in_tag,
-    input  logic [    X_W-1:0] in_value,
-    output logic               out_valid,
-    output logic [  TAG_W-1:0] out_tag,
-    output logic [RECIP_T-1:0] out_mantissa,
-    output logic [  EXP_W-1:0] out_exponent
+  input  logic               clk,
+  input  logic               rst_n,
+  input  logic               flush,
+  input  logic               in_valid,
+  input  logic [  TAG_W-1:0] in_tag,
+  input  logic [    X_W-1:0] in_value,
+  output logic               out_valid,
+  output logic [  TAG_W-1:0] out_tag,
+  output logic [RECIP_T-1:0] out_mantissa,
+  output logic [  EXP_W-1:0] out_exponent
 );
 
   localparam int unsigned MANT_W = RECIP_T;

@@ -5,33 +5,33 @@
 module dmn_engine
   import dmn_pkg::*;
 (
-    input  logic                       clk,
-    input  logic                       rst_n,
-    input  job_params_t                job_params,
-    input  logic                       engine_start,
-    input  logic                       job_flush,
-    output logic                       engine_done,
-    output engine_stats_t              engine_stats,
-    output logic                       engine_busy,
-    // Σ_y wordline writes
-    input  logic                       sy_wr_valid,
-    input  logic          [  WL_W-1:0] sy_wr_wordline,
-    input  sy_line_t                   sy_wr_line,
-    // signature read
-    output logic                       sig_rd_valid,
-    output logic          [USER_W-1:0] sig_rd_user,
-    input  sig_word_t                  sig_rd_data,
-    // γ̂ store
-    output logic                       gamma_rd_valid,
-    output logic          [USER_W-1:0] gamma_rd_user,
-    input  gamma_t                     gamma_rd_data,
-    output logic                       gamma_wr_valid,
-    output logic          [USER_W-1:0] gamma_wr_user,
-    output gamma_t                     gamma_wr_data,
-    // convergence record
-    output logic                       rec_valid,
-    input  logic                       rec_ready,
-    output conv_record_t               rec
+  input  logic                       clk,
+  input  logic                       rst_n,
+  input  job_params_t                job_params,
+  input  logic                       engine_start,
+  input  logic                       job_flush,
+  output logic                       engine_done,
+  output engine_stats_t              engine_stats,
+  output logic                       engine_busy,
+  // Σ_y wordline writes
+  input  logic                       sy_wr_valid,
+  input  logic          [  WL_W-1:0] sy_wr_wordline,
+  input  sy_line_t                   sy_wr_line,
+  // signature read
+  output logic                       sig_rd_valid,
+  output logic          [USER_W-1:0] sig_rd_user,
+  input  sig_word_t                  sig_rd_data,
+  // γ̂ store
+  output logic                       gamma_rd_valid,
+  output logic          [USER_W-1:0] gamma_rd_user,
+  input  gamma_t                     gamma_rd_data,
+  output logic                       gamma_wr_valid,
+  output logic          [USER_W-1:0] gamma_wr_user,
+  output gamma_t                     gamma_wr_data,
+  // convergence record
+  output logic                       rec_valid,
+  input  logic                       rec_ready,
+  output conv_record_t               rec
 );
 
   localparam int unsigned TERM_W = SY_W + B_W + 2;
@@ -77,11 +77,11 @@ module dmn_engine
   dmn_token_pipe #(
       .DEPTH(ST_SUM)
   ) u_token (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .flush      (job_flush),
-      .in_token   (seq_token),
-      .stage_token(stage_token)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .flush      (job_flush),
+    .in_token   (seq_token),
+    .stage_token(stage_token)
   );
 
   always_comb begin
@@ -110,35 +110,35 @@ module dmn_engine
       .C_GAP   (C_GAP),
       .SY_GAP  (SY_GAP)
   ) u_sequencer (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .job_params        (job_params),
-      .engine_start      (engine_start),
-      .job_flush         (job_flush),
-      .engine_done       (engine_done),
-      .engine_stats      (engine_stats),
-      .engine_busy       (engine_busy),
-      .issue_token       (seq_token),
-      .rank1_active      (rank1_active),
-      .rank1_g           (rank1_g),
-      .next_user         (next_user),
-      .gamma_rd_valid    (gamma_rd_valid),
-      .gamma_rd_user     (gamma_rd_user),
-      .gamma_rd_data     (gamma_rd_data),
-      .gamma_wr_valid    (gamma_wr_valid),
-      .gamma_wr_user     (gamma_wr_user),
-      .gamma_wr_data     (gamma_wr_data),
-      .gamma_old         (gamma_old),
-      .result_valid      (result_valid),
-      .result_d          (result_d),
-      .result_g          (result_g),
-      .result_gamma      (result_gamma),
-      .result_rejected   (result_rejected),
-      .result_saturated  (result_saturated),
-      .datapath_saturated(datapath_saturated),
-      .rec_valid         (rec_valid),
-      .rec_ready         (rec_ready),
-      .rec               (rec)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .job_params        (job_params),
+    .engine_start      (engine_start),
+    .job_flush         (job_flush),
+    .engine_done       (engine_done),
+    .engine_stats      (engine_stats),
+    .engine_busy       (engine_busy),
+    .issue_token       (seq_token),
+    .rank1_active      (rank1_active),
+    .rank1_g           (rank1_g),
+    .next_user         (next_user),
+    .gamma_rd_valid    (gamma_rd_valid),
+    .gamma_rd_user     (gamma_rd_user),
+    .gamma_rd_data     (gamma_rd_data),
+    .gamma_wr_valid    (gamma_wr_valid),
+    .gamma_wr_user     (gamma_wr_user),
+    .gamma_wr_data     (gamma_wr_data),
+    .gamma_old         (gamma_old),
+    .result_valid      (result_valid),
+    .result_d          (result_d),
+    .result_g          (result_g),
+    .result_gamma      (result_gamma),
+    .result_rejected   (result_rejected),
+    .result_saturated  (result_saturated),
+    .datapath_saturated(datapath_saturated),
+    .rec_valid         (rec_valid),
+    .rec_ready         (rec_ready),
+    .rec               (rec)
   );
 
   assign current_user = gamma_rd_user;
@@ -168,21 +168,21 @@ module dmn_engine
   end
 
   dmn_row_bcast u_row_bcast (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .flush           (job_flush),
-      .sel_token       (bcast_token),
-      .rank1_active    (rank1_active),
-      .rank1_g         (rank1_g),
-      .col_b           (col_b),
-      .col_code        (col_code),
-      .row_b_native    (row_b_native),
-      .row_b_reflected (row_b_reflected),
-      .h_native        (h_native),
-      .h_reflected     (h_reflected),
-      .h_code_native   (h_code_native),
-      .h_code_reflected(h_code_reflected),
-      .h_saturated     (h_saturated)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .flush           (job_flush),
+    .sel_token       (bcast_token),
+    .rank1_active    (rank1_active),
+    .rank1_g         (rank1_g),
+    .col_b           (col_b),
+    .col_code        (col_code),
+    .row_b_native    (row_b_native),
+    .row_b_reflected (row_b_reflected),
+    .h_native        (h_native),
+    .h_reflected     (h_reflected),
+    .h_code_native   (h_code_native),
+    .h_code_reflected(h_code_reflected),
+    .h_saturated     (h_saturated)
   );
 
   // Σ_y triangle
@@ -199,25 +199,25 @@ module dmn_engine
       .PART_W  (SY_W),
       .TWO_PORT(1'b0)
   ) u_sy_mem (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .flush          (job_flush),
-      .flags_clear    (1'b0),
-      .num_rows       (job_params.sig_len),
-      .inv_sigma2     (job_params.inv_sigma2),
-      .rd_token       (sy_rd_token),
-      .lane_token     (),
-      .lane_word      (sy_lane_word),
-      .lane_mirror_im (),
-      .lane_native    (),
-      .lane_reflected (),
-      .lane_diagonal  (),
-      .lane_present   (),
-      .lane_present_im(),
-      .wr_valid       (sy_wr_valid),
-      .wr_wordline    (sy_wr_wordline),
-      .wr_line        (sy_wr_line),
-      .written        ()
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .flush          (job_flush),
+    .flags_clear    (1'b0),
+    .num_rows       (job_params.sig_len),
+    .inv_sigma2     (job_params.inv_sigma2),
+    .rd_token       (sy_rd_token),
+    .lane_token     (),
+    .lane_word      (sy_lane_word),
+    .lane_mirror_im (),
+    .lane_native    (),
+    .lane_reflected (),
+    .lane_diagonal  (),
+    .lane_present   (),
+    .lane_present_im(),
+    .wr_valid       (sy_wr_valid),
+    .wr_wordline    (sy_wr_wordline),
+    .wr_line        (sy_wr_line),
+    .written        ()
   );
   // verilator lint_on PINCONNECTEMPTY
 
@@ -240,25 +240,25 @@ module dmn_engine
       .PART_W  (SI_W),
       .TWO_PORT(1'b1)
   ) u_si_mem (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .flush          (job_flush),
-      .flags_clear    (engine_start),
-      .num_rows       (job_params.sig_len),
-      .inv_sigma2     (job_params.inv_sigma2),
-      .rd_token       (si_rd_token),
-      .lane_token     (),
-      .lane_word      (si_lane_word),
-      .lane_mirror_im (si_lane_mirror_im),
-      .lane_native    (),
-      .lane_reflected (),
-      .lane_diagonal  (),
-      .lane_present   (),
-      .lane_present_im(),
-      .wr_valid       (si_wr_valid),
-      .wr_wordline    (tok[ST_TERM].wordline),
-      .wr_line        (si_wr_line),
-      .written        ()
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .flush          (job_flush),
+    .flags_clear    (engine_start),
+    .num_rows       (job_params.sig_len),
+    .inv_sigma2     (job_params.inv_sigma2),
+    .rd_token       (si_rd_token),
+    .lane_token     (),
+    .lane_word      (si_lane_word),
+    .lane_mirror_im (si_lane_mirror_im),
+    .lane_native    (),
+    .lane_reflected (),
+    .lane_diagonal  (),
+    .lane_present   (),
+    .lane_present_im(),
+    .wr_valid       (si_wr_valid),
+    .wr_wordline    (tok[ST_TERM].wordline),
+    .wr_line        (si_wr_line),
+    .written        ()
   );
   // verilator lint_on PINCONNECTEMPTY
 
@@ -292,58 +292,58 @@ module dmn_engine
   t_word_t                                reflected_sum;
 
   dmn_mac_array u_array (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .num_rows        (job_params.sig_len),
-      .rank1_active    (rank1_active),
-      .op_token        (tok[ST_OPERAND]),
-      .h_native        (h_native),
-      .h_reflected     (h_reflected),
-      .h_code_native   (h_code_native),
-      .h_code_reflected(h_code_reflected),
-      .sy_word         (sy_lane_word),
-      .comb_token      (tok[ST_COMBINE]),
-      .si_word         (si_lane_word),
-      .si_mirror_im    (si_lane_mirror_im),
-      .term_token      (tok[ST_TERM]),
-      .lane_term       (lane_term),
-      .lane_term_diag  (lane_term_diag),
-      .lane_native     (lane_native),
-      .lane_reflected  (lane_reflected),
-      .lane_diagonal   (lane_diagonal),
-      .lane_present    (lane_present),
-      .lane_present_im (lane_present_im),
-      .wr_line         (si_wr_line),
-      .mirror_line     (mirror_line),
-      .acc_token       (tok[ST_ACC]),
-      .sum_token       (sum_token),
-      .native_sum      (native_sum),
-      .reflected_sum   (reflected_sum),
-      .a_load          (chips_load),
-      .a_chips         (sig_rd_data),
-      .col_b           (col_b),
-      .col_code        (col_code),
-      .saturated       (array_saturated)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .num_rows        (job_params.sig_len),
+    .rank1_active    (rank1_active),
+    .op_token        (tok[ST_OPERAND]),
+    .h_native        (h_native),
+    .h_reflected     (h_reflected),
+    .h_code_native   (h_code_native),
+    .h_code_reflected(h_code_reflected),
+    .sy_word         (sy_lane_word),
+    .comb_token      (tok[ST_COMBINE]),
+    .si_word         (si_lane_word),
+    .si_mirror_im    (si_lane_mirror_im),
+    .term_token      (tok[ST_TERM]),
+    .lane_term       (lane_term),
+    .lane_term_diag  (lane_term_diag),
+    .lane_native     (lane_native),
+    .lane_reflected  (lane_reflected),
+    .lane_diagonal   (lane_diagonal),
+    .lane_present    (lane_present),
+    .lane_present_im (lane_present_im),
+    .wr_line         (si_wr_line),
+    .mirror_line     (mirror_line),
+    .acc_token       (tok[ST_ACC]),
+    .sum_token       (sum_token),
+    .native_sum      (native_sum),
+    .reflected_sum   (reflected_sum),
+    .a_load          (chips_load),
+    .a_chips         (sig_rd_data),
+    .col_b           (col_b),
+    .col_code        (col_code),
+    .saturated       (array_saturated)
   );
 
   dmn_adder_tree #(
       .LATENCY(TREE_REGISTERS)
   ) u_tree (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .flush          (job_flush),
-      .in_token       (tok[ST_TERM]),
-      .lane_term      (lane_term),
-      .lane_term_diag (lane_term_diag[HALF-1:0]),
-      .lane_native    (lane_native),
-      .lane_reflected (lane_reflected[HALF-1:0]),
-      .lane_diagonal  (lane_diagonal),
-      .lane_present   (lane_present),
-      .lane_present_im(lane_present_im[HALF-1:0]),
-      .col_code       (col_code),
-      .out_token      (sum_token),
-      .native_sum     (native_sum),
-      .reflected_sum  (reflected_sum)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .flush          (job_flush),
+    .in_token       (tok[ST_TERM]),
+    .lane_term      (lane_term),
+    .lane_term_diag (lane_term_diag[HALF-1:0]),
+    .lane_native    (lane_native),
+    .lane_reflected (lane_reflected[HALF-1:0]),
+    .lane_diagonal  (lane_diagonal),
+    .lane_present   (lane_present),
+    .lane_present_im(lane_present_im[HALF-1:0]),
+    .col_code       (col_code),
+    .out_token      (sum_token),
+    .native_sum     (native_sum),
+    .reflected_sum  (reflected_sum)
   );
 
   assign datapath_saturated = array_saturated || h_saturated;
@@ -359,26 +359,26 @@ module dmn_engine
   assign q_valid = sum_token.valid && sum_token.mode == PASS_SY;
 
   dmn_scalar u_scalar (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .flush              (job_flush),
-      .c_valid            (c_valid),
-      .c_value            (c_value),
-      .gamma_old          (gamma_old),
-      .q_valid            (q_valid),
-      .q_last             (q_valid && sum_token.last),
-      .q_native_present   (sum_token.native_present),
-      .q_b_native         (row_b_native),
-      .q_t_native         (native_sum),
-      .q_reflected_present(sum_token.reflected_present),
-      .q_b_reflected      (row_b_reflected),
-      .q_t_reflected      (reflected_sum),
-      .result_valid       (result_valid),
-      .result_d           (result_d),
-      .result_g           (result_g),
-      .result_gamma       (result_gamma),
-      .result_rejected    (result_rejected),
-      .result_saturated   (result_saturated)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .flush              (job_flush),
+    .c_valid            (c_valid),
+    .c_value            (c_value),
+    .gamma_old          (gamma_old),
+    .q_valid            (q_valid),
+    .q_last             (q_valid && sum_token.last),
+    .q_native_present   (sum_token.native_present),
+    .q_b_native         (row_b_native),
+    .q_t_native         (native_sum),
+    .q_reflected_present(sum_token.reflected_present),
+    .q_b_reflected      (row_b_reflected),
+    .q_t_reflected      (reflected_sum),
+    .result_valid       (result_valid),
+    .result_d           (result_d),
+    .result_g           (result_g),
+    .result_gamma       (result_gamma),
+    .result_rejected    (result_rejected),
+    .result_saturated   (result_saturated)
   );
 
 endmodule

@@ -2,17 +2,17 @@
 module dmn_lane_role
   import dmn_pkg::*;
 #(
-    parameter int unsigned LANE = 0
+  parameter int unsigned LANE = 0
 ) (
-    // verilator lint_off UNUSEDSIGNAL
-    input  token_t           token,
-    // verilator lint_on UNUSEDSIGNAL
-    input  logic   [L_W-1:0] num_rows,
-    output logic             role_native,
-    output logic             role_reflected,
-    output logic             role_diagonal,
-    output logic             role_present,
-    output logic             role_present_im
+  // verilator lint_off UNUSEDSIGNAL
+  input  token_t           token,
+  // verilator lint_on UNUSEDSIGNAL
+  input  logic   [L_W-1:0] num_rows,
+  output logic             role_native,
+  output logic             role_reflected,
+  output logic             role_diagonal,
+  output logic             role_present,
+  output logic             role_present_im
 );
 
   localparam int unsigned PARTNER = LANES - 1 - LANE;

@@ -5,48 +5,48 @@
 module dmn_mac_array
   import dmn_pkg::*;
 #(
-    localparam int unsigned TERM_W   = SY_W + B_W + 2,
-    localparam int unsigned MIRROR_W = SI_W + 1
+  localparam int unsigned TERM_W   = SY_W + B_W + 2,
+  localparam int unsigned MIRROR_W = SI_W + 1
 ) (
-    input  logic                                        clk,
-    input  logic                                        rst_n,
-    input  logic      [  L_W-1:0]                       num_rows,
-    input  logic                                        rank1_active,
-    // operand stage
-    input  token_t                                      op_token,
-    input  h_word_t                                     h_native,
-    input  h_word_t                                     h_reflected,
-    input  logic      [      1:0]                       h_code_native,
-    input  logic      [      1:0]                       h_code_reflected,
-    input  logic      [LANES-1:0][   1:0][    SY_W-1:0] sy_word,
-    // combine stage
-    input  token_t                                      comb_token,
-    input  logic      [LANES-1:0][   1:0][    SI_W-1:0] si_word,
-    input  logic      [LANES-1:0][SI_W:0]               si_mirror_im,
-    // term stage
-    input  token_t                                      term_token,
-    output logic      [LANES-1:0][   1:0][  TERM_W-1:0] lane_term,
-    output logic      [LANES-1:0][   1:0][  TERM_W-1:0] lane_term_diag,
-    output logic      [LANES-1:0]                       lane_native,
-    output logic      [LANES-1:0]                       lane_reflected,
-    output logic      [LANES-1:0]                       lane_diagonal,
-    output logic      [LANES-1:0]                       lane_present,
-    output logic      [LANES-1:0]                       lane_present_im,
-    output logic      [LANES-1:0][   1:0][    SI_W-1:0] wr_line,
-    output logic      [LANES-1:0][   1:0][MIRROR_W-1:0] mirror_line,
-    // mirror accumulator stage
-    input  token_t                                      acc_token,
-    // row sum stage
-    input  token_t                                      sum_token,
-    input  t_word_t                                     native_sum,
-    input  t_word_t                                     reflected_sum,
-    // next user's chips
-    input  logic                                        a_load,
-    input  sig_word_t                                   a_chips,
-    // column registers
-    output b_word_t   [LANES-1:0]                       col_b,
-    output logic      [LANES-1:0][   1:0]               col_code,
-    output logic                                        saturated
+  input  logic                                        clk,
+  input  logic                                        rst_n,
+  input  logic      [  L_W-1:0]                       num_rows,
+  input  logic                                        rank1_active,
+  // operand stage
+  input  token_t                                      op_token,
+  input  h_word_t                                     h_native,
+  input  h_word_t                                     h_reflected,
+  input  logic      [      1:0]                       h_code_native,
+  input  logic      [      1:0]                       h_code_reflected,
+  input  logic      [LANES-1:0][   1:0][    SY_W-1:0] sy_word,
+  // combine stage
+  input  token_t                                      comb_token,
+  input  logic      [LANES-1:0][   1:0][    SI_W-1:0] si_word,
+  input  logic      [LANES-1:0][SI_W:0]               si_mirror_im,
+  // term stage
+  input  token_t                                      term_token,
+  output logic      [LANES-1:0][   1:0][  TERM_W-1:0] lane_term,
+  output logic      [LANES-1:0][   1:0][  TERM_W-1:0] lane_term_diag,
+  output logic      [LANES-1:0]                       lane_native,
+  output logic      [LANES-1:0]                       lane_reflected,
+  output logic      [LANES-1:0]                       lane_diagonal,
+  output logic      [LANES-1:0]                       lane_present,
+  output logic      [LANES-1:0]                       lane_present_im,
+  output logic      [LANES-1:0][   1:0][    SI_W-1:0] wr_line,
+  output logic      [LANES-1:0][   1:0][MIRROR_W-1:0] mirror_line,
+  // mirror accumulator stage
+  input  token_t                                      acc_token,
+  // row sum stage
+  input  token_t                                      sum_token,
+  input  t_word_t                                     native_sum,
+  input  t_word_t                                     reflected_sum,
+  // next user's chips
+  input  logic                                        a_load,
+  input  sig_word_t                                   a_chips,
+  // column registers
+  output b_word_t   [LANES-1:0]                       col_b,
+  output logic      [LANES-1:0][   1:0]               col_code,
+  output logic                                        saturated
 );
 
   // Row codes travel from the broadcast to the term stage
@@ -89,55 +89,55 @@ module dmn_mac_array
     dmn_mac_lane #(
         .LANE(lane)
     ) u_lane (
-        .clk               (clk),
-        .rst_n             (rst_n),
-        .num_rows          (num_rows),
-        .rank1_active      (rank1_active),
-        .op_token          (op_token),
-        .h_native          (h_native),
-        .h_reflected       (h_reflected),
-        .sy_word           (sy_word[lane]),
-        .own_b             (col_b[lane]),
-        .partner_b         (col_b[PARTNER]),
-        .comb_token        (comb_token),
-        .si_word           (si_word[lane]),
-        .si_mirror_im      (si_mirror_im[lane]),
-        .term_token        (term_token),
-        .row_code_native   (code_native_q[CODE_STAGES-1]),
-        .row_code_reflected(code_reflected_q[CODE_STAGES-1]),
-        .term              (lane_term[lane]),
-        .term_diag         (lane_term_diag[lane]),
-        .wr_word           (wr_line[lane]),
-        .mirror_word       (mirror_line[lane]),
-        .term_native       (lane_native[lane]),
-        .term_reflected    (lane_reflected[lane]),
-        .term_diagonal     (lane_diagonal[lane]),
-        .term_present      (lane_present[lane]),
-        .term_present_im   (lane_present_im[lane]),
-        .term_saturated    (term_saturated[lane]),
-        .mirror_out        (mirror_out[lane]),
-        .mirror_to_own     (mirror_to_own[lane]),
-        .mirror_to_partner (mirror_to_partner[lane])
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .num_rows          (num_rows),
+      .rank1_active      (rank1_active),
+      .op_token          (op_token),
+      .h_native          (h_native),
+      .h_reflected       (h_reflected),
+      .sy_word           (sy_word[lane]),
+      .own_b             (col_b[lane]),
+      .partner_b         (col_b[PARTNER]),
+      .comb_token        (comb_token),
+      .si_word           (si_word[lane]),
+      .si_mirror_im      (si_mirror_im[lane]),
+      .term_token        (term_token),
+      .row_code_native   (code_native_q[CODE_STAGES-1]),
+      .row_code_reflected(code_reflected_q[CODE_STAGES-1]),
+      .term              (lane_term[lane]),
+      .term_diag         (lane_term_diag[lane]),
+      .wr_word           (wr_line[lane]),
+      .mirror_word       (mirror_line[lane]),
+      .term_native       (lane_native[lane]),
+      .term_reflected    (lane_reflected[lane]),
+      .term_diagonal     (lane_diagonal[lane]),
+      .term_present      (lane_present[lane]),
+      .term_present_im   (lane_present_im[lane]),
+      .term_saturated    (term_saturated[lane]),
+      .mirror_out        (mirror_out[lane]),
+      .mirror_to_own     (mirror_to_own[lane]),
+      .mirror_to_partner (mirror_to_partner[lane])
     );
 
     dmn_mac_column #(
         .LANE(lane)
     ) u_column (
-        .clk                 (clk),
-        .rst_n               (rst_n),
-        .num_rows            (num_rows),
-        .acc_token           (acc_token),
-        .sum_token           (sum_token),
-        .own_mirror          (mirror_out[lane]),
-        .own_mirror_valid    (mirror_to_own[lane]),
-        .partner_mirror      (mirror_out[PARTNER]),
-        .partner_mirror_valid(mirror_to_partner[PARTNER]),
-        .row_sum             ((lane < HALF) ? native_sum : reflected_sum),
-        .b_saturated         (b_saturated[lane]),
-        .a_load              (a_load),
-        .a_code              (a_chips[2*lane+:2]),
-        .col_b               (col_b[lane]),
-        .col_code            (col_code[lane])
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .num_rows            (num_rows),
+      .acc_token           (acc_token),
+      .sum_token           (sum_token),
+      .own_mirror          (mirror_out[lane]),
+      .own_mirror_valid    (mirror_to_own[lane]),
+      .partner_mirror      (mirror_out[PARTNER]),
+      .partner_mirror_valid(mirror_to_partner[PARTNER]),
+      .row_sum             ((lane < HALF) ? native_sum : reflected_sum),
+      .b_saturated         (b_saturated[lane]),
+      .a_load              (a_load),
+      .a_code              (a_chips[2*lane+:2]),
+      .col_b               (col_b[lane]),
+      .col_code            (col_code[lane])
     );
   end
 

@@ -5,30 +5,30 @@
 module dmn_mac_column
   import dmn_pkg::*;
 #(
-    parameter int unsigned LANE = 0,
-    localparam int unsigned MIRROR_W = SI_W + 1
+  parameter int unsigned LANE = 0,
+  localparam int unsigned MIRROR_W = SI_W + 1
 ) (
-    input  logic                            clk,
-    input  logic                            rst_n,
-    input  logic    [L_W-1:0]               num_rows,
-    // Tokens carry the fields of every unit, and a column reads a few of them
-    // verilator lint_off UNUSEDSIGNAL
-    input  token_t                          acc_token,
-    input  token_t                          sum_token,
-    // verilator lint_on UNUSEDSIGNAL
-    // mirror terms from this lane and from its partner
-    input  logic    [    1:0][MIRROR_W-1:0] own_mirror,
-    input  logic                            own_mirror_valid,
-    input  logic    [    1:0][MIRROR_W-1:0] partner_mirror,
-    input  logic                            partner_mirror_valid,
-    // row sum from the tree
-    input  t_word_t                         row_sum,
-    output logic                            b_saturated,
-    // next user's chip
-    input  logic                            a_load,
-    input  logic    [    1:0]               a_code,
-    output b_word_t                         col_b,
-    output logic    [    1:0]               col_code
+  input  logic                            clk,
+  input  logic                            rst_n,
+  input  logic    [L_W-1:0]               num_rows,
+  // Tokens carry the fields of every unit, and a column reads a few of them
+  // verilator lint_off UNUSEDSIGNAL
+  input  token_t                          acc_token,
+  input  token_t                          sum_token,
+  // verilator lint_on UNUSEDSIGNAL
+  // mirror terms from this lane and from its partner
+  input  logic    [    1:0][MIRROR_W-1:0] own_mirror,
+  input  logic                            own_mirror_valid,
+  input  logic    [    1:0][MIRROR_W-1:0] partner_mirror,
+  input  logic                            partner_mirror_valid,
+  // row sum from the tree
+  input  t_word_t                         row_sum,
+  output logic                            b_saturated,
+  // next user's chip
+  input  logic                            a_load,
+  input  logic    [    1:0]               a_code,
+  output b_word_t                         col_b,
+  output logic    [    1:0]               col_code
 );
 
   localparam int unsigned PARTNER = LANES - 1 - LANE;
@@ -69,9 +69,9 @@ module dmn_mac_column
         .WIDTH   (ACC_W),
         .SEGMENTS(3)
     ) u_add (
-        .in_a   (acc_sum),
-        .in_b   (acc_carry),
-        .out_sum(acc_next[part])
+      .in_a   (acc_sum),
+      .in_b   (acc_carry),
+      .out_sum(acc_next[part])
     );
   end
 
@@ -144,9 +144,9 @@ module dmn_mac_column
         .WIDTH   (ROWSUM_W + 1),
         .SEGMENTS(3)
     ) u_add (
-        .in_a   (total_sum),
-        .in_b   (total_carry),
-        .out_sum(total)
+      .in_a   (total_sum),
+      .in_b   (total_carry),
+      .out_sum(total)
     );
 
     assign final_part[part] = FINAL_W'($signed(total) >>> B_SHIFT);

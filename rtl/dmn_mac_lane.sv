@@ -6,46 +6,46 @@
 module dmn_mac_lane
   import dmn_pkg::*;
 #(
-    parameter int unsigned LANE = 0,
-    localparam int unsigned TERM_W = SY_W + B_W + 2,
-    localparam int unsigned MIRROR_W = SI_W + 1
+  parameter int unsigned LANE = 0,
+  localparam int unsigned TERM_W = SY_W + B_W + 2,
+  localparam int unsigned MIRROR_W = SI_W + 1
 ) (
-    input  logic                            clk,
-    input  logic                            rst_n,
-    input  logic    [L_W-1:0]               num_rows,
-    input  logic                            rank1_active,
-    // Tokens carry the fields of every unit, and a lane reads a few of them
-    // verilator lint_off UNUSEDSIGNAL
-    // operand stage
-    input  token_t                          op_token,
-    input  h_word_t                         h_native,
-    input  h_word_t                         h_reflected,
-    input  logic    [    1:0][    SY_W-1:0] sy_word,
-    input  b_word_t                         own_b,
-    input  b_word_t                         partner_b,
-    // combine stage
-    input  token_t                          comb_token,
-    input  logic    [    1:0][    SI_W-1:0] si_word,
-    input  logic    [ SI_W:0]               si_mirror_im,
-    // term stage
-    input  token_t                          term_token,
-    // verilator lint_on UNUSEDSIGNAL
-    input  logic    [    1:0]               row_code_native,
-    input  logic    [    1:0]               row_code_reflected,
-    output logic    [    1:0][  TERM_W-1:0] term,
-    output logic    [    1:0][  TERM_W-1:0] term_diag,
-    output logic    [    1:0][    SI_W-1:0] wr_word,
-    output logic    [    1:0][MIRROR_W-1:0] mirror_word,
-    output logic                            term_native,
-    output logic                            term_reflected,
-    output logic                            term_diagonal,
-    output logic                            term_present,
-    output logic                            term_present_im,
-    output logic                            term_saturated,
-    // mirror term for the accumulator of the element's column
-    output logic    [    1:0][MIRROR_W-1:0] mirror_out,
-    output logic                            mirror_to_own,
-    output logic                            mirror_to_partner
+  input  logic                            clk,
+  input  logic                            rst_n,
+  input  logic    [L_W-1:0]               num_rows,
+  input  logic                            rank1_active,
+  // Tokens carry the fields of every unit, and a lane reads a few of them
+  // verilator lint_off UNUSEDSIGNAL
+  // operand stage
+  input  token_t                          op_token,
+  input  h_word_t                         h_native,
+  input  h_word_t                         h_reflected,
+  input  logic    [    1:0][    SY_W-1:0] sy_word,
+  input  b_word_t                         own_b,
+  input  b_word_t                         partner_b,
+  // combine stage
+  input  token_t                          comb_token,
+  input  logic    [    1:0][    SI_W-1:0] si_word,
+  input  logic    [ SI_W:0]               si_mirror_im,
+  // term stage
+  input  token_t                          term_token,
+  // verilator lint_on UNUSEDSIGNAL
+  input  logic    [    1:0]               row_code_native,
+  input  logic    [    1:0]               row_code_reflected,
+  output logic    [    1:0][  TERM_W-1:0] term,
+  output logic    [    1:0][  TERM_W-1:0] term_diag,
+  output logic    [    1:0][    SI_W-1:0] wr_word,
+  output logic    [    1:0][MIRROR_W-1:0] mirror_word,
+  output logic                            term_native,
+  output logic                            term_reflected,
+  output logic                            term_diagonal,
+  output logic                            term_present,
+  output logic                            term_present_im,
+  output logic                            term_saturated,
+  // mirror term for the accumulator of the element's column
+  output logic    [    1:0][MIRROR_W-1:0] mirror_out,
+  output logic                            mirror_to_own,
+  output logic                            mirror_to_partner
 );
 
   localparam bit LOW_LANE = LANE < HALF;
@@ -70,13 +70,13 @@ module dmn_mac_lane
   dmn_lane_role #(
       .LANE(LANE)
   ) u_role (
-      .token          (op_token),
-      .num_rows       (num_rows),
-      .role_native    (role_op[0]),
-      .role_reflected (role_op[1]),
-      .role_diagonal  (role_op[2]),
-      .role_present   (role_op[3]),
-      .role_present_im(role_op[4])
+    .token          (op_token),
+    .num_rows       (num_rows),
+    .role_native    (role_op[0]),
+    .role_reflected (role_op[1]),
+    .role_diagonal  (role_op[2]),
+    .role_present   (role_op[3]),
+    .role_present_im(role_op[4])
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -184,13 +184,13 @@ module dmn_mac_lane
         .CHUNK_B((B_W + 1) / 2),
         .SAVE_W (SAVE_W)
     ) u_mult (
-        .clk      (clk),
-        .in_load  (pp_load_q),
-        .in_a     (op_x_q[mult]),
-        .in_b     (op_y_q[mult]),
-        .save_load(save_load_q),
-        .out_sum  (pair_sum[mult]),
-        .out_carry(pair_carry[mult])
+      .clk      (clk),
+      .in_load  (pp_load_q),
+      .in_a     (op_x_q[mult]),
+      .in_b     (op_y_q[mult]),
+      .save_load(save_load_q),
+      .out_sum  (pair_sum[mult]),
+      .out_carry(pair_carry[mult])
     );
   end
 
@@ -301,9 +301,9 @@ module dmn_mac_lane
         .WIDTH   (SAVE_W),
         .SEGMENTS(4)
     ) u_add (
-        .in_a   (third_sum),
-        .in_b   (third_carry),
-        .out_sum(slot_total[slot])
+      .in_a   (third_sum),
+      .in_b   (third_carry),
+      .out_sum(slot_total[slot])
     );
   end
 
@@ -391,9 +391,9 @@ module dmn_mac_lane
         .WIDTH   (PRE_W + 1),
         .SEGMENTS(3)
     ) u_add (
-        .in_a   (comb_base[part]),
-        .in_b   (comb_addend[part]),
-        .out_sum(comb_total[part])
+      .in_a   (comb_base[part]),
+      .in_b   (comb_addend[part]),
+      .out_sum(comb_total[part])
     );
   end
 

@@ -2,20 +2,20 @@
 // carry-save reduction to two vectors whose sum is the product. The user adds
 // the pair in its own adder, together with whatever else that stage sums.
 module dmn_mult_pipe #(
-    parameter  int unsigned A_W     = 30,
-    parameter  int unsigned B_W     = 30,
-    parameter  int unsigned CHUNK_A = 15,
-    parameter  int unsigned CHUNK_B = 15,
-    parameter  int unsigned SAVE_W  = A_W + B_W + 2,
-    localparam int unsigned P_W     = A_W + B_W
+  parameter  int unsigned A_W     = 30,
+  parameter  int unsigned B_W     = 30,
+  parameter  int unsigned CHUNK_A = 15,
+  parameter  int unsigned CHUNK_B = 15,
+  parameter  int unsigned SAVE_W  = A_W + B_W + 2,
+  localparam int unsigned P_W     = A_W + B_W
 ) (
-    input  logic              clk,
-    input  logic              in_load,
-    input  logic [   A_W-1:0] in_a,
-    input  logic [   B_W-1:0] in_b,
-    input  logic              save_load,
-    output logic [SAVE_W-1:0] out_sum,
-    output logic [SAVE_W-1:0] out_carry
+  input  logic              clk,
+  input  logic              in_load,
+  input  logic [   A_W-1:0] in_a,
+  input  logic [   B_W-1:0] in_b,
+  input  logic              save_load,
+  output logic [SAVE_W-1:0] out_sum,
+  output logic [SAVE_W-1:0] out_carry
 );
 
   localparam int unsigned NUM_A = (A_W + CHUNK_A - 1) / CHUNK_A;

@@ -4,31 +4,31 @@
 // LO_W, and the final carry with an arithmetic right shift of the result
 // pre-scaled by 2^PRE_SHIFT. It accepts a new operand set every cycle.
 module dmn_multiplier #(
-    parameter int unsigned NUM_PRODUCTS = 1,
-    parameter int unsigned A_W = 16,
-    parameter int unsigned B_W = 16,
-    parameter int unsigned A_SLICE = 16,
-    parameter int unsigned B_SLICE = 16,
-    parameter int unsigned ADD_W = 1,
-    parameter int unsigned P_W = A_W + B_W + NUM_PRODUCTS,
-    parameter int unsigned LO_W = (A_W + B_W) / 2,
-    parameter int unsigned PRE_SHIFT = 0,
-    parameter int unsigned SHIFT_W = 1,
-    parameter int unsigned TAG_W = 1,
-    localparam int unsigned OUT_W = P_W + PRE_SHIFT
+  parameter int unsigned NUM_PRODUCTS = 1,
+  parameter int unsigned A_W = 16,
+  parameter int unsigned B_W = 16,
+  parameter int unsigned A_SLICE = 16,
+  parameter int unsigned B_SLICE = 16,
+  parameter int unsigned ADD_W = 1,
+  parameter int unsigned P_W = A_W + B_W + NUM_PRODUCTS,
+  parameter int unsigned LO_W = (A_W + B_W) / 2,
+  parameter int unsigned PRE_SHIFT = 0,
+  parameter int unsigned SHIFT_W = 1,
+  parameter int unsigned TAG_W = 1,
+  localparam int unsigned OUT_W = P_W + PRE_SHIFT
 ) (
-    input  logic                      clk,
-    input  logic                      rst_n,
-    input  logic                      flush,
-    input  logic                      in_valid,
-    input  logic        [  TAG_W-1:0] in_tag,
-    input  logic signed [    A_W-1:0] in_a     [NUM_PRODUCTS],
-    input  logic signed [    B_W-1:0] in_b     [NUM_PRODUCTS],
-    input  logic signed [  ADD_W-1:0] in_addend,
-    input  logic        [SHIFT_W-1:0] in_shift,
-    output logic                      out_valid,
-    output logic        [  TAG_W-1:0] out_tag,
-    output logic signed [  OUT_W-1:0] out_value
+  input  logic                      clk,
+  input  logic                      rst_n,
+  input  logic                      flush,
+  input  logic                      in_valid,
+  input  logic        [  TAG_W-1:0] in_tag,
+  input  logic signed [    A_W-1:0] in_a     [NUM_PRODUCTS],
+  input  logic signed [    B_W-1:0] in_b     [NUM_PRODUCTS],
+  input  logic signed [  ADD_W-1:0] in_addend,
+  input  logic        [SHIFT_W-1:0] in_shift,
+  output logic                      out_valid,
+  output logic        [  TAG_W-1:0] out_tag,
+  output logic signed [  OUT_W-1:0] out_value
 );
 
   localparam int unsigned A_SLICES = (A_W + A_SLICE - 1) / A_SLICE;

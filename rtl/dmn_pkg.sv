@@ -18,61 +18,61 @@ package dmn_pkg;
   localparam int unsigned M_MAX = 256;
 
   // Derived index widths
-  localparam int unsigned HALF   = LANES / 2;
+  localparam int unsigned HALF = LANES / 2;
   localparam int unsigned LANE_W = $clog2(LANES);
-  localparam int unsigned WL_W   = $clog2(HALF);
-  localparam int unsigned ROW_W  = $clog2(LANES);
-  localparam int unsigned L_W    = $clog2(LANES) + 1;
+  localparam int unsigned WL_W = $clog2(HALF);
+  localparam int unsigned ROW_W = $clog2(LANES);
+  localparam int unsigned L_W = $clog2(LANES) + 1;
   localparam int unsigned USER_W = $clog2(K_MAX);
-  localparam int unsigned K_W    = $clog2(K_MAX) + 1;
+  localparam int unsigned K_W = $clog2(K_MAX) + 1;
   localparam int unsigned LOGK_W = $clog2(USER_W + 1);
-  localparam int unsigned M_W    = $clog2(M_MAX) + 1;
+  localparam int unsigned M_W = $clog2(M_MAX) + 1;
   localparam int unsigned SWEEP_W = 8;
   localparam int unsigned COUNT_W = 16;
 
   // Number formats: total width and fraction bits of every stored or
   // exchanged node. Signed two's complement unless noted.
-  localparam int unsigned CHIP_W = 2;            // a = j**code
-  localparam int unsigned SAMPLE_W = 9;          // S9.0
-  localparam int unsigned SY_W = 15;             // S15.0 per part
+  localparam int unsigned CHIP_W = 2;  // a = j**code
+  localparam int unsigned SAMPLE_W = 9;  // S9.0
+  localparam int unsigned SY_W = 15;  // S15.0 per part
   localparam int unsigned SY_F = 0;
-  localparam int unsigned SI_W = 37;             // S4.33 per part
+  localparam int unsigned SI_W = 37;  // S4.33 per part
   localparam int unsigned SI_F = 33;
-  localparam int unsigned INV_SIGMA2_W = 32;     // U3.29
+  localparam int unsigned INV_SIGMA2_W = 32;  // U3.29
   localparam int unsigned INV_SIGMA2_F = 29;
-  localparam int unsigned INV_M_W = 16;          // U0.16
+  localparam int unsigned INV_M_W = 16;  // U0.16
   localparam int unsigned INV_M_F = 16;
-  localparam int unsigned B_W = 30;              // S8.22 per part
+  localparam int unsigned B_W = 30;  // S8.22 per part
   localparam int unsigned B_F = 22;
-  localparam int unsigned H_W = 33;              // S8.25 per part
+  localparam int unsigned H_W = 33;  // S8.25 per part
   localparam int unsigned H_F = 25;
-  localparam int unsigned C_W = 38;              // S16.22
+  localparam int unsigned C_W = 38;  // S16.22
   localparam int unsigned C_F = 22;
-  localparam int unsigned Q_W = 40;              // S24.16, 23 magnitude bits
+  localparam int unsigned Q_W = 40;  // S24.16, 23 magnitude bits
   localparam int unsigned Q_F = 16;
-  localparam int unsigned GAMMA_W = 39;          // U17.22
+  localparam int unsigned GAMMA_W = 39;  // U17.22
   localparam int unsigned GAMMA_F = 22;
-  localparam int unsigned E_W = 41;              // S19.22, e and d
+  localparam int unsigned E_W = 41;  // S19.22, e and d
   localparam int unsigned E_F = 22;
-  localparam int unsigned G_W = 50;              // S20.30
+  localparam int unsigned G_W = 50;  // S20.30
   localparam int unsigned G_F = 30;
-  localparam int unsigned RECIP_T = 32;          // reciprocal mantissa bits
+  localparam int unsigned RECIP_T = 32;  // reciprocal mantissa bits
 
   // Exact row sums of the Σ_y pass: doubled product of S15 and S8.22
   // summed over LANES lanes, fraction B_F
   localparam int unsigned T_W = SY_W + B_W + 2 + LANE_W;
   localparam int unsigned T_F = B_F;
 
-  typedef logic signed [SY_W-1:0]    sy_part_t;
-  typedef logic signed [SI_W-1:0]    si_part_t;
-  typedef logic signed [B_W-1:0]     b_part_t;
-  typedef logic signed [H_W-1:0]     h_part_t;
-  typedef logic signed [C_W-1:0]     c_value_t;
-  typedef logic signed [Q_W-1:0]     q_value_t;
-  typedef logic        [GAMMA_W-1:0] gamma_t;
-  typedef logic signed [E_W-1:0]     e_value_t;
-  typedef logic signed [G_W-1:0]     g_value_t;
-  typedef logic signed [T_W-1:0]     t_part_t;
+  typedef logic signed [SY_W-1:0] sy_part_t;
+  typedef logic signed [SI_W-1:0] si_part_t;
+  typedef logic signed [B_W-1:0] b_part_t;
+  typedef logic signed [H_W-1:0] h_part_t;
+  typedef logic signed [C_W-1:0] c_value_t;
+  typedef logic signed [Q_W-1:0] q_value_t;
+  typedef logic [GAMMA_W-1:0] gamma_t;
+  typedef logic signed [E_W-1:0] e_value_t;
+  typedef logic signed [G_W-1:0] g_value_t;
+  typedef logic signed [T_W-1:0] t_part_t;
 
   typedef struct packed {
     sy_part_t im;
@@ -101,7 +101,7 @@ package dmn_pkg;
 
   typedef sy_word_t [LANES-1:0] sy_line_t;
   typedef si_word_t [LANES-1:0] si_line_t;
-  typedef logic [2*LANES-1:0]   sig_word_t;
+  typedef logic [2*LANES-1:0] sig_word_t;
 
   // Bus parameters
   localparam int unsigned ADDR_W = 32;
@@ -262,38 +262,38 @@ package dmn_pkg;
   } token_t;
 
   // Register map (byte offsets)
-  localparam logic [APB_ADDR_W-1:0] REG_ID           = 12'h000;
-  localparam logic [APB_ADDR_W-1:0] REG_BUILD        = 12'h004;
-  localparam logic [APB_ADDR_W-1:0] REG_CTRL         = 12'h008;
-  localparam logic [APB_ADDR_W-1:0] REG_ABORT        = 12'h00c;
-  localparam logic [APB_ADDR_W-1:0] REG_STATUS       = 12'h010;
-  localparam logic [APB_ADDR_W-1:0] REG_ERROR        = 12'h014;
-  localparam logic [APB_ADDR_W-1:0] REG_FLAGS        = 12'h018;
-  localparam logic [APB_ADDR_W-1:0] REG_INT_STATUS   = 12'h01c;
-  localparam logic [APB_ADDR_W-1:0] REG_INT_ENABLE   = 12'h020;
-  localparam logic [APB_ADDR_W-1:0] REG_RING_BASE    = 12'h024;
-  localparam logic [APB_ADDR_W-1:0] REG_RING_SIZE    = 12'h028;
-  localparam logic [APB_ADDR_W-1:0] REG_RING_HEAD    = 12'h02c;
-  localparam logic [APB_ADDR_W-1:0] REG_RING_TAIL    = 12'h030;
-  localparam logic [APB_ADDR_W-1:0] REG_CQ_BASE      = 12'h034;
-  localparam logic [APB_ADDR_W-1:0] REG_CQ_SIZE      = 12'h038;
-  localparam logic [APB_ADDR_W-1:0] REG_CQ_HEAD      = 12'h03c;
-  localparam logic [APB_ADDR_W-1:0] REG_CQ_TAIL      = 12'h040;
-  localparam logic [APB_ADDR_W-1:0] REG_SIG_TAG      = 12'h044;
-  localparam logic [APB_ADDR_W-1:0] REG_SIG_BASE     = 12'h048;
-  localparam logic [APB_ADDR_W-1:0] REG_SIG_SHAPE    = 12'h04c;
-  localparam logic [APB_ADDR_W-1:0] REG_JOB_TAG      = 12'h050;
-  localparam logic [APB_ADDR_W-1:0] REG_JOB_INDEX    = 12'h054;
-  localparam logic [APB_ADDR_W-1:0] REG_JOB_SHAPE    = 12'h058;
+  localparam logic [APB_ADDR_W-1:0] REG_ID = 12'h000;
+  localparam logic [APB_ADDR_W-1:0] REG_BUILD = 12'h004;
+  localparam logic [APB_ADDR_W-1:0] REG_CTRL = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] REG_ABORT = 12'h00c;
+  localparam logic [APB_ADDR_W-1:0] REG_STATUS = 12'h010;
+  localparam logic [APB_ADDR_W-1:0] REG_ERROR = 12'h014;
+  localparam logic [APB_ADDR_W-1:0] REG_FLAGS = 12'h018;
+  localparam logic [APB_ADDR_W-1:0] REG_INT_STATUS = 12'h01c;
+  localparam logic [APB_ADDR_W-1:0] REG_INT_ENABLE = 12'h020;
+  localparam logic [APB_ADDR_W-1:0] REG_RING_BASE = 12'h024;
+  localparam logic [APB_ADDR_W-1:0] REG_RING_SIZE = 12'h028;
+  localparam logic [APB_ADDR_W-1:0] REG_RING_HEAD = 12'h02c;
+  localparam logic [APB_ADDR_W-1:0] REG_RING_TAIL = 12'h030;
+  localparam logic [APB_ADDR_W-1:0] REG_CQ_BASE = 12'h034;
+  localparam logic [APB_ADDR_W-1:0] REG_CQ_SIZE = 12'h038;
+  localparam logic [APB_ADDR_W-1:0] REG_CQ_HEAD = 12'h03c;
+  localparam logic [APB_ADDR_W-1:0] REG_CQ_TAIL = 12'h040;
+  localparam logic [APB_ADDR_W-1:0] REG_SIG_TAG = 12'h044;
+  localparam logic [APB_ADDR_W-1:0] REG_SIG_BASE = 12'h048;
+  localparam logic [APB_ADDR_W-1:0] REG_SIG_SHAPE = 12'h04c;
+  localparam logic [APB_ADDR_W-1:0] REG_JOB_TAG = 12'h050;
+  localparam logic [APB_ADDR_W-1:0] REG_JOB_INDEX = 12'h054;
+  localparam logic [APB_ADDR_W-1:0] REG_JOB_SHAPE = 12'h058;
   localparam logic [APB_ADDR_W-1:0] REG_JOB_ANTENNAS = 12'h05c;
   localparam logic [APB_ADDR_W-1:0] REG_JOB_INV_SIGMA2 = 12'h060;
-  localparam logic [APB_ADDR_W-1:0] REG_JOB_EXIT_LO  = 12'h064;
-  localparam logic [APB_ADDR_W-1:0] REG_JOB_EXIT_HI  = 12'h068;
+  localparam logic [APB_ADDR_W-1:0] REG_JOB_EXIT_LO = 12'h064;
+  localparam logic [APB_ADDR_W-1:0] REG_JOB_EXIT_HI = 12'h068;
   localparam logic [APB_ADDR_W-1:0] REG_JOB_DECIDE_LO = 12'h06c;
   localparam logic [APB_ADDR_W-1:0] REG_JOB_DECIDE_HI = 12'h070;
-  localparam logic [APB_ADDR_W-1:0] REG_LAST_CYCLES  = 12'h080;
+  localparam logic [APB_ADDR_W-1:0] REG_LAST_CYCLES = 12'h080;
   localparam logic [APB_ADDR_W-1:0] REG_LAST_UPDATES = 12'h084;
-  localparam logic [APB_ADDR_W-1:0] REG_LAST_SWEEPS  = 12'h088;
+  localparam logic [APB_ADDR_W-1:0] REG_LAST_SWEEPS = 12'h088;
 
   localparam logic [31:0] ID_VALUE = 32'h444d_4e01;
 

@@ -149,8 +149,8 @@ module dmn_result_writer
   end
 
   dmn_ram_1rw #(
-    .DEPTH(K_MAX),
-    .WIDTH(GAMMA_W)
+      .DEPTH(K_MAX),
+      .WIDTH(GAMMA_W)
   ) u_gamma_ram (
     .clk      (clk),
     .ram_en   (ram_en),
@@ -252,8 +252,8 @@ module dmn_result_writer
   assign list_fifo_pop        = list_pop || (list_draining_q && !list_fifo_empty);
 
   dmn_fifo #(
-    .DEPTH(LIST_FIFO_DEPTH),
-    .WIDTH($bits(list_item_t))
+      .DEPTH(LIST_FIFO_DEPTH),
+      .WIDTH($bits(list_item_t))
   ) u_list_fifo (
     .clk      (clk),
     .rst_n    (rst_n),

@@ -5,23 +5,23 @@
 module dmn_row_bcast
   import dmn_pkg::*;
 (
-    input  logic                      clk,
-    input  logic                      rst_n,
-    input  logic                      flush,
-    input  token_t                    sel_token,
-    input  logic                      rank1_active,
-    input  g_value_t                  rank1_g,
-    input  b_word_t  [LANES-1:0]      col_b,
-    input  logic     [LANES-1:0][1:0] col_code,
-    // one cycle after the select
-    output b_word_t                   row_b_native,
-    output b_word_t                   row_b_reflected,
-    // four cycles after the select
-    output h_word_t                   h_native,
-    output h_word_t                   h_reflected,
-    output logic     [      1:0]      h_code_native,
-    output logic     [      1:0]      h_code_reflected,
-    output logic                      h_saturated
+  input  logic                      clk,
+  input  logic                      rst_n,
+  input  logic                      flush,
+  input  token_t                    sel_token,
+  input  logic                      rank1_active,
+  input  g_value_t                  rank1_g,
+  input  b_word_t  [LANES-1:0]      col_b,
+  input  logic     [LANES-1:0][1:0] col_code,
+  // one cycle after the select
+  output b_word_t                   row_b_native,
+  output b_word_t                   row_b_reflected,
+  // four cycles after the select
+  output h_word_t                   h_native,
+  output h_word_t                   h_reflected,
+  output logic     [      1:0]      h_code_native,
+  output logic     [      1:0]      h_code_reflected,
+  output logic                      h_saturated
 );
 
   localparam int unsigned PROD_W = G_W + B_W;
@@ -42,11 +42,11 @@ module dmn_row_bcast
   dmn_token_pipe #(
       .DEPTH(4)
   ) u_token (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .flush      (flush),
-      .in_token   (sel_token),
-      .stage_token(token_q)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .flush      (flush),
+    .in_token   (sel_token),
+    .stage_token(token_q)
   );
 
   always_ff @(posedge clk) begin
@@ -102,13 +102,13 @@ module dmn_row_bcast
         .CHUNK_B((B_W + 2) / 3),
         .SAVE_W (SAVE_W)
     ) u_mult (
-        .clk      (clk),
-        .in_load  (mult_load),
-        .in_a     (rank1_g),
-        .in_b     (mult_b[part]),
-        .save_load(save_load),
-        .out_sum  (pair_sum),
-        .out_carry(pair_carry)
+      .clk      (clk),
+      .in_load  (mult_load),
+      .in_a     (rank1_g),
+      .in_b     (mult_b[part]),
+      .save_load(save_load),
+      .out_sum  (pair_sum),
+      .out_carry(pair_carry)
     );
 
     // Round, then clamp to the h format
@@ -120,9 +120,9 @@ module dmn_row_bcast
         .WIDTH   (SAVE_W),
         .SEGMENTS(5)
     ) u_round (
-        .in_a   (round_sum),
-        .in_b   (round_carry),
-        .out_sum(total)
+      .in_a   (round_sum),
+      .in_b   (round_carry),
+      .out_sum(total)
     );
 
     assign rounded = RND_W'($signed(total) >>> SHIFT);

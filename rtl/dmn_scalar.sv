@@ -6,26 +6,26 @@
 module dmn_scalar
   import dmn_pkg::*;
 (
-    input  logic     clk,
-    input  logic     rst_n,
-    input  logic     flush,
-    input  logic     c_valid,
-    input  c_value_t c_value,
-    input  gamma_t   gamma_old,
-    input  logic     q_valid,
-    input  logic     q_last,
-    input  logic     q_native_present,
-    input  b_word_t  q_b_native,
-    input  t_word_t  q_t_native,
-    input  logic     q_reflected_present,
-    input  b_word_t  q_b_reflected,
-    input  t_word_t  q_t_reflected,
-    output logic     result_valid,
-    output e_value_t result_d,
-    output g_value_t result_g,
-    output gamma_t   result_gamma,
-    output logic     result_rejected,
-    output logic     result_saturated
+  input  logic     clk,
+  input  logic     rst_n,
+  input  logic     flush,
+  input  logic     c_valid,
+  input  c_value_t c_value,
+  input  gamma_t   gamma_old,
+  input  logic     q_valid,
+  input  logic     q_last,
+  input  logic     q_native_present,
+  input  b_word_t  q_b_native,
+  input  t_word_t  q_t_native,
+  input  logic     q_reflected_present,
+  input  b_word_t  q_b_reflected,
+  input  t_word_t  q_t_reflected,
+  output logic     result_valid,
+  output e_value_t result_d,
+  output g_value_t result_g,
+  output gamma_t   result_gamma,
+  output logic     result_rejected,
+  output logic     result_saturated
 );
 
   // Row terms rnd(Re(conj(b)·t), 2·B_F − Q_F) and their exact sum
@@ -150,18 +150,18 @@ module dmn_scalar
       .SHIFT_W(1),
       .TAG_W($bits(row_tag_t))
   ) u_native_mul (
-      .clk(clk),
-      .rst_n(rst_n),
-      .flush(flush),
-      .in_valid(q_valid),
-      .in_tag({q_last, q_native_present}),
-      .in_a(native_a),
-      .in_b(native_b),
-      .in_addend((ROW_SHIFT + 1)'(1) <<< (ROW_SHIFT - 1)),
-      .in_shift(1'b0),
-      .out_valid(native_out_valid),
-      .out_tag(native_out_tag),
-      .out_value(native_product)
+    .clk(clk),
+    .rst_n(rst_n),
+    .flush(flush),
+    .in_valid(q_valid),
+    .in_tag({q_last, q_native_present}),
+    .in_a(native_a),
+    .in_b(native_b),
+    .in_addend((ROW_SHIFT + 1)'(1) <<< (ROW_SHIFT - 1)),
+    .in_shift(1'b0),
+    .out_valid(native_out_valid),
+    .out_tag(native_out_tag),
+    .out_value(native_product)
   );
 
   dmn_multiplier #(
@@ -177,18 +177,18 @@ module dmn_scalar
       .SHIFT_W(1),
       .TAG_W(1)
   ) u_reflected_mul (
-      .clk(clk),
-      .rst_n(rst_n),
-      .flush(flush),
-      .in_valid(q_valid),
-      .in_tag(q_reflected_present),
-      .in_a(reflected_a),
-      .in_b(reflected_b),
-      .in_addend((ROW_SHIFT + 1)'(1) <<< (ROW_SHIFT - 1)),
-      .in_shift(1'b0),
-      .out_valid(reflected_out_valid),
-      .out_tag(reflected_out_present),
-      .out_value(reflected_product)
+    .clk(clk),
+    .rst_n(rst_n),
+    .flush(flush),
+    .in_valid(q_valid),
+    .in_tag(q_reflected_present),
+    .in_a(reflected_a),
+    .in_b(reflected_b),
+    .in_addend((ROW_SHIFT + 1)'(1) <<< (ROW_SHIFT - 1)),
+    .in_shift(1'b0),
+    .out_valid(reflected_out_valid),
+    .out_tag(reflected_out_present),
+    .out_value(reflected_product)
   );
 
   // q accumulation
@@ -343,18 +343,18 @@ module dmn_scalar
       .SHIFT_W(SHIFT_W),
       .TAG_W($bits(mul_op_e))
   ) u_shared_mul (
-      .clk(clk),
-      .rst_n(rst_n),
-      .flush(flush),
-      .in_valid(mul_in_valid),
-      .in_tag(mul_in_op),
-      .in_a(mul_in_a),
-      .in_b(mul_in_b),
-      .in_addend(mul_in_addend),
-      .in_shift(mul_in_shift),
-      .out_valid(mul_out_valid),
-      .out_tag(mul_out_tag),
-      .out_value(mul_out_value)
+    .clk(clk),
+    .rst_n(rst_n),
+    .flush(flush),
+    .in_valid(mul_in_valid),
+    .in_tag(mul_in_op),
+    .in_a(mul_in_a),
+    .in_b(mul_in_b),
+    .in_addend(mul_in_addend),
+    .in_shift(mul_in_shift),
+    .out_valid(mul_out_valid),
+    .out_tag(mul_out_tag),
+    .out_value(mul_out_value)
   );
 
   always_comb begin
@@ -373,16 +373,16 @@ module dmn_scalar
       .X_W  (RECIP_X_W),
       .TAG_W($bits(recip_op_e))
   ) u_divider (
-      .clk(clk),
-      .rst_n(rst_n),
-      .flush(flush),
-      .in_valid(div_in_valid),
-      .in_tag(div_in_op),
-      .in_value(div_in_value),
-      .out_valid(div_out_valid),
-      .out_tag(div_out_tag),
-      .out_mantissa(div_out_mantissa),
-      .out_exponent(div_out_exponent)
+    .clk(clk),
+    .rst_n(rst_n),
+    .flush(flush),
+    .in_valid(div_in_valid),
+    .in_tag(div_in_op),
+    .in_value(div_in_value),
+    .out_valid(div_out_valid),
+    .out_tag(div_out_tag),
+    .out_mantissa(div_out_mantissa),
+    .out_exponent(div_out_exponent)
   );
 
   // recip(c^2) and −c·m are kept for the e multiply

@@ -7,45 +7,45 @@
 module dmn_sequencer
   import dmn_pkg::*;
 #(
-    parameter int unsigned LOAD_GAP = 10,
-    parameter int unsigned C_GAP = 7,
-    parameter int unsigned SY_GAP = 10
+  parameter int unsigned LOAD_GAP = 10,
+  parameter int unsigned C_GAP = 7,
+  parameter int unsigned SY_GAP = 10
 ) (
-    input  logic                       clk,
-    input  logic                       rst_n,
-    // verilator lint_off UNUSEDSIGNAL
-    input  job_params_t                job_params,
-    // verilator lint_on UNUSEDSIGNAL
-    input  logic                       engine_start,
-    input  logic                       job_flush,
-    output logic                       engine_done,
-    output engine_stats_t              engine_stats,
-    output logic                       engine_busy,
-    // tokens and pending rank-1 term
-    output token_t                     issue_token,
-    output logic                       rank1_active,
-    output g_value_t                   rank1_g,
-    output logic          [USER_W-1:0] next_user,
-    // γ̂ store
-    output logic                       gamma_rd_valid,
-    output logic          [USER_W-1:0] gamma_rd_user,
-    input  gamma_t                     gamma_rd_data,
-    output logic                       gamma_wr_valid,
-    output logic          [USER_W-1:0] gamma_wr_user,
-    output gamma_t                     gamma_wr_data,
-    output gamma_t                     gamma_old,
-    // scalar result
-    input  logic                       result_valid,
-    input  e_value_t                   result_d,
-    input  g_value_t                   result_g,
-    input  gamma_t                     result_gamma,
-    input  logic                       result_rejected,
-    input  logic                       result_saturated,
-    input  logic                       datapath_saturated,
-    // convergence record
-    output logic                       rec_valid,
-    input  logic                       rec_ready,
-    output conv_record_t               rec
+  input  logic                       clk,
+  input  logic                       rst_n,
+  // verilator lint_off UNUSEDSIGNAL
+  input  job_params_t                job_params,
+  // verilator lint_on UNUSEDSIGNAL
+  input  logic                       engine_start,
+  input  logic                       job_flush,
+  output logic                       engine_done,
+  output engine_stats_t              engine_stats,
+  output logic                       engine_busy,
+  // tokens and pending rank-1 term
+  output token_t                     issue_token,
+  output logic                       rank1_active,
+  output g_value_t                   rank1_g,
+  output logic          [USER_W-1:0] next_user,
+  // γ̂ store
+  output logic                       gamma_rd_valid,
+  output logic          [USER_W-1:0] gamma_rd_user,
+  input  gamma_t                     gamma_rd_data,
+  output logic                       gamma_wr_valid,
+  output logic          [USER_W-1:0] gamma_wr_user,
+  output gamma_t                     gamma_wr_data,
+  output gamma_t                     gamma_old,
+  // scalar result
+  input  logic                       result_valid,
+  input  e_value_t                   result_d,
+  input  g_value_t                   result_g,
+  input  gamma_t                     result_gamma,
+  input  logic                       result_rejected,
+  input  logic                       result_saturated,
+  input  logic                       datapath_saturated,
+  // convergence record
+  output logic                       rec_valid,
+  input  logic                       rec_ready,
+  output conv_record_t               rec
 );
 
   localparam int unsigned GAP_W = 5;

@@ -224,8 +224,8 @@ module dmn_sig_store
   end
 
   dmn_ram_1rw #(
-    .DEPTH(K_MAX),
-    .WIDTH(WORD_W)
+      .DEPTH(K_MAX),
+      .WIDTH(WORD_W)
   ) u_sig_ram (
     .clk      (clk),
     .ram_en   (ram_en),

@@ -5,14 +5,14 @@
 module dmn_sum_tree
   import dmn_pkg::*;
 #(
-    parameter int unsigned INPUTS  = LANES,
-    parameter int unsigned LATENCY = 3
+  parameter int unsigned INPUTS  = LANES,
+  parameter int unsigned LATENCY = 3
 ) (
-    input  logic                       clk,
-    input  logic    [LATENCY-1:0]      stage_load,
-    input  t_word_t [ INPUTS-1:0]      in_word,
-    input  logic    [ INPUTS-1:0][1:0] in_negate,
-    output t_word_t                    out_sum
+  input  logic                       clk,
+  input  logic    [LATENCY-1:0]      stage_load,
+  input  t_word_t [ INPUTS-1:0]      in_word,
+  input  logic    [ INPUTS-1:0][1:0] in_negate,
+  output t_word_t                    out_sum
 );
 
   localparam int unsigned GROUP = 16;
@@ -137,18 +137,18 @@ module dmn_sum_tree
       .WIDTH   (T_W),
       .SEGMENTS(3)
   ) u_add_re (
-      .in_a   (g_stage[STAGES].vector[0][0]),
-      .in_b   (g_stage[STAGES].vector[0][1]),
-      .out_sum(total.re)
+    .in_a   (g_stage[STAGES].vector[0][0]),
+    .in_b   (g_stage[STAGES].vector[0][1]),
+    .out_sum(total.re)
   );
 
   dmn_add_select #(
       .WIDTH   (T_W),
       .SEGMENTS(3)
   ) u_add_im (
-      .in_a   (g_stage[STAGES].vector[1][0]),
-      .in_b   (g_stage[STAGES].vector[1][1]),
-      .out_sum(total.im)
+    .in_a   (g_stage[STAGES].vector[1][0]),
+    .in_b   (g_stage[STAGES].vector[1][1]),
+    .out_sum(total.im)
   );
 
   always_ff @(posedge clk) begin

@@ -2,13 +2,13 @@
 module dmn_token_pipe
   import dmn_pkg::*;
 #(
-    parameter int unsigned DEPTH = 1
+  parameter int unsigned DEPTH = 1
 ) (
-    input  logic               clk,
-    input  logic               rst_n,
-    input  logic               flush,
-    input  token_t             in_token,
-    output token_t [DEPTH-1:0] stage_token
+  input  logic               clk,
+  input  logic               rst_n,
+  input  logic               flush,
+  input  token_t             in_token,
+  output token_t [DEPTH-1:0] stage_token
 );
 
   logic   [DEPTH-1:0] valid_q;

@@ -81,7 +81,7 @@ module dmn_top_covariance
   );
 
   dmn_core #(
-    .SAMPLE_VARIANT (1'b0)
+      .SAMPLE_VARIANT(1'b0)
   ) u_core (
     .clk                   (clk),
     .rst_n                 (rst_n_sync),

@@ -7,30 +7,30 @@
 module dmn_tri_mem
   import dmn_pkg::*;
 #(
-    parameter int unsigned PART_W   = SI_W,
-    parameter bit          TWO_PORT = 1'b1
+  parameter int unsigned PART_W   = SI_W,
+  parameter bit          TWO_PORT = 1'b1
 ) (
-    input  logic                                            clk,
-    input  logic                                            rst_n,
-    input  logic                                            flush,
-    input  logic                                            flags_clear,
-    input  logic   [         L_W-1:0]                       num_rows,
-    input  logic   [INV_SIGMA2_W-1:0]                       inv_sigma2,
-    // read token and lane operands
-    input  token_t                                          rd_token,
-    output token_t                                          lane_token,
-    output logic   [       LANES-1:0][     1:0][PART_W-1:0] lane_word,
-    output logic   [       LANES-1:0][PART_W:0]             lane_mirror_im,
-    output logic   [       LANES-1:0]                       lane_native,
-    output logic   [       LANES-1:0]                       lane_reflected,
-    output logic   [       LANES-1:0]                       lane_diagonal,
-    output logic   [       LANES-1:0]                       lane_present,
-    output logic   [       LANES-1:0]                       lane_present_im,
-    // whole-wordline write
-    input  logic                                            wr_valid,
-    input  logic   [        WL_W-1:0]                       wr_wordline,
-    input  logic   [       LANES-1:0][     1:0][PART_W-1:0] wr_line,
-    output logic   [        HALF-1:0]                       written
+  input  logic                                            clk,
+  input  logic                                            rst_n,
+  input  logic                                            flush,
+  input  logic                                            flags_clear,
+  input  logic   [         L_W-1:0]                       num_rows,
+  input  logic   [INV_SIGMA2_W-1:0]                       inv_sigma2,
+  // read token and lane operands
+  input  token_t                                          rd_token,
+  output token_t                                          lane_token,
+  output logic   [       LANES-1:0][     1:0][PART_W-1:0] lane_word,
+  output logic   [       LANES-1:0][PART_W:0]             lane_mirror_im,
+  output logic   [       LANES-1:0]                       lane_native,
+  output logic   [       LANES-1:0]                       lane_reflected,
+  output logic   [       LANES-1:0]                       lane_diagonal,
+  output logic   [       LANES-1:0]                       lane_present,
+  output logic   [       LANES-1:0]                       lane_present_im,
+  // whole-wordline write
+  input  logic                                            wr_valid,
+  input  logic   [        WL_W-1:0]                       wr_wordline,
+  input  logic   [       LANES-1:0][     1:0][PART_W-1:0] wr_line,
+  output logic   [        HALF-1:0]                       written
 );
 
   localparam int unsigned LINE_W = LANES * 2 * PART_W;
@@ -72,13 +72,13 @@ module dmn_tri_mem
         .DEPTH(HALF),
         .WIDTH(LINE_W)
     ) u_ram (
-        .clk    (clk),
-        .rd_en  (rd_from_ram),
-        .rd_addr(rd_token.wordline),
-        .rd_data(ram_rd_data),
-        .wr_en  (wr_valid),
-        .wr_addr(wr_wordline),
-        .wr_data(wr_line)
+      .clk    (clk),
+      .rd_en  (rd_from_ram),
+      .rd_addr(rd_token.wordline),
+      .rd_data(ram_rd_data),
+      .wr_en  (wr_valid),
+      .wr_addr(wr_wordline),
+      .wr_data(wr_line)
     );
   end else begin : g_ram_1rw
     logic            ram_en;
@@ -91,12 +91,12 @@ module dmn_tri_mem
         .DEPTH(HALF),
         .WIDTH(LINE_W)
     ) u_ram (
-        .clk      (clk),
-        .ram_en   (ram_en),
-        .ram_we   (wr_valid),
-        .ram_addr (ram_addr),
-        .ram_wdata(wr_line),
-        .ram_rdata(ram_rd_data)
+      .clk      (clk),
+      .ram_en   (ram_en),
+      .ram_we   (wr_valid),
+      .ram_addr (ram_addr),
+      .ram_wdata(wr_line),
+      .ram_rdata(ram_rd_data)
     );
   end
 
@@ -106,11 +106,11 @@ module dmn_tri_mem
   dmn_token_pipe #(
       .DEPTH(2)
   ) u_token (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .flush      (flush),
-      .in_token   (rd_token),
-      .stage_token(token_stage)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .flush      (flush),
+    .in_token   (rd_token),
+    .stage_token(token_stage)
   );
 
   assign token_q = token_stage[0];
@@ -158,13 +158,13 @@ module dmn_tri_mem
     dmn_lane_role #(
         .LANE(lane)
     ) u_role (
-        .token          (token_q),
-        .num_rows       (num_rows),
-        .role_native    (read_native),
-        .role_reflected (read_reflected),
-        .role_diagonal  (read_diagonal),
-        .role_present   (read_present),
-        .role_present_im(read_present_im)
+      .token          (token_q),
+      .num_rows       (num_rows),
+      .role_native    (read_native),
+      .role_reflected (read_reflected),
+      .role_diagonal  (read_diagonal),
+      .role_present   (read_present),
+      .role_present_im(read_present_im)
     );
 
     always_comb begin

@@ -67,7 +67,8 @@ tools/README.rst; the make include `tools/flow.mk` holds their commands.
 | `make model-check` | the double model's Σ⁻¹ against a direct inverse after every update |
 
 The small build (`+define+DMN_SMALL`: 16 lanes, 256 users) is used for the
-fast bit-exact tests.
+fast bit-exact tests. The RTL is formatted with Verible's formatter and the
+flags in `rtl/verible_format.flags`.
 
 ## Measured results
 

@@ -199,6 +199,19 @@ def run_baseline(test, snapshot, build_dir, context):
     return outcome, reason, time.time() - started
 
 
+def mutate(text, row):
+    """The text with the row's one old line replaced, its line index and the match count."""
+    lines = text.splitlines(keepends=True)
+    matches = [index for index, line in enumerate(lines) if line.strip() == row["old"]]
+    if len(matches) != 1:
+        return None, None, len(matches)
+    index = matches[0]
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    ending = "\n" if lines[index].endswith("\n") else ""
+    lines[index] = indent + row["new"] + ending
+    return "".join(lines), index, 1
+
+
 def run_mutant(row, snapshot, build_dir, context, timeout):
     started = time.time()
     folder = build_dir / row["id"]
@@ -209,15 +222,10 @@ def run_mutant(row, snapshot, build_dir, context, timeout):
     path = tree / row["file"]
     if not path.exists():
         return "line gone", "file gone", time.time() - started
-    lines = path.read_text().splitlines(keepends=True)
-    matches = [index for index, line in enumerate(lines) if line.strip() == row["old"]]
-    if len(matches) != 1:
-        return "line gone", f"{len(matches)} matches", time.time() - started
-    index = matches[0]
-    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
-    ending = "\n" if lines[index].endswith("\n") else ""
-    lines[index] = indent + row["new"] + ending
-    path.write_text("".join(lines))
+    mutated, index, matches = mutate(path.read_text(), row)
+    if mutated is None:
+        return "line gone", f"{matches} matches", time.time() - started
+    path.write_text(mutated)
     (folder / "line.txt").write_text(f"{row['file']}:{index + 1}\n- {row['old']}\n+ {row['new']}\n")
 
     build = test_build(row["test"], context)
@@ -342,14 +350,11 @@ def prove_equivalent(row, snapshot, build_dir):
         shutil.copy(path, folder / path.name)
     shutil.copy(snapshot / "rtl" / "dmn_pkg.sv", folder / "dmn_pkg.sv")
     source = (snapshot / row["file"]).read_text()
-    lines = source.split("\n")
-    matches = [index for index, line in enumerate(lines) if line.strip() == row["old"]]
-    if len(matches) != 1:
+    mutated, _, _ = mutate(source, row)
+    if mutated is None:
         return False
     (folder / "gold.sv").write_text(source)
-    line = lines[matches[0]]
-    lines[matches[0]] = line[:len(line) - len(line.lstrip())] + row["new"]
-    (folder / "gate.sv").write_text("\n".join(lines))
+    (folder / "gate.sv").write_text(mutated)
     shutil.copy(config, folder / config.name)
     log = folder / "eqy.log"
     with open(log, "w") as handle:

@@ -168,6 +168,27 @@ fused pass when g ≠ 0. Across a sweep boundary the correction carries into
 the first user of the next sweep. The last user's correction is dropped
 when the job ends.
 
+Sample variant
+--------------
+
+The sample top forms Σ_y from the antenna samples itself. Each 16-bit part x
+of a stream beat becomes the S9.0 sample y = sat_9(rnd(x, s)), with s the
+descriptor's sample shift (rnd(x, 0) = x). With y_m,r the sample of row r
+and antenna m, the accumulator
+
+  A(r, j) = Σ_m y_m,r·conj(y_m,j),   r ≤ j < L,
+
+is exact. A part of one product is at most 2·2¹⁶ in magnitude, so a part of
+A needs 27 bits at M = 256. On the diagonal only the real part, Σ_m |y_m,r|²,
+is formed. After the last antenna each part is scaled once,
+
+  Σ_y(r, j) = sat_15(rnd(A(r, j)·inv_m, 16)),
+
+with inv_m the descriptor's 1/M in U0.16, and the imaginary part of the
+diagonal is zero. The block takes inv_m as given; software normally writes
+round(2¹⁶/M). Every clamp that changes a value, of a sample or of Σ_y, sets
+SATURATED, as in the covariance variant.
+
 Sweep control
 -------------
 

@@ -131,7 +131,8 @@ registers hold the shadow parameters of the job that was fetched last and
 passed its checks. LAST_CYCLES counts from the cycle the descriptor read is
 requested to the cycle the completion's write response arrives.
 
-ERROR.BUS, ERROR.PARAM, ERROR.ABORT and the FLAGS bits are set when the
+ERROR.BUS, ERROR.PARAM, ERROR.ABORT, ERROR.STREAM and the FLAGS bits are
+set when the
 completion entry of the job that raised them is written, together with
 INT_STATUS.DONE. INT_STATUS.ERROR is set only by a halt. STATUS.BUSY is zero
 while the engine is halted, so the rings can be reconfigured then. ABORT
@@ -332,28 +333,59 @@ Sample stream
 This section applies to ``dmn_top_sample``. In the covariance top,
 CTRL.STREAM_ENABLE reads as zero and has no effect.
 
-A job of the sample variant consumes M·L beats, antenna by antenna, one
-complex sample per beat, with tlast on beat M·L. Each 16-bit part is shifted
-right by the descriptor's sample shift with round half up and saturated to
-S9.0. The stream front end keeps a count of frames owed. Every sample job
-that ends without consuming its own tlast (parameter error, bus error,
-abort, stream error) adds one. While the count is non-zero, the front end
-accepts and drops beats up to and including the next tlast, then decrements
-the count. No completion waits for the stream. A tlast before beat M·L, or
-a beat M·L without tlast, ends the job with STREAM_ERROR; in the second case
-the job owes its frame.
+Each descriptor that the engine consumes is matched with one frame of the
+stream, in ring order, whatever becomes of the job. A frame is M·L beats,
+antenna by antenna: beat m·L + r (from 0) carries sample r of antenna m, with
+tlast on the last beat, beat M·L. Each 16-bit part x becomes the S9.0 sample
+sat_9(rnd(x, shift)) with the descriptor's sample shift, as the datapath
+chapter defines in section Sample variant. A part that saturates sets
+SATURATED.
 
-The front end drives smp_tready low whenever its clock is gated, so no beat
-is ever lost to a stopped clock. The owed count is kept while the gate is
-closed, and dropping resumes when the gate opens. The gate of the front end
-stays open while the owed count is non-zero.
+The front end keeps a count of frames owed. A job that ends without taking
+its own tlast adds one to the count when its completion is issued. This
+covers a parameter error, a bus error in any phase (the descriptor fetch
+included), an abort before the frame's tlast and a missing tlast. While the
+count is non-zero, the front end accepts beats and drops them up to and
+including the next tlast, and then decrements the count. No completion waits
+for the stream. A job that has taken its tlast owes nothing, whatever its
+status.
 
-After reset, and after software clears CTRL.STREAM_ENABLE, the front end
-accepts and drops every beat and the owed count is zero. Software stops the
-source at a frame boundary and then sets CTRL.STREAM_ENABLE. From then on
-beats go to the jobs in order. This realigns the stream with the
-descriptors after a reset in mid-frame, when the source may still hold the
-rest of an old frame.
+A tlast before beat M·L ends the job with STREAM_ERROR, and because the frame
+has ended, nothing is owed. A beat M·L without tlast also ends the job with
+STREAM_ERROR, and the job owes its frame, so the rest of that frame is
+dropped. ERROR.STREAM is set with the completion entry of such a job.
+
+smp_tready is high in exactly these cases:
+
+* CTRL.STREAM_ENABLE is 0. Every beat is accepted and dropped, and the owed
+  count is held at zero. Dropping keeps no state, so it needs no clock.
+* STREAM_ENABLE is 1 and the owed count is non-zero. Beats are dropped
+  through the next tlast.
+* STREAM_ENABLE is 1, nothing is owed and a job is filling, from its fill
+  start to its last beat (beat M·L, or an early tlast). Beats are taken at
+  one per clock, with no bubble from the design at any L.
+
+Otherwise smp_tready is low: while the block is in reset, between jobs
+with nothing owed (the source holds the next frame until its job starts to
+fill), and whenever the front end's clock is gated, except in the first case.
+The front end's clock gate stays open while the owed count is non-zero, so a
+frame owed is dropped as soon as its beats arrive.
+
+After reset, STREAM_ENABLE is 0, so the front end accepts and drops every
+beat from the first cycle after reset. Software stops the source at a frame
+boundary and then sets STREAM_ENABLE. From then on frames go to the jobs in
+order. This realigns the stream with the descriptors after a reset in
+mid-frame, when the source may still hold the rest of an old frame. Software
+changes STREAM_ENABLE only while no sample job is queued or running. A job
+that starts to fill while STREAM_ENABLE is 0 waits, and its beats are
+dropped.
+
+The build pass of one antenna writes each Σ⁻¹ wordline a few cycles (fewer
+than eight) after it reads it, and the pass of the next antenna cannot start
+until that antenna's last sample has arrived, at least L ≥ 8 beats later.
+No wordline is read while a write to it is pending, so the front end neither
+forwards nor stalls, also at L = 8 on the small build. A checker asserts
+this.
 
 Reset
 -----

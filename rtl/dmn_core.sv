@@ -61,7 +61,9 @@ module dmn_core
   input  logic                axi_rvalid,
   output logic                axi_rready,
 
-  // Σ_y source
+  // Σ_y source, on its own gated clock
+  output logic                 source_clk,
+  input  logic                 source_busy,
   output job_params_t          job_params,
   output logic                 source_fill_start,
   output logic                 source_job_flush,
@@ -82,8 +84,13 @@ module dmn_core
 
   // The clock gates and their test-mode override arrive with the power
   // controller; until then every unit runs on the free clock.
+  // verilator lint_off UNUSEDSIGNAL
   logic test_mode_unused;
+  logic source_busy_unused;
+  // verilator lint_on UNUSEDSIGNAL
   assign test_mode_unused = test_mode;
+  assign source_busy_unused = source_busy;
+  assign source_clk = clk;
 
   // Register file and job control
   host_cfg_t    regs_ctrl_cfg;

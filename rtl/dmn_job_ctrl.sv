@@ -658,10 +658,10 @@ module dmn_job_ctrl
   assign host_status.last_updates = ctrl_last_updates_q;
   assign host_status.last_sweeps  = ctrl_last_sweeps_q;
 
-  // The descriptor's reserved fields, the DMA's last flag and the engine's
-  // own active count have no use here
+  // The descriptor's reserved fields, the DMA's last flag, the engine's own
+  // active count and the stream enable have no use here
   logic unused_inputs;
   assign unused_inputs = ^{desc.reserved_2c, desc.reserved_27, desc_data_last,
-                           engine_stats.active_count};
+                           engine_stats.active_count, host_cfg.stream_enable};
 
 endmodule

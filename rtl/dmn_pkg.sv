@@ -100,6 +100,24 @@ package dmn_pkg;
   } t_word_t;
 
   typedef sy_word_t [LANES-1:0] sy_line_t;
+
+  // Sample variant: stream beats, scaled samples and the Σ⁻¹ memory used as
+  // the Σ_y accumulator. An accumulator part holds M_MAX products of two
+  // samples, each up to 2·2^(2·SAMPLE_W-2) in magnitude.
+  localparam int unsigned STREAM_W = 32;  // real in 15:0, imaginary in 31:16
+  localparam int unsigned STREAM_PART_W = 16;
+  localparam int unsigned SAMPLE_SHIFT_W = 3;  // sample shift 0-7
+  localparam int unsigned Y_ACC_W = 2 * SAMPLE_W + 1 + $clog2(M_MAX);
+  localparam int unsigned FRAME_BEAT_W = $clog2(M_MAX * LANES) + 1;
+
+  typedef logic signed [SAMPLE_W-1:0] y_part_t;
+
+  typedef struct packed {
+    y_part_t im;
+    y_part_t re;
+  } y_word_t;
+
+  typedef y_word_t [LANES-1:0] y_line_t;
   typedef si_word_t [LANES-1:0] si_line_t;
   typedef logic [2*LANES-1:0] sig_word_t;
 
@@ -259,6 +277,7 @@ package dmn_pkg;
     logic             reflected_present;
     logic             first;
     logic             last;
+    logic             bank;  // y buffer of a build pass
   } token_t;
 
   // Register map (byte offsets)
@@ -314,6 +333,7 @@ package dmn_pkg;
   // Register file to job controller
   typedef struct packed {
     logic              enable;
+    logic              stream_enable;
     logic [ADDR_W-1:0] ring_base;
     logic [RING_IDX_W-1:0] ring_size;
     ring_ptr_t         ring_tail;
@@ -341,6 +361,7 @@ package dmn_pkg;
     logic       param_error;
     logic       bus_error;
     logic       aborted;
+    logic       stream_error;
     logic [7:0] flags;
   } host_events_t;
 

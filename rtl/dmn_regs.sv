@@ -41,6 +41,7 @@ module dmn_regs
   localparam int unsigned ERROR_BUS = 1;
   localparam int unsigned ERROR_PARAM = 2;
   localparam int unsigned ERROR_ABORT = 3;
+  localparam int unsigned ERROR_STREAM = 4;
   localparam int unsigned INT_DONE = 0;
   localparam int unsigned INT_ERROR = 1;
   localparam int unsigned ABORT_REQUEST = 31;
@@ -231,6 +232,7 @@ module dmn_regs
     error_set[ERROR_BUS]   = host_events.bus_error;
     error_set[ERROR_PARAM] = host_events.param_error;
     error_set[ERROR_ABORT] = host_events.aborted;
+    error_set[ERROR_STREAM] = host_events.stream_error;
     int_set = '0;
     int_set[INT_DONE]  = host_events.completion;
     int_set[INT_ERROR] = host_events.halt;
@@ -317,6 +319,7 @@ module dmn_regs
   end
 
   assign host_cfg.enable    = regs_enable_q;
+  assign host_cfg.stream_enable = 1'b0;
   assign host_cfg.ring_base = {regs_ring_base_q, 6'b0};
   assign host_cfg.ring_size = regs_ring_size_q;
   assign host_cfg.ring_tail = regs_ring_tail_q;

@@ -98,6 +98,7 @@ module dmn_sequencer
     token.reflected_present = L_W'(token.row_reflected) < num_rows;
     token.first = wordline == '0;
     token.last = wordline == last;
+    token.bank = 1'b0;
     return token;
   endfunction
 

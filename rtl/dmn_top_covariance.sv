@@ -56,6 +56,8 @@ module dmn_top_covariance
 );
 
   logic rst_n_sync;
+  logic source_clk;
+  logic loader_busy;
 
   job_params_t job_params;
   logic        loader_fill_start;
@@ -130,6 +132,8 @@ module dmn_top_covariance
     .axi_rlast             (axi_rlast),
     .axi_rvalid            (axi_rvalid),
     .axi_rready            (axi_rready),
+    .source_clk            (source_clk),
+    .source_busy           (loader_busy),
     .job_params            (job_params),
     .source_fill_start     (loader_fill_start),
     .source_job_flush      (loader_job_flush),
@@ -148,8 +152,11 @@ module dmn_top_covariance
     .source_sy_wr_line     (loader_sy_wr_line)
   );
 
+  // The loader reports no busy state yet; the power controller will use it
+  assign loader_busy = 1'b0;
+
   dmn_cov_loader u_cov_loader (
-    .clk            (clk),
+    .clk            (source_clk),
     .rst_n          (rst_n_sync),
     .job_params     (job_params),
     .fill_start     (loader_fill_start),

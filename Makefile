@@ -45,6 +45,7 @@ datapath_16_16_flush    | tb_datapath | small | dv/unit/datapath_vectors.py --la
 datapath_128_100_random | tb_datapath | full  | dv/unit/datapath_vectors.py --lanes 128 --rows 100 --random-sigma-y 16000 --inv-sigma2 4294967295 --out {out} | +vectors={out}
 datapath_128_100_flush  | tb_datapath | full  | dv/unit/datapath_vectors.py --lanes 128 --rows 100 --out {out} | +vectors={out} +runs=2 +flush_cycle=300
 axi_dma         | tb_axi_dma  | full  |                                                    |
+axi_dma_deep    | tb_axi_dma  | full  |                                                    | +deep
 endef
 export UNIT_RUNS
 

@@ -66,12 +66,20 @@ Every burst is INCR with 16-byte beats (AxSIZE = 4), at most 16 beats long,
 and never crosses a 4 KB boundary. AxCACHE is 0b0011 and AxPROT is 0b000. The
 read IDs name the client: 0 for descriptors, 1 for signatures and 2 for Σ_y.
 Write ID 0 carries results (list entries and convergence records) and ID 1
-completion entries. Up to eight read bursts may be outstanding, and read data
-of different IDs may return interleaved in any order. RREADY and BREADY are
-high from the second cycle after the block leaves reset, because a read is
-issued only when its data has room. A single client keeps at most two 16-beat
-bursts in flight, and the three read clients together up to eight. Write data of a burst may be sent before, with or after
-its address. A slave must not depend on that order.
+completion entries. Read data of different IDs may return interleaved in any
+order. RREADY and BREADY are high from the second cycle after the block leaves
+reset, because a read is issued only when its data has room in the receive
+FIFO of its client. Each of these FIFOs holds 32 beats, so a single read
+client has at most 32 beats outstanding (two 16-beat bursts), and the three
+read clients together at most eight bursts. Up to eight write bursts may be
+outstanding, from one write client or both. Every client also queues up to two
+cut bursts for the bus. The FIFO size in bursts and the queue depth are
+parameters of the master (RX_BURSTS and BURST_QUEUE_DEPTH), 2 in both builds.
+With 100 cycles from a read address to its first data beat, one client alone
+reads 0.27 beats a cycle, and 0.52 with RX_BURSTS = 4 (``make test``, runs
+axi_dma and axi_dma_deep).
+Write data of a burst may be sent before, with or after its address. A slave
+must not depend on that order.
 
 Registers
 ---------

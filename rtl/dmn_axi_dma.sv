@@ -4,7 +4,14 @@
 // seen, and drives the fixed burst attributes.
 module dmn_axi_dma
   import dmn_pkg::*;
-(
+#(
+  // Cut bursts each client queues for the arbiter. Cutting makes one burst a
+  // cycle, so two of them keep up with a grant every cycle.
+  parameter int unsigned BURST_QUEUE_DEPTH = 2,
+  // Receive FIFO of each read client, in 16-beat bursts. It bounds the reads
+  // one client keeps in flight, so raise it where memory latency is long.
+  parameter int unsigned RX_BURSTS = 2
+) (
   input  logic                           clk,
   input  logic                           rst_n,
 
@@ -73,7 +80,7 @@ module dmn_axi_dma
 
   localparam int unsigned RD_OUTSTANDING_MAX = 8;
   localparam int unsigned WR_OUTSTANDING_MAX = 8;
-  localparam int unsigned RX_DEPTH = 32;
+  localparam int unsigned RX_DEPTH = RX_BURSTS * BURST_MAX;
   localparam logic [2:0] AXI_SIZE_BEAT = 3'($clog2(BEAT_BYTES));
   localparam logic [1:0] AXI_BURST_INCR = 2'b01;
   localparam logic [3:0] AXI_CACHE_MODIFIABLE = 4'b0011;
@@ -104,8 +111,9 @@ module dmn_axi_dma
   assign dma_issue_block = dma_error_q || bus_error_now || job_flush;
 
   dmn_axi_dma_rd #(
-      .OUTSTANDING_MAX (RD_OUTSTANDING_MAX),
-      .RX_DEPTH        (RX_DEPTH)
+      .OUTSTANDING_MAX   (RD_OUTSTANDING_MAX),
+      .RX_DEPTH          (RX_DEPTH),
+      .BURST_QUEUE_DEPTH (BURST_QUEUE_DEPTH)
   ) u_rd (
     .clk                (clk),
     .rst_n              (rst_n),
@@ -134,7 +142,8 @@ module dmn_axi_dma
   );
 
   dmn_axi_dma_wr #(
-      .OUTSTANDING_MAX(WR_OUTSTANDING_MAX)
+      .OUTSTANDING_MAX   (WR_OUTSTANDING_MAX),
+      .BURST_QUEUE_DEPTH (BURST_QUEUE_DEPTH)
   ) u_wr (
     .clk                (clk),
     .rst_n              (rst_n),

@@ -7,7 +7,8 @@ module dmn_axi_dma_rd
   import dmn_pkg::*;
 #(
   parameter int unsigned OUTSTANDING_MAX = 8,
-  parameter int unsigned RX_DEPTH = 32
+  parameter int unsigned RX_DEPTH = 32,
+  parameter int unsigned BURST_QUEUE_DEPTH = 2
 ) (
   input  logic                           clk,
   input  logic                           rst_n,
@@ -42,11 +43,25 @@ module dmn_axi_dma_rd
 );
 
   localparam int unsigned LEN_W = $clog2(BURST_MAX);
-  localparam int unsigned CUT_W = LEN_W + 1;
-  localparam int unsigned PAGE_BEATS_W = 12 - $clog2(BEAT_BYTES) + 1;
   localparam int unsigned RX_COUNT_W = $clog2(RX_DEPTH + 1);
   localparam int unsigned OUT_COUNT_W = $clog2(OUTSTANDING_MAX + 1);
   localparam int unsigned CLIENT_W = $clog2(NUM_RD);
+
+  // The receive data FIFO is split by bit slices, so that each slice stays
+  // within the flop limit of dmn_fifo
+  localparam int unsigned RX_FLOP_MAX_BITS = 4096;
+  localparam int unsigned RX_SLICES = 1 << $clog2(
+      (RX_DEPTH * DATA_W + RX_FLOP_MAX_BITS - 1) / RX_FLOP_MAX_BITS
+  );
+  localparam int unsigned RX_SLICE_W = DATA_W / RX_SLICES;
+
+  if (RX_DEPTH < BURST_MAX) begin : g_bad_rx_depth
+    $error(
+        "dmn_axi_dma_rd: a receive FIFO of %0d beats cannot take a %0d-beat burst",
+        RX_DEPTH,
+        BURST_MAX
+    );
+  end
 
   typedef struct packed {
     logic [ADDR_W-1:0] addr;
@@ -55,24 +70,24 @@ module dmn_axi_dma_rd
   } burst_t;
 
   typedef struct packed {
+    logic [ADDR_W-1:0] addr;
+    logic [LEN_W-1:0]  len;
+  } ar_burst_t;
+
+  typedef struct packed {
     logic [AXI_ID_W-1:0] id;
     logic                last;
   } beat_tag_t;
 
   // Per-client state
-  logic [NUM_RD-1:0]                   req_active_q;
-  logic [NUM_RD-1:0][ADDR_W-1:0]       req_addr_q;
-  logic [NUM_RD-1:0][BEATS_W-1:0]      req_beats_q;
-  logic [NUM_RD-1:0][1:0]              burst_count_q;
-  burst_t [NUM_RD-1:0]                 burst_q;
-  burst_t [NUM_RD-1:0]                 burst_next_q;
+  logic [NUM_RD-1:0]                   req_active;
+  burst_t [NUM_RD-1:0]                 burst_head;
+  ar_burst_t [NUM_RD-1:0]              ar_request;
   logic [NUM_RD-1:0]                   burst_valid;
   logic [NUM_RD-1:0][RX_COUNT_W-1:0]   room_q;
   logic [NUM_RD-1:0][OUT_COUNT_W-1:0]  discard_q;
   logic [NUM_RD-1:0]                   drain_q;
 
-  logic [NUM_RD-1:0]                   req_fire;
-  logic [NUM_RD-1:0]                   burst_push;
   logic [NUM_RD-1:0]                   eligible;
   logic [NUM_RD-1:0]                   grant;
 
@@ -85,11 +100,10 @@ module dmn_axi_dma_rd
   logic [NUM_RD-1:0]                   beat_hit;
 
   // Arbiter and AR register
-  logic [CLIENT_W-1:0]                 rr_last_q;
   logic [CLIENT_W-1:0]                 grant_index;
-  logic [NUM_RD-1:0]                   grant_pick;
-  burst_t                              grant_burst;
+  ar_burst_t                           grant_burst;
   logic                                grant_any;
+  logic                                grant_enable;
   logic                                ar_free;
   logic [OUT_COUNT_W-1:0]              outstanding_q;
   logic                                ar_valid_q;
@@ -108,136 +122,83 @@ module dmn_axi_dma_rd
   // Burst cutting and client handshakes
   for (genvar client = 0; client < NUM_RD; client++) begin : g_client
 
-    logic [PAGE_BEATS_W-1:0] page_left;
-    logic [CUT_W-1:0]        cut;
-    burst_t                  burst_new;
+    logic   burst_ready;
+    logic   burst_push;
+    logic   queue_full;
+    burst_t burst_new;
 
-    assign rd_req_ready[client] = !req_active_q[client] && !drain_q[client];
-    assign req_fire[client] = rd_req_valid[client] && rd_req_ready[client];
+    dmn_dma_request u_request (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .req_valid   (rd_req_valid[client]),
+      .req_ready   (rd_req_ready[client]),
+      .req_addr    (rd_req_addr[client]),
+      .req_beats   (rd_req_beats[client]),
+      .req_hold    (drain_q[client]),
+      .burst_valid (req_active[client]),
+      .burst_ready (burst_ready),
+      .burst_addr  (burst_new.addr),
+      .burst_len   (burst_new.len),
+      .burst_last  (burst_new.last),
+      .job_flush   (job_flush)
+    );
 
-    // Beats to the next 4 KB boundary, 1 to 256
-    assign page_left = PAGE_BEATS_W'(1 << (PAGE_BEATS_W - 1))
-                       - PAGE_BEATS_W'(req_addr_q[client][11:$clog2(BEAT_BYTES)]);
+    assign burst_ready = !queue_full;
+    assign burst_push  = req_active[client] && burst_ready;
 
-    always_comb begin
-      cut = CUT_W'(BURST_MAX);
-      if (req_beats_q[client] < BEATS_W'(BURST_MAX)) begin
-        cut = CUT_W'(req_beats_q[client]);
-      end
-      if (page_left < PAGE_BEATS_W'(cut)) begin
-        cut = CUT_W'(page_left);
-      end
-    end
+    dmn_dma_burst_queue #(
+        .DEPTH (BURST_QUEUE_DEPTH),
+        .WIDTH ($bits(burst_t))
+    ) u_burst_queue (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push       (burst_push),
+      .push_data  (burst_new),
+      .full       (queue_full),
+      .pop        (grant[client]),
+      .head       (burst_head[client]),
+      .head_valid (burst_valid[client]),
+      .job_flush  (job_flush)
+    );
 
-    assign burst_new.addr = req_addr_q[client];
-    assign burst_new.len  = LEN_W'(cut - 1'b1);
-    assign burst_new.last = (req_beats_q[client] == BEATS_W'(cut));
-
-    // Two cut bursts wait per client, so that cutting never waits on a grant
-    assign burst_push[client] = req_active_q[client] && (burst_count_q[client] != 2'd2);
-    assign burst_valid[client] = (burst_count_q[client] != '0);
+    assign ar_request[client].addr = burst_head[client].addr;
+    assign ar_request[client].len  = burst_head[client].len;
 
     // Free FIFO entries not yet promised to a granted burst
     assign eligible[client] = burst_valid[client]
-                              && (room_q[client] > RX_COUNT_W'(burst_q[client].len));
-
-    // The request registers take no flush: a flush only clears the valid bits
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        req_addr_q[client]  <= '0;
-        req_beats_q[client] <= '0;
-      end else if (burst_push[client]) begin
-        req_addr_q[client]  <= req_addr_q[client] + (ADDR_W'(cut) << $clog2(BEAT_BYTES));
-        req_beats_q[client] <= req_beats_q[client] - BEATS_W'(cut);
-      end else if (req_fire[client]) begin
-        req_addr_q[client]  <= rd_req_addr[client];
-        req_beats_q[client] <= rd_req_beats[client];
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        req_active_q[client]  <= 1'b0;
-        burst_count_q[client] <= '0;
-        burst_q[client]       <= '0;
-        burst_next_q[client]  <= '0;
-      end else if (job_flush) begin
-        req_active_q[client]  <= 1'b0;
-        burst_count_q[client] <= '0;
-      end else begin
-        if (burst_push[client]) begin
-          req_active_q[client] <= (req_beats_q[client] != BEATS_W'(cut));
-        end else if (req_fire[client]) begin
-          req_active_q[client] <= (rd_req_beats[client] != '0);
-        end
-
-        // Head moves up on a grant; the second slot takes every new burst
-        if (grant[client] || burst_count_q[client] == '0) begin
-          burst_q[client] <= (burst_count_q[client] == 2'd2) ? burst_next_q[client] : burst_new;
-        end
-        if (burst_push[client]) begin
-          burst_next_q[client] <= burst_new;
-        end
-        if (burst_push[client] != grant[client]) begin
-          burst_count_q[client] <= burst_push[client] ? burst_count_q[client] + 1'b1
-                                                      : burst_count_q[client] - 1'b1;
-        end
-      end
-    end
+                              && (room_q[client] > RX_COUNT_W'(burst_head[client].len));
 
   end : g_client
 
   // Round-robin pick, starting after the last client served
   assign ar_free = !ar_valid_q || axi_arready;
+  assign grant_enable = ar_free && !dma_rd_issue_block
+                        && (outstanding_q < OUT_COUNT_W'(OUTSTANDING_MAX));
 
-  always_comb begin
-    logic found_after;
-    logic found_first;
-    logic [NUM_RD-1:0] pick_after;
-    logic [NUM_RD-1:0] pick_first;
-    found_after = 1'b0;
-    found_first = 1'b0;
-    pick_after = '0;
-    pick_first = '0;
-    for (int client = 0; client < NUM_RD; client++) begin
-      if (eligible[client] && !found_after && (CLIENT_W'(client) > rr_last_q)) begin
-        found_after = 1'b1;
-        pick_after[client] = 1'b1;
-      end
-      if (eligible[client] && !found_first) begin
-        found_first = 1'b1;
-        pick_first[client] = 1'b1;
-      end
-    end
-    grant_pick = found_after ? pick_after : pick_first;
-    grant_any = found_first && ar_free && !dma_rd_issue_block
-                && (outstanding_q < OUT_COUNT_W'(OUTSTANDING_MAX));
-    grant = grant_any ? grant_pick : '0;
-  end
-
-  // Selected burst, as an AND-OR of the clients
-  always_comb begin
-    grant_index = '0;
-    grant_burst = '0;
-    for (int client = 0; client < NUM_RD; client++) begin
-      if (grant_pick[client]) begin
-        grant_index = grant_index | CLIENT_W'(client);
-        grant_burst = grant_burst | burst_q[client];
-      end
-    end
-  end
+  dmn_rr_arbiter #(
+      .CLIENTS (NUM_RD),
+      .WIDTH   ($bits(ar_burst_t))
+  ) u_arbiter (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .request      (eligible),
+    .request_data (ar_request),
+    .grant_enable (grant_enable),
+    .grant        (grant),
+    .grant_valid  (grant_any),
+    .grant_index  (grant_index),
+    .grant_data   (grant_burst)
+  );
 
   // AR register
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rr_last_q  <= '0;
       ar_valid_q <= 1'b0;
       ar_id_q    <= '0;
       ar_addr_q  <= '0;
       ar_len_q   <= '0;
     end else begin
       if (grant_any) begin
-        rr_last_q  <= grant_index;
         ar_valid_q <= 1'b1;
         ar_id_q    <= AXI_ID_W'(grant_index);
         ar_addr_q  <= grant_burst.addr;
@@ -295,8 +256,6 @@ module dmn_axi_dma_rd
     logic                   rx_last_push;
     logic                   track_full_unused;
     logic                   track_empty_unused;
-    logic                   rx_full_unused;
-    logic [RX_COUNT_W-1:0]  rx_count_unused;
     logic                   last_full_unused;
     logic                   last_empty_unused;
     logic [RX_COUNT_W-1:0]  last_count_unused;
@@ -322,7 +281,7 @@ module dmn_axi_dma_rd
       .clk       (clk),
       .rst_n     (rst_n),
       .push      (grant[client]),
-      .push_data (burst_q[client].last),
+      .push_data (burst_head[client].last),
       .full      (track_full_unused),
       .pop       (track_pop[client]),
       .pop_data  (track_last[client]),
@@ -330,20 +289,36 @@ module dmn_axi_dma_rd
       .count     (track_count[client])
     );
 
-    dmn_fifo #(
-        .DEPTH (RX_DEPTH),
-        .WIDTH (DATA_W)
-    ) u_rx_data_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push      (rx_push[client]),
-      .push_data (r_data_s1_q),
-      .full      (rx_full_unused),
-      .pop       (rx_pop[client]),
-      .pop_data  (rd_data[client]),
-      .empty     (rx_empty[client]),
-      .count     (rx_count_unused)
-    );
+    for (genvar slice = 0; slice < RX_SLICES; slice++) begin : g_rx_slice
+
+      logic                  data_full_unused;
+      logic                  data_empty;
+      logic [RX_COUNT_W-1:0] data_count_unused;
+
+      dmn_fifo #(
+          .DEPTH (RX_DEPTH),
+          .WIDTH (RX_SLICE_W)
+      ) u_rx_data_fifo (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .push      (rx_push[client]),
+        .push_data (r_data_s1_q[slice*RX_SLICE_W+:RX_SLICE_W]),
+        .full      (data_full_unused),
+        .pop       (rx_pop[client]),
+        .pop_data  (rd_data[client][slice*RX_SLICE_W+:RX_SLICE_W]),
+        .empty     (data_empty),
+        .count     (data_count_unused)
+      );
+
+      // The slices move together, so the first one speaks for all
+      if (slice == 0) begin : g_first
+        assign rx_empty[client] = data_empty;
+      end else begin : g_other
+        logic empty_unused;
+        assign empty_unused = data_empty;
+      end
+
+    end : g_rx_slice
 
     // Kept apart from the data so that each FIFO stays within the flop limit
     dmn_fifo #(
@@ -370,7 +345,7 @@ module dmn_axi_dma_rd
         // Space is taken at the grant and given back as beats leave the
         // FIFO or are dropped on arrival
         room_q[client] <= room_q[client]
-                          - (grant[client] ? RX_COUNT_W'(burst_q[client].len) + 1'b1 : '0)
+                          - (grant[client] ? RX_COUNT_W'(burst_head[client].len) + 1'b1 : '0)
                           + RX_COUNT_W'(rx_pop[client])
                           + RX_COUNT_W'(beat_hit[client] && !rx_push[client]);
 
@@ -392,6 +367,6 @@ module dmn_axi_dma_rd
 
   end : g_receive
 
-  assign rd_dma_idle = !(|req_active_q) && !(|burst_valid) && !(|drain_q) && (outstanding_q == '0);
+  assign rd_dma_idle = !(|req_active) && !(|burst_valid) && !(|drain_q) && (outstanding_q == '0);
 
 endmodule

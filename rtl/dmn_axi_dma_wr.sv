@@ -8,7 +8,8 @@ module dmn_axi_dma_wr
 #(
   parameter int unsigned OUTSTANDING_MAX = 8,
   parameter int unsigned TX_DEPTH = 2 * BURST_MAX,
-  parameter int unsigned W_QUEUE_DEPTH = 4
+  parameter int unsigned W_QUEUE_DEPTH = 4,
+  parameter int unsigned BURST_QUEUE_DEPTH = 2
 ) (
   input  logic                           clk,
   input  logic                           rst_n,
@@ -46,8 +47,6 @@ module dmn_axi_dma_wr
 );
 
   localparam int unsigned LEN_W = $clog2(BURST_MAX);
-  localparam int unsigned CUT_W = LEN_W + 1;
-  localparam int unsigned PAGE_BEATS_W = 12 - $clog2(BEAT_BYTES) + 1;
   localparam int unsigned TX_COUNT_W = $clog2(TX_DEPTH + 1);
   localparam int unsigned OUT_COUNT_W = $clog2(OUTSTANDING_MAX + 1);
   localparam int unsigned CLIENT_W = (NUM_WR > 1) ? $clog2(NUM_WR) : 1;
@@ -63,19 +62,13 @@ module dmn_axi_dma_wr
   } w_entry_t;
 
   // Per-client state
-  logic [NUM_WR-1:0]                   req_active_q;
-  logic [NUM_WR-1:0][ADDR_W-1:0]       req_addr_q;
-  logic [NUM_WR-1:0][BEATS_W-1:0]      req_beats_q;
-  logic [NUM_WR-1:0][1:0]              burst_count_q;
-  burst_t [NUM_WR-1:0]                 burst_q;
-  burst_t [NUM_WR-1:0]                 burst_next_q;
+  logic [NUM_WR-1:0]                   req_active;
+  burst_t [NUM_WR-1:0]                 burst_head;
   logic [NUM_WR-1:0]                   burst_valid;
   logic [NUM_WR-1:0][TX_COUNT_W-1:0]   claimed_q;
   logic [NUM_WR-1:0][OUT_COUNT_W-1:0]  resp_pending_q;
   logic [NUM_WR-1:0]                   drain_q;
 
-  logic [NUM_WR-1:0]                   req_fire;
-  logic [NUM_WR-1:0]                   burst_push;
   logic [NUM_WR-1:0]                   eligible;
   logic [NUM_WR-1:0]                   grant;
 
@@ -90,11 +83,10 @@ module dmn_axi_dma_wr
   logic [NUM_WR-1:0]                   b_hit;
 
   // Arbiter and AW register
-  logic [CLIENT_W-1:0]                 rr_last_q;
   logic [CLIENT_W-1:0]                 grant_index;
-  logic [NUM_WR-1:0]                   grant_pick;
   burst_t                              grant_burst;
   logic                                grant_any;
+  logic                                grant_enable;
   logic                                aw_free;
   logic [OUT_COUNT_W-1:0]              outstanding_q;
   logic                                aw_valid_q;
@@ -129,87 +121,55 @@ module dmn_axi_dma_wr
     localparam int unsigned DEPTH = (client == WR_COMPLETION) ? BURST_MAX : TX_DEPTH;
     localparam int unsigned FIFO_COUNT_W = $clog2(DEPTH + 1);
 
-    logic [PAGE_BEATS_W-1:0] page_left;
-    logic [CUT_W-1:0]        cut;
+    logic                    burst_ready;
+    logic                    burst_push;
+    logic                    queue_full;
     burst_t                  burst_new;
+    logic                    burst_last_unused;
     logic [TX_COUNT_W-1:0]   unclaimed;
     logic [FIFO_COUNT_W-1:0] count;
     logic                    strb_full_unused;
     logic                    strb_empty_unused;
     logic [FIFO_COUNT_W-1:0] strb_count_unused;
 
-    assign wr_req_ready[client] = !req_active_q[client] && !drain_q[client];
-    assign req_fire[client] = wr_req_valid[client] && wr_req_ready[client];
+    dmn_dma_request u_request (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .req_valid   (wr_req_valid[client]),
+      .req_ready   (wr_req_ready[client]),
+      .req_addr    (wr_req_addr[client]),
+      .req_beats   (wr_req_beats[client]),
+      .req_hold    (drain_q[client]),
+      .burst_valid (req_active[client]),
+      .burst_ready (burst_ready),
+      .burst_addr  (burst_new.addr),
+      .burst_len   (burst_new.len),
+      .burst_last  (burst_last_unused),
+      .job_flush   (job_flush)
+    );
 
-    // Beats to the next 4 KB boundary, 1 to 256
-    assign page_left = PAGE_BEATS_W'(1 << (PAGE_BEATS_W - 1))
-                       - PAGE_BEATS_W'(req_addr_q[client][11:$clog2(BEAT_BYTES)]);
+    assign burst_ready = !queue_full;
+    assign burst_push  = req_active[client] && burst_ready;
 
-    always_comb begin
-      cut = CUT_W'(BURST_MAX);
-      if (req_beats_q[client] < BEATS_W'(BURST_MAX)) begin
-        cut = CUT_W'(req_beats_q[client]);
-      end
-      if (page_left < PAGE_BEATS_W'(cut)) begin
-        cut = CUT_W'(page_left);
-      end
-    end
-
-    assign burst_new.addr = req_addr_q[client];
-    assign burst_new.len  = LEN_W'(cut - 1'b1);
-
-    // Two cut bursts wait per client, so that cutting never waits on a grant
-    assign burst_push[client] = req_active_q[client] && (burst_count_q[client] != 2'd2);
-    assign burst_valid[client] = (burst_count_q[client] != '0);
+    dmn_dma_burst_queue #(
+        .DEPTH (BURST_QUEUE_DEPTH),
+        .WIDTH ($bits(burst_t))
+    ) u_burst_queue (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push       (burst_push),
+      .push_data  (burst_new),
+      .full       (queue_full),
+      .pop        (grant[client]),
+      .head       (burst_head[client]),
+      .head_valid (burst_valid[client]),
+      .job_flush  (job_flush)
+    );
 
     // A burst competes once every one of its beats is buffered
     assign unclaimed = tx_count[client] - claimed_q[client];
     assign eligible[client] = burst_valid[client]
-                              && (unclaimed > TX_COUNT_W'(burst_q[client].len));
-
-    // The request registers take no flush: a flush only clears the valid bits
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        req_addr_q[client]  <= '0;
-        req_beats_q[client] <= '0;
-      end else if (burst_push[client]) begin
-        req_addr_q[client]  <= req_addr_q[client] + (ADDR_W'(cut) << $clog2(BEAT_BYTES));
-        req_beats_q[client] <= req_beats_q[client] - BEATS_W'(cut);
-      end else if (req_fire[client]) begin
-        req_addr_q[client]  <= wr_req_addr[client];
-        req_beats_q[client] <= wr_req_beats[client];
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        req_active_q[client]  <= 1'b0;
-        burst_count_q[client] <= '0;
-        burst_q[client]       <= '0;
-        burst_next_q[client]  <= '0;
-      end else if (job_flush) begin
-        req_active_q[client]  <= 1'b0;
-        burst_count_q[client] <= '0;
-      end else begin
-        if (burst_push[client]) begin
-          req_active_q[client] <= (req_beats_q[client] != BEATS_W'(cut));
-        end else if (req_fire[client]) begin
-          req_active_q[client] <= (wr_req_beats[client] != '0);
-        end
-
-        // Head moves up on a grant; the second slot takes every new burst
-        if (grant[client] || burst_count_q[client] == '0) begin
-          burst_q[client] <= (burst_count_q[client] == 2'd2) ? burst_next_q[client] : burst_new;
-        end
-        if (burst_push[client]) begin
-          burst_next_q[client] <= burst_new;
-        end
-        if (burst_push[client] != grant[client]) begin
-          burst_count_q[client] <= burst_push[client] ? burst_count_q[client] + 1'b1
-                                                      : burst_count_q[client] - 1'b1;
-        end
-      end
-    end
+                              && (unclaimed > TX_COUNT_W'(burst_head[client].len));
 
     // Data FIFOs; unclaimed beats are popped unseen after a flush
     assign wr_data_ready[client] = !tx_full[client] && !drain_q[client];
@@ -258,7 +218,7 @@ module dmn_axi_dma_wr
         drain_q[client]        <= 1'b0;
       end else begin
         claimed_q[client] <= claimed_q[client]
-                             + (grant[client] ? TX_COUNT_W'(burst_q[client].len) + 1'b1 : '0)
+                             + (grant[client] ? TX_COUNT_W'(burst_head[client].len) + 1'b1 : '0)
                              - TX_COUNT_W'(w_take[client]);
 
         if (grant[client] != b_hit[client]) begin
@@ -274,61 +234,39 @@ module dmn_axi_dma_wr
       end
     end
 
-    assign wr_idle[client] = !req_active_q[client] && !burst_valid[client] && tx_empty[client]
+    assign wr_idle[client] = !req_active[client] && !burst_valid[client] && tx_empty[client]
                              && !drain_q[client] && (resp_pending_q[client] == '0);
 
   end : g_client
 
   // Round-robin pick, starting after the last client served
   assign aw_free = !aw_valid_q || axi_awready;
+  assign grant_enable = aw_free && !wq_full && !dma_wr_issue_block
+                        && (outstanding_q < OUT_COUNT_W'(OUTSTANDING_MAX));
 
-  always_comb begin
-    logic found_after;
-    logic found_first;
-    logic [NUM_WR-1:0] pick_after;
-    logic [NUM_WR-1:0] pick_first;
-    found_after = 1'b0;
-    found_first = 1'b0;
-    pick_after = '0;
-    pick_first = '0;
-    for (int client = 0; client < NUM_WR; client++) begin
-      if (eligible[client] && !found_after && (CLIENT_W'(client) > rr_last_q)) begin
-        found_after = 1'b1;
-        pick_after[client] = 1'b1;
-      end
-      if (eligible[client] && !found_first) begin
-        found_first = 1'b1;
-        pick_first[client] = 1'b1;
-      end
-    end
-    grant_pick = found_after ? pick_after : pick_first;
-    grant_any = found_first && aw_free && !wq_full && !dma_wr_issue_block
-                && (outstanding_q < OUT_COUNT_W'(OUTSTANDING_MAX));
-    grant = grant_any ? grant_pick : '0;
-  end
-
-  // Selected burst, as an AND-OR of the clients
-  always_comb begin
-    grant_index = '0;
-    grant_burst = '0;
-    for (int client = 0; client < NUM_WR; client++) begin
-      if (grant_pick[client]) begin
-        grant_index = grant_index | CLIENT_W'(client);
-        grant_burst = grant_burst | burst_q[client];
-      end
-    end
-  end
+  dmn_rr_arbiter #(
+      .CLIENTS (NUM_WR),
+      .WIDTH   ($bits(burst_t))
+  ) u_arbiter (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .request      (eligible),
+    .request_data (burst_head),
+    .grant_enable (grant_enable),
+    .grant        (grant),
+    .grant_valid  (grant_any),
+    .grant_index  (grant_index),
+    .grant_data   (grant_burst)
+  );
 
   // AW register
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rr_last_q  <= '0;
       aw_valid_q <= 1'b0;
       aw_id_q    <= '0;
       aw_burst_q <= '0;
     end else begin
       if (grant_any) begin
-        rr_last_q  <= grant_index;
         aw_valid_q <= 1'b1;
         aw_id_q    <= AXI_ID_W'(grant_index);
         aw_burst_q <= grant_burst;

@@ -25,6 +25,9 @@ rtl/dmn_scalar.sv
 rtl/dmn_engine.sv
 rtl/dmn_regs.sv
 rtl/dmn_job_ctrl.sv
+rtl/dmn_dma_request.sv
+rtl/dmn_dma_burst_queue.sv
+rtl/dmn_rr_arbiter.sv
 rtl/dmn_axi_dma_rd.sv
 rtl/dmn_axi_dma_wr.sv
 rtl/dmn_axi_dma.sv

@@ -1,5 +1,8 @@
 // Unit testbench of the AXI4 master against the AXI4 memory model
-module tb_axi_dma;
+module tb_axi_dma #(
+  parameter int unsigned DEEP_QUEUE_DEPTH = 3,
+  parameter int unsigned DEEP_RX_BURSTS = 4
+);
   import dmn_pkg::*;
 
   localparam int unsigned HALF_PERIOD = 1;
@@ -10,6 +13,9 @@ module tb_axi_dma;
   localparam logic [ADDR_W-1:0] CLIENT_STRIDE = 32'h0010_0000;
   localparam int unsigned WALK_MAX_BEATS = 40;
   localparam int unsigned FLUSH_OFFSET_MAX = 60;
+  localparam int unsigned LONG_LATENCY = 100;
+  localparam int unsigned STREAM_REQUESTS = 16;
+  localparam int unsigned STREAM_REQUEST_BEATS = 64;
 
   typedef logic [ADDR_W-1:0] addr_t;
   typedef logic [DATA_W-1:0] data_t;
@@ -97,64 +103,234 @@ module tb_axi_dma;
   logic                axi_rvalid;
   logic                axi_rready;
 
+  // Two builds of the master share the clients and the memory: the shipped
+  // one, and with +deep one whose clients keep more bursts in flight. The
+  // build not chosen is held in reset and its outputs are not used.
+  localparam int unsigned DUTS = 2;
+
+  bit          deep = 1'b0;
+  int unsigned dut_select = 0;
+  logic        dut_rst_n[DUTS];
+
+  logic [NUM_RD-1:0]             dut_rd_req_ready[DUTS];
+  logic [NUM_RD-1:0]             dut_rd_data_valid[DUTS];
+  logic [NUM_RD-1:0][DATA_W-1:0] dut_rd_data[DUTS];
+  logic [NUM_RD-1:0]             dut_rd_data_last[DUTS];
+  logic [NUM_WR-1:0]             dut_wr_req_ready[DUTS];
+  logic [NUM_WR-1:0]             dut_wr_data_ready[DUTS];
+  logic [NUM_WR-1:0]             dut_wr_idle[DUTS];
+  logic                          dut_dma_error[DUTS];
+  logic                          dut_dma_idle[DUTS];
+  logic [AXI_ID_W-1:0]           dut_axi_awid[DUTS];
+  logic [ADDR_W-1:0]             dut_axi_awaddr[DUTS];
+  logic [7:0]                    dut_axi_awlen[DUTS];
+  logic [2:0]                    dut_axi_awsize[DUTS];
+  logic [1:0]                    dut_axi_awburst[DUTS];
+  logic [3:0]                    dut_axi_awcache[DUTS];
+  logic [2:0]                    dut_axi_awprot[DUTS];
+  logic                          dut_axi_awvalid[DUTS];
+  logic [DATA_W-1:0]             dut_axi_wdata[DUTS];
+  logic [STRB_W-1:0]             dut_axi_wstrb[DUTS];
+  logic                          dut_axi_wlast[DUTS];
+  logic                          dut_axi_wvalid[DUTS];
+  logic                          dut_axi_bready[DUTS];
+  logic [AXI_ID_W-1:0]           dut_axi_arid[DUTS];
+  logic [ADDR_W-1:0]             dut_axi_araddr[DUTS];
+  logic [7:0]                    dut_axi_arlen[DUTS];
+  logic [2:0]                    dut_axi_arsize[DUTS];
+  logic [1:0]                    dut_axi_arburst[DUTS];
+  logic [3:0]                    dut_axi_arcache[DUTS];
+  logic [2:0]                    dut_axi_arprot[DUTS];
+  logic                          dut_axi_arvalid[DUTS];
+  logic                          dut_axi_rready[DUTS];
+
+  assign dut_rst_n[0] = rst_n && !deep;
+  assign dut_rst_n[1] = rst_n && deep;
+
+  assign rd_req_ready  = dut_rd_req_ready[dut_select];
+  assign rd_data_valid = dut_rd_data_valid[dut_select];
+  assign rd_data       = dut_rd_data[dut_select];
+  assign rd_data_last  = dut_rd_data_last[dut_select];
+  assign wr_req_ready  = dut_wr_req_ready[dut_select];
+  assign wr_data_ready = dut_wr_data_ready[dut_select];
+  assign wr_idle       = dut_wr_idle[dut_select];
+  assign dma_error     = dut_dma_error[dut_select];
+  assign dma_idle      = dut_dma_idle[dut_select];
+  assign axi_awid      = dut_axi_awid[dut_select];
+  assign axi_awaddr    = dut_axi_awaddr[dut_select];
+  assign axi_awlen     = dut_axi_awlen[dut_select];
+  assign axi_awsize    = dut_axi_awsize[dut_select];
+  assign axi_awburst   = dut_axi_awburst[dut_select];
+  assign axi_awcache   = dut_axi_awcache[dut_select];
+  assign axi_awprot    = dut_axi_awprot[dut_select];
+  assign axi_awvalid   = dut_axi_awvalid[dut_select];
+  assign axi_wdata     = dut_axi_wdata[dut_select];
+  assign axi_wstrb     = dut_axi_wstrb[dut_select];
+  assign axi_wlast     = dut_axi_wlast[dut_select];
+  assign axi_wvalid    = dut_axi_wvalid[dut_select];
+  assign axi_bready    = dut_axi_bready[dut_select];
+  assign axi_arid      = dut_axi_arid[dut_select];
+  assign axi_araddr    = dut_axi_araddr[dut_select];
+  assign axi_arlen     = dut_axi_arlen[dut_select];
+  assign axi_arsize    = dut_axi_arsize[dut_select];
+  assign axi_arburst   = dut_axi_arburst[dut_select];
+  assign axi_arcache   = dut_axi_arcache[dut_select];
+  assign axi_arprot    = dut_axi_arprot[dut_select];
+  assign axi_arvalid   = dut_axi_arvalid[dut_select];
+  assign axi_rready    = dut_axi_rready[dut_select];
+
   dmn_axi_dma dut (
     .clk             (clk),
-    .rst_n           (rst_n),
+    .rst_n           (dut_rst_n[0]),
     .rd_req_valid    (rd_req_valid),
-    .rd_req_ready    (rd_req_ready),
+    .rd_req_ready    (dut_rd_req_ready[0]),
     .rd_req_addr     (rd_req_addr),
     .rd_req_beats    (rd_req_beats),
-    .rd_data_valid   (rd_data_valid),
+    .rd_data_valid   (dut_rd_data_valid[0]),
     .rd_data_ready   (rd_data_ready),
-    .rd_data         (rd_data),
-    .rd_data_last    (rd_data_last),
+    .rd_data         (dut_rd_data[0]),
+    .rd_data_last    (dut_rd_data_last[0]),
     .wr_req_valid    (wr_req_valid),
-    .wr_req_ready    (wr_req_ready),
+    .wr_req_ready    (dut_wr_req_ready[0]),
     .wr_req_addr     (wr_req_addr),
     .wr_req_beats    (wr_req_beats),
     .wr_data_valid   (wr_data_valid),
-    .wr_data_ready   (wr_data_ready),
+    .wr_data_ready   (dut_wr_data_ready[0]),
     .wr_data         (wr_data),
     .wr_strb         (wr_strb),
-    .wr_idle         (wr_idle),
+    .wr_idle         (dut_wr_idle[0]),
     .job_flush       (job_flush),
     .dma_error_clear (dma_error_clear),
-    .dma_error       (dma_error),
-    .dma_idle        (dma_idle),
-    .axi_awid        (axi_awid),
-    .axi_awaddr      (axi_awaddr),
-    .axi_awlen       (axi_awlen),
-    .axi_awsize      (axi_awsize),
-    .axi_awburst     (axi_awburst),
-    .axi_awcache     (axi_awcache),
-    .axi_awprot      (axi_awprot),
-    .axi_awvalid     (axi_awvalid),
+    .dma_error       (dut_dma_error[0]),
+    .dma_idle        (dut_dma_idle[0]),
+    .axi_awid        (dut_axi_awid[0]),
+    .axi_awaddr      (dut_axi_awaddr[0]),
+    .axi_awlen       (dut_axi_awlen[0]),
+    .axi_awsize      (dut_axi_awsize[0]),
+    .axi_awburst     (dut_axi_awburst[0]),
+    .axi_awcache     (dut_axi_awcache[0]),
+    .axi_awprot      (dut_axi_awprot[0]),
+    .axi_awvalid     (dut_axi_awvalid[0]),
     .axi_awready     (axi_awready),
-    .axi_wdata       (axi_wdata),
-    .axi_wstrb       (axi_wstrb),
-    .axi_wlast       (axi_wlast),
-    .axi_wvalid      (axi_wvalid),
+    .axi_wdata       (dut_axi_wdata[0]),
+    .axi_wstrb       (dut_axi_wstrb[0]),
+    .axi_wlast       (dut_axi_wlast[0]),
+    .axi_wvalid      (dut_axi_wvalid[0]),
     .axi_wready      (axi_wready),
     .axi_bid         (axi_bid),
     .axi_bresp       (axi_bresp),
     .axi_bvalid      (axi_bvalid),
-    .axi_bready      (axi_bready),
-    .axi_arid        (axi_arid),
-    .axi_araddr      (axi_araddr),
-    .axi_arlen       (axi_arlen),
-    .axi_arsize      (axi_arsize),
-    .axi_arburst     (axi_arburst),
-    .axi_arcache     (axi_arcache),
-    .axi_arprot      (axi_arprot),
-    .axi_arvalid     (axi_arvalid),
+    .axi_bready      (dut_axi_bready[0]),
+    .axi_arid        (dut_axi_arid[0]),
+    .axi_araddr      (dut_axi_araddr[0]),
+    .axi_arlen       (dut_axi_arlen[0]),
+    .axi_arsize      (dut_axi_arsize[0]),
+    .axi_arburst     (dut_axi_arburst[0]),
+    .axi_arcache     (dut_axi_arcache[0]),
+    .axi_arprot      (dut_axi_arprot[0]),
+    .axi_arvalid     (dut_axi_arvalid[0]),
     .axi_arready     (axi_arready),
     .axi_rid         (axi_rid),
     .axi_rdata       (axi_rdata),
     .axi_rresp       (axi_rresp),
     .axi_rlast       (axi_rlast),
     .axi_rvalid      (axi_rvalid),
-    .axi_rready      (axi_rready)
+    .axi_rready      (dut_axi_rready[0])
   );
+
+
+  dmn_axi_dma #(
+    .BURST_QUEUE_DEPTH (DEEP_QUEUE_DEPTH),
+    .RX_BURSTS         (DEEP_RX_BURSTS)
+  ) dut_deep (
+    .clk             (clk),
+    .rst_n           (dut_rst_n[1]),
+    .rd_req_valid    (rd_req_valid),
+    .rd_req_ready    (dut_rd_req_ready[1]),
+    .rd_req_addr     (rd_req_addr),
+    .rd_req_beats    (rd_req_beats),
+    .rd_data_valid   (dut_rd_data_valid[1]),
+    .rd_data_ready   (rd_data_ready),
+    .rd_data         (dut_rd_data[1]),
+    .rd_data_last    (dut_rd_data_last[1]),
+    .wr_req_valid    (wr_req_valid),
+    .wr_req_ready    (dut_wr_req_ready[1]),
+    .wr_req_addr     (wr_req_addr),
+    .wr_req_beats    (wr_req_beats),
+    .wr_data_valid   (wr_data_valid),
+    .wr_data_ready   (dut_wr_data_ready[1]),
+    .wr_data         (wr_data),
+    .wr_strb         (wr_strb),
+    .wr_idle         (dut_wr_idle[1]),
+    .job_flush       (job_flush),
+    .dma_error_clear (dma_error_clear),
+    .dma_error       (dut_dma_error[1]),
+    .dma_idle        (dut_dma_idle[1]),
+    .axi_awid        (dut_axi_awid[1]),
+    .axi_awaddr      (dut_axi_awaddr[1]),
+    .axi_awlen       (dut_axi_awlen[1]),
+    .axi_awsize      (dut_axi_awsize[1]),
+    .axi_awburst     (dut_axi_awburst[1]),
+    .axi_awcache     (dut_axi_awcache[1]),
+    .axi_awprot      (dut_axi_awprot[1]),
+    .axi_awvalid     (dut_axi_awvalid[1]),
+    .axi_awready     (axi_awready),
+    .axi_wdata       (dut_axi_wdata[1]),
+    .axi_wstrb       (dut_axi_wstrb[1]),
+    .axi_wlast       (dut_axi_wlast[1]),
+    .axi_wvalid      (dut_axi_wvalid[1]),
+    .axi_wready      (axi_wready),
+    .axi_bid         (axi_bid),
+    .axi_bresp       (axi_bresp),
+    .axi_bvalid      (axi_bvalid),
+    .axi_bready      (dut_axi_bready[1]),
+    .axi_arid        (dut_axi_arid[1]),
+    .axi_araddr      (dut_axi_araddr[1]),
+    .axi_arlen       (dut_axi_arlen[1]),
+    .axi_arsize      (dut_axi_arsize[1]),
+    .axi_arburst     (dut_axi_arburst[1]),
+    .axi_arcache     (dut_axi_arcache[1]),
+    .axi_arprot      (dut_axi_arprot[1]),
+    .axi_arvalid     (dut_axi_arvalid[1]),
+    .axi_arready     (axi_arready),
+    .axi_rid         (axi_rid),
+    .axi_rdata       (axi_rdata),
+    .axi_rresp       (axi_rresp),
+    .axi_rlast       (axi_rlast),
+    .axi_rvalid      (axi_rvalid),
+    .axi_rready      (dut_axi_rready[1])
+  );
+
+
+  // Arbiters, receive room and burst queue of the chosen build
+  logic [NUM_RD-1:0] rd_eligible;
+  logic [NUM_RD-1:0] rd_grant;
+  logic              rd_grant_any;
+  logic [NUM_RD-1:0] rd_track_pop;
+  logic [NUM_WR-1:0] wr_eligible;
+  logic [NUM_WR-1:0] wr_grant;
+  logic              wr_grant_any;
+  int unsigned       rx_room[NUM_RD];
+  int unsigned       rx_depth;
+  int unsigned       queue_depth;
+  int unsigned       sig_queue_count;
+
+  assign rd_eligible     = deep ? dut_deep.u_rd.eligible : dut.u_rd.eligible;
+  assign rd_grant        = deep ? dut_deep.u_rd.grant : dut.u_rd.grant;
+  assign rd_grant_any    = deep ? dut_deep.u_rd.grant_any : dut.u_rd.grant_any;
+  assign rd_track_pop    = deep ? dut_deep.u_rd.track_pop : dut.u_rd.track_pop;
+  assign wr_eligible     = deep ? dut_deep.u_wr.eligible : dut.u_wr.eligible;
+  assign wr_grant        = deep ? dut_deep.u_wr.grant : dut.u_wr.grant;
+  assign wr_grant_any    = deep ? dut_deep.u_wr.grant_any : dut.u_wr.grant_any;
+  assign rx_depth        = deep ? dut_deep.u_rd.RX_DEPTH : dut.u_rd.RX_DEPTH;
+  assign queue_depth     = deep ? dut_deep.BURST_QUEUE_DEPTH : dut.BURST_QUEUE_DEPTH;
+  assign sig_queue_count = deep ? int'(dut_deep.u_rd.g_client[RD_SIG].u_burst_queue.count_q)
+                                : int'(dut.u_rd.g_client[RD_SIG].u_burst_queue.count_q);
+
+  for (genvar client = 0; client < NUM_RD; client++) begin : g_room
+    assign rx_room[client] = deep ? int'(dut_deep.u_rd.room_q[client])
+                                  : int'(dut.u_rd.room_q[client]);
+  end
 
   dmn_axi_mem #(
     .ADDR_W   (ADDR_W),
@@ -267,6 +443,14 @@ module tb_axi_dma;
   bit          error_flag_seen;
   int unsigned flush_pop_hits;
 
+  // Receive room: beats on the bus or in the FIFO never exceed the FIFO
+  bit          room_check;
+  int unsigned rd_issued_beats[NUM_RD];
+  int unsigned rd_claim_max[NUM_RD];
+  int unsigned queue_fill_max;
+  longint      stream_first_cycle;
+  longint      stream_last_cycle;
+
   // Bus observations
   longint      cycle;
   int          rd_open;
@@ -326,16 +510,17 @@ module tb_axi_dma;
     end
   endfunction
 
-  // Failures counted by the checkers
+  // Failures counted by the checkers. The slices of a receive FIFO share
+  // their controls, so the first slice's checker stands for the rest.
   function automatic int unsigned checker_failures();
     int unsigned total;
     total = u_axi_checker.failures;
     total += dut.u_rd.g_receive[0].u_track_fifo.u_fifo_checker.failures;
     total += dut.u_rd.g_receive[1].u_track_fifo.u_fifo_checker.failures;
     total += dut.u_rd.g_receive[2].u_track_fifo.u_fifo_checker.failures;
-    total += dut.u_rd.g_receive[0].u_rx_data_fifo.u_fifo_checker.failures;
-    total += dut.u_rd.g_receive[1].u_rx_data_fifo.u_fifo_checker.failures;
-    total += dut.u_rd.g_receive[2].u_rx_data_fifo.u_fifo_checker.failures;
+    total += dut.u_rd.g_receive[0].g_rx_slice[0].u_rx_data_fifo.u_fifo_checker.failures;
+    total += dut.u_rd.g_receive[1].g_rx_slice[0].u_rx_data_fifo.u_fifo_checker.failures;
+    total += dut.u_rd.g_receive[2].g_rx_slice[0].u_rx_data_fifo.u_fifo_checker.failures;
     total += dut.u_rd.g_receive[0].u_rx_last_fifo.u_fifo_checker.failures;
     total += dut.u_rd.g_receive[1].u_rx_last_fifo.u_fifo_checker.failures;
     total += dut.u_rd.g_receive[2].u_rx_last_fifo.u_fifo_checker.failures;
@@ -344,6 +529,20 @@ module tb_axi_dma;
     total += dut.u_wr.g_client[0].u_tx_strb_fifo.u_fifo_checker.failures;
     total += dut.u_wr.g_client[1].u_tx_strb_fifo.u_fifo_checker.failures;
     total += dut.u_wr.u_w_queue.u_fifo_checker.failures;
+    total += dut_deep.u_rd.g_receive[0].u_track_fifo.u_fifo_checker.failures;
+    total += dut_deep.u_rd.g_receive[1].u_track_fifo.u_fifo_checker.failures;
+    total += dut_deep.u_rd.g_receive[2].u_track_fifo.u_fifo_checker.failures;
+    total += dut_deep.u_rd.g_receive[0].g_rx_slice[0].u_rx_data_fifo.u_fifo_checker.failures;
+    total += dut_deep.u_rd.g_receive[1].g_rx_slice[0].u_rx_data_fifo.u_fifo_checker.failures;
+    total += dut_deep.u_rd.g_receive[2].g_rx_slice[0].u_rx_data_fifo.u_fifo_checker.failures;
+    total += dut_deep.u_rd.g_receive[0].u_rx_last_fifo.u_fifo_checker.failures;
+    total += dut_deep.u_rd.g_receive[1].u_rx_last_fifo.u_fifo_checker.failures;
+    total += dut_deep.u_rd.g_receive[2].u_rx_last_fifo.u_fifo_checker.failures;
+    total += dut_deep.u_wr.g_client[0].u_tx_data_fifo.u_fifo_checker.failures;
+    total += dut_deep.u_wr.g_client[1].u_tx_data_fifo.u_fifo_checker.failures;
+    total += dut_deep.u_wr.g_client[0].u_tx_strb_fifo.u_fifo_checker.failures;
+    total += dut_deep.u_wr.g_client[1].u_tx_strb_fifo.u_fifo_checker.failures;
+    total += dut_deep.u_wr.u_w_queue.u_fifo_checker.failures;
     return total;
   endfunction
 
@@ -580,6 +779,12 @@ module tb_axi_dma;
       end
 
       // Outstanding reads and the bursts of every request
+      if (axi_arvalid && axi_arready && int'(axi_arid) < NUM_RD) begin
+        rd_issued_beats[axi_arid] += int'(axi_arlen) + 1;
+        if (stream_first_cycle < 0) begin
+          stream_first_cycle = cycle;
+        end
+      end
       if (axi_arvalid && axi_arready) begin
         rd_open++;
         if (rd_open > rd_open_max) begin
@@ -604,6 +809,7 @@ module tb_axi_dma;
       end
       if (axi_rvalid && axi_rready && int'(axi_rid) < NUM_RD) begin
         rd_arrived_beats[axi_rid]++;
+        stream_last_cycle = cycle;
       end
 
       // Outstanding writes, from the address to the response
@@ -653,6 +859,30 @@ module tb_axi_dma;
     end
   end
 
+  // A read is issued only when its data has room. Errors, flushes and resets
+  // drop beats unseen, so the check stops at the first of them in a test.
+  always @(negedge clk) begin
+    if (!rst_n || dma_error || job_flush) begin
+      room_check = 1'b0;
+    end
+    if (room_check) begin
+      for (int client = 0; client < NUM_RD; client++) begin
+        int unsigned claimed;
+        claimed = rd_issued_beats[client] - rd_delivered[client];
+        if (claimed > rd_claim_max[client]) begin
+          rd_claim_max[client] = claimed;
+        end
+        if (claimed > rx_depth) begin
+          tb_fail($sformatf("read client %0d: %0d beats issued and not taken, FIFO of %0d",
+                            client, claimed, rx_depth));
+        end
+      end
+    end
+    if (rst_n && sig_queue_count > queue_fill_max) begin
+      queue_fill_max = sig_queue_count;
+    end
+  end
+
   // Idle flags never rise while an accepted transfer is unfinished
   always @(negedge clk) begin
     if (rst_n && idle_check) begin
@@ -682,9 +912,9 @@ module tb_axi_dma;
   always @(posedge clk) begin
     if (rst_n) begin
       for (int client = 0; client < NUM_RD; client++) begin
-        if (!dut.u_rd.eligible[client] || dut.u_rd.grant[client]) begin
+        if (!rd_eligible[client] || rd_grant[client]) begin
           rd_wait_grants[client] = 0;
-        end else if (dut.u_rd.grant_any) begin
+        end else if (rd_grant_any) begin
           rd_wait_grants[client]++;
           if (rd_wait_grants[client] >= NUM_RD) begin
             tb_fail($sformatf("read client %0d passed over %0d times", client,
@@ -693,9 +923,9 @@ module tb_axi_dma;
         end
       end
       for (int client = 0; client < NUM_WR; client++) begin
-        if (!dut.u_wr.eligible[client] || dut.u_wr.grant[client]) begin
+        if (!wr_eligible[client] || wr_grant[client]) begin
           wr_wait_grants[client] = 0;
-        end else if (dut.u_wr.grant_any) begin
+        end else if (wr_grant_any) begin
           wr_wait_grants[client]++;
           if (wr_wait_grants[client] >= NUM_WR) begin
             tb_fail($sformatf("write client %0d passed over %0d times", client,
@@ -708,7 +938,7 @@ module tb_axi_dma;
 
   // Flushes that meet the last beat of a tracked read burst
   always @(posedge clk) begin
-    if (rst_n && job_flush && (|dut.u_rd.track_pop)) begin
+    if (rst_n && job_flush && (|rd_track_pop)) begin
       flush_pop_hits++;
     end
   end
@@ -771,7 +1001,13 @@ module tb_axi_dma;
     for (int client = 0; client < NUM_RD; client++) begin
       ok_before_error[client] = 0;
       rd_delivered[client] = 0;
+      rd_issued_beats[client] = 0;
+      rd_claim_max[client] = 0;
     end
+    room_check = 1'b1;
+    queue_fill_max = 0;
+    stream_first_cycle = -1;
+    stream_last_cycle = -1;
     clear_hold = 1'b0;
     late_check = 1'b1;
     error_flag_seen = 1'b0;
@@ -820,9 +1056,9 @@ module tb_axi_dma;
 
     // Every promised FIFO entry has been given back
     for (int client = 0; client < NUM_RD; client++) begin
-      if (dut.u_rd.room_q[client] != 32) begin
-        tb_fail($sformatf("read client %0d: %0d FIFO entries free when quiet, expected 32",
-                          client, dut.u_rd.room_q[client]));
+      if (rx_room[client] != rx_depth) begin
+        tb_fail($sformatf("read client %0d: %0d FIFO entries free when quiet, expected %0d",
+                          client, rx_room[client], rx_depth));
       end
     end
   endtask
@@ -969,6 +1205,50 @@ module tb_axi_dma;
       tb_fail("more read bursts outstanding than allowed");
     end
     check_splits_done();
+    end_test();
+  endtask
+
+  // One client streams at a long memory latency, so its receive FIFO is what
+  // holds bursts back. It must keep as many 16-beat bursts in flight as the
+  // FIFO holds, and fill its burst queue while it waits for room.
+  task automatic test_read_one_client_latency();
+    int unsigned latency;
+    int unsigned fifo_bursts;
+    int unsigned beats;
+    longint      span;
+    real         rate;
+    real         rate_max;
+    begin_test("read_one_client_latency");
+    latency = LONG_LATENCY;
+    void'($value$plusargs("read_latency=%d", latency));
+    u_mem.set_latency(latency, latency, 1, 1);
+    for (int index = 0; index < int'(STREAM_REQUESTS); index++) begin
+      queue_read(RD_SIG, RD_REGION + CLIENT_STRIDE + addr_t'(index * STREAM_REQUEST_BEATS * BEAT_BYTES),
+                 STREAM_REQUEST_BEATS);
+    end
+    wait_quiet(int'(STREAM_REQUESTS * STREAM_REQUEST_BEATS * (latency + BURST_MAX)));
+    check_splits_done();
+
+    // Each burst holds its room for at least the latency, which bounds the rate
+    fifo_bursts = rx_depth / BURST_MAX;
+    beats = STREAM_REQUESTS * STREAM_REQUEST_BEATS;
+    span = stream_last_cycle - stream_first_cycle + 1;
+    rate = real'(beats) / real'(span);
+    rate_max = real'(rx_depth) / real'(latency);
+    $display("read_one_client_latency: latency %0d cycles, burst queue %0d, FIFO %0d beats: %0d bursts in flight at most, %0d beats issued and not taken at most, queue filled to %0d, %0d beats in %0d cycles, %0.3f beats per cycle",
+             latency, queue_depth, rx_depth, rd_open_max, rd_claim_max[RD_SIG], queue_fill_max,
+             beats, span, rate);
+    if (rd_open_max != int'(fifo_bursts)) begin
+      tb_fail($sformatf("%0d bursts in flight at most, expected the %0d the FIFO holds",
+                        rd_open_max, fifo_bursts));
+    end
+    if (queue_fill_max != queue_depth) begin
+      tb_fail($sformatf("burst queue filled to %0d of %0d", queue_fill_max, queue_depth));
+    end
+    if (rate > rate_max) begin
+      tb_fail($sformatf("%0.3f beats per cycle, above the %0.3f that the FIFO allows", rate,
+                        rate_max));
+    end
     end_test();
   endtask
 
@@ -1313,6 +1593,46 @@ module tb_axi_dma;
     end_test();
   endtask
 
+  // Reads requested in the cycle after a flush must wait until the drain has
+  // emptied the receive FIFOs, or the drain would take their data unseen
+  task automatic test_flush_then_read();
+    int unsigned fresh_beats[NUM_RD];
+    begin_test("flush_then_read");
+    split_check = 1'b0;
+    u_mem.set_latency(1, 1, 1, 1);
+    rd_ready_pct = 0;
+    for (int client = 0; client < NUM_RD; client++) begin
+      queue_read(client, RD_REGION + addr_t'(client) * CLIENT_STRIDE, 64);
+    end
+    clock(200);
+    for (int client = 0; client < NUM_RD; client++) begin
+      if (rx_room[client] != 0) begin
+        tb_fail($sformatf("read client %0d: FIFO not full before the flush", client));
+      end
+    end
+
+    @(negedge clk);
+    idle_check = 1'b0;
+    flush_request = 1'b1;
+    @(negedge clk);
+    flush_request = 1'b0;
+    rd_ready_pct = 100;
+    restart_idle_check();
+    for (int client = 0; client < NUM_RD; client++) begin
+      rd_delivered[client] = 0;
+      fresh_beats[client] = 48;
+      queue_read(client, RD_REGION + addr_t'(client) * CLIENT_STRIDE + 32'h4_0000, 48);
+    end
+    wait_quiet(5000);
+    for (int client = 0; client < NUM_RD; client++) begin
+      if (rd_delivered[client] != fresh_beats[client]) begin
+        tb_fail($sformatf("read client %0d got %0d beats after the flush, expected %0d", client,
+                          rd_delivered[client], fresh_beats[client]));
+      end
+    end
+    end_test();
+  endtask
+
   task automatic test_reset_mid_traffic(int delay);
     begin_test($sformatf("reset_mid_traffic_%0d", delay));
     split_check = 1'b0;
@@ -1344,10 +1664,16 @@ module tb_axi_dma;
     clear_request = 1'b0;
     error_cycle = -1;
     test_name = "reset";
+    deep = $test$plusargs("deep") != 0;
+    dut_select = deep ? 1 : 0;
+    $display("tb_axi_dma: %s build, burst queue of %0d, receive FIFO of %0d beats",
+             deep ? "deep" : "shipped", deep ? DEEP_QUEUE_DEPTH : dut.BURST_QUEUE_DEPTH,
+             deep ? DEEP_RX_BURSTS * BURST_MAX : dut.u_rd.RX_DEPTH);
 
     test_read_basic();
     test_write_basic();
     test_read_outstanding();
+    test_read_one_client_latency();
     test_write_outstanding();
     test_read_interleave();
     test_read_slow_consumer();
@@ -1369,6 +1695,7 @@ module tb_axi_dma;
     test_flush("flush_mixed_early", 1'b1, 1'b1, 20);
     test_flush("flush_mixed_late", 1'b1, 1'b1, 600);
     test_flush_on_pop();
+    test_flush_then_read();
     test_reset_mid_traffic(37);
     test_reset_mid_traffic(400);
 

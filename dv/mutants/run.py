@@ -1,18 +1,18 @@
 #!/usr/bin/env python3
-"""Run every mutant of the mutant table against its test, each in a copy of the tree.
+"""Run every row of the mutant table on its own copy of the tree, against its test.
 
-A mutant is killed when its test fails and the testbench, a checker or a
-bus model has reported. A copy that does not elaborate, or a line that is no
-longer in its file, is left out of the score. A wall-clock time-out, or a
-simulator stop before the testbench reported anything, is no kill. The
-simulator commands come from the environment as for dv/run_tests.py.
+A mutant is killed when its test fails after the testbench, a checker or a
+bus model has reported, as a cycle watchdog does. A wall-clock time-out, or a
+simulator stop before the testbench reported, is no kill. A row whose line is
+gone or whose copy does not build is not scored. The unit runs and the
+simulator commands come from the environment, which make mutants sets.
 """
 
 import argparse
+import collections
 import concurrent.futures
 import os
 import re
-import shlex
 import shutil
 import signal
 import subprocess
@@ -20,90 +20,28 @@ import sys
 import time
 from pathlib import Path
 
-ROOT = Path(__file__).resolve().parent.parent.parent
-TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
-PROVED = "equivalent, proved by eqy"
+ROOT = Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv"))
+from run_tests import fill, parse_list  # noqa: E402
+
 COLUMNS = ["id", "file", "old", "new", "unit", "class", "test", "operator", "waiver"]
-TOP = "dmn_top_covariance"
-TOP_LIST = "rtl/dmn_top_covariance.f"
+PROVED = "equivalent, proved by eqy"
 WAIVERS_MAX = 2
 
-# Wall-clock limit of one mutant run: a multiple of the unmutated run, at least
-# the floor, so that a slow but live simulation is not cut short
-TIMEOUT_FACTOR = 10
-TIMEOUT_FLOOR = 300
-
-# Lines that only the testbench, its checkers and bus models print. A failed
-# run without any of them is no kill: the simulator stopped before them.
+# Only the testbench, its checkers and bus models print these
 TESTBENCH_OUTPUT = re.compile(
     r"^(TEST (PASSED|FAILED)|\d+ passed, \d+ failed|PASS |FAIL |ERROR \[|MEASURE )"
     r"|\b(tb|dmn)_\w+: |\bwatchdog\b", re.MULTILINE)
-UNIT_COUNT = re.compile(r"^([A-Za-z_]+: )?[1-9][0-9]* passed, 0 failed$")
+UNIT_PASSED = re.compile(r"([A-Za-z_]+: )?[1-9][0-9]* passed, 0 failed")
 
 
-def read_table(path):
-    rows = []
-    for line in Path(path).read_text().splitlines():
-        if not line or line.startswith("#"):
-            continue
-        fields = line.split("\t")
-        if fields[0] == "id":
-            continue
-        if len(fields) < len(COLUMNS) - 1:
-            raise ValueError(f"{path}: short row {fields[0]}")
-        rows.append(dict(zip(COLUMNS, fields + [""] * (len(COLUMNS) - len(fields)))))
-    return rows
-
-
-def unit_runs(root):
-    """Unit runs of the Makefile: name -> (bench, build, generator, plusargs)."""
-    text = os.environ.get("UNIT_RUNS")
-    if not text:
-        makefile = (root / "Makefile").read_text()
-        match = re.search(r"^define UNIT_RUNS\n(.*?)^endef", makefile, re.MULTILINE | re.DOTALL)
-        if not match:
-            raise ValueError("no UNIT_RUNS in the Makefile")
-        text = match.group(1)
-    runs = {}
-    for line in text.splitlines():
-        fields = [field.strip() for field in line.split("|")]
-        if len(fields) != 5 or not fields[0]:
-            continue
-        runs[fields[0]] = tuple(fields[1:])
-    return runs
-
-
-def top_tests(root):
-    tests = {}
-    for line in (root / "dv" / "tests" / "tests.txt").read_text().splitlines():
-        fields = [field.strip() for field in line.split("|")]
-        if line.strip().startswith("#") or len(fields) != 6:
-            continue
-        tests[fields[0]] = fields[1].split(",")[0].strip()
-    return tests
-
-
-def copy_tree(source, target, skip):
-    def ignore(folder, names):
-        ignored = {name for name in names if name in (".git", "__pycache__")}
-        for name in names:
-            path = (Path(folder) / name).resolve()
-            if path in skip:
-                ignored.add(name)
-        return ignored
-
-    if target.exists():
-        shutil.rmtree(target)
-    shutil.copytree(source, target, ignore=ignore, symlinks=True)
-
-
-def run_command(command, log, cwd, timeout, env=None):
-    """Exit status of command, or None after a wall-clock time-out."""
+def run(command, log, cwd, timeout):
+    """Exit status of the command, or None after a wall-clock time-out."""
     with open(log, "a") as handle:
         handle.write(f"$ {command}\n")
         handle.flush()
         process = subprocess.Popen(command, shell=True, cwd=cwd, stdout=handle,
-                                   stderr=subprocess.STDOUT, env=env, start_new_session=True)
+                                   stderr=subprocess.STDOUT, start_new_session=True)
         try:
             return process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
@@ -113,254 +51,196 @@ def run_command(command, log, cwd, timeout, env=None):
             return None
 
 
-def fill(template, **fields):
-    text = template
-    for key, value in fields.items():
-        text = text.replace("{" + key + "}", str(value))
-    return text
+def copy_tree(source, target, skip=()):
+    shutil.rmtree(target, ignore_errors=True)
+    shutil.copytree(source, target, symlinks=True, ignore=lambda folder, names: {
+        name for name in names
+        if name in (".git", "__pycache__") or (Path(folder) / name).resolve() in skip})
 
 
-def builds(tree, build, log):
-    defines = "-D DMN_SMALL " if build == "small" else ""
-    command = f"slang --quiet --top {TOP} {defines}-f {TOP_LIST}"
-    return run_command(command, log, tree, 600) == 0
-
-
-def run_test(tree, test, folder, timeout, context):
-    """Outcome of one test in one tree: pass, fail, no-run, timeout or error."""
-    folder.mkdir(parents=True, exist_ok=True)
-    log = folder / "mutant.log"
-    if test in context["top"]:
-        output = folder / "out"
-        command = (f"{shlex.quote(sys.executable)} dv/run_tests.py --list dv/tests/tests.txt "
-                   f"--only {shlex.quote('^' + re.escape(test) + '$')} "
-                   f"--build-dir {shlex.quote(str(output))} -j 1")
-        status = run_command(command, log, tree, timeout)
-        if status is None:
-            return "timeout", ""
-        text = log.read_text(errors="replace")
-        counts = re.findall(r"^(\d+) passed, (\d+) failed$", text, re.MULTILINE)
-        if not counts:
-            return "error", "no closing count from the test runner"
-        passed, failed = (int(value) for value in counts[-1])
-        if status == 0 and passed == 1 and failed == 0:
-            return "pass", ""
-        sim_log = output / test / "run.log"
-        sim_text = sim_log.read_text(errors="replace") if sim_log.exists() else ""
-        reason = next((line for line in text.splitlines() if line.startswith("FAIL ")), "")
-        if "job generator failed" in reason:
-            return "error", reason
-        if not TESTBENCH_OUTPUT.search(sim_text):
-            return "no-run", reason
-        return "fail", reason
-
-    bench, build, generator, plusargs = context["units"][test]
-    output = (folder / "unit").resolve()
-    output.mkdir(parents=True, exist_ok=True)
-    files = output / "files.f"
-    lines = ["+define+DMN_SMALL"] if build == "small" else []
-    lines += (tree / "dv" / "unit" / f"{bench}.f").read_text().split()
-    files.write_text("\n".join(lines) + "\n")
-    generator = generator.replace("{out}", str(output))
-    plusargs = plusargs.replace("{out}", str(output))
-    if generator.strip():
-        status = run_command(f"{shlex.quote(sys.executable)} {generator}",
-                             output / "vectors.log", tree, timeout)
-        if status != 0:
-            return "error", "vector generator failed"
-    sim_run = os.environ.get("DMN_SIM_RUN", "")
-    if not sim_run:
-        return "error", "DMN_SIM_RUN is not set"
-    command = fill(sim_run, filelist=files, top=bench, seed=1, plusargs=plusargs, build=output)
-    sim_log = output / "sim.log"
-    status = run_command(command, sim_log, tree, timeout)
-    if status is None:
-        return "timeout", ""
-    text = sim_log.read_text(errors="replace")
-    tail = text.splitlines()[-20:]
-    if status == 0 and any(UNIT_COUNT.match(line) for line in tail):
-        return "pass", ""
-    counts = [line for line in tail if re.search(r"\d+ passed, \d+ failed", line)]
-    reason = counts[-1] if counts else f"simulator exit status {status}"
-    if not TESTBENCH_OUTPUT.search(text):
-        return "no-run", reason
-    return "fail", reason
-
-
-def test_build(test, context):
-    if test in context["top"]:
-        return context["top"][test]
-    return context["units"][test][1]
-
-
-def run_baseline(test, snapshot, build_dir, context):
-    started = time.time()
-    outcome, reason = run_test(snapshot, test, build_dir / "baseline" / test, 3600, context)
-    return outcome, reason, time.time() - started
-
-
-def mutate(text, row):
-    """The text with the row's one old line replaced, its line index and the match count."""
+def apply(text, row):
+    """The text with the row's old line replaced, or None unless it occurs exactly once."""
     lines = text.splitlines(keepends=True)
-    matches = [index for index, line in enumerate(lines) if line.strip() == row["old"]]
-    if len(matches) != 1:
-        return None, None, len(matches)
-    index = matches[0]
-    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
-    ending = "\n" if lines[index].endswith("\n") else ""
-    lines[index] = indent + row["new"] + ending
-    return "".join(lines), index, 1
+    found = [index for index, line in enumerate(lines) if line.strip() == row["old"]]
+    if len(found) != 1:
+        return None
+    line = lines[found[0]]
+    indent = line[:len(line) - len(line.lstrip())]
+    lines[found[0]] = indent + row["new"] + "\n" * line.endswith("\n")
+    return "".join(lines)
 
 
-def run_mutant(row, snapshot, build_dir, context, timeout):
-    started = time.time()
-    folder = build_dir / row["id"]
-    if folder.exists():
-        shutil.rmtree(folder)
-    tree = folder / "tree"
-    copy_tree(snapshot, tree, set())
-    path = tree / row["file"]
-    if not path.exists():
-        return "line gone", "file gone", time.time() - started
-    mutated, index, matches = mutate(path.read_text(), row)
-    if mutated is None:
-        return "line gone", f"{matches} matches", time.time() - started
-    path.write_text(mutated)
-    (folder / "line.txt").write_text(f"{row['file']}:{index + 1}\n- {row['old']}\n+ {row['new']}\n")
+def builds(tree, build, log, file=None):
+    """Whether every top whose file list names the file (or every top) elaborates."""
+    small = "-D DMN_SMALL " if build == "small" else ""
+    return all(run(f"slang --quiet --top {top.stem} {small}-f rtl/{top.name}", log, tree, 600) == 0
+               for top in sorted((tree / "rtl").glob("dmn_top_*.f"))
+               if file is None or file in top.read_text().split())
 
-    build = test_build(row["test"], context)
-    if not builds(tree, build, folder / "build.log"):
-        return "no-build", "elaboration failed", time.time() - started
-    outcome, reason = run_test(tree, row["test"], folder, timeout, context)
-    elapsed = time.time() - started
-    if outcome == "pass":
-        return "survived", "", elapsed
-    if outcome == "fail":
-        return "killed", reason, elapsed
-    if outcome == "no-run":
-        return "no-run", f"the simulator stopped before the testbench reported: {reason}", elapsed
-    return outcome, reason, elapsed
+
+def run_test(tree, test, folder, timeout, units, lists):
+    """pass, fail, no-run, timeout or error, with a reason."""
+    folder.mkdir(parents=True, exist_ok=True)
+    if test in units:
+        bench, build, generator, plusargs = (field.replace("{out}", str(folder))
+                                             for field in units[test])
+        files = ["+define+DMN_SMALL"] * (build == "small") + \
+            (tree / "dv" / "unit" / f"{bench}.f").read_text().split()
+        (folder / "files.f").write_text("\n".join(files) + "\n")
+        if generator.strip() and \
+                run(f"{sys.executable} {generator}", folder / "vectors.log", tree, timeout) != 0:
+            return "error", "vector generator failed"
+        log = folder / "sim.log"
+        status = run(fill(os.environ["DMN_SIM_RUN"], filelist=folder / "files.f", top=bench,
+                          seed=1, plusargs=plusargs, build=folder), log, tree, timeout)
+        output = log.read_text(errors="replace")
+        tail = output.splitlines()[-20:]
+        passed = status == 0 and any(UNIT_PASSED.fullmatch(line) for line in tail)
+        counts = [line for line in tail if re.search(r"\d+ passed, \d+ failed", line)]
+        reason = counts[-1] if counts else f"simulator exit status {status}"
+    else:
+        log = folder / "runner.log"
+        status = run(f"{sys.executable} dv/run_tests.py --list {lists[test]} --only '^{test}$' "
+                     f"--build-dir {folder} -j 1", log, tree, timeout)
+        summary = log.read_text(errors="replace")
+        counts = re.findall(r"^(\d+) passed, (\d+) failed$", summary, re.MULTILINE)
+        simulation = folder / test / "run.log"
+        output = simulation.read_text(errors="replace") if simulation.exists() else ""
+        passed = status == 0 and counts[-1:] == [("1", "0")]
+        reason = next((line for line in summary.splitlines() if line.startswith("FAIL ")), "")
+        if status is not None and (not counts or "job generator failed" in reason):
+            return "error", reason or "no closing count from the test runner"
+    if status is None:
+        return "timeout", f"no result after {timeout} s"
+    if passed:
+        return "pass", ""
+    return ("fail", reason) if TESTBENCH_OUTPUT.search(output) else \
+        ("no-run", f"the simulator stopped before the testbench reported: {reason}")
+
+
+def prove(row, snapshot, folder, jobs):
+    """Runs the row's eqy proof of its mutated file against the product."""
+    config = snapshot / "dv" / "mutants" / "eqy" / f"{row['id']}.eqy"
+    source = (snapshot / row["file"]).read_text()
+    shutil.rmtree(folder, ignore_errors=True)
+    folder.mkdir(parents=True)
+    if not config.exists():
+        return False
+    for path in [config, snapshot / "rtl" / "dmn_pkg.sv", *config.parent.glob("*.sv")]:
+        shutil.copy(path, folder)
+    (folder / "gold.sv").write_text(source)
+    (folder / "gate.sv").write_text(apply(source, row))
+    status = run(f"eqy -f -j {jobs} {config.name}", folder / "eqy.log", folder, 1800)
+    return status == 0 and "DONE (PASS" in (folder / "eqy.log").read_text(errors="replace")
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("--table", default=str(TABLE))
-    parser.add_argument("--build-dir", default="build/mutants")
+    parser.add_argument("--table", type=Path, default=ROOT / "dv" / "mutants" / "mutants.tsv")
+    parser.add_argument("--build-dir", type=Path, default=Path("build/mutants"))
     parser.add_argument("--only", action="append", default=[], help="mutant id to run")
-    parser.add_argument("-j", "--jobs", type=int, default=1, help="parallel mutants, at most 2")
+    parser.add_argument("-j", "--jobs", type=int, default=1, help="mutants run in parallel")
     options = parser.parse_args()
-
     started = time.time()
-    rows = read_table(options.table)
-    if options.only:
-        rows = [row for row in rows if row["id"] in options.only]
-    if not rows:
-        print("no mutants selected")
-        print("0 passed, 1 failed")
-        return 1
-    table = read_table(options.table)
-    proved_rows = [row for row in table if row["waiver"].strip().startswith(PROVED)]
-    waived_rows = [row for row in table
-                   if row["waiver"].strip() and row not in proved_rows]
 
-    build_dir = Path(options.build_dir).resolve()
-    build_dir.mkdir(parents=True, exist_ok=True)
+    table = [dict(zip(COLUMNS, line.split("\t") + [""]))
+             for line in options.table.read_text().splitlines()
+             if line and not line.startswith(("#", "id\t"))]
+    rows = [row for row in table if not options.only or row["id"] in options.only]
+    waived = [row for row in table if row["waiver"] and not row["waiver"].startswith(PROVED)]
+    build_dir = options.build_dir.resolve()
     snapshot = build_dir / "snapshot"
     copy_tree(ROOT, snapshot, {(ROOT / "build").resolve(), build_dir})
-    context = {"top": top_tests(snapshot), "units": unit_runs(snapshot)}
-    unknown = sorted({row["test"] for row in rows} - set(context["top"]) - set(context["units"]))
-    if unknown:
-        print(f"unknown tests in the table: {', '.join(unknown)}")
-        print("0 passed, 1 failed")
-        return 1
 
-    # Unmutated tree: it must elaborate, and a test must pass on it before
-    # it can kill
-    workers = max(1, min(options.jobs, 2))
-    tests = sorted({row["test"] for row in rows})
-    elaborates = {}
-    for build in sorted({test_build(test, context) for test in tests}):
-        elaborates[build] = builds(snapshot, build, build_dir / f"unmutated_{build}.log")
-        print(f"unmutated {build} build: {'elaborates' if elaborates[build] else 'does not elaborate'}")
-    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        baseline = dict(zip(tests, pool.map(
-            lambda test: run_baseline(test, snapshot, build_dir, context), tests)))
-    for test in tests:
-        outcome, reason, elapsed = baseline[test]
-        print(f"unmutated {test}: {outcome} in {elapsed:.0f} s {reason}".rstrip())
+    # Unit runs of the Makefile and top-level tests, with their builds and lists
+    if "UNIT_RUNS" not in os.environ or "DMN_SIM_RUN" not in os.environ:
+        sys.exit("UNIT_RUNS and the simulator commands are not set: run make mutants")
+    units = {}
+    for line in os.environ["UNIT_RUNS"].splitlines():
+        fields = [field.strip() for field in line.split("|")]
+        if len(fields) == 5 and fields[0]:
+            units[fields[0]] = fields[1:]
+    build_of = {name: fields[1] for name, fields in units.items()}
+    lists = {}
+    for path in sorted((snapshot / "dv" / "tests").glob("tests*.txt")):
+        for test in parse_list(path):
+            build_of[test.name] = test.build
+            lists[test.name] = path.relative_to(snapshot).as_posix()
 
-    def one(row):
-        outcome, reason, elapsed = baseline[row["test"]]
-        if not elaborates[test_build(row["test"], context)]:
-            return "error", "the unmutated tree does not elaborate", 0.0
-        if outcome != "pass":
-            return "error", f"{row['test']} fails without the mutant", 0.0
-        timeout = max(TIMEOUT_FLOOR, int(TIMEOUT_FACTOR * elapsed))
+    # Each test must build and pass on the product before it can kill
+    tests = sorted({row["test"] for row in rows} & set(build_of))
+    elaborates = {build: builds(snapshot, build, build_dir / f"product_{build}.log")
+                  for build in {build_of[test] for test in tests}}
+
+    def product_run(test):
+        begun = time.time()
+        outcome, reason = run_test(snapshot, test, build_dir / "product" / test, 3600, units,
+                                   lists)
+        return outcome, reason, time.time() - begun
+
+    with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
+        product = dict(zip(tests, pool.map(product_run, tests)))
+    for test, (outcome, reason, elapsed) in product.items():
+        built = "" if elaborates[build_of[test]] else ", does not build"
+        print(f"product {test} ({build_of[test]} build{built}): {outcome} in {elapsed:.0f} s "
+              f"{reason}".rstrip())
+
+    def mutant(row):
+        """Outcome and reason of one row."""
+        test = row["test"]
+        path = snapshot / row["file"]
+        if test not in build_of:
+            return "error", f"no test named {test}"
+        if product[test][0] != "pass" or not elaborates[build_of[test]]:
+            return "error", f"{test} does not build or pass on the product"
+        mutated = apply(path.read_text(), row) if path.exists() else None
+        if mutated is None:
+            return "line gone", "" if path.exists() else "file gone"
+        folder = build_dir / row["id"]
+        copy_tree(snapshot, folder / "tree")
+        (folder / "tree" / row["file"]).write_text(mutated)
+        if not builds(folder / "tree", build_of[test], folder / "build.log", row["file"]):
+            return "no-build", ""
+        # Ten times the product's run, at least 300 s, so that a slow machine is no time-out
+        timeout = max(300, int(10 * product[test][2]))
+        outcome, reason = run_test(folder / "tree", test, folder / "run", timeout, units, lists)
+        return {"pass": "survived", "fail": "killed"}.get(outcome, outcome), reason
+
+    def timed(row):
+        begun = time.time()
         try:
-            result = run_mutant(row, snapshot, build_dir, context, timeout)
-        except Exception as error:  # a crash of this script fails the mutant
-            result = ("error", f"runner error: {error}", 0.0)
-        print(f"  {row['id']} {result[0]}", file=sys.stderr, flush=True)
-        return result
+            outcome, reason = mutant(row)
+        except Exception as error:  # a crash of the runner fails the mutant
+            outcome, reason = "error", f"runner error: {error!r}"
+        print(f"  {row['id']} {outcome}", file=sys.stderr, flush=True)
+        return outcome, reason, time.time() - begun
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        results = list(pool.map(one, rows))
+    with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
+        results = list(pool.map(timed, rows))
 
-    counts = {}
-    failed = 0
+    # A kill passes. A survivor fails unless it is waived or proved equivalent.
+    counts = collections.Counter(outcome for outcome, _, _ in results)
+    failed = int(len(waived) > WAIVERS_MAX)
     for row, (outcome, reason, elapsed) in zip(rows, results):
-        waiver = row["waiver"].strip()
-        note = f" [waived: {waiver}]" if waiver and outcome == "survived" else ""
-        detail = f": {reason}" if reason else ""
+        waiver = row["waiver"] if outcome == "survived" else ""
         print(f"{row['id']} {outcome} ({row['test']}, {row['file']}, {row['class']}, "
-              f"{elapsed:.0f} s){detail}{note}")
-        counts[outcome] = counts.get(outcome, 0) + 1
-        if outcome in ("survived", "timeout", "no-run", "error") and not note:
-            failed += 1
-    summary = ", ".join(f"{name} {counts[name]}" for name in sorted(counts))
-    scored = len(rows) - counts.get("no-build", 0) - counts.get("line gone", 0)
-    print(f"{summary}; {scored} scored; {len(waived_rows)} waived in the table; "
+              f"{elapsed:.0f} s)" + (f": {reason}" if reason else "")
+              + (f" [waived: {waiver}]" if waiver else ""))
+        failed += outcome in ("survived", "timeout", "no-run", "error") and not waiver
+    for row, (outcome, _, _) in zip(rows, results):
+        if row["waiver"].startswith(PROVED) and outcome in ("survived", "killed"):
+            try:
+                proved = prove(row, snapshot, build_dir / "eqy" / row["id"], options.jobs)
+            except OSError:
+                proved = False
+            print(f"{row['id']} equivalence {'proved' if proved else 'not proved'} by eqy")
+            failed += not proved
+    scored = len(rows) - counts["no-build"] - counts["line gone"]
+    print(", ".join(f"{name} {counts[name]}" for name in sorted(counts))
+          + f"; {scored} scored; {len(waived)} waived in the table, at most {WAIVERS_MAX}; "
           f"{time.time() - started:.0f} s")
-    if len(waived_rows) > WAIVERS_MAX:
-        print(f"more than {WAIVERS_MAX} waivers in the table")
-        failed += 1
-
-    # Survivors claimed equivalent are proved again on every run
-    for row in proved_rows:
-        if options.only and row["id"] not in options.only:
-            continue
-        if not prove_equivalent(row, snapshot, build_dir):
-            print(f"{row['id']} equivalence not proved")
-            failed += 1
-        else:
-            print(f"{row['id']} equivalence proved by eqy")
-    print(f"{counts.get('killed', 0)} passed, {failed} failed")
+    print(f"{counts['killed']} passed, {failed} failed")
     return 1 if failed else 0
-
-
-def prove_equivalent(row, snapshot, build_dir):
-    """Runs the row's eqy proof of the mutated file against the product."""
-    folder = build_dir / "eqy" / row["id"]
-    shutil.rmtree(folder, ignore_errors=True)
-    folder.mkdir(parents=True)
-    config = snapshot / "dv" / "mutants" / "eqy" / f"{row['id']}.eqy"
-    if not config.exists():
-        return False
-    for path in (config.parent).glob("*.sv"):
-        shutil.copy(path, folder / path.name)
-    shutil.copy(snapshot / "rtl" / "dmn_pkg.sv", folder / "dmn_pkg.sv")
-    source = (snapshot / row["file"]).read_text()
-    mutated, _, _ = mutate(source, row)
-    if mutated is None:
-        return False
-    (folder / "gold.sv").write_text(source)
-    (folder / "gate.sv").write_text(mutated)
-    shutil.copy(config, folder / config.name)
-    log = folder / "eqy.log"
-    with open(log, "w") as handle:
-        status = subprocess.run(["eqy", "-f", config.name], cwd=folder, stdout=handle,
-                                stderr=subprocess.STDOUT, timeout=1800).returncode
-    return status == 0 and "DONE (PASS" in log.read_text(errors="replace")
 
 
 if __name__ == "__main__":

@@ -6,15 +6,18 @@
 DMN_SIM_COMPILE :=
 DMN_SIM_RUN := poppy sim --cache {build}/cache -f {filelist} --top {top} --seed {seed} {plusargs}
 DMN_SIM_RANDOM_INIT := --two-state=random:{seed} --two-state-module {top}
-export DMN_SIM_COMPILE DMN_SIM_RUN DMN_SIM_RANDOM_INIT
+# Added to the runs of the idle tests, whose dump must hold the arrays too
+DMN_SIM_VCD_ARRAYS := +vcd_arrays
+export DMN_SIM_COMPILE DMN_SIM_RUN DMN_SIM_RANDOM_INIT DMN_SIM_VCD_ARRAYS
 
 # $(call DMN_SIM,file list,top,seed,plusargs,cache folder)
 DMN_SIM = poppy sim --cache $(5) -f $(1) --top $(2) --seed $(3) $(4)
 
 # Elaboration as synthesis reads the design; refuses latches, combinational
-# loops, undriven and multiply driven nets
+# loops, undriven and multiply driven nets. The clock gate is a black box,
+# because its simulation model holds the one intended latch.
 DMN_MACROS := fakeram7_64x256 fakeram7_256x256 fakeram7_2048x39 fakeregfile_64x64
-DMN_BLACKBOXES := $(DMN_MACROS)
+DMN_BLACKBOXES := $(DMN_MACROS) dmn_clock_gate
 
 # $(call ELAB_CMD,top,file list,defines)
 ELAB_CMD = gatesyn lint --top $(1) --rules chip --no-latches \

@@ -12,7 +12,8 @@ foreach group {AO INVBUF OA SIMPLE} {
   read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} \
     [glob $lib_dir/asap7sc7p5t_${group}_RVT_SS_nldm_*.lib.gz]
 }
-read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} \
+# The clock gates of the design are ICGx1 cells, so the SEQ library keeps them
+read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF*} \
   [glob $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_*.lib]
 foreach macro $macros {
   read_liberty $lib_dir/$macro.lib
@@ -22,8 +23,9 @@ foreach macro $macros {
   read_lef $platform/lef/$macro.lef
 }
 
-# Design; the simulation models of the macros give way to their Liberty cells
-set rtl_options [list -top $top]
+# Design; the simulation models of the macros give way to their Liberty cells,
+# and DMN_ASAP7_ICG puts the kit's clock-gate cell into dmn_clock_gate
+set rtl_options [list -top $top -define DMN_ASAP7_ICG]
 foreach define $defines {
   lappend rtl_options -define $define
 }

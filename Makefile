@@ -49,7 +49,7 @@ axi_dma_deep    | tb_axi_dma  | full  |                                         
 endef
 export UNIT_RUNS
 
-.PHONY: all lint test elab synth fullsize roc wordlength model-check mutants clean \
+.PHONY: all lint test elab synth fullsize roc wordlength wordlength-corners model-check mutants clean \
   $(LINT_VERILATOR) $(LINT_SLANG) $(ELAB)
 
 all: lint test elab
@@ -136,6 +136,9 @@ mutants:
 
 wordlength:
 	python3 dv/model/wordlength.py
+
+wordlength-corners:
+	python3 dv/model/wordlength.py --corners --scan
 
 model-check:
 	python3 dv/model/check_inverse.py

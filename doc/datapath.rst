@@ -61,21 +61,23 @@ sample y                       S9.0         sample variant
 Σ_y                            S15.0        diagonal imaginary part is zero
 Σ⁻¹                            S4.33        37 bits a part
 1/σ²                           U3.29        descriptor field
-b                              S8.22        30 bits a part
-h = g·b_row                    S8.25        33 bits a part
-c                              S16.22       exact, cannot overflow
+b                              S6.26        32 bits a part
+h = g·b_row                    S10.28       38 bits a part
+c                              S14.26       exact, cannot overflow
 q = bᴴΣ_y b                    S24.16       23 magnitude bits
 1/c², 1/(1 + dc)               32-bit       mantissa and shift, see below
 e, d                           S19.22
 γ̂, thresholds                  U17.22       39 bits, one 2048x39 macro
-g                              S20.30
+g                              S22.30
 =============================  ===========  =========================================
 
 The widths of Σ_y, Σ⁻¹, the samples, the chips and the integer part of q are
-set by the requirements. The other widths come from the word-length study
-below. They assume an input level at which the samples have an RMS of about
-16 LSB a part, so that σ² is a fraction of an LSB² (see the word-length
-study). Inputs several times stronger lose fraction bits in b, h and q.
+set by the requirements. The other widths come from the word-length study,
+which sized b, h and g at the corners of the run-time range, where the
+removal of an overestimated user is the most sensitive step. The widths
+assume an input level at which the samples have an RMS of about 16 LSB a
+part, so that σ² is a fraction of an LSB² (see the word-length study).
+Inputs several times stronger lose fraction bits in b, h and q.
 
 Rounding and saturation
 -----------------------
@@ -105,14 +107,14 @@ No rank-1 correction is pending.
 update left a pending correction (g ≠ 0) with vector b_prev, each row r < L
 first forms
 
-  h_r = sat_33(rnd(g·b_prev,r, 27))      (each part; g is real)
+  h_r = sat_38(rnd(g·b_prev,r, 28))      (each part; g is real)
 
 and every stored element (r, j), r ≤ j < L, becomes
 
-  P = h_r·conj(b_prev,j),   S'(r, j) = sat_37(S(r, j) + rnd(P, 14)).
+  P = h_r·conj(b_prev,j),   S'(r, j) = sat_37(S(r, j) + rnd(P, 21)).
 
 On the diagonal only the real part is formed,
-S'(r, r) = sat_37(S(r, r) + rnd(Re(h_r)·Re(b_r) + Im(h_r)·Im(b_r), 14)), and
+S'(r, r) = sat_37(S(r, r) + rnd(Re(h_r)·Re(b_r) + Im(h_r)·Im(b_r), 21)), and
 the imaginary part stays zero. The lower triangle is never stored: element
 (j, r) is conj(S'(r, j)), the conjugate of the saturated upper element. The
 negation is exact, one bit wider than the stored part, so an imaginary part
@@ -122,14 +124,14 @@ Without a pending correction S' = S and nothing is written.
 **b and c.** With the full Hermitian matrix S' (S'(j, r) = conj(S'(r, j)) for
 j < r):
 
-  b_r = sat_30(rnd(Σ_j S'(r, j)·a_j, 11)),   c = Σ_r Re(conj(a_r)·b_r).
+  b_r = sat_32(rnd(Σ_j S'(r, j)·a_j, 7)),   c = Σ_r Re(conj(a_r)·b_r).
 
 **q.** With the upper triangle of Σ_y, each row's sum doubles the off-diagonal
 terms instead of visiting the lower triangle:
 
   t_r = Σ_{r ≤ j < L} m_rj·Σ_y(r, j)·b_j,   m_rr = 1, m_rj = 2 for j > r,
 
-  q = sat_40(Σ_{r<L} rnd(Re(conj(b_r)·t_r), 28)).
+  q = sat_40(Σ_{r<L} rnd(Re(conj(b_r)·t_r), 36)).
 
 Each row's product is rounded before the sum, and the sum is saturated once.
 
@@ -139,19 +141,19 @@ xt = floor(x·2^(31 − n)) (a truncation when n > 31, exact otherwise), and
 m = floor((2⁶³ − 1)/xt). Then 2³¹ ≤ m < 2³² and 1/x ≈ m·2^(−(n + 32)).
 
 **e.** If c ≤ 0 the update is rejected (see below). Otherwise, with
-(m, n) = recip(c²) and N = q·2⁶ − c,
+(m, n) = recip(c²) and N = q·2¹⁰ − c,
 
-  e = sat_41(rnd(N·m, n + 32 − 44)).
+  e = sat_41(rnd(N·m, n + 32 − 48)).
 
 **Clamp.** f = γ̂_old + e. If f ≥ 0, γ̂_new = min(f, 2³⁹ − 1) and
 d = γ̂_new − γ̂_old; otherwise γ̂_new = 0 and d = −γ̂_old. The minimum can only
 bind when e has saturated or γ̂ is near its top, and it sets SATURATED.
 
 **g.** If d = 0 then g = 0 and no division runs. Otherwise
-D = 2⁴⁴ + d·c. If D ≤ 0 the update is rejected. Otherwise, with
+D = 2⁴⁸ + d·c. If D ≤ 0 the update is rejected. Otherwise, with
 (m, n) = recip(D),
 
-  g = sat_50(rnd(−d·m, n + 32 − 52)).
+  g = sat_52(rnd(−d·m, n + 32 − 56)).
 
 Forcing γ̂ to zero when f < 0 is the clamp of the algorithm, not a
 saturation, so it does not set SATURATED.

@@ -14,7 +14,10 @@ that node rounded.
 The requirements ask for two attempts at the widths. The first attempt found
 h, g and the fraction of q too narrow, so the second attempt widened them
 (section Second attempt). Figures of the first attempt are kept as they were
-measured and are marked as such.
+measured and are marked as such. Both attempts measured fraction bits on the
+default scenario only, and a rerun of the method at the corners of the
+run-time range widened b, h and g once more (section Corners of the run-time
+range). The datapath chapter gives the formats of that rerun.
 
 The figures of the first attempt were produced by ``make wordlength`` (the
 study, 10 trials of the default scenario) and ``make roc`` (the equal-error
@@ -316,7 +319,140 @@ and the correction of Σ⁻¹ is ill-conditioned when they are undone. Rounding
 decision on three of these jobs (b alone gave 35 rejected updates on one),
 so the effect comes from the nodes together, and the fraction bits of the
 study, measured on the default scenario, do not cover these shapes. The
-REJECTED and SATURATED flags are raised on all four jobs. This is an open
-issue of the second attempt. The figures of these two paragraphs come from
+REJECTED and SATURATED flags are raised on all four jobs. This was an open
+issue of the second attempt, and the next section resolves it. The figures of these two paragraphs come from
 one-off runs of the bit-accurate and double models on those jobs, not from
 a make target.
+
+Corners of the run-time range
+-----------------------------
+
+The jobs above show that fraction bits measured on the default scenario do
+not hold over the whole run-time range, so we reran the method at the six
+corners of that range: K of 256 and 2,048 against L of 32, 100 and 128. Every
+corner uses M = 196, the default activity (0.1) and SNR (10 dB mean, 3 dB
+shadowing), the input level of 16 LSB and six sweeps, and runs the same
+fixed-seed trials through the bit-accurate model and the double model.
+``make wordlength-corners`` produces the scan and the last table of this
+section, with 50 trials a corner (seeds 1000 to 1049). It took 19 minutes
+with three processes on a shared machine. The slowest corner, K = 2,048 and
+L = 128, took 15.5 s a trial for both models together, so all corners keep
+the full trial count.
+
+A wrong decision is a user that the bit-accurate model puts on the other side
+of the decision threshold than the double model does. We use 0.9σ², the
+threshold that the job generator writes into its descriptors. The target is
+that of section Equal-error target at every corner. At K = 256 the double
+model makes no error in any trial, so there the target allows no error
+either. At K = 2,048 both models make errors, and users close to the
+threshold fall to either side, so wrong decisions alone say little there.
+
+With the formats of the second attempt, the bit-accurate model misses the
+target at K = 256 with L = 100 and 128 (20 trials,
+``python3 dv/model/wordlength.py --corners --trials 20 --format b=8.22
+--format h=8.25 --format g=20.30``):
+
+=====  ===  ======  ========  ============  =====  ======  =====  ==========  ========  ======================
+K      L    trials  double    bit-accurate  ratio  target  wrong  jobs wrong  rejected  saturated nodes
+=====  ===  ======  ========  ============  =====  ======  =====  ==========  ========  ======================
+256    32   20      0         0             –      met     0      0           0
+256    100  20      0         0.10981       –      missed  496    7           3,191     b, Σ⁻¹, q, e, γ̂
+256    128  20      0         0.19521       –      missed  961    9           5,902     b, h, Σ⁻¹, q, e, γ̂, g
+2048   32   20      0.27793   0.27663       0.995  met     449    20          0
+2048   100  20      0.02107   0.02195       1.042  met     153    20          0
+2048   128  20      0.00645   0.00578       0.897  met     45     17          0
+=====  ===  ======  ========  ============  =====  ======  =====  ==========  ========  ======================
+
+To find the node that starts the drift, the scan rounds one node at a time in
+the double model and compares its decisions with those of the same model
+unrounded. Both run on the rounded Σ_y, which the datapath sees and whose
+format the requirements fix. A rejected update in the double model has
+1 + dc ≤ 0, which only happens once Σ⁻¹ has left the inverse of the model
+covariance. The scan covers every rounded node at its format and 2 and 4
+bits below it, on the first 20 trials of the two K = 256 corners that
+drifted. The rows below are those with a wrong decision or a rejection. The
+other nodes (e, γ̂, 1/c² and 1/(1 + dc)) made none at any of their three
+widths.
+
+======  =========  ===========  ==================  ========
+L       node       fraction     jobs with a wrong   rejected
+                   bits         decision
+======  =========  ===========  ==================  ========
+100     Σ⁻¹        29           1                   951
+100     b          22           1                   1,296
+100     h          24           1                   575
+128     Σ⁻¹        29           1                   2,343
+128     b          22           2                   2,420
+128     h          24           3                   2,437
+128     h          26           0                   103
+128     q (rows)   12           1                   0
+128     g          26           0                   1
+======  =========  ===========  ==================  ========
+
+Σ⁻¹ keeps the 33 fraction bits that the requirements set. b at 22 bits, its
+width in the second attempt, drifts on both corners on its own, and so does
+h at 26 bits at L = 128, one bit more than its 25 bits of the second
+attempt. The drift therefore starts from b, and at L = 128 from h as well.
+It begins when a later sweep removes a user that sweep 1 overestimated. The user's b is then b₀/(1 + γ̂c₀), where
+b₀ is the b it would have without its own estimate, and the correction
+multiplies bbᴴ by g = γ̂(1 + γ̂c₀). With 1 + dc = 1/(1 + γ̂c₀) near 10⁻³, b is
+a thousand times smaller than usual and keeps about 10 significant bits fewer,
+while g is a thousand times larger. The rounding error of b therefore reaches
+Σ⁻¹ amplified by the same factor, Σ⁻¹ no longer matches γ̂, and later users
+see a wrong c and q. h = g·b is formed from the same small b and large g, so
+it loses accuracy in the same step. At L = 128 it also needs more than S8,
+because it reached 128, the clamp, in the first table.
+
+The first attempt of this rerun widened b alone, to S6.26. The same 32 bits
+hold b, because the largest b at the corners is 12.3 (K = 2,048, L = 100), and
+the integer-bit table above asks for 5 integer bits. It met four corners but
+still missed K = 256 with L = 128, where two jobs drifted with 107 wrong
+decisions and 919 rejected updates, and h saturated (20 trials,
+``python3 dv/model/wordlength.py --corners --trials 20 --format h=8.25
+--format g=20.30``). The same run found g at 5.13·10⁵ at K = 2,048 and
+L = 32, about 2% below the largest value of S20.30.
+
+The second attempt of this rerun sets the formats below, which the datapath
+chapter now lists.
+
+=====  ===============  ================  =====================================
+node   second attempt   corners           reason
+=====  ===============  ================  =====================================
+b      S8.22            S6.26             drift on removal, 5 integer bits
+c      S16.22           S14.26            follows b, exact
+h      S8.25            S10.28            drift on removal, h reached 128
+g      S20.30           S22.30            5.13·10⁵ is 2% below the clamp
+=====  ===============  ================  =====================================
+
+c takes the fraction of b and 8 more integer bits than b, because it sums
+2·128 parts of b, so it stays exact. h keeps two fraction bits above 26, the
+width at which the scan still found rejections at L = 128. g has no natural
+bound, because it grows as 1 + dc approaches zero, so we give it two integer
+bits above the largest value seen. The rounding shifts follow from the
+formats (datapath chapter, section One update, exactly).
+
+With these formats every corner meets the target (``make
+wordlength-corners``, 50 trials a corner):
+
+=====  ===  ======  ========  ============  =====  ======  =====  ==========  =====  =====  ==========
+K      L    trials  double    bit-accurate  ratio  target  wrong  jobs wrong  max b  max h  max g
+=====  ===  ======  ========  ============  =====  ======  =====  ==========  =====  =====  ==========
+256    32   50      0         0             –      met     0      0           1.78   9.05   4.68·10⁴
+256    100  50      0         0             –      met     0      0           1.94   86.2   2.69·10⁵
+256    128  50      0         0             –      met     0      0           2.50   85.3   4.88·10⁵
+2048   32   50      0.26967   0.26899       0.998  met     892    50          11.2   11.0   4.88·10⁵
+2048   100  50      0.01863   0.01902       1.021  met     248    49          12.3   2.50   3.84·10⁴
+2048   128  50      0.00524   0.00534       1.018  met     65     34          11.3   2.09   3.72·10⁴
+=====  ===  ======  ========  ============  =====  ======  =====  ==========  =====  =====  ==========
+
+No update was rejected and no datapath node saturated in any of the 300
+jobs. The scan above was run with these formats. In it b at 24 bits does not
+drift, h at 26 bits still drifts at L = 128, and Σ⁻¹ needs the 33 fraction
+bits of the requirements.
+
+The default scenario was rerun with these formats (``make roc``, 100
+trials). The bit-accurate model reaches an equal-error probability of
+0.01791 against 0.01769 for the double model, a ratio of 1.013 (1.015 with
+the second attempt), and 0.01791 is also the figure of the double model on
+the rounded Σ_y. No job raised SATURATED or REJECTED. The input-scaling runs
+at 32 and 64 LSB were not repeated with these formats.

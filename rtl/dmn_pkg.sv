@@ -42,23 +42,23 @@ package dmn_pkg;
   localparam int unsigned INV_SIGMA2_F = 29;
   localparam int unsigned INV_M_W = 16;  // U0.16
   localparam int unsigned INV_M_F = 16;
-  localparam int unsigned B_W = 30;  // S8.22 per part
-  localparam int unsigned B_F = 22;
-  localparam int unsigned H_W = 33;  // S8.25 per part
-  localparam int unsigned H_F = 25;
-  localparam int unsigned C_W = 38;  // S16.22
-  localparam int unsigned C_F = 22;
+  localparam int unsigned B_W = 32;  // S6.26 per part
+  localparam int unsigned B_F = 26;
+  localparam int unsigned H_W = 38;  // S10.28 per part
+  localparam int unsigned H_F = 28;
+  localparam int unsigned C_W = 40;  // S14.26
+  localparam int unsigned C_F = 26;
   localparam int unsigned Q_W = 40;  // S24.16, 23 magnitude bits
   localparam int unsigned Q_F = 16;
   localparam int unsigned GAMMA_W = 39;  // U17.22
   localparam int unsigned GAMMA_F = 22;
   localparam int unsigned E_W = 41;  // S19.22, e and d
   localparam int unsigned E_F = 22;
-  localparam int unsigned G_W = 50;  // S20.30
+  localparam int unsigned G_W = 52;  // S22.30
   localparam int unsigned G_F = 30;
   localparam int unsigned RECIP_T = 32;  // reciprocal mantissa bits
 
-  // Exact row sums of the Σ_y pass: doubled product of S15 and S8.22
+  // Exact row sums of the Σ_y pass: doubled product of S15 and b
   // summed over LANES lanes, fraction B_F
   localparam int unsigned T_W = SY_W + B_W + 2 + LANE_W;
   localparam int unsigned T_F = B_F;

@@ -12,26 +12,43 @@ import numpy as np
 # Formats: total bits and fraction bits
 SY_W = 15
 SI_W, SI_F = 37, 33
-B_W, B_F = 30, 22
-H_W, H_F = 33, 25
-C_F = 22
+B_W, B_F = 32, 26
+H_W, H_F = 38, 28
 Q_W, Q_F = 40, 16
 E_W, E_F = 41, 22
 GAMMA_W, GAMMA_F = 39, 22
-G_W, G_F = 50, 30
+G_W, G_F = 52, 30
 INV_SIGMA2_F = 29
-GAMMA_MAX = (1 << GAMMA_W) - 1
-ONE_DC = 1 << (E_F + C_F)
 
-# Rounding shifts that follow from the formats. The reciprocal scales are
-# the binary points of N·m and d·m, before the exponent of recip is taken off.
-B_SHIFT = SI_F - B_F
-H_SHIFT = G_F + B_F - H_F
-S_SHIFT = H_F + B_F - SI_F
-Q_SHIFT = 2 * B_F - Q_F
-N_SHIFT = C_F - Q_F
-E_SCALE = C_F + E_F
-G_SCALE = C_F + G_F
+
+def derive_shifts():
+    """Constants and rounding shifts that follow from the formats.
+
+    The reciprocal scales are the binary points of N·m and d·m, before the
+    exponent of recip is taken off.
+    """
+    global C_F, GAMMA_MAX, ONE_DC, B_SHIFT, H_SHIFT, S_SHIFT, Q_SHIFT, N_SHIFT
+    global E_SCALE, G_SCALE
+    C_F = B_F
+    GAMMA_MAX = (1 << GAMMA_W) - 1
+    ONE_DC = 1 << (E_F + C_F)
+    B_SHIFT = SI_F - B_F
+    H_SHIFT = G_F + B_F - H_F
+    S_SHIFT = H_F + B_F - SI_F
+    Q_SHIFT = 2 * B_F - Q_F
+    N_SHIFT = C_F - Q_F
+    E_SCALE = C_F + E_F
+    G_SCALE = C_F + G_F
+
+
+def set_format(prefix, width, fraction):
+    """Changes the format of one node (B, H, G, Q ...) for a word-length run."""
+    globals()[prefix + "_W"] = width
+    globals()[prefix + "_F"] = fraction
+    derive_shifts()
+
+
+derive_shifts()
 
 STATUS_OK = 0
 STATUS_PARAM_ERROR = 1
@@ -223,16 +240,75 @@ def sat_vec(value, width):
 def round_product(b, g, shift, split=24):
     """rnd(b·g, shift) for an int64 vector b of B_W bits and a G_W-bit integer g.
 
-    The product needs 80 bits, so g is split at bit 24 and the two partial
-    products (at most 56 bits each) are recombined without leaving int64.
+    The product needs 84 bits, so g is split at bit 24 and the two partial
+    products (at most 60 bits each) are recombined without leaving int64.
     """
-    assert shift >= split
+    assert shift >= split and B_W + G_W - split < 63
     g_high = g >> split
     g_low = g & ((1 << split) - 1)
     high = b * g_high
     low = b * g_low + (1 << (shift - 1))
     carry = shift - split
     return (high >> carry) + ((((high & ((1 << carry) - 1)) << split) + low) >> shift)
+
+
+# Split points that keep the exact products in int64 and float64
+R_SPLIT = 24
+T_SPLIT = 16
+
+
+def rank1_terms(h_re, h_im, b_re, b_im):
+    """rnd(h_r·conj(b_j), S_SHIFT) for every r, j, as two int64 matrices.
+
+    Both factors are split at bit R_SPLIT. With h·b = A·2^R_SPLIT + B, where B
+    is the product of the low halves, the rounding of A·2^R_SPLIT + B is
+    taken in two steps that are exact, and every sum stays in int64.
+    """
+    split = min(R_SPLIT, S_SHIFT)
+    assert H_W + B_W - split + 2 < 63
+    mask = (1 << split) - 1
+    outer = np.multiply.outer
+
+    def halves(value):
+        return value >> split, value & mask
+
+    def product(h, b):
+        h_high, h_low = halves(h)
+        b_high, b_low = halves(b)
+        return ((outer(h_high, b_high) << split) + outer(h_high, b_low) + outer(h_low, b_high),
+                outer(h_low, b_low))
+
+    def rounded(first, second, sign):
+        high = first[0] + sign * second[0]
+        low = first[1] + sign * second[1]
+        return (high + ((low + (1 << (S_SHIFT - 1))) >> split)) >> (S_SHIFT - split)
+
+    p_re = rounded(product(h_re, b_re), product(h_im, b_im), 1)
+    p_im = rounded(product(h_im, b_re), product(h_re, b_im), -1)
+    return p_re, p_im
+
+
+def row_sums(t_re, t_im, b_re, b_im):
+    """Exact t = Σ_j m_rj·Σ_y(r, j)·b_j, with m_rj folded into the float matrices.
+
+    b is split in two so that every float sum stays below 2^53.
+    """
+    mask = (1 << T_SPLIT) - 1
+    parts = []
+    for part_re, part_im in ((b_re >> T_SPLIT, b_im >> T_SPLIT), (b_re & mask, b_im & mask)):
+        part_re = part_re.astype(np.float64)
+        part_im = part_im.astype(np.float64)
+        parts.append(((t_re @ part_re - t_im @ part_im).astype(np.int64),
+                      (t_re @ part_im + t_im @ part_re).astype(np.int64)))
+    (high_re, high_im), (low_re, low_im) = parts
+    return (high_re << T_SPLIT) + low_re, (high_im << T_SPLIT) + low_im
+
+
+def row_terms(b_re, b_im, t_re, t_im):
+    """rnd(Re(conj(b_r)·t_r), Q_SHIFT) per row, on Python integers."""
+    product = (b_re.astype(object) * t_re.astype(object)
+               + b_im.astype(object) * t_im.astype(object))
+    return (product + (1 << (Q_SHIFT - 1))) >> Q_SHIFT
 
 
 def chip_parts(codes):
@@ -336,6 +412,7 @@ class Engine:
         self.saturated = False
         self.rejected = False
         self.trace = []
+        self.peak_b = 0
         self.peak_h = 0
         self.peak_g = 0
 
@@ -349,12 +426,10 @@ class Engine:
             bits |= SAT_H
         self.peak_h = max(self.peak_h, int(np.abs(h_re).max()), int(np.abs(h_im).max()))
 
-        # S' = S + rnd(h_r·conj(b_j), 14) on the upper triangle. Each part
-        # of P sums two products of at most 2^61, so int64 holds it exactly.
-        p_re = np.multiply.outer(h_re, b_re) + np.multiply.outer(h_im, b_im)
-        p_im = np.multiply.outer(h_im, b_re) - np.multiply.outer(h_re, b_im)
-        upper_re = np.where(self.upper, self.s_re + rnd_vec(p_re, S_SHIFT), 0)
-        upper_im = np.where(self.strict_upper, self.s_im + rnd_vec(p_im, S_SHIFT), 0)
+        # S' = S + rnd(h_r·conj(b_j), S_SHIFT) on the upper triangle
+        p_re, p_im = rank1_terms(h_re, h_im, b_re, b_im)
+        upper_re = np.where(self.upper, self.s_re + p_re, 0)
+        upper_im = np.where(self.strict_upper, self.s_im + p_im, 0)
         upper_re, sat_re = sat_vec(upper_re, SI_W)
         upper_im, sat_im = sat_vec(upper_im, SI_W)
         if sat_re or sat_im:
@@ -376,7 +451,7 @@ class Engine:
             self.pending_g = 0
             self.pending_b = None
 
-        # b = sat(rnd(S'·a, 11)) and c. The float sums are exact: every
+        # b = sat(rnd(S'·a, B_SHIFT)) and c. The float sums are exact: every
         # term is below 2^36 and at most 128 of them are added.
         a_re = self.chip_re[user]
         a_im = self.chip_im[user]
@@ -388,21 +463,13 @@ class Engine:
         b_im, sat_im = sat_vec(rnd_vec(sum_im, B_SHIFT), B_W)
         if sat_re or sat_im:
             bits |= SAT_B
+        self.peak_b = max(self.peak_b, int(np.abs(b_re).max()), int(np.abs(b_im).max()))
         c = int(np.dot(a_re, b_re) + np.dot(a_im, b_im))
 
-        # t = row sums of the Σ_y pass, below 2^53 so exact in floats
-        b_re_f = b_re.astype(np.float64)
-        b_im_f = b_im.astype(np.float64)
-        t_re = (self.t_re @ b_re_f - self.t_im @ b_im_f).astype(np.int64)
-        t_im = (self.t_re @ b_im_f + self.t_im @ b_re_f).astype(np.int64)
-
-        # rnd(Re(conj(b)·t), 28) per row, with t split at the rounding point
-        # to stay in int64
-        mask = (1 << Q_SHIFT) - 1
-        high = b_re * (t_re >> Q_SHIFT) + b_im * (t_im >> Q_SHIFT)
-        low = b_re * (t_re & mask) + b_im * (t_im & mask)
-        rows = high + ((low + (1 << (Q_SHIFT - 1))) >> Q_SHIFT)
-        q, q_sat = sat(int(rows.sum()), Q_W)
+        # t = row sums of the Σ_y pass, and q from the rounded row terms
+        t_re, t_im = row_sums(self.t_re, self.t_im, b_re, b_im)
+        rows = row_terms(b_re, b_im, t_re, t_im)
+        q, q_sat = sat(int(sum(rows)), Q_W)
         if q_sat:
             bits |= SAT_Q
 

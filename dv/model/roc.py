@@ -93,14 +93,14 @@ def run_trial(index, agc_rms=scenario.AGC_RMS, shadowing_db=scenario.SHADOWING_D
 def main(argv=None):
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--trials", type=int, default=100)
-    parser.add_argument("--jobs", type=int, default=min(4, os.cpu_count() or 1))
+    parser.add_argument("--jobs", type=int, default=min(3, os.cpu_count() or 1))
     parser.add_argument("--shadowing", type=float, default=scenario.SHADOWING_DB,
                         help="spread of the user SNR in dB; 0 gives equal power")
     parser.add_argument("--agc-rms", type=float, default=scenario.AGC_RMS,
                         help="sample RMS per part after the AGC, in LSB")
     parser.add_argument("--save", help="write every trial's estimates to this .npz file")
     args = parser.parse_args(argv)
-    jobs = max(1, min(4, args.jobs))
+    jobs = max(1, min(3, args.jobs))
 
     started = time.time()
     with multiprocessing.Pool(jobs) as pool:

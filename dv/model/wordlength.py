@@ -16,29 +16,49 @@ import numpy as np
 
 import dmn_double
 import dmn_model
+import gen_job
 import roc
 import scenario
 
 SWEEPS = 6
 
-# Formats of the datapath chapter: integer bits (sign included for signed
-# nodes) and fraction bits. Reciprocals carry a 32-bit mantissa.
-FORMATS = {
-    "sigma_inv": ("Σ⁻¹", True, 4, 33),
-    "b": ("b", True, 8, 22),
-    "c": ("c", True, 16, 22),
-    "t": ("Σ_y·b row sum t", True, 32, 22),
-    "q_terms": ("q row term", True, None, 16),
-    "q": ("q", True, 24, 16),
-    "inv_c2": ("1/c²", False, None, 32),
-    "e": ("e", True, 19, 22),
-    "d": ("d", True, 19, 22),
-    "gamma": ("γ̂", False, 17, 22),
-    "d_c": ("1 + dc", True, None, 44),
-    "inv_d": ("1/(1 + dc)", False, None, 32),
-    "g": ("g", True, 20, 30),
-    "h": ("h", True, 8, 25),
-}
+# Formats of the datapath chapter, from the bit-accurate model: integer bits
+# (sign included for signed nodes) and fraction bits. Reciprocals carry a
+# 32-bit mantissa.
+def node_formats():
+    model = dmn_model
+    t_width = model.SY_W + model.B_W + 2 + 7
+    return {
+        "sigma_inv": ("Σ⁻¹", True, model.SI_W - model.SI_F, model.SI_F),
+        "b": ("b", True, model.B_W - model.B_F, model.B_F),
+        "c": ("c", True, model.B_W - model.B_F + 8, model.C_F),
+        "t": ("Σ_y·b row sum t", True, t_width - model.B_F, model.B_F),
+        "q_terms": ("q row term", True, None, model.Q_F),
+        "q": ("q", True, model.Q_W - model.Q_F, model.Q_F),
+        "inv_c2": ("1/c²", False, None, 32),
+        "e": ("e", True, model.E_W - model.E_F, model.E_F),
+        "d": ("d", True, model.E_W - model.E_F, model.E_F),
+        "gamma": ("γ̂", False, model.GAMMA_W - model.GAMMA_F, model.GAMMA_F),
+        "d_c": ("1 + dc", True, None, model.E_F + model.C_F),
+        "inv_d": ("1/(1 + dc)", False, None, 32),
+        "g": ("g", True, model.G_W - model.G_F, model.G_F),
+        "h": ("h", True, model.H_W - model.H_F, model.H_F),
+    }
+
+
+FORMATS = node_formats()
+MODEL_PREFIXES = {"b": "B", "h": "H", "g": "G", "q": "Q"}
+
+
+def use_formats(items):
+    """Formats such as b=8.22 (integer and fraction bits) for the bit-accurate model."""
+    global FORMATS
+    for item in items:
+        node, _, text = item.partition("=")
+        integer, fraction = (int(part) for part in text.split("."))
+        dmn_model.set_format(MODEL_PREFIXES[node], integer + fraction, fraction)
+    FORMATS = node_formats()
+
 
 # Nodes that are rounded in the datapath, and the fraction bits tried for each
 FRACTION_NODES = ("sigma_inv", "b", "h", "q_terms", "e", "gamma", "g", "inv_c2", "inv_d")
@@ -50,6 +70,15 @@ AGC_TARGETS = (16.0, 32.0, 64.0)
 RANGE_SEED = 2000
 PARTS = ("maxima", "range", "fractions", "scaling")
 NOTICEABLE = 1.02
+MAX_PROCESSES = 3
+
+# Corners of the run-time range at the default activity and SNR
+CORNER_SHAPES = [(k, l) for k in (256, 2048) for l in (32, 100, 128)]
+CORNER_ANTENNAS = 196
+CORNER_TRIALS = 50
+SCAN_SHAPES = ((256, 100), (256, 128))
+SCAN_STEPS = (-4, -2, 0)
+SCAN_TRIALS = 20
 
 
 def maxima_job(task):
@@ -104,6 +133,41 @@ def range_fixed_job(task):
     rejected = sum(1 for update in engine.trace if update.rejected)
     return (shape, engine.peak_h / 2.0 ** dmn_model.H_F, engine.peak_g / 2.0 ** dmn_model.G_F,
             bits, rejected)
+
+
+def corner_job(task):
+    shape, seed = task
+    num_users, sig_len = shape
+    started = time.time()
+    job = scenario.generate(seed, num_users, sig_len, CORNER_ANTENNAS)
+    engine = dmn_model.Engine(job.codes, job.sigma_y.real.astype(np.int64),
+                              job.sigma_y.imag.astype(np.int64), job.inv_sigma2,
+                              keep_trace=True)
+    dmn_model.run_engine(engine, SWEEPS, 0, dmn_model.GAMMA_MAX)
+    noise = 2.0 ** dmn_model.INV_SIGMA2_F / job.inv_sigma2
+    fixed = engine.gamma / 2.0 ** dmn_model.GAMMA_F / noise
+    reference, _ = dmn_double.run_scenario(job, SWEEPS)
+    reference = reference / job.noise_power
+
+    threshold = gen_job.DECISION_SNR
+    wrong = int(np.sum((fixed > threshold) != (reference > threshold)))
+    bits = 0
+    for update in engine.trace:
+        bits |= update.saturated
+    rejected = sum(1 for update in engine.trace if update.rejected)
+    peaks = (engine.peak_b / 2.0 ** dmn_model.B_F, engine.peak_h / 2.0 ** dmn_model.H_F,
+             engine.peak_g / 2.0 ** dmn_model.G_F)
+    return (shape, fixed, reference, job.active, wrong, rejected, bits, peaks,
+            time.time() - started)
+
+
+def scan_job(task):
+    """Decisions of the double model on the rounded Σ_y, with one node rounded if asked."""
+    shape, seed, quant = task
+    num_users, sig_len = shape
+    job = scenario.generate(seed, num_users, sig_len, CORNER_ANTENNAS)
+    gamma, model = dmn_double.run_scenario(job, SWEEPS, quantized_input=True, quant=quant)
+    return gamma > gen_job.DECISION_SNR * job.noise_power, model.rejected
 
 
 def integer_bits(peak, signed):
@@ -227,10 +291,72 @@ def study_scaling(pool, seeds, targets=AGC_TARGETS):
               f"{clipped:20d}")
 
 
+def study_corners(pool, seeds):
+    print(f"Corners of the run-time range, M = {CORNER_ANTENNAS}, {SWEEPS} sweeps, "
+          f"{len(seeds)} trials a corner (seeds {seeds[0]}..{seeds[-1]})")
+    print(f"wrong decisions: users on the other side of {gen_job.DECISION_SNR} sigma2 "
+          f"than in the double model")
+    print(f"{'K':>5s} {'L':>4s} {'double':>8s} {'bit-acc.':>8s} {'ratio':>6s} {'wrong':>6s} "
+          f"{'jobs':>5s} {'rejected':>9s} {'max b':>6s} {'max h':>6s} {'max g':>9s} "
+          f"{'s/job':>6s}  saturated nodes  target")
+    missed = 0
+    for shape in CORNER_SHAPES:
+        result = pool.map(corner_job, [(shape, seed) for seed in seeds], chunksize=1)
+        actives = [item[3] for item in result]
+        fixed, _ = roc.equal_error([item[1] for item in result], actives)
+        double, _ = roc.equal_error([item[2] for item in result], actives)
+        bits = 0
+        for item in result:
+            bits |= item[6]
+        peaks = [max(item[7][index] for item in result) for index in range(3)]
+
+        # With no error in the double model the target allows none either
+        met = fixed <= roc.TARGET_RATIO * double
+        missed += not met
+        ratio = f"{fixed / double:6.3f}" if double > 0 else f"{'-':>6s}"
+        print(f"{shape[0]:5d} {shape[1]:4d} {double:8.5f} {fixed:8.5f} {ratio} "
+              f"{sum(item[4] for item in result):6d} "
+              f"{sum(1 for item in result if item[4]):5d} "
+              f"{sum(item[5] for item in result):9d} {peaks[0]:6.3g} {peaks[1]:6.3g} "
+              f"{peaks[2]:9.4g} {np.mean([item[8] for item in result]):6.1f}  "
+              f"{dmn_model.saturation_names(bits):15s}  {'met' if met else 'MISSED'}")
+    return missed
+
+
+def study_corner_scan(pool, seeds):
+    seeds = seeds[:SCAN_TRIALS]
+    print()
+    print(f"One node rounded in the double model on the rounded Sigma_y, against the same "
+          f"model unrounded, {len(seeds)} trials a corner")
+    print(f"{'K':>5s} {'L':>4s} {'node':14s} {'frac bits':>9s} {'spec':>5s} "
+          f"{'jobs wrong':>10s} {'wrong':>6s} {'rejected':>9s}")
+    for shape in SCAN_SHAPES:
+        reference = pool.map(scan_job, [(shape, seed, {}) for seed in seeds], chunksize=1)
+        for name in FRACTION_NODES:
+            spec = FORMATS[name][3]
+            for step in SCAN_STEPS:
+                tasks = [(shape, seed, {name: spec + step}) for seed in seeds]
+                result = pool.map(scan_job, tasks, chunksize=1)
+                wrong = [int(np.sum(item[0] != base[0])) for item, base in zip(result, reference)]
+                print(f"{shape[0]:5d} {shape[1]:4d} {FORMATS[name][0]:14s} {spec + step:9d} "
+                      f"{spec:5d} {sum(1 for count in wrong if count):10d} {sum(wrong):6d} "
+                      f"{sum(item[1] for item in result):9d}")
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--trials", type=int, default=10)
-    parser.add_argument("--jobs", type=int, default=min(4, os.cpu_count() or 1))
+    parser.add_argument("--trials", type=int,
+                        help=f"trials a study point; default 10, or {CORNER_TRIALS} a corner "
+                             f"(at most {SCAN_TRIALS} in the scan)")
+    parser.add_argument("--jobs", type=int, default=min(MAX_PROCESSES, os.cpu_count() or 1))
+    parser.add_argument("--format", action="append", default=[], metavar="NODE=I.F",
+                        help="another format for b, h, g or q in the bit-accurate model, "
+                             "as integer.fraction bits (repeatable)")
+    parser.add_argument("--corners", action="store_true",
+                        help="bit-accurate against double model at the corners of the "
+                             "run-time range")
+    parser.add_argument("--scan", action="store_true",
+                        help="one node at a time in the double model at the K = 256 corners")
     parser.add_argument("--part", action="append", choices=PARTS,
                         help="run only this part of the study (repeatable); default all")
     parser.add_argument("--node", action="append", choices=FRACTION_NODES,
@@ -238,12 +364,20 @@ def main(argv=None):
     parser.add_argument("--agc-rms", type=float, action="append",
                         help="scaling part: only this AGC target (repeatable)")
     args = parser.parse_args(argv)
-    jobs = max(1, min(4, args.jobs))
-    seeds = [roc.trial_seed(index) for index in range(args.trials)]
-    parts = args.part or PARTS
+    jobs = max(1, min(MAX_PROCESSES, args.jobs))
+    corners = args.corners or args.scan
+    trials = args.trials or (CORNER_TRIALS if corners else 10)
+    seeds = [roc.trial_seed(index) for index in range(trials)]
+    parts = args.part or ([] if corners else PARTS)
+    use_formats(args.format)
 
     started = time.time()
-    with multiprocessing.Pool(jobs) as pool:
+    missed = 0
+    with multiprocessing.Pool(jobs, use_formats, (args.format,)) as pool:
+        if args.corners:
+            missed = study_corners(pool, seeds)
+        if args.scan:
+            study_corner_scan(pool, seeds)
         if "maxima" in parts:
             study_maxima(pool, RANGE_SEED, seeds)
         if "range" in parts:
@@ -253,6 +387,9 @@ def main(argv=None):
         if "scaling" in parts:
             study_scaling(pool, seeds, tuple(args.agc_rms or AGC_TARGETS))
     print(f"\n{jobs} processes, {time.time() - started:.0f} s")
+    if missed:
+        print(f"MISSED: {missed} corners above {roc.TARGET_RATIO} times the double model")
+        return 1
     return 0
 
 

@@ -12,17 +12,17 @@ import os
 import random
 
 # Widths and fraction bits of the datapath specification
-B_W = 30
-B_F = 22
+B_W = 32
+B_F = 26
 SY_W = 15
-C_W = 38
-C_F = 22
+C_W = 40
+C_F = 26
 Q_W = 40
 Q_F = 16
 GAMMA_W = 39
 E_W = 41
 E_F = 22
-G_W = 50
+G_W = 52
 G_F = 30
 RECIP_T = 32
 
@@ -229,12 +229,13 @@ def directed_cases(rng, t_w):
         assert check(result), (name, result)
         cases.append((name, c, gamma_old, first_gap, cycles))
 
-    one = 1 << 22
+    one = 1 << C_F
+    gamma_one = 1 << E_F
     # q - c negative, moderate e
-    add("n_negative", 1 << 30, 1 << 30, cycles_for_q(1600, t_w),
+    add("n_negative", one << 8, 1 << 30, cycles_for_q(1600, t_w),
         lambda r: r["e"] < 0 and not r["e_sat"] and not r["rejected"])
     # f < 0 clamps the estimate to zero
-    add("f_negative", 1 << 24, 1 << 19, cycles_for_q(-(1 << 20), t_w),
+    add("f_negative", one << 2, 1 << 19, cycles_for_q(-(1 << 20), t_w),
         lambda r: r["gamma"] == 0 and r["d"] == -(1 << 19))
     # f == 0 exactly
     base = update(one, 0, cycles_for_q(1 << 15, t_w))
@@ -242,25 +243,29 @@ def directed_cases(rng, t_w):
     add("f_zero", one, -base["e"], cycles_for_q(1 << 15, t_w),
         lambda r: r["gamma"] == 0 and r["d"] == base["e"] and r["g"] != 0)
     # 1 + d*c < 0 without e saturation
-    add("dc_negative", 1 << 24, 1 << 37, cycles_for_q(-(1 << 36), t_w),
+    add("dc_negative", one << 2, 1 << 37, cycles_for_q(-(1 << 36), t_w),
         lambda r: r["rejected"] and r["D"] < 0 and not r["saturated"])
     # 1 + d*c == 0 exactly
-    add("dc_zero", one, one, cycles_for_q(-(1 << 24), t_w),
+    add("dc_zero", one, gamma_one, cycles_for_q(-(1 << 24), t_w),
         lambda r: r["rejected"] and r["D"] == 0)
-    # 1 + d*c == 1 LSB: g saturates positive
-    add("dc_one", one - 1, one + 1, cycles_for_q(-(1 << 24), t_w),
+    # 1 + d*c == 1 LSB: g saturates positive. d·c = 1 − 2^(E_F + C_F)
+    # factors as (2^k + 1)(2^k − 1) with k = (E_F + C_F)/2.
+    root = 1 << ((E_F + C_F) // 2)
+    assert root * root == DENOM_ONE
+    add("dc_one", root + 1, root - 1, cycles_for_q(-(1 << 24), t_w),
         lambda r: r["D"] == 1 and r["g_sat"]
         and r["g"] == (1 << (G_W - 1)) - 1)
-    # D = 2^26 puts g just below 2^48, inside its range
-    add("g_large", one - 16, one, cycles_for_q(-(1 << 24), t_w),
-        lambda r: r["D"] == 1 << 26 and r["g"] > (1 << 47)
+    # D = step·2^E_F puts g just below 2^(G_W − 2), inside its range
+    step = 1 << (C_F + G_F - G_W + 2)
+    add("g_large", one - step, gamma_one, cycles_for_q(-(1 << 24), t_w),
+        lambda r: r["D"] == step << E_F and r["g"] > (1 << (G_W - 3))
         and not r["saturated"])
     # c <= 0
     add("c_zero", 0, 12345, cycles_for_q(1 << 14, t_w),
         lambda r: r["rejected"] and r["gamma"] == 12345)
     add("c_negative", -5, 777, cycles_for_q(1 << 14, t_w),
         lambda r: r["rejected"])
-    add("c_most_negative", -(1 << 37), 0, cycles_for_q(-3, t_w),
+    add("c_most_negative", -(1 << (C_W - 1)), 0, cycles_for_q(-3, t_w),
         lambda r: r["rejected"])
     # c = 1 LSB with both signs of N
     add("c_one_lsb_up", 1, 0, cycles_for_q(5, t_w),
@@ -268,13 +273,12 @@ def directed_cases(rng, t_w):
     add("c_one_lsb_down", 1, 1 << 30, cycles_for_q(0, t_w),
         lambda r: r["e_sat"] and r["gamma"] == 0)
     # largest c
-    add("c_max", (1 << 37) - 1, 1 << 25, cycles_for_q(1 << 31, t_w),
+    add("c_max", (1 << (C_W - 1)) - 1, 1 << 25, cycles_for_q(1 << 31, t_w),
         lambda r: not r["rejected"])
     # q saturates, both signs
-    high = ((1 << 29) - 1, (1 << 29) - 1, (1 << (t_w - 1)) - 1,
-            (1 << (t_w - 1)) - 1)
-    low = ((1 << 29) - 1, (1 << 29) - 1, -(1 << (t_w - 1)),
-           -(1 << (t_w - 1)))
+    b_max = (1 << (B_W - 1)) - 1
+    high = (b_max, b_max, (1 << (t_w - 1)) - 1, (1 << (t_w - 1)) - 1)
+    low = (b_max, b_max, -(1 << (t_w - 1)), -(1 << (t_w - 1)))
     sat_up = [dict(empty_cycle(), nat=1, nat_val=high, ref=1, ref_val=high)
               for _ in range(8)]
     sat_down = [dict(empty_cycle(), nat=1, nat_val=low, ref=1, ref_val=low)
@@ -302,7 +306,7 @@ def directed_cases(rng, t_w):
     add("e_sat_low", 1 << 12, 1 << 38, cycles_for_q(-(1 << 30), t_w),
         lambda r: r["e_sat"] and r["e"] == -(1 << 40))
     # d == 0: N == 0, gamma 0 with e < 0, gamma at max with e > 0
-    add("d_zero_n", 1 << 30, 1 << 33, cycles_for_q(1 << 24, t_w),
+    add("d_zero_n", 1 << (24 + Q_ALIGN), 1 << 33, cycles_for_q(1 << 24, t_w),
         lambda r: r["e"] == 0 and r["d"] == 0 and r["g"] == 0)
     add("d_zero_floor", 1 << 26, 0, cycles_for_q(-(1 << 14), t_w),
         lambda r: r["e"] < 0 and r["d"] == 0 and not r["rejected"])
@@ -328,7 +332,7 @@ def directed_cases(rng, t_w):
     # e exactly at its lower limit and one below it; only the second
     # saturates. Found by a search over c near 4.0 with q solved for e.
     found = {}
-    for c in range((1 << 24) + 1, (1 << 24) + 20000):
+    for c in range((one << 2) + 1, (one << 2) + 20000):
         m, n = recip(c * c)
         for target in (-(1 << 40), -(1 << 40) - 1):
             if target in found:

@@ -44,6 +44,14 @@ datapath_16_12_im_sat   | tb_datapath | small | dv/unit/datapath_vectors.py --la
 datapath_16_16_flush    | tb_datapath | small | dv/unit/datapath_vectors.py --lanes 16 --rows 16 --out {out} | +vectors={out} +runs=2 +flush_cycle=300
 datapath_128_100_random | tb_datapath | full  | dv/unit/datapath_vectors.py --lanes 128 --rows 100 --random-sigma-y 16000 --inv-sigma2 4294967295 --out {out} | +vectors={out}
 datapath_128_100_flush  | tb_datapath | full  | dv/unit/datapath_vectors.py --lanes 128 --rows 100 --out {out} | +vectors={out} +runs=2 +flush_cycle=300
+datapath_build_16_8_m16          | tb_datapath | small | dv/unit/datapath_vectors.py --lanes 16 --rows 8 --antennas 16 --amplitude 100 --extremes 0.1 --seed 11 --out {out} | +vectors={out} +build
+datapath_build_16_12_m256_sat    | tb_datapath | small | dv/unit/datapath_vectors.py --lanes 16 --rows 12 --antennas 256 --coherent 200 --seed 12 --out {out} | +vectors={out} +build
+datapath_build_16_16_m256_ext    | tb_datapath | small | dv/unit/datapath_vectors.py --lanes 16 --rows 16 --antennas 256 --extremes 1.0 --seed 13 --out {out} | +vectors={out} +build
+datapath_build_16_16_m16_stall   | tb_datapath | small | dv/unit/datapath_vectors.py --lanes 16 --rows 16 --antennas 16 --amplitude 128 --stall-percent 30 --seed 14 --out {out} | +vectors={out} +build
+datapath_build_128_32_m256       | tb_datapath | full  | dv/unit/datapath_vectors.py --lanes 128 --rows 32 --antennas 256 --amplitude 40 --extremes 0.02 --seed 15 --out {out} | +vectors={out} +build
+datapath_build_128_65_m16_sat    | tb_datapath | full  | dv/unit/datapath_vectors.py --lanes 128 --rows 65 --antennas 16 --coherent 220 --extremes 0.05 --seed 16 --out {out} | +vectors={out} +build
+datapath_build_128_100_m16       | tb_datapath | full  | dv/unit/datapath_vectors.py --lanes 128 --rows 100 --antennas 16 --amplitude 64 --inv-m 3000 --seed 17 --out {out} | +vectors={out} +build
+datapath_build_128_128_m256_sat  | tb_datapath | full  | dv/unit/datapath_vectors.py --lanes 128 --rows 128 --antennas 256 --coherent 200 --extremes 0.02 --seed 18 --out {out} | +vectors={out} +build
 axi_dma         | tb_axi_dma  | full  |                                                    |
 axi_dma_deep    | tb_axi_dma  | full  |                                                    | +deep
 endef

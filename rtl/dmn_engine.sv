@@ -1,7 +1,8 @@
 // Detection datapath: sequencer, the Σ⁻¹ and Σ_y triangles, row broadcast,
-// MAC array, adder tree and scalar element. Every token from the sequencer
-// moves down one delay line, and each unit takes it at its own stage, so the
-// stage numbers below are the whole schedule of a pass.
+// MAC array, adder tree and scalar element. Every token from the sequencer, or
+// from the Σ_y source while the sequencer is idle, moves down one delay line,
+// and each unit takes it at its own stage, so the stage numbers below are the
+// whole schedule of a pass.
 module dmn_engine
   import dmn_pkg::*;
 (
@@ -10,6 +11,9 @@ module dmn_engine
   input  job_params_t                job_params,
   input  logic                       engine_start,
   input  logic                       job_flush,
+  // RAM quiet mode from the power controller
+  input  logic                       si_ram_quiet = 1'b0,
+  input  logic                       sy_ram_quiet = 1'b0,
   output logic                       engine_done,
   output engine_stats_t              engine_stats,
   output logic                       engine_busy,
@@ -17,6 +21,12 @@ module dmn_engine
   input  logic                       sy_wr_valid,
   input  logic          [  WL_W-1:0] sy_wr_wordline,
   input  sy_line_t                   sy_wr_line,
+  // Σ_y source passes (sample variant)
+  input  token_t                     src_token,
+  input  y_line_t              [1:0] src_y_bank,
+  input  logic                       src_flags_clear,
+  output logic                       src_write_last,
+  output logic                       src_saturated,
   // signature read
   output logic                       sig_rd_valid,
   output logic          [USER_W-1:0] sig_rd_user,
@@ -69,10 +79,13 @@ module dmn_engine
   localparam int unsigned C_GAP = ST_SUM + 1 - ST_COMBINE;
   localparam int unsigned SY_GAP = ST_SUM + 1 - ST_OPERAND;
 
-  // Token delay line
+  // Token delay line. Source tokens come only while the sequencer is idle.
   token_t            seq_token;
+  token_t            engine_token;
   token_t [ST_SUM:1] stage_token;
   token_t [ST_SUM:0] tok;
+
+  assign engine_token = src_token.valid ? src_token : seq_token;
 
   dmn_token_pipe #(
       .DEPTH(ST_SUM)
@@ -80,12 +93,12 @@ module dmn_engine
     .clk        (clk),
     .rst_n      (rst_n),
     .flush      (job_flush),
-    .in_token   (seq_token),
+    .in_token   (engine_token),
     .stage_token(stage_token)
   );
 
   always_comb begin
-    tok[0] = seq_token;
+    tok[0] = engine_token;
     for (int stage = 1; stage <= ST_SUM; stage++) begin
       tok[stage] = stage_token[stage];
     end
@@ -150,7 +163,15 @@ module dmn_engine
   // Row broadcast: fused tokens select at issue, Σ_y tokens one cycle
   // before their row sums. The two never meet, because a fused pass starts
   // only after the scalar result of the previous Σ_y pass.
+  //
+  // A build token reads its row samples one cycle before the operand stage
+  // (stage 3) and its column samples at the operand stage (stage 4). The source
+  // rewrites sample r of a bank no earlier than L + r cycles after the first
+  // token of the pass on it, and token t reads no sample below r = t, so both
+  // reads come in time for every L of at least five.
   token_t                   bcast_token;
+  token_t                   row_y_token;
+  y_line_t                  col_y;
   b_word_t                  row_b_native;
   b_word_t                  row_b_reflected;
   h_word_t                  h_native;
@@ -160,12 +181,19 @@ module dmn_engine
   logic                     h_saturated;
 
   always_comb begin
-    bcast_token = tok[0];
-    bcast_token.valid = tok[0].valid && tok[0].mode == PASS_FUSED;
+    bcast_token = seq_token;
+    bcast_token.valid = seq_token.valid && seq_token.mode == PASS_FUSED;
     if (tok[ST_SUM-1].valid && tok[ST_SUM-1].mode == PASS_SY) begin
       bcast_token = tok[ST_SUM-1];
     end
   end
+
+  always_comb begin
+    row_y_token = tok[ST_OPERAND-1];
+    row_y_token.valid = tok[ST_OPERAND-1].valid && tok[ST_OPERAND-1].mode == PASS_BUILD;
+  end
+
+  assign col_y = src_y_bank[tok[ST_OPERAND].bank];
 
   dmn_row_bcast u_row_bcast (
     .clk             (clk),
@@ -176,6 +204,8 @@ module dmn_engine
     .rank1_g         (rank1_g),
     .col_b           (col_b),
     .col_code        (col_code),
+    .row_y_token     (row_y_token),
+    .y_bank          (src_y_bank),
     .row_b_native    (row_b_native),
     .row_b_reflected (row_b_reflected),
     .h_native        (h_native),
@@ -185,14 +215,34 @@ module dmn_engine
     .h_saturated     (h_saturated)
   );
 
-  // Σ_y triangle
-  token_t                            sy_rd_token;
-  logic   [LANES-1:0][1:0][SY_W-1:0] sy_lane_word;
+  // Σ_y triangle, written from outside or by the scale pass. The two never
+  // overlap, because the loader fills Σ_y only in the covariance variant.
+  token_t                                      sy_rd_token;
+  logic     [LANES-1:0][1:0][SY_W-1:0]         sy_lane_word;
+  logic                                        scale_wr_valid;
+  logic                                        sy_mem_wr_valid;
+  logic     [ WL_W-1:0]                        sy_mem_wr_wordline;
+  sy_line_t                                    sy_mem_wr_line;
+  sy_line_t                                    scale_wr_line;
+  logic     [LANES-1:0][1:0][SI_W-1:0]         si_wr_line;
 
   always_comb begin
     sy_rd_token = tok[ST_SY_READ];
     sy_rd_token.valid = tok[ST_SY_READ].valid && tok[ST_SY_READ].mode == PASS_SY;
   end
+
+  assign scale_wr_valid = tok[ST_TERM].valid && tok[ST_TERM].mode == PASS_SCALE;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      scale_wr_line[lane].re = SY_W'(si_wr_line[lane][0]);
+      scale_wr_line[lane].im = SY_W'(si_wr_line[lane][1]);
+    end
+  end
+
+  assign sy_mem_wr_valid = sy_wr_valid || scale_wr_valid;
+  assign sy_mem_wr_wordline = scale_wr_valid ? tok[ST_TERM].wordline : sy_wr_wordline;
+  assign sy_mem_wr_line = scale_wr_valid ? scale_wr_line : sy_wr_line;
 
   // verilator lint_off PINCONNECTEMPTY
   dmn_tri_mem #(
@@ -203,6 +253,7 @@ module dmn_engine
     .rst_n          (rst_n),
     .flush          (job_flush),
     .flags_clear    (1'b0),
+    .ram_quiet      (sy_ram_quiet),
     .num_rows       (job_params.sig_len),
     .inv_sigma2     (job_params.inv_sigma2),
     .rd_token       (sy_rd_token),
@@ -214,26 +265,36 @@ module dmn_engine
     .lane_diagonal  (),
     .lane_present   (),
     .lane_present_im(),
-    .wr_valid       (sy_wr_valid),
-    .wr_wordline    (sy_wr_wordline),
-    .wr_line        (sy_wr_line),
+    .wr_valid       (sy_mem_wr_valid),
+    .wr_wordline    (sy_mem_wr_wordline),
+    .wr_line        (sy_mem_wr_line),
     .written        ()
   );
   // verilator lint_on PINCONNECTEMPTY
 
-  // Σ⁻¹ triangle: read at ST_SI_READ, written back at ST_TERM
+  // Σ⁻¹ triangle: read at ST_SI_READ, written back at ST_TERM. In the sample
+  // variant it holds the accumulator of the build passes. A scale token reads
+  // it at ST_SY_READ instead, so that the accumulator reaches the operand
+  // stage; a scale pass never overlaps another pass.
   token_t                               si_rd_token;
   logic   [LANES-1:0][   1:0][SI_W-1:0] si_lane_word;
   logic   [LANES-1:0][SI_W:0]           si_lane_mirror_im;
-  logic   [LANES-1:0][   1:0][SI_W-1:0] si_wr_line;
   logic                                 si_wr_valid;
+  logic                                 si_flags_clear;
 
   always_comb begin
-    si_rd_token = tok[ST_SI_READ];
-    si_rd_token.valid = tok[ST_SI_READ].valid && tok[ST_SI_READ].mode == PASS_FUSED;
+    if (tok[ST_SY_READ].valid && tok[ST_SY_READ].mode == PASS_SCALE) begin
+      si_rd_token = tok[ST_SY_READ];
+    end else begin
+      si_rd_token = tok[ST_SI_READ];
+      si_rd_token.valid = tok[ST_SI_READ].valid &&
+          (tok[ST_SI_READ].mode == PASS_FUSED || tok[ST_SI_READ].mode == PASS_BUILD);
+    end
   end
 
-  assign si_wr_valid = tok[ST_TERM].valid && tok[ST_TERM].mode == PASS_FUSED && rank1_active;
+  assign si_wr_valid = tok[ST_TERM].valid &&
+      ((tok[ST_TERM].mode == PASS_FUSED && rank1_active) || tok[ST_TERM].mode == PASS_BUILD);
+  assign si_flags_clear = engine_start || src_flags_clear;
 
   // verilator lint_off PINCONNECTEMPTY
   dmn_tri_mem #(
@@ -243,7 +304,8 @@ module dmn_engine
     .clk            (clk),
     .rst_n          (rst_n),
     .flush          (job_flush),
-    .flags_clear    (engine_start),
+    .flags_clear    (si_flags_clear),
+    .ram_quiet      (si_ram_quiet),
     .num_rows       (job_params.sig_len),
     .inv_sigma2     (job_params.inv_sigma2),
     .rd_token       (si_rd_token),
@@ -269,7 +331,8 @@ module dmn_engine
   assign sig_rd_user = tok[ST_TERM].first ? current_user : next_user;
   assign chips_load = tok[ST_CHIPS].valid && tok[ST_CHIPS].mode == PASS_FINAL && tok[ST_CHIPS].last;
 
-  // MAC array and tree
+  // MAC array and tree. Build and scale tokens stop at the term stage.
+  token_t                                 tree_token;
   logic    [LANES-1:0][1:0][  TERM_W-1:0] lane_term;
   logic    [LANES-1:0]                    lane_native;
   logic    [LANES-1:0]                    lane_diagonal;
@@ -287,6 +350,7 @@ module dmn_engine
   logic    [LANES-1:0][1:0][MIRROR_W-1:0] mirror_line;
   // verilator lint_on UNUSEDSIGNAL
   logic                                   array_saturated;
+  logic                                   scale_saturated;
   token_t                                 sum_token;
   t_word_t                                native_sum;
   t_word_t                                reflected_sum;
@@ -302,6 +366,8 @@ module dmn_engine
     .h_code_native   (h_code_native),
     .h_code_reflected(h_code_reflected),
     .sy_word         (sy_lane_word),
+    .col_y           (col_y),
+    .inv_m           (job_params.inv_m),
     .comb_token      (tok[ST_COMBINE]),
     .si_word         (si_lane_word),
     .si_mirror_im    (si_lane_mirror_im),
@@ -323,8 +389,15 @@ module dmn_engine
     .a_chips         (sig_rd_data),
     .col_b           (col_b),
     .col_code        (col_code),
-    .saturated       (array_saturated)
+    .saturated       (array_saturated),
+    .scale_saturated (scale_saturated)
   );
+
+  always_comb begin
+    tree_token = tok[ST_TERM];
+    tree_token.valid = tok[ST_TERM].valid && tok[ST_TERM].mode != PASS_BUILD &&
+        tok[ST_TERM].mode != PASS_SCALE;
+  end
 
   dmn_adder_tree #(
       .LATENCY(TREE_REGISTERS)
@@ -332,7 +405,7 @@ module dmn_engine
     .clk            (clk),
     .rst_n          (rst_n),
     .flush          (job_flush),
-    .in_token       (tok[ST_TERM]),
+    .in_token       (tree_token),
     .lane_term      (lane_term),
     .lane_term_diag (lane_term_diag[HALF-1:0]),
     .lane_native    (lane_native),
@@ -347,6 +420,11 @@ module dmn_engine
   );
 
   assign datapath_saturated = array_saturated || h_saturated;
+
+  // Source pass results, both in the cycle of the wordline write
+  assign src_write_last = tok[ST_TERM].valid && tok[ST_TERM].last &&
+      (tok[ST_TERM].mode == PASS_BUILD || tok[ST_TERM].mode == PASS_SCALE);
+  assign src_saturated = scale_saturated;
 
   // Scalar element
   logic     c_valid;

@@ -1,7 +1,9 @@
 // MAC array: LANES lanes in pairs (p, LANES-1-p). A lane whose wordline is
 // reflected sends its mirror term to its partner's column accumulator, and the
 // row sums of the tree return to the column registers of the two rows of the
-// wordline. Per-lane operands and the write-back word come out here.
+// wordline. Per-lane operands and the write-back word come out here. In the
+// build and scale passes of the sample variant the column samples col_y take
+// the place of b.
 module dmn_mac_array
   import dmn_pkg::*;
 #(
@@ -19,6 +21,8 @@ module dmn_mac_array
   input  logic      [      1:0]                       h_code_native,
   input  logic      [      1:0]                       h_code_reflected,
   input  logic      [LANES-1:0][   1:0][    SY_W-1:0] sy_word,
+  input  y_line_t                                     col_y,
+  input  logic      [INV_M_W-1:0]                     inv_m,
   // combine stage
   input  token_t                                      comb_token,
   input  logic      [LANES-1:0][   1:0][    SI_W-1:0] si_word,
@@ -46,7 +50,9 @@ module dmn_mac_array
   // column registers
   output b_word_t   [LANES-1:0]                       col_b,
   output logic      [LANES-1:0][   1:0]               col_code,
-  output logic                                        saturated
+  output logic                                        saturated,
+  // Σ_y clamp of a scale token, in the cycle of its write
+  output logic                                        scale_saturated
 );
 
   // Row codes travel from the broadcast to the term stage
@@ -81,6 +87,7 @@ module dmn_mac_array
   logic [LANES-1:0]                    mirror_to_own;
   logic [LANES-1:0]                    mirror_to_partner;
   logic [LANES-1:0]                    term_saturated;
+  logic [LANES-1:0]                    lane_scale_saturated;
   logic [LANES-1:0]                    b_saturated;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
@@ -99,6 +106,9 @@ module dmn_mac_array
       .sy_word           (sy_word[lane]),
       .own_b             (col_b[lane]),
       .partner_b         (col_b[PARTNER]),
+      .own_y             (col_y[lane]),
+      .partner_y         (col_y[PARTNER]),
+      .inv_m             (inv_m),
       .comb_token        (comb_token),
       .si_word           (si_word[lane]),
       .si_mirror_im      (si_mirror_im[lane]),
@@ -115,6 +125,7 @@ module dmn_mac_array
       .term_present      (lane_present[lane]),
       .term_present_im   (lane_present_im[lane]),
       .term_saturated    (term_saturated[lane]),
+      .scale_saturated   (lane_scale_saturated[lane]),
       .mirror_out        (mirror_out[lane]),
       .mirror_to_own     (mirror_to_own[lane]),
       .mirror_to_partner (mirror_to_partner[lane])
@@ -153,5 +164,6 @@ module dmn_mac_array
   end
 
   assign saturated = saturated_q;
+  assign scale_saturated = |lane_scale_saturated;
 
 endmodule

@@ -1,8 +1,10 @@
 // One complex MAC lane. In a fused pass the lane forms
 // S' = sat(S + rnd(h_row·conj(b_col))) and its conjugate mirror, in a Σ_y pass
-// the doubled product Σ_y·b_col. A lane below LANES/2 works on its partner's
-// column while its wordline is reflected, and on the diagonal it uses its four
-// real multipliers for the two real diagonal elements.
+// the doubled product Σ_y·b_col. A build pass adds y_row·conj(y_col) to the
+// stored accumulator, and a scale pass turns the accumulator into Σ_y with
+// inv_m. A lane below LANES/2 works on its partner's column while its wordline
+// is reflected, and on the diagonal it uses its four real multipliers for the
+// two real diagonal elements.
 module dmn_mac_lane
   import dmn_pkg::*;
 #(
@@ -23,6 +25,9 @@ module dmn_mac_lane
   input  logic    [    1:0][    SY_W-1:0] sy_word,
   input  b_word_t                         own_b,
   input  b_word_t                         partner_b,
+  input  y_word_t                         own_y,
+  input  y_word_t                         partner_y,
+  input  logic    [INV_M_W-1:0]           inv_m,
   // combine stage
   input  token_t                          comb_token,
   input  logic    [    1:0][    SI_W-1:0] si_word,
@@ -42,6 +47,7 @@ module dmn_mac_lane
   output logic                            term_present,
   output logic                            term_present_im,
   output logic                            term_saturated,
+  output logic                            scale_saturated,
   // mirror term for the accumulator of the element's column
   output logic    [    1:0][MIRROR_W-1:0] mirror_out,
   output logic                            mirror_to_own,
@@ -55,11 +61,15 @@ module dmn_mac_lane
   localparam int unsigned RANK1_W = PROD_W + 1 - RANK1_SHIFT;
   localparam int unsigned PRE_W = (RANK1_W > TERM_W) ? RANK1_W : TERM_W;
   localparam int unsigned ROUND_HALF = 2 ** (RANK1_SHIFT - 1);
+  localparam int unsigned SCALE_SHIFT = INV_M_F;
+  localparam int unsigned SCALE_HALF = 2 ** (SCALE_SHIFT - 1);
   localparam int unsigned ROLE_STAGES = 5;
   localparam int unsigned SAVE_W = PROD_W + 2;
 
   localparam logic signed [SI_W-1:0] SI_MAX = {1'b0, {(SI_W - 1) {1'b1}}};
   localparam logic signed [SI_W-1:0] SI_MIN = {1'b1, {(SI_W - 1) {1'b0}}};
+  localparam logic signed [SY_W-1:0] SY_MAX = {1'b0, {(SY_W - 1) {1'b1}}};
+  localparam logic signed [SY_W-1:0] SY_MIN = {1'b1, {(SY_W - 1) {1'b0}}};
 
   // Role at the operand stage, carried to the term stage; role_q[k] belongs
   // to the token k + 1 stages behind the operand stage
@@ -99,13 +109,26 @@ module dmn_mac_lane
   end
 
   // Operand select: absent lanes and an idle rank-1 term hold the operands
+  logic                           op_fused;
+  logic                           op_sy;
+  logic                           op_build;
+  logic                           op_scale;
   logic                           op_load;
   logic                           pp_load_q;
   logic                           save_load_q;
   logic                           pre_load_q;
+  logic                           add_product_q;
+  logic                           ctrl_add_q;
   logic        [    1:0]          sy_q;
+  logic        [    1:0]          build_q;
+  logic        [    1:0]          scale_q;
   b_word_t                        b_select;
   b_word_t                        b_second;
+  y_word_t                        y_select;
+  y_word_t                        y_second;
+  logic signed [B_W-1:0]          inv_m_operand;
+  logic signed [X_W-1:0]          acc_re;
+  logic signed [X_W-1:0]          acc_im;
   h_word_t                        h_select;
   logic signed [X_W-1:0]          sy_re;
   logic signed [X_W-1:0]          sy_im;
@@ -120,11 +143,23 @@ module dmn_mac_lane
   logic signed [    3:0][X_W-1:0] op_x_q;
   logic signed [    3:0][B_W-1:0] op_y_q;
 
+  assign op_fused = op_token.mode == PASS_FUSED;
+  assign op_sy = op_token.mode == PASS_SY;
+  assign op_build = op_token.mode == PASS_BUILD;
+  assign op_scale = op_token.mode == PASS_SCALE;
   assign op_load = op_token.valid && role_op[3] &&
-      ((op_token.mode == PASS_FUSED && rank1_active) || op_token.mode == PASS_SY);
+      ((op_fused && rank1_active) || op_sy || op_build || op_scale);
 
   assign b_select = role_op[1] ? partner_b : own_b;
   assign b_second = role_op[2] ? partner_b : b_select;
+  assign y_select = role_op[1] ? partner_y : own_y;
+  assign y_second = role_op[2] ? partner_y : y_select;
+  assign inv_m_operand = B_W'({1'b0, inv_m});
+
+  // A scale token brings the accumulator here, read early from the Σ⁻¹
+  // memory. Its parts fit Y_ACC_W bits, so the truncation is exact.
+  assign acc_re = X_W'($signed(si_word[0]));
+  assign acc_im = X_W'($signed(si_word[1]));
   assign h_select = role_op[1] ? h_reflected : h_native;
   assign sy_re = X_W'($signed(sy_word[0]));
   assign sy_im = X_W'($signed(sy_word[1]));
@@ -135,13 +170,17 @@ module dmn_mac_lane
   assign h_select_re = X_W'($signed(h_select.re));
   assign h_select_im = X_W'($signed(h_select.im));
 
+  // A build token finds the row samples in the h registers of the row
+  // broadcast, so it shares the operand order of the fused pass
   always_comb begin
-    if (op_token.mode == PASS_SY) begin
+    if (op_sy) begin
       if (role_op[2]) begin
         op_x = {sy_im, sy_im, sy_re, sy_re};
       end else begin
         op_x = {sy_re, sy_im, sy_im, sy_re};
       end
+    end else if (op_scale) begin
+      op_x = {X_W'(0), acc_im, X_W'(0), acc_re};
     end else begin
       if (role_op[2]) begin
         op_x = {h_reflected_im, h_reflected_re, h_native_im, h_native_re};
@@ -149,7 +188,13 @@ module dmn_mac_lane
         op_x = {h_select_re, h_select_im, h_select_im, h_select_re};
       end
     end
-    op_y = {b_second.im, b_second.re, b_select.im, b_select.re};
+    if (op_scale) begin
+      op_y = {B_W'(0), inv_m_operand, B_W'(0), inv_m_operand};
+    end else if (op_build) begin
+      op_y = {B_W'(y_second.im), B_W'(y_second.re), B_W'(y_select.im), B_W'(y_select.re)};
+    end else begin
+      op_y = {b_second.im, b_second.re, b_select.im, b_select.re};
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -159,12 +204,18 @@ module dmn_mac_lane
       pp_load_q <= 1'b0;
       save_load_q <= 1'b0;
       pre_load_q <= 1'b0;
+      add_product_q <= 1'b0;
       sy_q <= '0;
+      build_q <= '0;
+      scale_q <= '0;
     end else begin
       pp_load_q <= op_load;
       save_load_q <= pp_load_q;
       pre_load_q <= save_load_q;
-      sy_q <= {sy_q[0], op_token.mode == PASS_SY};
+      add_product_q <= pre_load_q && ctrl_add_q;
+      sy_q <= {sy_q[0], op_sy};
+      build_q <= {build_q[0], op_build};
+      scale_q <= {scale_q[0], op_scale};
       if (op_load) begin
         op_x_q <= op_x;
         op_y_q <= op_y;
@@ -200,9 +251,12 @@ module dmn_mac_lane
   //          with -rnd(x, 14) = floor((2^13 - 1 - x) / 2^14)
   //   Σ_y    the terms doubled off the diagonal, or the four products alone
   //          on it
+  //   build  P_re and P_im as in the fused pass, exact
+  //   scale  rnd(A_re·inv_m, 16) in slot 0 and rnd(A_im·inv_m, 16) in slot 1
   localparam int unsigned OUT_SHIFT = 0;
   localparam int unsigned OUT_PLAIN = 1;
   localparam int unsigned OUT_DOUBLE = 2;
+  localparam int unsigned OUT_SCALE = 3;
 
   logic [3:0][SAVE_W-1:0] slot_a;
   logic [3:0][SAVE_W-1:0] slot_b;
@@ -219,33 +273,50 @@ module dmn_mac_lane
   // Slot controls, decoded one stage early from lane copies of the mode and
   // the role, so that no broadcast signal fans out into the adders
   logic                   ctrl_sy;
+  logic                   ctrl_build;
+  logic                   ctrl_scale;
+  logic                   ctrl_fused;
   logic                   ctrl_diagonal;
   logic [2:1]             ctrl_alternate_q;
   logic [2:0]             ctrl_use_q;
   logic [2:0]             ctrl_invert_q;
   logic [3:0]             ctrl_round_q;
+  logic [3:0]             ctrl_scale_round_q;
   logic [3:0][       1:0] ctrl_low_q;
   logic [3:0][       1:0] ctrl_out_q;
 
   assign ctrl_sy = sy_q[1];
+  assign ctrl_build = build_q[1];
+  assign ctrl_scale = scale_q[1];
+  assign ctrl_fused = !ctrl_sy && !ctrl_build && !ctrl_scale;
   assign ctrl_diagonal = role_q[1][2];
 
   always_ff @(posedge clk) begin
     if (save_load_q) begin
       ctrl_alternate_q <= {ctrl_sy, ctrl_sy && ctrl_diagonal};
-      ctrl_use_q <= {!ctrl_sy, !(ctrl_sy && ctrl_diagonal), !(ctrl_sy && ctrl_diagonal)};
-      ctrl_invert_q <= {1'b1, !ctrl_sy && !ctrl_diagonal, ctrl_sy && !ctrl_diagonal};
-      ctrl_round_q <= {1'b0, !ctrl_sy, !ctrl_sy, !ctrl_sy};
+      ctrl_use_q <= {
+        !ctrl_sy,
+        !(ctrl_sy && ctrl_diagonal) && !ctrl_scale,
+        !(ctrl_sy && ctrl_diagonal) && !ctrl_scale
+      };
+      ctrl_invert_q <= {
+        1'b1, (ctrl_fused || ctrl_build) && !ctrl_diagonal, ctrl_sy && !ctrl_diagonal
+      };
+      ctrl_round_q <= {1'b0, ctrl_fused, ctrl_fused, ctrl_fused};
+      ctrl_scale_round_q <= {1'b0, 1'b0, ctrl_scale, ctrl_scale};
+      ctrl_add_q <= ctrl_fused || ctrl_build;
       ctrl_low_q <= {
         2'd0,
-        ctrl_sy ? 2'd0 : 2'd1,
-        (!ctrl_sy && !ctrl_diagonal) ? 2'd2 : 2'd0,
+        ctrl_fused ? 2'd1 : 2'd0,
+        ((ctrl_fused || ctrl_build) && !ctrl_diagonal) ? 2'd2 : 2'd0,
         (ctrl_sy && !ctrl_diagonal) ? 2'd2 : 2'd0
       };
       for (int slot = 0; slot < 4; slot++) begin
-        if (!ctrl_sy) begin
+        if (ctrl_fused) begin
           ctrl_out_q[slot] <= 2'(OUT_SHIFT);
-        end else if (ctrl_diagonal || slot >= 2) begin
+        end else if (ctrl_scale) begin
+          ctrl_out_q[slot] <= 2'(OUT_SCALE);
+        end else if (ctrl_build || ctrl_diagonal || slot >= 2) begin
           ctrl_out_q[slot] <= 2'(OUT_PLAIN);
         end else begin
           ctrl_out_q[slot] <= 2'(OUT_DOUBLE);
@@ -274,7 +345,8 @@ module dmn_mac_lane
     slot_c[3] = '0;
     slot_d[3] = '0;
     for (int slot = 0; slot < 4; slot++) begin
-      slot_k[slot] = (ctrl_round_q[slot] ? SAVE_W'(ROUND_HALF) : '0) | SAVE_W'(ctrl_low_q[slot]);
+      slot_k[slot] = (ctrl_round_q[slot] ? SAVE_W'(ROUND_HALF) : '0) |
+          (ctrl_scale_round_q[slot] ? SAVE_W'(SCALE_HALF) : '0) | SAVE_W'(ctrl_low_q[slot]);
     end
   end
 
@@ -316,6 +388,9 @@ module dmn_mac_lane
         2'(OUT_DOUBLE): begin
           pre_next[slot] = PRE_W'(slot_total[slot] << 1);
         end
+        2'(OUT_SCALE): begin
+          pre_next[slot] = PRE_W'($signed(slot_total[slot]) >>> SCALE_SHIFT);
+        end
         default: begin
           pre_next[slot] = PRE_W'(slot_total[slot]);
         end
@@ -347,13 +422,16 @@ module dmn_mac_lane
 
   // Combine stage: S' = sat(S + rnd(P)) and the mirror -sat(S_im + rnd(P_im))
   // from the stored conjugate, which clamps to [-SI_MAX, -SI_MIN]. Without a
-  // pending correction the rounded term is zero.
+  // pending correction the rounded term is zero, because no product was
+  // formed for this token. A build token adds its exact product the same way.
   logic                                   comb_diagonal;
   logic                                   comb_present;
   logic                                   comb_present_im;
   logic                                   comb_fused;
   logic                                   comb_sy;
   logic                                   comb_c;
+  logic                                   comb_build;
+  logic                                   comb_scale;
   logic                                   term_load;
   logic        [         2:0][   PRE_W:0] comb_addend;
   logic        [         2:0][   PRE_W:0] comb_base;
@@ -366,6 +444,13 @@ module dmn_mac_lane
   logic signed [    SI_W-1:0]             new_re;
   logic signed [    SI_W-1:0]             new_im;
   logic signed [MIRROR_W-1:0]             new_mirror;
+  logic signed [     PRE_W-1:0]           scaled_re;
+  logic signed [     PRE_W-1:0]           scaled_im;
+  logic                                   sy_sat_re;
+  logic                                   sy_sat_im;
+  logic signed [    SY_W-1:0]             sy_re_new;
+  logic signed [    SY_W-1:0]             sy_im_new;
+  logic                                   scale_saturated_q;
   logic        [         1:0][TERM_W-1:0] term_next;
   logic        [         1:0][TERM_W-1:0] term_q;
   logic        [         1:0][TERM_W-1:0] term_diag_q;
@@ -378,14 +463,17 @@ module dmn_mac_lane
   assign comb_fused = comb_token.mode == PASS_FUSED;
   assign comb_sy = comb_token.mode == PASS_SY;
   assign comb_c = comb_token.mode == PASS_FINAL && comb_token.last && !comb_token.first;
-  assign term_load = comb_token.valid && comb_present && (comb_fused || comb_sy || comb_c);
+  assign comb_build = comb_token.mode == PASS_BUILD;
+  assign comb_scale = comb_token.mode == PASS_SCALE;
+  assign term_load = comb_token.valid && comb_present &&
+      (comb_fused || comb_sy || comb_c || comb_build || comb_scale);
 
   assign comb_base[0] = (PRE_W + 1)'($signed(si_word[0]));
   assign comb_base[1] = (PRE_W + 1)'($signed(si_word[1]));
   assign comb_base[2] = (PRE_W + 1)'($signed(si_mirror_im));
 
   for (genvar part = 0; part < 3; part++) begin : g_comb
-    assign comb_addend[part] = rank1_active ? (PRE_W + 1)'($signed(pre_q[part])) : '0;
+    assign comb_addend[part] = add_product_q ? (PRE_W + 1)'($signed(pre_q[part])) : '0;
 
     dmn_add_select #(
         .WIDTH   (PRE_W + 1),
@@ -432,10 +520,38 @@ module dmn_mac_lane
     end
   end
 
+  // Σ_y of a scale token, clamped to S15
+  assign scaled_re = $signed(pre_q[0]);
+  assign scaled_im = $signed(pre_q[1]);
+
   always_comb begin
-    if (comb_fused) begin
+    sy_sat_re = 1'b1;
+    sy_sat_im = 1'b1;
+    if (scaled_re > PRE_W'(SY_MAX)) begin
+      sy_re_new = SY_MAX;
+    end else if (scaled_re < PRE_W'(SY_MIN)) begin
+      sy_re_new = SY_MIN;
+    end else begin
+      sy_re_new = SY_W'(scaled_re);
+      sy_sat_re = 1'b0;
+    end
+    if (scaled_im > PRE_W'(SY_MAX)) begin
+      sy_im_new = SY_MAX;
+    end else if (scaled_im < PRE_W'(SY_MIN)) begin
+      sy_im_new = SY_MIN;
+    end else begin
+      sy_im_new = SY_W'(scaled_im);
+      sy_sat_im = 1'b0;
+    end
+  end
+
+  always_comb begin
+    if (comb_fused || comb_build) begin
       term_next[0] = TERM_W'(new_re);
       term_next[1] = TERM_W'(new_im);
+    end else if (comb_scale) begin
+      term_next[0] = TERM_W'(sy_re_new);
+      term_next[1] = TERM_W'(sy_im_new);
     end else if (comb_sy) begin
       term_next[0] = TERM_W'(pre_q[0]);
       term_next[1] = TERM_W'(pre_q[1]);
@@ -450,9 +566,12 @@ module dmn_mac_lane
       term_q <= '0;
       mirror_im_q <= '0;
       term_saturated_q <= 1'b0;
+      scale_saturated_q <= 1'b0;
     end else begin
       term_saturated_q <= term_load && comb_fused && rank1_active &&
           (sat_re || (sat_im && (!comb_diagonal || comb_present_im)));
+      scale_saturated_q <= term_load && comb_scale &&
+          (sy_sat_re || (sy_sat_im && (!comb_diagonal || comb_present_im)));
       if (term_load) begin
         term_q <= term_next;
         if (comb_fused && !comb_diagonal) begin
@@ -481,6 +600,7 @@ module dmn_mac_lane
   assign mirror_word = {mirror_im_q, MIRROR_W'($signed(term_q[0]))};
   assign {term_present_im, term_present, term_diagonal, term_reflected, term_native} = role_q[4];
   assign term_saturated = term_saturated_q;
+  assign scale_saturated = scale_saturated_q;
 
   // Mirror term conj(S')·a_row for the accumulator of the element's column,
   // registered before the accumulator

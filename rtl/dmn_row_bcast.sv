@@ -1,7 +1,8 @@
 // Row broadcast of the two rows of a wordline to every lane.
 // A token selects b and the chip code of row w and of row LANES-1-w from the
 // column registers. In a fused pass with a pending rank-1 term the selected b
-// is scaled to h = sat(rnd(g·b_row)) over three more pipelined stages.
+// is scaled to h = sat(rnd(g·b_row)) over three more pipelined stages. A build
+// token loads the h registers with the samples of its two rows instead.
 module dmn_row_bcast
   import dmn_pkg::*;
 (
@@ -13,6 +14,12 @@ module dmn_row_bcast
   input  g_value_t                  rank1_g,
   input  b_word_t  [LANES-1:0]      col_b,
   input  logic     [LANES-1:0][1:0] col_code,
+  // build token one cycle before the operand stage, and both y banks; the
+  // token's wordline and bank are all that is read of it
+  // verilator lint_off UNUSEDSIGNAL
+  input  token_t                    row_y_token,
+  // verilator lint_on UNUSEDSIGNAL
+  input  y_line_t  [      1:0]      y_bank,
   // one cycle after the select
   output b_word_t                   row_b_native,
   output b_word_t                   row_b_reflected,
@@ -66,6 +73,28 @@ module dmn_row_bcast
 
   assign row_b_native = b_native_q;
   assign row_b_reflected = b_reflected_q;
+
+  // Row samples of a build token, selected in each bank first
+  logic    [WL_W:0] y_reflected_row;
+  y_word_t [   1:0] y_native_bank;
+  y_word_t [   1:0] y_reflected_bank;
+  y_word_t          y_native;
+  y_word_t          y_reflected;
+  logic    [   3:0][H_W-1:0] h_y;
+
+  assign y_reflected_row = (WL_W + 1)'(LANES - 1) - (WL_W + 1)'(row_y_token.wordline);
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_y_bank
+    assign y_native_bank[bank]    = y_bank[bank][row_y_token.wordline];
+    assign y_reflected_bank[bank] = y_bank[bank][y_reflected_row];
+  end
+
+  assign y_native    = y_native_bank[row_y_token.bank];
+  assign y_reflected = y_reflected_bank[row_y_token.bank];
+
+  assign h_y = {
+    H_W'(y_reflected.im), H_W'(y_reflected.re), H_W'(y_native.im), H_W'(y_native.re)
+  };
 
   // Scale by g: four products, only while a rank-1 term is pending. The
   // rounding stage adds the carry-save pair and the rounding half in one
@@ -139,6 +168,8 @@ module dmn_row_bcast
         end else begin
           h_part_q[part] <= H_W'(rounded);
         end
+      end else if (row_y_token.valid) begin
+        h_part_q[part] <= h_y[part];
       end
     end
   end

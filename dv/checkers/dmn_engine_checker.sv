@@ -1,4 +1,4 @@
-// Token order, Σ⁻¹ access, γ̂ and sweep invariants of the engine, bound to dmn_engine
+// Token order, Σ⁻¹ access, γ̂, sweep and Σ_y source invariants of the engine, bound to dmn_engine
 module dmn_engine_checker
   import dmn_pkg::*;
 #(
@@ -15,6 +15,11 @@ module dmn_engine_checker
     input logic                                          engine_busy,
     input logic                                          engine_done,
     input token_t        [  ST_SUM:0]                    tok,
+    input token_t                                        seq_token,
+    input token_t                                        src_token,
+    input logic                                          src_flags_clear,
+    input logic                                          src_write_last,
+    input logic                                          scale_wr_valid,
     input token_t                                        bcast_token,
     input token_t                                        si_rd_token,
     input token_t                                        sy_rd_token,
@@ -24,6 +29,8 @@ module dmn_engine_checker
     input logic          [ LANES-1:0]                    lane_native,
     input logic          [ LANES-1:0]                    lane_reflected,
     input logic          [ LANES-1:0]                    lane_present,
+    input logic          [ LANES-1:0]                    lane_diagonal,
+    input logic          [ LANES-1:0]                    lane_present_im,
     input logic                                          rank1_active,
     input logic                                          sy_wr_valid,
     input logic                                          c_valid,
@@ -199,8 +206,14 @@ module dmn_engine_checker
            tok[ST_TERM].wordline);
   end
 
-  // A wordline is never read while its write-back is outstanding
+  // A wordline is never read while its write-back is outstanding. This holds
+  // across passes too: a build pass must not read a wordline that the previous
+  // build pass has yet to write, nor the scale pass one of the last build pass.
+  logic            si_rd_writes;
   logic [HALF-1:0] write_pending_q;
+
+  assign si_rd_writes = si_rd_token.valid &&
+      ((si_rd_token.mode == PASS_FUSED && rank1_active) || si_rd_token.mode == PASS_BUILD);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -216,7 +229,7 @@ module dmn_engine_checker
       if (si_wr_valid) begin
         write_pending_q[tok[ST_TERM].wordline] <= 1'b0;
       end
-      if (si_rd_token.valid && rank1_active) begin
+      if (si_rd_writes) begin
         write_pending_q[si_rd_token.wordline] <= 1'b1;
       end
     end
@@ -258,10 +271,12 @@ module dmn_engine_checker
       read_count_q  <= '0;
       write_count_q <= '0;
     end else begin
-      if (si_rd_token.valid && read_count_q[si_rd_token.wordline] != 2'd3) begin
+      if (si_rd_token.valid && si_rd_token.mode == PASS_FUSED &&
+          read_count_q[si_rd_token.wordline] != 2'd3) begin
         read_count_q[si_rd_token.wordline] <= read_count_q[si_rd_token.wordline] + 2'd1;
       end
-      if (si_wr_valid && write_count_q[tok[ST_TERM].wordline] != 2'd3) begin
+      if (si_wr_valid && tok[ST_TERM].mode == PASS_FUSED &&
+          write_count_q[tok[ST_TERM].wordline] != 2'd3) begin
         write_count_q[tok[ST_TERM].wordline] <= write_count_q[tok[ST_TERM].wordline] + 2'd1;
       end
     end
@@ -270,10 +285,18 @@ module dmn_engine_checker
   // Σ_y: its single port never reads and writes at once, and it is filled only
   // between jobs
   sy_port_single :
-  assert property (@(posedge clk) disable iff (!rst_n) !(sy_wr_valid && sy_rd_token.valid))
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !((sy_wr_valid || scale_wr_valid) && sy_rd_token.valid))
   else begin
     failures++;
     $error("dmn_engine_checker: Σ_y read and write in one cycle");
+  end
+
+  sy_writers_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !(sy_wr_valid && scale_wr_valid))
+  else begin
+    failures++;
+    $error("dmn_engine_checker: Σ_y written from outside and by the scale pass in one cycle");
   end
 
   sy_fill_idle :
@@ -416,8 +439,8 @@ module dmn_engine_checker
   logic token_in_flight;
 
   always_comb begin
-    token_in_flight = 1'b0;
-    for (int stage = 0; stage <= ST_SUM; stage++) begin
+    token_in_flight = seq_token.valid;
+    for (int stage = 1; stage <= ST_SUM; stage++) begin
       token_in_flight = token_in_flight || tok[stage].valid;
     end
   end
@@ -517,6 +540,117 @@ module dmn_engine_checker
   else begin
     failures++;
     $error("dmn_engine_checker: row broadcast selected by a token of mode %0d", bcast_token.mode);
+  end
+
+  // Σ_y source passes: only while the sequencer is idle, W tokens in
+  // consecutive cycles with the fields of the sequencer's wordline tokens
+  logic src_pass;
+  logic src_build;
+
+  assign src_build = src_token.valid && src_token.mode == PASS_BUILD;
+  assign src_pass  = src_build || (src_token.valid && src_token.mode == PASS_SCALE);
+
+  src_idle_sequencer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    src_token.valid |-> !engine_busy && !engine_start && !seq_token.valid)
+  else begin
+    failures++;
+    $error("dmn_engine_checker: source token while the sequencer is busy");
+  end
+
+  src_mode :
+  assert property (@(posedge clk) disable iff (!rst_n) src_token.valid |-> src_pass)
+  else begin
+    failures++;
+    $error("dmn_engine_checker: source token of mode %0d", src_token.mode);
+  end
+
+  src_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    src_pass |-> src_token.first == (src_token.wordline == '0) &&
+                 src_token.last == (src_token.wordline == last_wordline) &&
+                 src_token.row_native == ROW_W'(src_token.wordline) &&
+                 src_token.row_reflected == ROW_W'(LANES - 1) - ROW_W'(src_token.wordline) &&
+                 src_token.native_present == (L_W'(src_token.row_native) < job_params.sig_len) &&
+                 src_token.reflected_present ==
+                     (L_W'(src_token.row_reflected) < job_params.sig_len))
+  else begin
+    failures++;
+    $error("dmn_engine_checker: source token fields wrong at wordline %0d", src_token.wordline);
+  end
+
+  src_consecutive :
+  assert property (@(posedge clk) disable iff (!rst_n || job_flush)
+    (src_pass && !src_token.first) |->
+        $past(
+      src_pass && !src_token.last
+  ) && src_token.mode == $past(
+      src_token.mode
+  ) && src_token.bank == $past(
+      src_token.bank
+  ) && src_token.wordline == $past(
+      src_token.wordline
+  ) + WL_W'(1))
+  else begin
+    failures++;
+    $error("dmn_engine_checker: source token out of order at wordline %0d", src_token.wordline);
+  end
+
+  src_pass_start :
+  assert property (@(posedge clk) disable iff (!rst_n || job_flush)
+    (src_pass && src_token.first) |-> !$past(
+      src_pass && !src_token.last
+  ))
+  else begin
+    failures++;
+    $error("dmn_engine_checker: source pass started inside another");
+  end
+
+  src_pass_whole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (src_pass && !src_token.last && !job_flush) |=> (src_pass || job_flush))
+  else begin
+    failures++;
+    $error("dmn_engine_checker: source pass broken off");
+  end
+
+  src_flags_clear_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) src_flags_clear |-> !engine_busy)
+  else begin
+    failures++;
+    $error("dmn_engine_checker: Σ⁻¹ flags cleared while the sequencer is busy");
+  end
+
+  // Every part of the accumulator that a build pass writes stays within
+  // Y_ACC_W bits, which the scale pass's multiplier operand relies on
+  localparam logic signed [SI_W-1:0] ACC_MAX = SI_W'(2 ** (Y_ACC_W - 1) - 1);
+  localparam logic signed [SI_W-1:0] ACC_MIN = -SI_W'(2 ** (Y_ACC_W - 1));
+
+  always @(posedge clk) begin
+    if (rst_n && si_wr_valid && tok[ST_TERM].mode == PASS_BUILD) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        for (int part = 0; part < 2; part++) begin
+          logic signed [SI_W-1:0] value;
+          value = si_wr_line[lane][part];
+          if (lane_present[lane] && (part == 0 || !lane_diagonal[lane] || lane_present_im[lane]) &&
+              (value > ACC_MAX || value < ACC_MIN)) begin
+            failures++;
+            $error("dmn_engine_checker: accumulator wordline %0d lane %0d part %0d is %0d",
+                   tok[ST_TERM].wordline, lane, part, value);
+          end
+        end
+      end
+    end
+  end
+
+  // The last write of a source pass is reported in its own cycle
+  src_last_reported :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    src_write_last == (tok[ST_TERM].valid && tok[ST_TERM].last &&
+                       (tok[ST_TERM].mode == PASS_BUILD || tok[ST_TERM].mode == PASS_SCALE)))
+  else begin
+    failures++;
+    $error("dmn_engine_checker: source write of the last wordline misreported");
   end
 
 endmodule

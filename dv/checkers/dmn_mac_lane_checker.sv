@@ -49,12 +49,24 @@ module dmn_mac_lane_checker
 
   absent_si_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (comb_token.valid && comb_token.mode == PASS_FUSED && !comb_present) |-> $stable(
+    (comb_token.valid && (comb_token.mode == PASS_FUSED || comb_token.mode == PASS_BUILD) &&
+     !comb_present) |-> $stable(
       si_word
   ))
   else begin
     failures++;
     $error("dmn_mac_lane_checker: lane %0d Σ⁻¹ word moved while absent", LANE);
+  end
+
+  // A scale token brings the accumulator to the operand stage
+  absent_accumulator_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (op_token.valid && op_token.mode == PASS_SCALE && !role_op[3]) |-> $stable(
+      si_word
+  ))
+  else begin
+    failures++;
+    $error("dmn_mac_lane_checker: lane %0d accumulator moved while absent", LANE);
   end
 
 endmodule

@@ -7,6 +7,10 @@ layout. It writes the job inputs (input.txt) and, event by event, the values
 the engine must produce (expect.txt) into the folder given by --out, among
 them the Σ⁻¹ elements that each update clamps and the SATURATED flag after
 each update.
+
+With --antennas, Σ_y is built from antenna samples as section "Sample
+variant" defines it, and build.txt holds the samples, the accumulator after
+the last antenna and the wordlines whose scaling clamps a part.
 """
 
 import argparse
@@ -14,10 +18,13 @@ import os
 import random
 
 SI_W, SI_F = 37, 33
-B_W, B_F = 30, 22
-H_W, H_F = 33, 25
-G_W, G_F = 50, 30
-C_F = 22
+SAMPLE_W = 9
+SY_W = 15
+INV_M_F = 16
+B_W, B_F = 32, 26
+H_W, H_F = 38, 28
+G_W, G_F = 52, 30
+C_F = 26
 Q_W, Q_F = 40, 16
 E_W = 41
 GAMMA_W = 39
@@ -56,7 +63,7 @@ def scalar(c, q, gamma_old):
     if c <= 0:
         return 0, 0, gamma_old, True
     m, n = recip(c * c)
-    e = sat(rnd((q * (1 << (C_F - Q_F)) - c) * m, n + 32 - 44), E_W, "e")
+    e = sat(rnd((q * (1 << (C_F - Q_F)) - c) * m, n + 32 - (C_F + 22)), E_W, "e")
     f = gamma_old + e
     if f >= 0:
         gamma_new = min(f, (1 << GAMMA_W) - 1)
@@ -68,11 +75,11 @@ def scalar(c, q, gamma_old):
         d = -gamma_old
     if d == 0:
         return 0, 0, gamma_new, False
-    big_d = (1 << 44) + d * c
+    big_d = (1 << (C_F + 22)) + d * c
     if big_d <= 0:
         return 0, 0, gamma_old, True
     m, n = recip(big_d)
-    g = sat(rnd(-d * m, n + 32 - 52), G_W, "g")
+    g = sat(rnd(-d * m, n + 32 - (C_F + G_F)), G_W, "g")
     return d, g, gamma_new, False
 
 
@@ -121,6 +128,58 @@ def make_sigma_y(rng, lanes, num_rows, users, codes, active, sigma2):
     return upper
 
 
+def draw_samples(rng, args, num_rows):
+    """Antenna samples y[m][r] in S9.0: uniform parts of the given amplitude,
+    optionally a common source seen by the even rows with a chip each, and a
+    share of parts forced to the extremes -256 and 255."""
+    low, high = -(1 << (SAMPLE_W - 1)), (1 << (SAMPLE_W - 1)) - 1
+    amplitude = args.amplitude
+    samples = []
+    for _ in range(args.antennas):
+        source = (rng.randint(-args.coherent, args.coherent),
+                  rng.randint(-args.coherent, args.coherent))
+        line = []
+        for r in range(num_rows):
+            value = cmul(chip((r * 7 + 3) % 4), source) if r % 2 == 0 else (0, 0)
+            parts = []
+            for part in range(2):
+                x = value[part] + rng.randint(-amplitude, amplitude - 1)
+                if rng.random() < args.extremes:
+                    x = rng.choice([low, high])
+                parts.append(max(low, min(high, x)))
+            line.append(tuple(parts))
+        samples.append(line)
+    return samples
+
+
+def build_sigma_y(samples, num_rows, inv_m):
+    """Accumulator A, Σ_y and the elements whose scaling clamps a part, from
+    A(r, j) = Σ_m y_m,r·conj(y_m,j) and Σ_y = sat_15(rnd(A·inv_m, 16))."""
+    top = (1 << (SY_W - 1)) - 1
+    accumulator = {}
+    sigma_y = {}
+    clamped = set()
+    for r in range(num_rows):
+        for j in range(r, num_rows):
+            acc = [0, 0]
+            for line in samples:
+                term = cmul(line[r], conj(line[j]))
+                acc[0] += term[0]
+                acc[1] += term[1]
+            if r == j:
+                acc[1] = 0
+            accumulator[(r, j)] = tuple(acc)
+            parts = []
+            for part in acc:
+                scaled = rnd(part * inv_m, INV_M_F)
+                clamp = max(-top - 1, min(top, scaled))
+                if clamp != scaled:
+                    clamped.add((r, j))
+                parts.append(clamp)
+            sigma_y[(r, j)] = tuple(parts)
+    return accumulator, sigma_y, clamped
+
+
 def run_job(args, seed):
     """Input and expected lines of one job drawn from seed."""
     SATURATIONS.clear()
@@ -133,7 +192,26 @@ def run_job(args, seed):
     active = {}
     for user in rng.sample(range(users), max(1, users // 3)):
         active[user] = args.power * rng.choice([150, 300, 600, 900])
-    if args.random_sigma_y:
+    build = []
+    if args.antennas:
+        inv_m = args.inv_m if args.inv_m is not None else round((1 << INV_M_F) / args.antennas)
+        samples = draw_samples(rng, args, num_rows)
+        accumulator, sigma_y, clamped = build_sigma_y(samples, num_rows, inv_m)
+        build.append(f"M {args.antennas} {inv_m} {args.stall_percent}")
+        for m, line in enumerate(samples):
+            build += [f"V {m} {r} {re} {im}" for r, (re, im) in enumerate(line)]
+        for (r, j), (re, im) in sorted(accumulator.items()):
+            build.append(f"G {r} {j} {re} {im}")
+        # A wordline holds rows w and LANES-1-w
+        for w in range(wordlines):
+            rows = [row for row in (w, lanes - 1 - w) if row < num_rows]
+            flag = any((row, j) in clamped for row in rows for j in range(row, num_rows))
+            build.append(f"N {w} {int(flag)}")
+        build.append("X")
+        print(f"build: M = {args.antennas}, inv_m = {inv_m}, largest accumulator part "
+              f"{max(abs(v) for pair in accumulator.values() for v in pair)}, "
+              f"{len(clamped)} elements clamped")
+    elif args.random_sigma_y:
         sigma_y = make_random_sigma_y(rng, num_rows, args.random_sigma_y)
     else:
         sigma_y = make_sigma_y(rng, lanes, num_rows, users, codes, active, args.sigma2)
@@ -270,7 +348,7 @@ def run_job(args, seed):
             break
     lines.append(f"D {updates} {sweeps_run} {active_count} {int(flag_rejected)} {int(early_exit)} "
                  f"{int(bool(SATURATIONS))}")
-    return inputs, lines, dict(SATURATIONS), first_clamps or set()
+    return inputs, lines, build, dict(SATURATIONS), first_clamps or set()
 
 
 def main():
@@ -289,12 +367,23 @@ def main():
                         help="draw jobs from --seed on until one clamps the imaginary part of "
                              "an off-diagonal Σ⁻¹ element upwards while its real part stays "
                              "in range; fail after TRIES draws")
+    parser.add_argument("--antennas", type=int, default=0, metavar="M",
+                        help="build Σ_y from M antennas of samples instead")
+    parser.add_argument("--inv-m", type=int, help="1/M in U0.16, overriding round(2^16/M)")
+    parser.add_argument("--amplitude", type=int, default=64,
+                        help="samples' uniform parts lie in [-A, A-1]")
+    parser.add_argument("--coherent", type=int, default=0,
+                        help="size of a source common to every row")
+    parser.add_argument("--extremes", type=float, default=0.0,
+                        help="share of sample parts set to -256 or 255")
+    parser.add_argument("--stall-percent", type=int, default=0,
+                        help="share of stream cycles without a beat in the testbench")
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
 
     seed = args.seed
     for tries in range(1, max(1, args.im_saturation) + 1):
-        inputs, lines, saturations, first_clamps = run_job(args, seed)
+        inputs, lines, build, saturations, first_clamps = run_job(args, seed)
         if not args.im_saturation or "off-diagonal im high" in saturations:
             break
         if tries == args.im_saturation:
@@ -310,6 +399,9 @@ def main():
         out.write("\n".join(inputs) + "\n")
     with open(os.path.join(args.out, "expect.txt"), "w") as out:
         out.write("\n".join(lines) + "\n")
+    if build:
+        with open(os.path.join(args.out, "build.txt"), "w") as out:
+            out.write("\n".join(build) + "\n")
 
 
 if __name__ == "__main__":

@@ -1,4 +1,5 @@
-// Datapath unit testbench: one short job through dmn_engine against the full-matrix vectors
+// Datapath unit testbench: one short job through dmn_engine against the full-matrix vectors,
+// optionally after building Σ_y from antenna samples
 module tb_datapath;
   import dmn_pkg::*;
 
@@ -22,6 +23,11 @@ module tb_datapath;
   logic                       sy_wr_valid;
   logic          [  WL_W-1:0] sy_wr_wordline;
   sy_line_t                   sy_wr_line;
+  token_t                     src_token;
+  y_line_t       [       1:0] src_y_bank;
+  logic                       src_flags_clear;
+  logic                       src_write_last;
+  logic                       src_saturated;
   logic                       sig_rd_valid;
   logic          [USER_W-1:0] sig_rd_user;
   sig_word_t                  sig_rd_data;
@@ -36,29 +42,34 @@ module tb_datapath;
   conv_record_t               rec;
 
   dmn_engine u_dut (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .job_params    (job_params),
-      .engine_start  (engine_start),
-      .job_flush     (job_flush),
-      .engine_done   (engine_done),
-      .engine_stats  (engine_stats),
-      .engine_busy   (engine_busy),
-      .sy_wr_valid   (sy_wr_valid),
-      .sy_wr_wordline(sy_wr_wordline),
-      .sy_wr_line    (sy_wr_line),
-      .sig_rd_valid  (sig_rd_valid),
-      .sig_rd_user   (sig_rd_user),
-      .sig_rd_data   (sig_rd_data),
-      .gamma_rd_valid(gamma_rd_valid),
-      .gamma_rd_user (gamma_rd_user),
-      .gamma_rd_data (gamma_rd_data),
-      .gamma_wr_valid(gamma_wr_valid),
-      .gamma_wr_user (gamma_wr_user),
-      .gamma_wr_data (gamma_wr_data),
-      .rec_valid     (rec_valid),
-      .rec_ready     (rec_ready),
-      .rec           (rec)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .job_params     (job_params),
+      .engine_start   (engine_start),
+      .job_flush      (job_flush),
+      .engine_done    (engine_done),
+      .engine_stats   (engine_stats),
+      .engine_busy    (engine_busy),
+      .sy_wr_valid    (sy_wr_valid),
+      .sy_wr_wordline (sy_wr_wordline),
+      .sy_wr_line     (sy_wr_line),
+      .src_token      (src_token),
+      .src_y_bank     (src_y_bank),
+      .src_flags_clear(src_flags_clear),
+      .src_write_last (src_write_last),
+      .src_saturated  (src_saturated),
+      .sig_rd_valid   (sig_rd_valid),
+      .sig_rd_user    (sig_rd_user),
+      .sig_rd_data    (sig_rd_data),
+      .gamma_rd_valid (gamma_rd_valid),
+      .gamma_rd_user  (gamma_rd_user),
+      .gamma_rd_data  (gamma_rd_data),
+      .gamma_wr_valid (gamma_wr_valid),
+      .gamma_wr_user  (gamma_wr_user),
+      .gamma_wr_data  (gamma_wr_data),
+      .rec_valid      (rec_valid),
+      .rec_ready      (rec_ready),
+      .rec            (rec)
   );
 
   // Signature and γ̂ stores
@@ -509,6 +520,251 @@ module tb_datapath;
     end
   end
 
+  // Σ_y build from antenna samples: the samples, the accumulator after the
+  // last antenna and the wordlines whose scaling clamps a part
+  localparam int unsigned BUILD_WAIT_CYCLES = 200;
+
+  int          num_antennas = 0;
+  int          inv_m = 0;
+  int          stall_percent = 0;
+  y_word_t     y_sample     [M_MAX][LANES];
+  longint      acc_re       [LANES][LANES];
+  longint      acc_im       [LANES][LANES];
+  logic        scale_flag   [HALF];
+  int          scale_writes = 0;
+  int          write_last_count = 0;
+  int          bank_first_cycle[2];
+
+  task automatic read_build(string folder);
+    int fd;
+    int count;
+    string tag;
+    int m;
+    int r;
+    int j;
+    longint value[2];
+
+    fd = $fopen({folder, "/build.txt"}, "r");
+    if (fd == 0) begin
+      $fatal(1, "cannot open %s/build.txt", folder);
+    end
+    forever begin
+      count = $fscanf(fd, "%s", tag);
+      if (count != 1 || tag == "X") begin
+        break;
+      end
+      if (tag == "M") begin
+        count = $fscanf(fd, "%d %d %d", num_antennas, inv_m, stall_percent);
+      end else if (tag == "V") begin
+        count = $fscanf(fd, "%d %d %d %d", m, r, value[0], value[1]);
+        y_sample[m][r].re = SAMPLE_W'(value[0]);
+        y_sample[m][r].im = SAMPLE_W'(value[1]);
+      end else if (tag == "G") begin
+        count = $fscanf(fd, "%d %d %d %d", r, j, value[0], value[1]);
+        acc_re[r][j] = value[0];
+        acc_im[r][j] = value[1];
+      end else if (tag == "N") begin
+        count = $fscanf(fd, "%d %d", r, value[0]);
+        scale_flag[r] = value[0] != 0;
+      end else begin
+        $fatal(1, "unknown build tag %s", tag);
+      end
+    end
+    $fclose(fd);
+    if (num_antennas < 1 || num_antennas > M_MAX) begin
+      $fatal(1, "build.txt gives %0d antennas", num_antennas);
+    end
+  endtask
+
+  // Token of a source pass, built from the rule for a wordline
+  function automatic token_t source_token(pass_mode_e mode, int w, int bank);
+    token_t token;
+    token = '0;
+    token.valid = 1'b1;
+    token.mode = mode;
+    token.wordline = WL_W'(w);
+    token.row_native = ROW_W'(w);
+    token.row_reflected = ROW_W'(LANES - 1 - w);
+    token.native_present = w < num_rows;
+    token.reflected_present = (LANES - 1 - w) < num_rows;
+    token.first = w == 0;
+    token.last = w == wordlines - 1;
+    token.bank = bank[0];
+    return token;
+  endfunction
+
+  // Whether part of lane in wordline w holds an element of the L x L matrix
+  function automatic logic element_present(int w, int lane, int part);
+    int reflected;
+    reflected = LANES - 1 - w;
+    if (lane == w) begin
+      return (part == 0) ? (w < num_rows) : (reflected < num_rows);
+    end else if (lane > w) begin
+      return lane < num_rows && w < num_rows;
+    end
+    return (LANES - 1 - lane) < num_rows;
+  endfunction
+
+  // Σ_y wordlines of the scale pass against the triangle of the model
+  always @(posedge clk) begin
+    if (rst_n && u_dut.scale_wr_valid) begin
+      sy_line_t expected_line;
+      sy_line_t line;
+      int       w;
+      w = int'(u_dut.sy_mem_wr_wordline);
+      line = u_dut.sy_mem_wr_line;
+      check("scale write order", longint'(w), longint'(scale_writes));
+      expected_line = fold_sigma_y(w);
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (element_present(w, lane, 0)) begin
+          check($sformatf("Σ_y wordline %0d lane %0d re", w, lane), longint'(line[lane].re),
+                longint'(expected_line[lane].re));
+        end
+        if (element_present(w, lane, 1)) begin
+          check($sformatf("Σ_y wordline %0d lane %0d im", w, lane), longint'(line[lane].im),
+                longint'(expected_line[lane].im));
+        end
+      end
+      check($sformatf("Σ_y wordline %0d clamp", w), longint'(src_saturated),
+            longint'(scale_flag[w]));
+      scale_writes++;
+    end
+    if (rst_n && src_saturated && !u_dut.scale_wr_valid) begin
+      failed++;
+      $error("src_saturated outside a scale write");
+    end
+    if (rst_n && src_write_last) begin
+      write_last_count++;
+    end
+  end
+
+  // Accumulator in the Σ⁻¹ memory after the last build pass
+  task automatic check_accumulator();
+    longint re;
+    longint im;
+    for (int r = 0; r < num_rows; r++) begin
+      for (int j = r; j < num_rows; j++) begin
+        stored_element(r, j, re, im);
+        check($sformatf("A(%0d,%0d).re", r, j), re, acc_re[r][j]);
+        check($sformatf("A(%0d,%0d).im", r, j), im, acc_im[r][j]);
+      end
+    end
+  endtask
+
+  task automatic wait_write_last(int count, string what);
+    int waited;
+    waited = 0;
+    while (write_last_count < count && waited < BUILD_WAIT_CYCLES) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (write_last_count < count) begin
+      failed++;
+      $error("watchdog: no last write of the %s pass within %0d cycles", what, BUILD_WAIT_CYCLES);
+    end
+  endtask
+
+  // One build pass of random samples without a flags clear, so that the
+  // Σ⁻¹ memory holds written wordlines when the real build starts
+  task automatic run_stale_pass();
+    write_last_count = 0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      src_y_bank[0][lane] <= (2 * SAMPLE_W)'($urandom());
+    end
+    @(posedge clk);
+    for (int w = 0; w < wordlines; w++) begin
+      src_token <= source_token(PASS_BUILD, w, 0);
+      @(posedge clk);
+    end
+    src_token <= '0;
+    wait_write_last(1, "stale build");
+    check("stale pass wrote every wordline", longint'(u_dut.u_si_mem.written),
+          longint'((longint'(1) << wordlines) - 1));
+  endtask
+
+  // The stream lands one sample a cycle, antenna by antenna, in alternate
+  // banks, with an optional share of idle cycles. Each build pass starts the
+  // cycle after its antenna's last sample has landed, so that sample r of a
+  // bank is rewritten exactly L + r cycles after the first token of the pass
+  // on it at full rate. The sample lands in the cycle it is written here.
+  task automatic run_build();
+    int beat;
+    int landed;
+    int landed_cycle[$];
+    int pass_antenna;
+    int pass_wordline;
+    int passes;
+    int bank;
+    int antenna;
+    int row;
+    int tick;
+
+    tick = 0;
+    beat = 0;
+    landed = 0;
+    passes = 0;
+    pass_antenna = -1;
+    pass_wordline = 0;
+    scale_writes = 0;
+    write_last_count = 0;
+    bank_first_cycle[0] = -1000000;
+    bank_first_cycle[1] = -1000000;
+
+    src_flags_clear <= 1'b1;
+    @(posedge clk);
+    src_flags_clear <= 1'b0;
+
+    while (passes < num_antennas) begin
+      src_token <= '0;
+      if (pass_antenna < 0 && landed > passes && tick > landed_cycle[passes]) begin
+        pass_antenna = passes;
+        pass_wordline = 0;
+        bank_first_cycle[pass_antenna%2] = tick;
+      end
+      if (pass_antenna >= 0) begin
+        src_token <= source_token(PASS_BUILD, pass_wordline, pass_antenna % 2);
+        pass_wordline++;
+        if (pass_wordline == wordlines) begin
+          pass_antenna = -1;
+          passes++;
+        end
+      end
+
+      if (beat < num_antennas * num_rows && $urandom_range(99) >= stall_percent) begin
+        antenna = beat / num_rows;
+        row = beat % num_rows;
+        bank = antenna % 2;
+        if (tick < bank_first_cycle[bank] + num_rows + row) begin
+          failed++;
+          $error("testbench: sample %0d of bank %0d rewritten too early", row, bank);
+        end
+        src_y_bank[bank][row] <= y_sample[antenna][row];
+        if (row == num_rows - 1) begin
+          landed_cycle.push_back(tick);
+          landed++;
+        end
+        beat++;
+      end
+      @(posedge clk);
+      tick++;
+    end
+    src_token <= '0;
+
+    wait_write_last(num_antennas, "last build");
+    check("build passes reported", longint'(write_last_count), longint'(num_antennas));
+    @(posedge clk);
+    check_accumulator();
+
+    for (int w = 0; w < wordlines; w++) begin
+      src_token <= source_token(PASS_SCALE, w, 0);
+      @(posedge clk);
+    end
+    src_token <= '0;
+    wait_write_last(num_antennas + 1, "scale");
+    check("scale writes", longint'(scale_writes), longint'(wordlines));
+    repeat (4) @(posedge clk);
+  endtask
+
   // Stimulus
   initial begin
     string folder;
@@ -529,6 +785,9 @@ module tb_datapath;
     end
     read_vectors(folder);
     wordlines = (num_rows < HALF) ? num_rows : HALF;
+    if ($test$plusargs("build")) begin
+      read_build(folder);
+    end
 
     job_params = '0;
     job_params.num_users = K_W'(num_users);
@@ -538,25 +797,40 @@ module tb_datapath;
     job_params.inv_sigma2 = INV_SIGMA2_W'(inv_sigma2);
     job_params.exit_threshold = GAMMA_W'(exit_threshold);
     job_params.decision_threshold = GAMMA_W'(decision_threshold);
+    job_params.num_antennas = M_W'(num_antennas);
+    job_params.inv_m = INV_M_W'(inv_m);
     engine_start = 1'b0;
     job_flush = 1'b0;
     sy_wr_valid = 1'b0;
     sy_wr_wordline = '0;
     sy_wr_line = '0;
+    src_token = '0;
+    src_flags_clear = 1'b0;
+    // Rows beyond L keep whatever the banks held, here random
+    for (int bank = 0; bank < 2; bank++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        src_y_bank[bank][lane] = (2 * SAMPLE_W)'($urandom());
+      end
+    end
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
 
-    // Σ_y fill, one wordline a cycle
-    for (int w = 0; w < wordlines; w++) begin
-      sy_wr_valid <= 1'b1;
-      sy_wr_wordline <= WL_W'(w);
-      sy_wr_line <= fold_sigma_y(w);
+    // Σ_y from the samples, or a fill of one wordline a cycle
+    if (num_antennas > 0) begin
+      run_stale_pass();
+      run_build();
+    end else begin
+      for (int w = 0; w < wordlines; w++) begin
+        sy_wr_valid <= 1'b1;
+        sy_wr_wordline <= WL_W'(w);
+        sy_wr_line <= fold_sigma_y(w);
+        @(posedge clk);
+      end
+      sy_wr_valid <= 1'b0;
       @(posedge clk);
     end
-    sy_wr_valid <= 1'b0;
-    @(posedge clk);
 
     // Optional aborted run: flush in mid-job, then the pipeline must be empty
     if (flush_cycle > 0) begin

@@ -16,6 +16,7 @@ module dmn_cov_loader
   input  logic                      job_flush,
   output logic                      fill_done,
   output logic                      fill_saturated,
+  output logic                      fill_busy,
   output logic                      sy_req_valid,
   input  logic                      sy_req_ready,
   output logic        [ ADDR_W-1:0] sy_req_addr,
@@ -389,5 +390,10 @@ module dmn_cov_loader
   assign sy_wr_line     = line_q;
   assign fill_done      = fill_done_q;
   assign fill_saturated = fill_saturated_q;
+
+  // Busy from the fill start until its done pulse is out
+  assign fill_busy = (req_setup_q != '0) || req_pending_q || req_valid_q || data_active_q
+                  || beat_valid_q || beat_wordline_end_q || beat_fill_end_q || emit_q
+                  || fill_done_q;
 
 endmodule

@@ -3,13 +3,15 @@
 // Arrays of up to FLOP_MAX_BITS bits are built from flops. Larger ones are
 // tiled from 64x64 register-file macros, rows of tiles by address and columns
 // by data bits. A read of the address written in the same cycle returns
-// undefined data; the users never do this.
+// undefined data; the users never do this. While ram_quiet is high both
+// enables are held low; the owning unit holds the address and data pins.
 module dmn_ram_1r1w #(
   parameter  int unsigned DEPTH  = 64,
   parameter  int unsigned WIDTH  = 32,
   localparam int unsigned ADDR_W = $clog2(DEPTH)
 ) (
   input  logic              clk,
+  input  logic              ram_quiet = 1'b0,
   input  logic              rd_en,
   input  logic [ADDR_W-1:0] rd_addr,
   output logic [ WIDTH-1:0] rd_data,
@@ -24,18 +26,24 @@ module dmn_ram_1r1w #(
     return (num + den - 1) / den;
   endfunction
 
+  logic read_en;
+  logic write_en;
+
+  assign read_en  = rd_en && !ram_quiet;
+  assign write_en = wr_en && !ram_quiet;
+
   if (DEPTH * WIDTH <= FLOP_MAX_BITS) begin : g_flops
 
     logic [WIDTH-1:0] mem_q[DEPTH];
 
     always_ff @(posedge clk) begin
-      if (wr_en) begin
+      if (write_en) begin
         mem_q[wr_addr] <= wr_data;
       end
     end
 
     always_ff @(posedge clk) begin
-      if (rd_en) begin
+      if (read_en) begin
         rd_data <= mem_q[rd_addr];
       end
     end
@@ -79,8 +87,8 @@ module dmn_ram_1r1w #(
 
     // Tiles; whole words are written, so the bit mask is tied high
     for (genvar row = 0; row < ROWS; row++) begin : g_row
-      assign macro_rd_en[row] = rd_en && (ROWS == 1 || rd_addr_row == ROW_W'(row));
-      assign macro_wr_en[row] = wr_en && (ROWS == 1 || wr_addr_row == ROW_W'(row));
+      assign macro_rd_en[row] = read_en && (ROWS == 1 || rd_addr_row == ROW_W'(row));
+      assign macro_wr_en[row] = write_en && (ROWS == 1 || wr_addr_row == ROW_W'(row));
 
       for (genvar col = 0; col < COLS; col++) begin : g_col
         fakeregfile_64x64 u_macro (
@@ -102,7 +110,7 @@ module dmn_ram_1r1w #(
       logic [ROW_W-1:0] rd_row_q;
 
       always_ff @(posedge clk) begin
-        if (rd_en) begin
+        if (read_en) begin
           rd_row_q <= rd_addr_row;
         end
       end

@@ -3,13 +3,15 @@
 // Arrays of up to FLOP_MAX_BITS bits are built from flops. Larger ones are
 // tiled from the single-port macro shape with the least total area, rows of
 // tiles by address and columns by data bits. Read data appears the cycle
-// after the read and holds until the next read.
+// after the read and holds until the next read. While ram_quiet is high every
+// enable is held low; the owning unit holds the address and data pins.
 module dmn_ram_1rw #(
   parameter  int unsigned DEPTH  = 64,
   parameter  int unsigned WIDTH  = 32,
   localparam int unsigned ADDR_W = $clog2(DEPTH)
 ) (
   input  logic              clk,
+  input  logic              ram_quiet = 1'b0,
   input  logic              ram_en,
   input  logic              ram_we,
   input  logic [ADDR_W-1:0] ram_addr,
@@ -72,18 +74,22 @@ module dmn_ram_1rw #(
     return best;
   endfunction
 
+  logic access_en;
+
+  assign access_en = ram_en && !ram_quiet;
+
   if (DEPTH * WIDTH <= FLOP_MAX_BITS) begin : g_flops
 
     logic [WIDTH-1:0] mem_q[DEPTH];
 
     always_ff @(posedge clk) begin
-      if (ram_en && ram_we) begin
+      if (access_en && ram_we) begin
         mem_q[ram_addr] <= ram_wdata;
       end
     end
 
     always_ff @(posedge clk) begin
-      if (ram_en && !ram_we) begin
+      if (access_en && !ram_we) begin
         ram_rdata <= mem_q[ram_addr];
       end
     end
@@ -121,7 +127,7 @@ module dmn_ram_1rw #(
 
     // Tiles
     for (genvar row = 0; row < ROWS; row++) begin : g_row
-      assign macro_ce[row] = ram_en && (ROWS == 1 || addr_row == ROW_W'(row));
+      assign macro_ce[row] = access_en && (ROWS == 1 || addr_row == ROW_W'(row));
 
       for (genvar col = 0; col < COLS; col++) begin : g_col
         if (SHAPE == SHAPE_64X256) begin : g_64x256
@@ -160,7 +166,7 @@ module dmn_ram_1rw #(
       logic [ROW_W-1:0] rd_row_q;
 
       always_ff @(posedge clk) begin
-        if (ram_en && !ram_we) begin
+        if (access_en && !ram_we) begin
           rd_row_q <= addr_row;
         end
       end

@@ -13,6 +13,8 @@ module dmn_result_writer
   input  logic                       rst_n,
   input  job_params_t                job_params,
   input  logic                       job_flush,
+  output logic                       writer_busy,
+  input  logic                       gamma_ram_quiet,
   input  logic                       engine_gamma_rd_valid,
   input  logic         [ USER_W-1:0] engine_gamma_rd_user,
   output gamma_t                     engine_gamma_rd_data,
@@ -153,6 +155,7 @@ module dmn_result_writer
       .WIDTH(GAMMA_W)
   ) u_gamma_ram (
     .clk      (clk),
+    .ram_quiet(gamma_ram_quiet),
     .ram_en   (ram_en),
     .ram_we   (ram_we),
     .ram_addr (ram_addr),
@@ -400,5 +403,10 @@ module dmn_result_writer
   end
 
   assign results_done = results_done_q;
+
+  // Busy while any scan, list, record or write is in flight
+  assign writer_busy = results_busy_q || results_done_q || s1_valid_q || s2_valid_q
+                    || rec_waiting_q || (port_state_q != PORT_IDLE) || list_draining_q
+                    || !list_fifo_empty || (list_pending_q != '0);
 
 endmodule

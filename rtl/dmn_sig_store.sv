@@ -16,6 +16,8 @@ module dmn_sig_store
   input  logic                      load_start,
   input  logic                      job_flush,
   output logic                      sig_load_done,
+  output logic                      sig_busy,
+  input  logic                      sig_ram_quiet,
   output sig_set_t                  sig_set,
   output logic                      sig_req_valid,
   input  logic                      sig_req_ready,
@@ -147,6 +149,9 @@ module dmn_sig_store
 
   assign sig_load_done = load_done_q;
 
+  // Busy until the last pulse and store write of a load are out
+  assign sig_busy = (load_state_q != LOAD_IDLE) || load_done_q || store_write_q || store_last_q;
+
   // Beat to word
   assign sig_data_ready = (load_state_q == LOAD_RECEIVE);
   assign beat_accept    = sig_data_valid && sig_data_ready;
@@ -228,6 +233,7 @@ module dmn_sig_store
       .WIDTH(WORD_W)
   ) u_sig_ram (
     .clk      (clk),
+    .ram_quiet(sig_ram_quiet),
     .ram_en   (ram_en),
     .ram_we   (ram_we),
     .ram_addr (ram_addr),

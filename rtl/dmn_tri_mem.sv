@@ -14,6 +14,7 @@ module dmn_tri_mem
   input  logic                                            rst_n,
   input  logic                                            flush,
   input  logic                                            flags_clear,
+  input  logic                                            ram_quiet = 1'b0,
   input  logic   [         L_W-1:0]                       num_rows,
   input  logic   [INV_SIGMA2_W-1:0]                       inv_sigma2,
   // read token and lane operands
@@ -72,13 +73,14 @@ module dmn_tri_mem
         .DEPTH(HALF),
         .WIDTH(LINE_W)
     ) u_ram (
-      .clk    (clk),
-      .rd_en  (rd_from_ram),
-      .rd_addr(rd_token.wordline),
-      .rd_data(ram_rd_data),
-      .wr_en  (wr_valid),
-      .wr_addr(wr_wordline),
-      .wr_data(wr_line)
+      .clk      (clk),
+      .ram_quiet(ram_quiet),
+      .rd_en    (rd_from_ram),
+      .rd_addr  (rd_token.wordline),
+      .rd_data  (ram_rd_data),
+      .wr_en    (wr_valid),
+      .wr_addr  (wr_wordline),
+      .wr_data  (wr_line)
     );
   end else begin : g_ram_1rw
     logic            ram_en;
@@ -92,6 +94,7 @@ module dmn_tri_mem
         .WIDTH(LINE_W)
     ) u_ram (
       .clk      (clk),
+      .ram_quiet(ram_quiet),
       .ram_en   (ram_en),
       .ram_we   (wr_valid),
       .ram_addr (ram_addr),

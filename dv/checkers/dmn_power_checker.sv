@@ -1,0 +1,268 @@
+// Clock gates and RAM quiet mode, checked on the free clock of the core
+module dmn_power_checker
+  import dmn_pkg::*;
+#(
+  parameter  int unsigned IDLE_SETTLE  = 64,
+  localparam int unsigned SIG_PINS_W   = USER_W + 2 * LANES + 1,
+  localparam int unsigned GAMMA_PINS_W = USER_W + GAMMA_W + 1,
+  localparam int unsigned SI_PINS_W    = 2 * WL_W + 2 * LANES * SI_W,
+  localparam int unsigned SY_PINS_W    = WL_W + 1 + 2 * LANES * SY_W
+) (
+  input logic         clk,
+  input logic         rst_n,
+  input logic         test_mode,
+
+  // Gate enables and the latched enables of the gates
+  input logic         ctrl_enable,
+  input logic         dma_enable,
+  input logic         sig_enable,
+  input logic         source_enable,
+  input logic         engine_enable,
+  input logic         writer_enable,
+  input logic [5:0]   gate_open,
+
+  // Register file to job controller
+  input logic         apb_write,
+  input host_cfg_t    host_cfg,
+  input logic         ring_reset,
+  input logic         cq_reset,
+  input logic         abort_valid,
+  input logic         halt_clear,
+  input host_status_t host_status,
+  input host_events_t host_events,
+  input logic         enable_clear,
+
+  // Job controller to the units
+  input logic         load_start,
+  input logic         engine_start,
+  input logic         results_start,
+  input logic         job_flush,
+  input logic         dma_error_clear,
+  input logic         source_job_end,
+
+  // Unit events and busy flags
+  input logic         sig_load_done,
+  input logic         fill_done,
+  input logic         engine_done,
+  input logic         results_done,
+  input logic         dma_idle,
+  input logic         dma_request,
+  input logic         dma_read_pending,
+  input logic         axi_response,
+  input logic         sig_busy,
+  input logic         sig_engine_read,
+  input logic         source_busy,
+  input logic         source_data_valid,
+  input logic         engine_busy,
+  input logic         engine_sy_write,
+  input logic         writer_busy,
+  input logic         writer_engine_access,
+
+  // RAMs: quiet, request and pins
+  input logic                   sig_quiet,
+  input logic                   sig_request,
+  input logic [SIG_PINS_W-1:0]  sig_pins,
+  input logic                   writer_quiet,
+  input logic                   writer_request,
+  input logic [GAMMA_PINS_W-1:0] writer_pins,
+  input logic                   si_quiet,
+  input logic                   si_request,
+  input logic [SI_PINS_W-1:0]   si_pins,
+  input logic                   sy_quiet,
+  input logic                   sy_request,
+  input logic [SY_PINS_W-1:0]   sy_pins
+);
+
+  // Events reach their units in the cycle they are presented. A register
+  // write is presented in the cycle after its APB access phase.
+  logic apb_write_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apb_write_q <= 1'b0;
+    end else begin
+      apb_write_q <= apb_write;
+    end
+  end
+
+  host_events_reach_ctrl :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (apb_write_q || ring_reset || cq_reset || abort_valid || halt_clear) |-> ctrl_enable)
+  else $error("dmn_power_checker: register event presented with the job controller gated");
+
+  logic work_queued;
+
+  assign work_queued = host_cfg.enable && !host_status.halted && (host_cfg.ring_size != '0)
+                    && (host_status.ring_head != host_cfg.ring_tail);
+
+  queued_work_wakes_ctrl :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (work_queued || host_status.busy) |-> ctrl_enable)
+  else $error("dmn_power_checker: job controller gated with a descriptor queued or a job running");
+
+  start_reaches_units :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (load_start |-> sig_enable && source_enable) and (engine_start |-> engine_enable)
+    and (results_start |-> writer_enable))
+  else $error("dmn_power_checker: start pulse presented to a gated unit");
+
+  flush_reaches_units :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    job_flush |-> dma_enable && sig_enable && source_enable && engine_enable && writer_enable)
+  else $error("dmn_power_checker: flush presented to a gated unit");
+
+  dma_events_open_dma :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!dma_idle || dma_request || dma_read_pending || axi_response || dma_error_clear)
+    |-> dma_enable)
+  else $error("dmn_power_checker: DMA gated with a request, a transfer or read data pending");
+
+  unit_work_opens_gate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((sig_busy || sig_engine_read) |-> sig_enable)
+    and ((source_busy || source_data_valid || source_job_end) |-> source_enable)
+    and ((engine_busy || engine_sy_write) |-> engine_enable)
+    and ((writer_busy || writer_engine_access) |-> writer_enable))
+  else $error("dmn_power_checker: unit gated while busy or while an access is presented");
+
+  // A pulse that outlives its cycle was frozen by a gate that closed early
+  logic [12:0] pulses;
+
+  assign pulses = {load_start, engine_start, results_start, job_flush, dma_error_clear,
+                   enable_clear, host_events.completion, host_events.halt, sig_load_done,
+                   fill_done, engine_done, results_done, source_job_end};
+
+  one_cycle_pulses :
+  assert property (@(posedge clk) disable iff (!rst_n) (pulses & $past(pulses)) == '0)
+  else $error("dmn_power_checker: one-cycle pulses %b held for two cycles", pulses);
+
+  // Every gate closes once the block has been idle for IDLE_SETTLE cycles
+  logic                             block_idle;
+  logic [$clog2(IDLE_SETTLE+1)-1:0] idle_run_q;
+
+  assign block_idle = !apb_write_q && !host_status.busy && !work_queued && dma_idle && !sig_busy && !source_busy
+                   && !engine_busy && !writer_busy && !ring_reset && !cq_reset && !abort_valid
+                   && !halt_clear && !load_start && !engine_start && !results_start && !job_flush
+                   && !dma_error_clear && !dma_request && !dma_read_pending && !axi_response
+                   && !sig_engine_read && !engine_sy_write && !writer_engine_access
+                   && (host_events == '0) && !enable_clear && !source_job_end;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_run_q <= '0;
+    end else if (!block_idle) begin
+      idle_run_q <= '0;
+    end else if (idle_run_q != '1) begin
+      idle_run_q <= idle_run_q + 1'b1;
+    end
+  end
+
+  gates_close_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    block_idle && (idle_run_q == '1) && !test_mode
+    |-> !ctrl_enable && !dma_enable && !sig_enable && !source_enable && !engine_enable
+        && !writer_enable && (gate_open == '0))
+  else
+    $error(
+        "dmn_power_checker: clock gates open in an idle block (enables %b, latched %b)",
+        {writer_enable, engine_enable, source_enable, sig_enable, dma_enable, ctrl_enable},
+        gate_open
+    );
+
+  test_mode_opens_gates :
+  assert property (@(posedge clk) disable iff (!rst_n) test_mode |-> (gate_open == '1))
+  else $error("dmn_power_checker: test_mode high with a clock gate closed");
+
+  // RAM quiet mode: no access is requested and no pin moves
+  quiet_rams_not_accessed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(sig_quiet && sig_request) && !(writer_quiet && writer_request)
+    && !(si_quiet && si_request) && !(sy_quiet && sy_request))
+  else $error("dmn_power_checker: RAM access requested while quiet");
+
+  sig_pins_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sig_quiet && $past(sig_quiet) |-> $stable(sig_pins))
+  else $error("dmn_power_checker: signature RAM pins move while quiet");
+
+  writer_pins_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    writer_quiet && $past(writer_quiet) |-> $stable(writer_pins))
+  else $error("dmn_power_checker: γ̂ RAM pins move while quiet");
+
+  si_pins_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    si_quiet && $past(si_quiet) |-> $stable(si_pins))
+  else $error("dmn_power_checker: Σ⁻¹ RAM pins move while quiet");
+
+  sy_pins_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sy_quiet && $past(sy_quiet) |-> $stable(sy_pins))
+  else $error("dmn_power_checker: Σ_y RAM pins move while quiet");
+
+endmodule
+
+bind dmn_core dmn_power_checker u_power_checker (
+  .clk                 (clk),
+  .rst_n               (rst_n),
+  .test_mode           (test_mode),
+  .ctrl_enable         (u_power.ctrl_enable),
+  .dma_enable          (u_power.dma_enable),
+  .sig_enable          (u_power.sig_enable),
+  .source_enable       (u_power.source_enable),
+  .engine_enable       (u_power.engine_enable),
+  .writer_enable       (u_power.writer_enable),
+  .gate_open           ({u_power.u_ctrl_gate.enable_latched, u_power.u_dma_gate.enable_latched,
+                         u_power.u_sig_gate.enable_latched, u_power.u_source_gate.enable_latched,
+                         u_power.u_engine_gate.enable_latched,
+                         u_power.u_writer_gate.enable_latched}),
+  .apb_write           (apb_psel && apb_penable && apb_pwrite && apb_pready),
+  .host_cfg            (regs_ctrl_cfg),
+  .ring_reset          (regs_ctrl_ring_reset),
+  .cq_reset            (regs_ctrl_cq_reset),
+  .abort_valid         (regs_ctrl_abort_valid),
+  .halt_clear          (regs_ctrl_halt_clear),
+  .host_status         (ctrl_regs_status),
+  .host_events         (ctrl_regs_events),
+  .enable_clear        (ctrl_regs_enable_clear),
+  .load_start          (ctrl_all_load_start),
+  .engine_start        (ctrl_engine_start),
+  .results_start       (ctrl_writer_results_start),
+  .job_flush           (ctrl_all_job_flush),
+  .dma_error_clear     (ctrl_dma_error_clear),
+  .source_job_end      (source_job_end),
+  .sig_load_done       (sig_ctrl_load_done),
+  .fill_done           (source_fill_done),
+  .engine_done         (engine_ctrl_done),
+  .results_done        (writer_ctrl_results_done),
+  .dma_idle            (dma_idle),
+  .dma_request         ((rd_req_valid != '0) || (wr_req_valid != '0)),
+  .dma_read_pending    (rd_data_valid != '0),
+  .axi_response        (axi_rvalid || axi_bvalid),
+  .sig_busy            (sig_busy),
+  .sig_engine_read     (engine_sig_rd_valid),
+  .source_busy         (source_busy),
+  .source_data_valid   (source_data_valid),
+  .engine_busy         (engine_busy),
+  .engine_sy_write     (source_sy_wr_valid),
+  .writer_busy         (writer_busy),
+  .writer_engine_access(engine_gamma_rd_valid || engine_gamma_wr_valid || engine_writer_rec_valid),
+  .sig_quiet           (u_power.sig_ram_quiet),
+  .sig_request         (u_sig_store.ram_en),
+  .sig_pins            ({u_sig_store.ram_addr, u_sig_store.store_word_q, u_sig_store.ram_we}),
+  .writer_quiet        (u_power.writer_ram_quiet),
+  .writer_request      (u_result_writer.ram_en),
+  .writer_pins         ({u_result_writer.ram_addr, u_result_writer.ram_wdata,
+                         u_result_writer.ram_we}),
+  .si_quiet            (u_power.si_ram_quiet),
+  .si_request          (u_engine.u_si_mem.g_ram_1r1w.u_ram.rd_en
+                        || u_engine.u_si_mem.g_ram_1r1w.u_ram.wr_en),
+  .si_pins             ({u_engine.u_si_mem.g_ram_1r1w.u_ram.rd_addr,
+                         u_engine.u_si_mem.g_ram_1r1w.u_ram.wr_addr,
+                         u_engine.u_si_mem.g_ram_1r1w.u_ram.wr_data}),
+  .sy_quiet            (u_power.sy_ram_quiet),
+  .sy_request          (u_engine.u_sy_mem.g_ram_1rw.u_ram.ram_en),
+  .sy_pins             ({u_engine.u_sy_mem.g_ram_1rw.u_ram.ram_addr,
+                         u_engine.u_sy_mem.g_ram_1rw.u_ram.ram_we,
+                         u_engine.u_sy_mem.g_ram_1rw.u_ram.ram_wdata})
+);

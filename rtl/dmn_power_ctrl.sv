@@ -1,0 +1,211 @@
+// Power controller: one clock gate per unit and the quiet mode of the RAMs
+//
+// Each unit behind a gate gets a clock enable that is high while the unit is
+// busy or has something pending, and in every cycle in which an event aimed at
+// it is presented (a start, a flush, a request, read data, a register write).
+// A gate enabled in cycle n clocks the edge that ends cycle n, exactly like a
+// flop enable, so the event is taken with no lost cycle. The register file and
+// this controller stay on the free clock. A RAM is quiet while every unit that
+// drives its pins has its clock stopped.
+module dmn_power_ctrl
+  import dmn_pkg::*;
+#(
+  parameter int unsigned ENGINE_DRAIN = 32
+) (
+  input  logic         clk,
+  input  logic         rst_n,
+  input  logic         test_mode,
+
+  // Register file
+  input  logic         host_write,
+  input  logic         ring_reset,
+  input  logic         cq_reset,
+  input  logic         abort_valid,
+  input  logic         halt_clear,
+  input  host_cfg_t    host_cfg,
+
+  // Job controller
+  input  host_status_t host_status,
+  input  logic         ctrl_pulse,
+  input  logic         load_start,
+  input  logic         engine_start,
+  input  logic         results_start,
+  input  logic         job_flush,
+  input  logic         dma_error_clear,
+
+  // DMA
+  input  logic         dma_idle,
+  input  logic         dma_request,
+  input  logic         dma_read_pending,
+  input  logic         axi_response,
+
+  // Signature store
+  input  logic         sig_busy,
+  input  logic         sig_engine_read,
+
+  // Σ_y source
+  input  logic         source_busy,
+  input  logic         source_event,
+
+  // Engine
+  input  logic         engine_busy,
+  input  logic         engine_done,
+  input  logic         engine_event,
+
+  // Result writer
+  input  logic         writer_busy,
+  input  logic         writer_engine_access,
+
+  // Gated clocks
+  output logic         ctrl_clk,
+  output logic         dma_clk,
+  output logic         sig_clk,
+  output logic         source_clk,
+  output logic         engine_clk,
+  output logic         writer_clk,
+
+  // RAM quiet mode
+  output logic         sig_ram_quiet,
+  output logic         writer_ram_quiet,
+  output logic         si_ram_quiet,
+  output logic         sy_ram_quiet
+);
+
+  localparam int unsigned DRAIN_W = $clog2(ENGINE_DRAIN + 1);
+
+  logic               power_started_q;
+  logic               host_write_q;
+  logic [DRAIN_W-1:0] engine_drain_q;
+  logic               host_event;
+  logic               work_queued;
+  logic               engine_active;
+
+  logic               ctrl_enable;
+  logic               dma_enable;
+  logic               sig_enable;
+  logic               source_enable;
+  logic               engine_enable;
+  logic               writer_enable;
+
+  // Every gate is open in the first cycle after reset, so that flops which
+  // settle on their first clock (RREADY and BREADY among them) get that clock.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      power_started_q <= 1'b0;
+    end else begin
+      power_started_q <= 1'b1;
+    end
+  end
+
+  // Register writes. A write to a level register (CTRL, RING_TAIL, CQ_HEAD)
+  // has no pulse of its own, so any APB write opens the job controller's gate
+  // in the cycle its new value is presented, as the pulses are.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_write_q <= 1'b0;
+    end else begin
+      host_write_q <= host_write;
+    end
+  end
+
+  assign host_event = host_write_q || ring_reset || cq_reset || abort_valid || halt_clear;
+
+  // A descriptor waits in the ring while the engine is enabled and not halted
+  assign work_queued = host_cfg.enable && !host_status.halted && (host_cfg.ring_size != '0)
+                    && (host_status.ring_head != host_cfg.ring_tail);
+
+  // Fields the gates do not need
+  logic unused_fields;
+
+  assign unused_fields = ^{host_cfg.stream_enable, host_cfg.ring_base, host_cfg.cq_base,
+                           host_cfg.cq_size, host_cfg.cq_head, host_status.phase,
+                           host_status.cq_tail, host_status.last_cycles,
+                           host_status.last_updates, host_status.last_sweeps};
+
+  // Job controller
+  assign ctrl_enable = !power_started_q || host_status.busy || ctrl_pulse || host_event
+                    || work_queued;
+
+  // DMA
+  assign dma_enable = !power_started_q || !dma_idle || dma_request || dma_read_pending
+                   || axi_response || job_flush || dma_error_clear;
+
+  // Signature store
+  assign sig_enable = !power_started_q || sig_busy || load_start || job_flush || sig_engine_read;
+
+  // Σ_y source
+  assign source_enable = !power_started_q || source_busy || load_start || job_flush
+                      || source_event;
+
+  // Engine. Its pipeline has no busy flag of its own, so we keep the clock
+  // running for ENGINE_DRAIN cycles after the last activity.
+  assign engine_active = engine_busy || engine_done || engine_start || job_flush || engine_event;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      engine_drain_q <= '0;
+    end else if (engine_active) begin
+      engine_drain_q <= DRAIN_W'(ENGINE_DRAIN);
+    end else if (engine_drain_q != '0) begin
+      engine_drain_q <= engine_drain_q - 1'b1;
+    end
+  end
+
+  assign engine_enable = !power_started_q || engine_active || (engine_drain_q != '0);
+
+  // Result writer
+  assign writer_enable = !power_started_q || writer_busy || results_start || job_flush
+                      || writer_engine_access;
+
+  // Gates
+  dmn_clock_gate u_ctrl_gate (
+    .clk      (clk),
+    .enable   (ctrl_enable),
+    .test_mode(test_mode),
+    .clk_gated(ctrl_clk)
+  );
+
+  dmn_clock_gate u_dma_gate (
+    .clk      (clk),
+    .enable   (dma_enable),
+    .test_mode(test_mode),
+    .clk_gated(dma_clk)
+  );
+
+  dmn_clock_gate u_sig_gate (
+    .clk      (clk),
+    .enable   (sig_enable),
+    .test_mode(test_mode),
+    .clk_gated(sig_clk)
+  );
+
+  dmn_clock_gate u_source_gate (
+    .clk      (clk),
+    .enable   (source_enable),
+    .test_mode(test_mode),
+    .clk_gated(source_clk)
+  );
+
+  dmn_clock_gate u_engine_gate (
+    .clk      (clk),
+    .enable   (engine_enable),
+    .test_mode(test_mode),
+    .clk_gated(engine_clk)
+  );
+
+  dmn_clock_gate u_writer_gate (
+    .clk      (clk),
+    .enable   (writer_enable),
+    .test_mode(test_mode),
+    .clk_gated(writer_clk)
+  );
+
+  // RAM quiet mode. The Σ_y triangle is written by the source and read by
+  // the engine, so it is quiet only while both are stopped. Test mode leaves
+  // the RAMs to their units.
+  assign sig_ram_quiet    = !sig_enable && !test_mode;
+  assign writer_ram_quiet = !writer_enable && !test_mode;
+  assign si_ram_quiet     = !engine_enable && !test_mode;
+  assign sy_ram_quiet     = !engine_enable && !source_enable && !test_mode;
+
+endmodule

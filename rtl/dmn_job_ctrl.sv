@@ -3,9 +3,10 @@
 // While enabled, we fetch the descriptor at the ring's head, check its fields
 // and either run the job (load, sweeps, result writes) or complete it with a
 // parameter error. A completion entry is written once every write of the job
-// has its response and the completion queue has room. An abort naming the job
-// or a bus error flushes every unit, and the failed completion follows once the
-// DMA has drained. An error on the completion write itself halts the engine.
+// has its response and the completion queue has room. An abort naming the job,
+// a bus error or a stream error flushes every unit, and the failed completion
+// follows once the DMA has drained. An error on the completion write itself
+// halts the engine.
 module dmn_job_ctrl
   import dmn_pkg::*;
 (
@@ -25,6 +26,8 @@ module dmn_job_ctrl
   input  logic                sig_load_done,
   input  logic                fill_done,
   input  logic                fill_saturated,
+  input  logic                fill_error,
+  output logic                job_end,
   output logic                engine_start,
   input  logic                engine_done,
   input  engine_stats_t       engine_stats,
@@ -133,10 +136,11 @@ module dmn_job_ctrl
 
   // A job runs from its descriptor request, one cycle after the DMA's error
   // flag was cleared, until its completion request. The first cause of
-  // failure sets the status, and later aborts or errors leave it alone.
+  // failure sets the status, and later aborts or errors leave it alone. A bus
+  // error and a stream error in the same cycle give BUS_ERROR.
   assign abort_hit  = abort_valid && (abort_ptr == ctrl_job_ptr_q);
   assign abort_take = job_running && !job_failed && abort_hit;
-  assign error_take = job_running && !job_failed && dma_error;
+  assign error_take = job_running && !job_failed && (dma_error || fill_error);
   assign fail_take  = abort_take || error_take;
 
   // Descriptor capture
@@ -328,8 +332,14 @@ module dmn_job_ctrl
     job_done         = 1'b0;
 
     if (fail_take) begin
-      ctrl_state_next  = CTRL_FLUSH;
-      ctrl_status_next = abort_take ? STATUS_ABORTED : STATUS_BUS_ERROR;
+      ctrl_state_next = CTRL_FLUSH;
+      if (abort_take) begin
+        ctrl_status_next = STATUS_ABORTED;
+      end else if (dma_error) begin
+        ctrl_status_next = STATUS_BUS_ERROR;
+      end else begin
+        ctrl_status_next = STATUS_STREAM_ERROR;
+      end
     end else begin
       unique case (ctrl_state_q)
         CTRL_IDLE: begin
@@ -487,6 +497,7 @@ module dmn_job_ctrl
   logic ctrl_engine_start_q;
   logic ctrl_results_start_q;
   logic ctrl_job_flush_q;
+  logic ctrl_job_end_q;
   logic ctrl_error_clear_q;
   logic ctrl_enable_clear_q;
 
@@ -496,6 +507,7 @@ module dmn_job_ctrl
       ctrl_engine_start_q  <= 1'b0;
       ctrl_results_start_q <= 1'b0;
       ctrl_job_flush_q     <= 1'b0;
+      ctrl_job_end_q       <= 1'b0;
       ctrl_error_clear_q   <= 1'b0;
       ctrl_enable_clear_q  <= 1'b0;
     end else begin
@@ -504,6 +516,7 @@ module dmn_job_ctrl
       ctrl_results_start_q <= (ctrl_state_q == CTRL_SWEEP) && (ctrl_state_next == CTRL_RESULTS);
       ctrl_job_flush_q     <= (ctrl_state_next == CTRL_FLUSH || ctrl_state_next == CTRL_HALT_FLUSH)
                            && (ctrl_state_q != ctrl_state_next);
+      ctrl_job_end_q       <= cpl_issue;
       // The DMA holds back new bursts while its error flag is set, so we
       // clear it before a failed job's completion write as well
       ctrl_error_clear_q   <= job_start
@@ -516,6 +529,7 @@ module dmn_job_ctrl
   assign engine_start    = ctrl_engine_start_q;
   assign results_start   = ctrl_results_start_q;
   assign job_flush       = ctrl_job_flush_q;
+  assign job_end         = ctrl_job_end_q;
   assign dma_error_clear = ctrl_error_clear_q;
   assign enable_clear    = ctrl_enable_clear_q;
 
@@ -625,6 +639,7 @@ module dmn_job_ctrl
       ctrl_events_q.param_error <= job_done && (ctrl_cpl_q.status == STATUS_PARAM_ERROR);
       ctrl_events_q.bus_error   <= job_done && (ctrl_cpl_q.status == STATUS_BUS_ERROR);
       ctrl_events_q.aborted     <= job_done && (ctrl_cpl_q.status == STATUS_ABORTED);
+      ctrl_events_q.stream_error <= job_done && (ctrl_cpl_q.status == STATUS_STREAM_ERROR);
       ctrl_events_q.flags       <= job_done ? ctrl_cpl_q.flags : '0;
     end
   end

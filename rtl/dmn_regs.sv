@@ -44,6 +44,8 @@ module dmn_regs
   localparam int unsigned ERROR_STREAM = 4;
   localparam int unsigned INT_DONE = 0;
   localparam int unsigned INT_ERROR = 1;
+  localparam int unsigned CTRL_ENABLE = 0;
+  localparam int unsigned CTRL_STREAM_ENABLE = 1;
   localparam int unsigned ABORT_REQUEST = 31;
   localparam int unsigned RING_BASE_LSB = 6;
   localparam int unsigned CQ_BASE_LSB = 4;
@@ -57,6 +59,7 @@ module dmn_regs
 
   // Register state
   logic                      regs_enable_q;
+  logic                      regs_stream_enable_q;
   logic [ERROR_W-1:0]        regs_error_q;
   logic [FLAGS_W-1:0]        regs_flags_q;
   logic [INT_W-1:0]          regs_int_status_q;
@@ -169,6 +172,7 @@ module dmn_regs
   endfunction
 
   logic                    merge_enable;
+  logic                    merge_stream_enable;
   logic [INT_W-1:0]        merge_int_enable;
   logic [31:RING_BASE_LSB] merge_ring_base;
   logic [RING_IDX_W-1:0]   merge_ring_size;
@@ -182,6 +186,8 @@ module dmn_regs
 
   always_comb begin
     merge_enable     = 1'(merge_bytes(32'(regs_enable_q), apb_pwdata, apb_byte_mask));
+    merge_stream_enable = apb_byte_mask[CTRL_STREAM_ENABLE] ? apb_pwdata[CTRL_STREAM_ENABLE]
+                                                            : regs_stream_enable_q;
     merge_int_enable = INT_W'(merge_bytes(32'(regs_int_enable_q), apb_pwdata, apb_byte_mask));
     merge_ring_base  = (32 - RING_BASE_LSB)'(
         merge_bytes({regs_ring_base_q, 6'b0}, apb_pwdata, apb_byte_mask) >> RING_BASE_LSB);
@@ -211,6 +217,15 @@ module dmn_regs
       regs_enable_q <= 1'b0;
     end else if (write_ctrl) begin
       regs_enable_q <= merge_enable;
+    end
+  end
+
+  // The stream enable exists only in the sample variant
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_stream_enable_q <= 1'b0;
+    end else if (write_ctrl && build_sample) begin
+      regs_stream_enable_q <= merge_stream_enable;
     end
   end
 
@@ -319,7 +334,7 @@ module dmn_regs
   end
 
   assign host_cfg.enable    = regs_enable_q;
-  assign host_cfg.stream_enable = 1'b0;
+  assign host_cfg.stream_enable = regs_stream_enable_q;
   assign host_cfg.ring_base = {regs_ring_base_q, 6'b0};
   assign host_cfg.ring_size = regs_ring_size_q;
   assign host_cfg.ring_tail = regs_ring_tail_q;
@@ -383,7 +398,10 @@ module dmn_regs
         regs_read_data[8]     = build_sample;
         regs_read_data[31:16] = 16'(K_MAX);
       end
-      REG_CTRL: regs_read_data[0] = regs_enable_q;
+      REG_CTRL: begin
+        regs_read_data[CTRL_ENABLE]        = regs_enable_q;
+        regs_read_data[CTRL_STREAM_ENABLE] = regs_stream_enable_q;
+      end
       REG_STATUS: begin
         regs_read_data[0]   = host_status.busy;
         regs_read_data[1]   = host_status.halted;

@@ -47,6 +47,7 @@
 
 /* CTRL */
 #define DMN_CTRL_ENABLE       (1u << 0)
+#define DMN_CTRL_STREAM_ENABLE (1u << 1)  /* sample variant only */
 
 /* ABORT: names the job by its descriptor's ring pointer */
 #define DMN_ABORT_REQUEST     (1u << 31)

@@ -14,6 +14,8 @@ module dmn_job_ctrl_checker
   input logic              load_start,
   input logic              sig_load_done,
   input logic              fill_done,
+  input logic              fill_error,
+  input logic              job_end,
   input logic              engine_start,
   input logic              job_flush,
   input logic              desc_req_valid,
@@ -46,6 +48,7 @@ module dmn_job_ctrl_checker
   logic      cpl_issued_q;
   logic      sig_seen_q;
   logic      fill_seen_q;
+  logic      fill_error_seen_q;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -54,6 +57,7 @@ module dmn_job_ctrl_checker
       cpl_issued_q <= 1'b0;
       sig_seen_q   <= 1'b0;
       fill_seen_q  <= 1'b0;
+      fill_error_seen_q <= 1'b0;
     end else begin
       if (desc_req_valid && !owed_q) begin
         owed_q     <= 1'b1;
@@ -66,6 +70,12 @@ module dmn_job_ctrl_checker
         cpl_issued_q <= 1'b1;
       end else if (host_events.completion || host_events.halt) begin
         cpl_issued_q <= 1'b0;
+      end
+
+      if (desc_req_valid && !owed_q) begin
+        fill_error_seen_q <= 1'b0;
+      end else if (fill_error) begin
+        fill_error_seen_q <= 1'b1;
       end
 
       if (load_start) begin
@@ -109,8 +119,19 @@ module dmn_job_ctrl_checker
                             && (host_events.param_error == (entry.status == STATUS_PARAM_ERROR))
                             && (host_events.bus_error == (entry.status == STATUS_BUS_ERROR))
                             && (host_events.aborted == (entry.status == STATUS_ABORTED))
+                            && (host_events.stream_error
+                                == (entry.status == STATUS_STREAM_ERROR))
                             && !host_events.halt)
     else $error("dmn_job_ctrl_checker: completion events disagree with the entry");
+
+  // The stream front end counts the frames owed from this pulse
+  job_end_with_request: assert property (@(posedge clk) disable iff (!rst_n)
+    job_end == (cpl_req_valid && !cpl_issued_q))
+    else $error("dmn_job_ctrl_checker: job end %0d without its completion request", job_end);
+
+  stream_error_cause: assert property (@(posedge clk) disable iff (!rst_n)
+    cpl_fire && (entry.status == STATUS_STREAM_ERROR) |-> fill_error_seen_q)
+    else $error("dmn_job_ctrl_checker: stream error status without a stream error");
 
   // Completion queue space
   write_into_full_queue: assert property (@(posedge clk) disable iff (!rst_n)

@@ -1,0 +1,287 @@
+#!/usr/bin/env python3
+"""Scenario and expected samples for the stream front end and builder bench.
+
+Writes three files into the output folder:
+
+* beats.txt: the source's beats in order, "tdata tlast" in hex, with a line
+  "hold" where the source stops until the script releases it.
+* script.txt: the steps of the testbench, one a line (see STEP_HELP).
+* samples.txt: "job antenna row re im" for every sample that a job's build
+  passes must see, computed from the specification's scaling rule.
+
+Every descriptor is matched with one frame. A job that never fills, is
+aborted or misses its tlast owes its frame, which the front end drops. A job
+that sees an early tlast ends there and owes nothing.
+"""
+
+import argparse
+import random
+from pathlib import Path
+
+STEP_HELP = """
+enable V                      set STREAM_ENABLE
+go                            release the source at its next hold line
+wait_held                     wait until the source stands at a hold line
+idle N                        smp_tready must stay low for N cycles
+wait N                        let N cycles pass
+job ID KIND L M SHIFT ARG SYSAT RESULT SAT PASSES
+                              KIND 0 normal, 1 no fill, 2 abort after ARG
+                              samples, 3 fill while disabled for ARG cycles,
+                              4 flush in the scale pass, 5 reset after ARG
+                              samples; SYSAT makes the engine model report a
+                              Σ_y clamp; RESULT 0 fill done, 1 stream error,
+                              2 neither; PASSES -1 leaves the count open
+"""
+
+KIND_NORMAL = 0
+KIND_NO_FILL = 1
+KIND_ABORT = 2
+KIND_DISABLED = 3
+KIND_FLUSH_SCALE = 4
+KIND_RESET = 5
+
+RESULT_DONE = 0
+RESULT_STREAM_ERROR = 1
+RESULT_NONE = 2
+
+SAMPLE_W = 9
+PART_MIN = -(1 << 15)
+PART_MAX = (1 << 15) - 1
+
+
+def rnd(value, shift):
+    """rnd(v, s) of the datapath chapter: round half up, s >= 0."""
+    if shift == 0:
+        return value
+    return (value + (1 << (shift - 1))) >> shift
+
+
+def sat(value, width):
+    low = -(1 << (width - 1))
+    high = (1 << (width - 1)) - 1
+    return min(max(value, low), high), not low <= value <= high
+
+
+def scale(part, shift):
+    """The S9.0 sample of a 16-bit part and whether it saturated."""
+    return sat(rnd(part, shift), SAMPLE_W)
+
+
+def encode(sample, shift, rng):
+    """A 16-bit part whose scaled value is the given S9.0 sample."""
+    if shift == 0:
+        return sample
+    low = max(sample * (1 << shift) - (1 << (shift - 1)), PART_MIN)
+    high = min(sample * (1 << shift) + (1 << (shift - 1)) - 1, PART_MAX)
+    return rng.randint(low, high)
+
+
+def saturating_part(shift, rng):
+    """A 16-bit part that saturates at this shift."""
+    while True:
+        part = rng.choice([PART_MIN, PART_MAX, rng.randint(PART_MIN, PART_MAX)])
+        if scale(part, shift)[1]:
+            return part
+
+
+class Scenario:
+    def __init__(self, lanes, rng):
+        self.lanes = lanes
+        self.rng = rng
+        self.beats = []
+        self.script = []
+        self.samples = []
+        self.next_job = 0
+
+    def hold(self):
+        self.beats.append("hold")
+
+    def step(self, text):
+        self.script.append(text)
+
+    def frame(self, rows, antennas, shift, saturate=False, extremes=False, tlast_at=None,
+              extra=0):
+        """Append one frame and return its parts per beat. tlast_at puts the tlast on that beat (from 1)
+        instead of the last one, extra adds beats after beat M·L."""
+        length = rows * antennas
+        end = tlast_at if tlast_at is not None else length + extra
+        parts = []
+        for beat in range(end):
+            pair = []
+            for _ in range(2):
+                if saturate and self.rng.random() < 0.05:
+                    part = saturating_part(shift, self.rng)
+                else:
+                    if extremes and self.rng.random() < 0.2:
+                        sample = self.rng.choice([-256, 255])
+                    else:
+                        sample = self.rng.randint(-256, 255)
+                    part = encode(sample, shift, self.rng)
+                pair.append(part)
+            parts.append(pair)
+            last = 1 if beat == end - 1 else 0
+            word = (pair[0] & 0xFFFF) | ((pair[1] & 0xFFFF) << 16)
+            self.beats.append(f"{word:08x} {last}")
+        return parts
+
+    def junk_frame(self, beats):
+        for beat in range(beats):
+            word = self.rng.getrandbits(32)
+            self.beats.append(f"{word:08x} {1 if beat == beats - 1 else 0}")
+
+    def expect_samples(self, job, parts, rows, passes, shift):
+        saturated = False
+        for antenna in range(passes):
+            for row in range(rows):
+                pair = parts[antenna * rows + row]
+                re, re_clip = scale(pair[0], shift)
+                im, im_clip = scale(pair[1], shift)
+                saturated |= re_clip or im_clip
+                self.samples.append(f"{job} {antenna} {row} {re} {im}")
+        return saturated
+
+    def job(self, kind, rows, antennas, shift, arg=0, sysat=0, saturate=False, extremes=False,
+            early=None, missing=False):
+        """One descriptor with the frame it is matched with."""
+        job = self.next_job
+        self.next_job += 1
+        length = rows * antennas
+        result = RESULT_NONE
+        passes = -1
+        saturated = 0
+        if kind == KIND_NO_FILL:
+            self.frame(rows, antennas, shift)
+            passes = 0
+        elif kind in (KIND_NORMAL, KIND_FLUSH_SCALE) and early is not None:
+            parts = self.frame(rows, antennas, shift, tlast_at=early)
+            passes = (early - 1) // rows
+            self.expect_samples(job, parts, rows, passes, shift)
+            result = RESULT_STREAM_ERROR
+        elif kind == KIND_NORMAL and missing:
+            parts = self.frame(rows, antennas, shift, extra=1 + self.rng.randint(0, 2 * rows))
+            passes = antennas - 1
+            self.expect_samples(job, parts, rows, passes, shift)
+            result = RESULT_STREAM_ERROR
+        elif kind in (KIND_NORMAL, KIND_FLUSH_SCALE):
+            parts = self.frame(rows, antennas, shift, saturate=saturate, extremes=extremes)
+            passes = antennas
+            saturated = int(self.expect_samples(job, parts, rows, passes, shift)) | sysat
+            result = RESULT_DONE if kind == KIND_NORMAL else RESULT_NONE
+            if kind == KIND_FLUSH_SCALE:
+                saturated = 0
+        elif kind in (KIND_ABORT, KIND_RESET):
+            # The pass count depends on when the abort lands, so every
+            # antenna of the frame is given for the passes that do run
+            parts = self.frame(rows, antennas, shift)
+            self.expect_samples(job, parts, rows, antennas, shift)
+            assert 0 < arg < length
+        elif kind == KIND_DISABLED:
+            passes = 0
+        self.step(f"job {job} {kind} {rows} {antennas} {shift} {arg} {sysat} {result} "
+                  f"{saturated} {passes}")
+
+
+def build_scenario(lanes, rng, big):
+    s = Scenario(lanes, rng)
+    if lanes == 16:
+        shapes = [8, 12, 16]
+    else:
+        shapes = [32, 65, 128]
+    short = shapes[0]
+    antennas_min = 16
+
+    # Out of reset the stream is disabled and the source waits at a hold
+    s.hold()
+    s.step("wait 20")
+    s.step("enable 1")
+    s.step("go")
+
+    # Back-to-back frames at one beat a clock, every shift
+    for shift in range(8):
+        rows = shapes[shift % len(shapes)]
+        s.job(KIND_NORMAL, rows, antennas_min + shift % 3, shift, arg=3, extremes=True)
+    s.step("idle 40")
+
+    # Saturating samples, and a Σ_y clamp reported by the engine
+    s.job(KIND_NORMAL, short, antennas_min, 0, saturate=True)
+    s.job(KIND_NORMAL, shapes[1], antennas_min, 7, saturate=True)
+    s.job(KIND_NORMAL, short, antennas_min, 2, sysat=1)
+
+    # A job that never fills owes its frame; the next job gets its own
+    s.job(KIND_NO_FILL, short, antennas_min, 1, arg=5)
+    s.job(KIND_NORMAL, shapes[-1], antennas_min, 3)
+    s.job(KIND_NO_FILL, shapes[1], antennas_min + 1, 0, arg=2)
+    s.job(KIND_NO_FILL, short, antennas_min, 0, arg=2)
+    s.job(KIND_NORMAL, short, antennas_min, 4)
+    s.step("idle 30")
+
+    # Early and missing tlast
+    s.job(KIND_NORMAL, short, antennas_min, 2, early=3 * short + 5)
+    s.step("idle 30")
+    s.job(KIND_NORMAL, short, antennas_min, 2, early=1)
+    s.job(KIND_NORMAL, shapes[1], antennas_min, 5)
+    s.job(KIND_NORMAL, short, antennas_min, 1, missing=True)
+    s.job(KIND_NORMAL, short, antennas_min, 1)
+    s.job(KIND_NORMAL, shapes[-1], antennas_min, 6, early=shapes[-1] * antennas_min - 1)
+    s.job(KIND_NORMAL, short, antennas_min, 0)
+
+    # Aborts in the fill and in the scale pass
+    s.job(KIND_ABORT, short, antennas_min, 2, arg=2 * short + 3)
+    s.job(KIND_NORMAL, short, antennas_min, 2)
+    s.job(KIND_FLUSH_SCALE, shapes[1], antennas_min, 3)
+    s.step("idle 30")
+    s.job(KIND_NORMAL, shapes[1], antennas_min, 3)
+
+    # While disabled, beats are dropped and a filling job waits
+    s.hold()
+    s.step("wait_held")
+    s.step("enable 0")
+    s.junk_frame(3 * short + 1)
+    s.junk_frame(short)
+    s.hold()
+    s.step("go")
+    s.job(KIND_DISABLED, short, antennas_min, 0, arg=4 * short)
+    s.step("wait_held")
+    s.step("enable 1")
+    s.step("go")
+    s.job(KIND_NORMAL, short, antennas_min, 0)
+
+    # Reset in mid-frame with the source left running; software then waits
+    # for the frame boundary and enables the stream again
+    s.job(KIND_RESET, shapes[1], antennas_min, 1, arg=shapes[1] * 2 + 7)
+    s.hold()
+    s.step("wait_held")
+    s.step("enable 1")
+    s.step("go")
+    for shift in (0, 4, 7):
+        s.job(KIND_NORMAL, short, antennas_min, shift)
+
+    # The largest frames
+    if big:
+        s.job(KIND_NORMAL, short, 256, 5, extremes=True)
+        s.job(KIND_NORMAL, shapes[-1], 64 if lanes == 128 else 256, 2)
+    s.step("idle 20")
+    return s
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__,
+                                     formatter_class=argparse.RawDescriptionHelpFormatter)
+    parser.add_argument("--lanes", type=int, choices=(16, 128), required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--no-big", action="store_true", help="leave out the M = 256 frames")
+    parser.add_argument("--out", type=Path, required=True)
+    args = parser.parse_args()
+
+    rng = random.Random(args.seed)
+    scenario = build_scenario(args.lanes, rng, not args.no_big)
+    args.out.mkdir(parents=True, exist_ok=True)
+    (args.out / "beats.txt").write_text("\n".join(scenario.beats) + "\n")
+    (args.out / "script.txt").write_text("\n".join(scenario.script) + "\nend\n")
+    (args.out / "samples.txt").write_text("\n".join(scenario.samples) + "\n")
+    print(f"{scenario.next_job} jobs, {len(scenario.beats)} beats, "
+          f"{len(scenario.samples)} expected samples")
+
+
+if __name__ == "__main__":
+    main()

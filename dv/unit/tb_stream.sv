@@ -1,0 +1,676 @@
+// Unit testbench of the stream front end and the covariance builder
+module tb_stream;
+  import dmn_pkg::*;
+
+  localparam longint WATCHDOG_CYCLES = 4_000_000;
+  localparam int unsigned RESULT_TIMEOUT = 200_000;
+  localparam int unsigned WRITE_LATENCY_MIN = 2;
+  localparam int unsigned WRITE_LATENCY_MAX = 7;
+  localparam int unsigned RESET_CYCLES = 5;
+
+  localparam int KIND_NORMAL = 0;
+  localparam int KIND_NO_FILL = 1;
+  localparam int KIND_ABORT = 2;
+  localparam int KIND_DISABLED = 3;
+  localparam int KIND_FLUSH_SCALE = 4;
+  localparam int KIND_RESET = 5;
+  localparam int RESULT_DONE = 0;
+  localparam int RESULT_STREAM_ERROR = 1;
+  localparam int RESULT_NONE = 2;
+
+  // Clock, reset and cycle count
+  logic   clk = 1'b0;
+  logic   rst_n = 1'b0;
+  longint cycle = 0;
+
+  always #1 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  // Design under test
+  logic                stream_enable = 1'b0;
+  job_params_t         job_params = '0;
+  logic                fill_start = 1'b0;
+  logic                job_flush = 1'b0;
+  logic                job_end = 1'b0;
+  logic                smp_tvalid = 1'b0;
+  logic                smp_tready;
+  logic [STREAM_W-1:0] smp_tdata = '0;
+  logic                smp_tlast = 1'b0;
+  logic                sample_valid;
+  logic [   ROW_W-1:0] sample_row;
+  logic                sample_antenna_end;
+  y_word_t             sample_word;
+  logic                sample_saturated;
+  logic                fill_error;
+  logic                rx_busy;
+  token_t              src_token;
+  y_line_t [1:0]       src_y_bank;
+  logic                src_flags_clear;
+  logic                src_write_last = 1'b0;
+  logic                src_saturated = 1'b0;
+  logic                fill_done;
+  logic                fill_saturated;
+  logic                builder_busy;
+
+  dmn_stream_rx u_rx (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .stream_enable      (stream_enable),
+    .job_params         (job_params),
+    .fill_start         (fill_start),
+    .job_flush          (job_flush),
+    .job_end            (job_end),
+    .smp_tvalid         (smp_tvalid),
+    .smp_tready         (smp_tready),
+    .smp_tdata          (smp_tdata),
+    .smp_tlast          (smp_tlast),
+    .sample_valid       (sample_valid),
+    .sample_row         (sample_row),
+    .sample_antenna_end (sample_antenna_end),
+    .sample_word        (sample_word),
+    .sample_saturated   (sample_saturated),
+    .fill_error         (fill_error),
+    .busy               (rx_busy)
+  );
+
+  dmn_cov_builder u_builder (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .job_params         (job_params),
+    .fill_start         (fill_start),
+    .job_flush          (job_flush),
+    .sample_valid       (sample_valid),
+    .sample_row         (sample_row),
+    .sample_antenna_end (sample_antenna_end),
+    .sample_word        (sample_word),
+    .sample_saturated   (sample_saturated),
+    .src_token          (src_token),
+    .src_y_bank         (src_y_bank),
+    .src_flags_clear    (src_flags_clear),
+    .src_write_last     (src_write_last),
+    .src_saturated      (src_saturated),
+    .fill_done          (fill_done),
+    .fill_saturated     (fill_saturated),
+    .busy               (builder_busy)
+  );
+
+  // Results
+  int unsigned tb_errors = 0;
+  int unsigned jobs_passed = 0;
+  int unsigned jobs_failed = 0;
+  int unsigned checks = 0;
+  int          current_job = -1;
+
+  function automatic void tb_fail(string message);
+    tb_errors++;
+    $display("ERROR job %0d cycle %0d: %s", current_job, cycle, message);
+  endfunction
+
+  function automatic int unsigned checker_failures();
+    return u_rx.u_stream_rx_checker.failures + u_builder.u_cov_builder_checker.failures;
+  endfunction
+
+  // Input files
+  string vectors;
+  int    gaps_percent = 0;
+
+  logic [STREAM_W-1:0] beat_data[$];
+  logic                beat_last[$];
+  bit                  hold_before[int];
+  bit                  hold_passed[int];
+  y_word_t             expected_sample[longint];
+
+  function automatic longint sample_key(int job, int antenna, int row);
+    return (longint'(job) << 24) | (longint'(antenna) << 12) | longint'(row);
+  endfunction
+
+  task automatic load_vectors();
+    int    file;
+    string line;
+    int    job;
+    int    antenna;
+    int    row;
+    int    re;
+    int    im;
+    int    last;
+    logic [STREAM_W-1:0] data;
+    y_word_t word;
+
+    file = $fopen({vectors, "/beats.txt"}, "r");
+    if (file == 0) begin
+      $fatal(1, "tb_stream: no beats.txt in %s", vectors);
+    end
+    while ($fgets(line, file)) begin
+      if (line.substr(0, 3) == "hold") begin
+        hold_before[beat_data.size()] = 1'b1;
+      end else if ($sscanf(line, "%h %d", data, last) == 2) begin
+        beat_data.push_back(data);
+        beat_last.push_back(last[0]);
+      end else if (line.len() > 1) begin
+        $fatal(1, "tb_stream: unparsed beat line '%s'", line);
+      end
+    end
+    $fclose(file);
+
+    file = $fopen({vectors, "/samples.txt"}, "r");
+    if (file == 0) begin
+      $fatal(1, "tb_stream: no samples.txt in %s", vectors);
+    end
+    while ($fgets(line, file)) begin
+      if ($sscanf(line, "%d %d %d %d %d", job, antenna, row, re, im) == 5) begin
+        word.re = y_part_t'(re);
+        word.im = y_part_t'(im);
+        expected_sample[sample_key(job, antenna, row)] = word;
+      end else if (line.len() > 1) begin
+        $fatal(1, "tb_stream: unparsed sample line '%s'", line);
+      end
+    end
+    $fclose(file);
+    if (beat_data.size() == 0 || expected_sample.num() == 0) begin
+      $fatal(1, "tb_stream: empty vectors in %s", vectors);
+    end
+  endtask
+
+  // Stream source. It is not reset, so it keeps presenting beats while the
+  // block is in reset, and it only stops at a hold line.
+  int source_index = 0;
+  int source_releases = 0;
+  bit source_at_hold = 1'b0;
+
+  always @(posedge clk) begin
+    int next_index;
+    next_index = source_index;
+    if (smp_tvalid && smp_tready) begin
+      next_index = source_index + 1;
+      source_index <= next_index;
+    end
+    source_at_hold <= 1'b0;
+    if (smp_tvalid && !smp_tready) begin
+      // hold the beat until it is taken
+    end else if (next_index >= beat_data.size() && !hold_before.exists(next_index)) begin
+      smp_tvalid <= 1'b0;
+    end else if (hold_before.exists(next_index) && !hold_passed.exists(next_index)
+                 && (source_releases == 0)) begin
+      smp_tvalid     <= 1'b0;
+      source_at_hold <= 1'b1;
+    end else begin
+      if (hold_before.exists(next_index) && !hold_passed.exists(next_index)) begin
+        hold_passed[next_index] = 1'b1;
+        source_releases--;
+      end
+      if (next_index >= beat_data.size()) begin
+        smp_tvalid <= 1'b0;
+      end else if ((gaps_percent != 0) && ($urandom_range(99, 0) < gaps_percent)) begin
+        smp_tvalid <= 1'b0;
+      end else begin
+        smp_tvalid <= 1'b1;
+        smp_tdata  <= beat_data[next_index];
+        smp_tlast  <= beat_last[next_index];
+      end
+    end
+  end
+
+  // Job state, as the job controller and the engine would see it
+  bit                   job_filling = 1'b0;
+  int                   job_rows = 0;
+  int                   job_antennas = 0;
+  int                   job_wordlines = 0;
+  bit                   job_sysat = 1'b0;
+  int                   job_samples = 0;
+  longint               job_first_sample = -1;
+  longint               job_last_sample = -1;
+  int                   builds_issued = 0;
+  int                   write_lasts = 0;
+  int                   scales_issued = 0;
+  bit                   fill_done_seen = 1'b0;
+  bit                   fill_error_seen = 1'b0;
+  bit                   fill_saturated_seen = 1'b0;
+  bit                   ready_low[longint];
+
+  // Engine model
+  bit                   pass_open = 1'b0;
+  pass_mode_e           pass_mode = PASS_NONE;
+  int                   pass_wordline = 0;
+  bit                   pass_bank = 1'b0;
+  longint               write_due[$];
+  longint               bank_start[2] = '{-1, -1};
+  int                   bank_antenna[2] = '{0, 0};
+
+  function automatic void check_token(token_t token);
+    int rows_native;
+    int rows_reflected;
+    if (!job_filling) begin
+      tb_fail("token outside a fill");
+      return;
+    end
+    if (token.first) begin
+      if (pass_open) begin
+        tb_fail("pass starts while the previous one is still issuing");
+      end
+      pass_open = 1'b1;
+      pass_wordline = 0;
+      pass_mode = token.mode;
+      pass_bank = token.bank;
+      if (token.mode == PASS_BUILD) begin
+        if (builds_issued >= job_antennas) begin
+          tb_fail("build pass beyond the job's antennas");
+        end
+        if (token.bank != 1'(builds_issued % 2)) begin
+          tb_fail($sformatf("build pass %0d on bank %0d", builds_issued, token.bank));
+        end
+        bank_start[token.bank] = cycle;
+        bank_antenna[token.bank] = builds_issued;
+        builds_issued++;
+      end else if (token.mode == PASS_SCALE) begin
+        if (write_lasts != job_antennas) begin
+          tb_fail($sformatf("scale pass after %0d of %0d build writes", write_lasts,
+                            job_antennas));
+        end
+        scales_issued++;
+      end else begin
+        tb_fail($sformatf("token mode %0d", token.mode));
+      end
+    end else if (!pass_open) begin
+      tb_fail("token without a pass");
+      return;
+    end
+    if ((token.mode != pass_mode) || ((token.mode == PASS_BUILD) && (token.bank != pass_bank))) begin
+      tb_fail("token mode or bank changed within a pass");
+    end
+    rows_native = pass_wordline;
+    rows_reflected = LANES - 1 - pass_wordline;
+    checks++;
+    if (int'(token.wordline) != pass_wordline || int'(token.row_native) != rows_native
+        || int'(token.row_reflected) != rows_reflected
+        || token.native_present != (rows_native < job_rows)
+        || token.reflected_present != (rows_reflected < job_rows)
+        || token.first != (pass_wordline == 0)
+        || token.last != (pass_wordline == job_wordlines - 1)) begin
+      tb_fail($sformatf("token %p, expected wordline %0d of %0d", token, pass_wordline,
+                        job_wordlines));
+    end
+    if (token.last) begin
+      pass_open = 1'b0;
+      write_due.push_back(cycle + longint'($urandom_range(WRITE_LATENCY_MAX,
+                                                          WRITE_LATENCY_MIN)));
+    end
+    pass_wordline++;
+  endfunction
+
+  always @(posedge clk) begin
+    src_write_last <= 1'b0;
+    src_saturated  <= 1'b0;
+    if (!rst_n || job_flush) begin
+      write_due.delete();
+      pass_open = 1'b0;
+      bank_start = '{-1, -1};
+    end else begin
+      if (src_token.valid) begin
+        check_token(src_token);
+        if (src_token.mode == PASS_SCALE && job_sysat && src_token.wordline == '0) begin
+          src_saturated <= 1'b1;
+        end
+      end
+      if (write_due.size() != 0 && write_due[0] == cycle + 1) begin
+        void'(write_due.pop_front());
+        src_write_last <= 1'b1;
+      end
+      if (src_write_last && pass_mode == PASS_BUILD) begin
+        write_lasts++;
+      end
+    end
+  end
+
+  // Each build pass may read sample r of its bank up to L + r cycles after
+  // its first token
+  always @(posedge clk) begin
+    if (rst_n && job_filling) begin
+      for (int bank = 0; bank < 2; bank++) begin
+        if (bank_start[bank] >= 0 && cycle <= bank_start[bank] + 2 * job_rows) begin
+          for (int row = 0; row < job_rows; row++) begin
+            longint key;
+            key = sample_key(current_job, bank_antenna[bank], row);
+            if (cycle <= bank_start[bank] + job_rows + row && expected_sample.exists(key)) begin
+              checks++;
+              if (src_y_bank[bank][row] != expected_sample[key]) begin
+                tb_fail($sformatf("bank %0d row %0d antenna %0d: (%0d, %0d), expected (%0d, %0d)",
+                                  bank, row, bank_antenna[bank], src_y_bank[bank][row].re,
+                                  src_y_bank[bank][row].im, expected_sample[key].re,
+                                  expected_sample[key].im));
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Port and hand-off monitors
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if (smp_tready) begin
+        tb_fail("smp_tready high in reset");
+      end
+    end else begin
+      if (!stream_enable && !smp_tready) begin
+        tb_fail("smp_tready low while the stream is disabled");
+      end
+      if (job_filling && !smp_tready) begin
+        ready_low[cycle] = 1'b1;
+      end
+      if (sample_valid) begin
+        if (!job_filling || !stream_enable) begin
+          tb_fail("sample taken outside an enabled fill");
+        end
+        // No bubble between two takes of the job, which came a cycle earlier
+        if (job_last_sample >= 0) begin
+          for (longint gap = job_last_sample; gap <= cycle - 2; gap++) begin
+            if (ready_low.exists(gap)) begin
+              tb_fail($sformatf("smp_tready low in cycle %0d within the frame", gap));
+            end
+          end
+        end
+        if (job_first_sample < 0) begin
+          job_first_sample = cycle;
+        end
+        job_last_sample = cycle;
+        job_samples++;
+      end
+      if (fill_done) begin
+        fill_done_seen = 1'b1;
+        fill_saturated_seen = fill_saturated;
+      end
+      if (fill_error) begin
+        fill_error_seen = 1'b1;
+      end
+    end
+  end
+
+  // Steps
+  task automatic pulse_fill_start();
+    fill_start <= 1'b1;
+    @(posedge clk);
+    fill_start <= 1'b0;
+  endtask
+
+  task automatic pulse_job_flush();
+    job_flush <= 1'b1;
+    @(posedge clk);
+    job_flush <= 1'b0;
+  endtask
+
+  task automatic pulse_job_end();
+    job_end <= 1'b1;
+    @(posedge clk);
+    job_end <= 1'b0;
+  endtask
+
+  task automatic wait_cycles(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic wait_samples(int count, string what);
+    int waited = 0;
+    while (job_samples < count && waited < RESULT_TIMEOUT) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (job_samples < count) begin
+      tb_fail($sformatf("%s: %0d samples after %0d cycles", what, job_samples, waited));
+    end
+  endtask
+
+  task automatic start_fill(int rows, int antennas, int shift);
+    job_params.sig_len      <= L_W'(rows);
+    job_params.num_antennas <= M_W'(antennas);
+    job_params.sample_shift <= 4'(shift);
+    @(posedge clk);
+    job_rows = rows;
+    job_antennas = antennas;
+    job_wordlines = (rows < int'(HALF)) ? rows : int'(HALF);
+    job_filling = 1'b1;
+    pulse_fill_start();
+  endtask
+
+  task automatic finish_job(int passes);
+    pulse_job_end();
+    job_filling = 1'b0;
+    bank_start = '{-1, -1};
+    if (passes >= 0 && builds_issued != passes) begin
+      tb_fail($sformatf("%0d build passes, expected %0d", builds_issued, passes));
+    end
+  endtask
+
+  task automatic block_reset();
+    rst_n <= 1'b0;
+    stream_enable <= 1'b0;
+    @(posedge clk);
+    job_filling = 1'b0;
+    wait_cycles(RESET_CYCLES - 1);
+    rst_n <= 1'b1;
+    @(posedge clk);
+  endtask
+
+  task automatic run_job(int job, int kind, int rows, int antennas, int shift, int arg, int sysat,
+                         int result, int saturated, int passes);
+    int waited = 0;
+    current_job = job;
+    job_sysat = sysat[0];
+    job_samples = 0;
+    job_first_sample = -1;
+    job_last_sample = -1;
+    builds_issued = 0;
+    write_lasts = 0;
+    scales_issued = 0;
+    fill_done_seen = 1'b0;
+    fill_error_seen = 1'b0;
+    ready_low.delete();
+    if (kind == KIND_NO_FILL) begin
+      wait_cycles(arg);
+      finish_job(passes);
+      return;
+    end
+
+    start_fill(rows, antennas, shift);
+    unique case (kind)
+      KIND_NORMAL: begin
+        while (!fill_done_seen && !fill_error_seen && waited < RESULT_TIMEOUT) begin
+          @(posedge clk);
+          waited++;
+        end
+        checks++;
+        if (result == RESULT_DONE) begin
+          if (!fill_done_seen || fill_error_seen) begin
+            tb_fail($sformatf("fill done %0d, error %0d, expected done", fill_done_seen,
+                              fill_error_seen));
+          end else if (fill_saturated_seen != saturated[0]) begin
+            tb_fail($sformatf("fill saturated %0d, expected %0d", fill_saturated_seen,
+                              saturated));
+          end
+          if (scales_issued != 1) begin
+            tb_fail($sformatf("%0d scale passes", scales_issued));
+          end
+          if (gaps_percent == 0 && (job_samples != rows * antennas
+                                    || job_last_sample - job_first_sample + 1 != job_samples)) begin
+            tb_fail($sformatf("%0d samples in %0d cycles, expected %0d back to back",
+                              job_samples, job_last_sample - job_first_sample + 1,
+                              rows * antennas));
+          end
+        end else begin
+          if (!fill_error_seen || fill_done_seen) begin
+            tb_fail($sformatf("fill done %0d, error %0d, expected a stream error",
+                              fill_done_seen, fill_error_seen));
+          end
+          pulse_job_flush();
+        end
+        wait_cycles(arg);
+      end
+      KIND_ABORT: begin
+        wait_samples(arg, "abort");
+        pulse_job_flush();
+        wait_cycles(4);
+      end
+      KIND_DISABLED: begin
+        wait_cycles(arg);
+        if (job_samples != 0) begin
+          tb_fail($sformatf("%0d samples taken while disabled", job_samples));
+        end
+        pulse_job_flush();
+      end
+      KIND_FLUSH_SCALE: begin
+        while (scales_issued == 0 && waited < RESULT_TIMEOUT) begin
+          @(posedge clk);
+          waited++;
+        end
+        if (scales_issued == 0) begin
+          tb_fail("no scale pass to flush");
+        end
+        pulse_job_flush();
+        wait_cycles(12);
+        if (fill_done_seen || fill_error_seen) begin
+          tb_fail("fill ended after its flush");
+        end
+      end
+      KIND_RESET: begin
+        wait_samples(arg, "reset");
+        block_reset();
+        return;
+      end
+      default: tb_fail($sformatf("job kind %0d", kind));
+    endcase
+    finish_job(passes);
+  endtask
+
+  function automatic void split_words(string line, ref string words[$]);
+    string word;
+    words.delete();
+    word = "";
+    for (int index = 0; index < line.len(); index++) begin
+      if (line[index] == " " || line[index] == "\n" || line[index] == "\t") begin
+        if (word.len() != 0) begin
+          words.push_back(word);
+        end
+        word = "";
+      end else begin
+        word = {word, line.substr(index, index)};
+      end
+    end
+    if (word.len() != 0) begin
+      words.push_back(word);
+    end
+  endfunction
+
+  task automatic run_script();
+    int    file;
+    string line;
+    string command;
+    string words[$];
+    int    fields[10];
+    int    count;
+    int    waited;
+    int    errors_before;
+
+    file = $fopen({vectors, "/script.txt"}, "r");
+    if (file == 0) begin
+      $fatal(1, "tb_stream: no script.txt in %s", vectors);
+    end
+    while ($fgets(line, file)) begin
+      // Words are split here, because the count that $sscanf returns for a
+      // short line differs between simulators
+      split_words(line, words);
+      count = words.size();
+      command = (count > 0) ? words[0] : "";
+      for (int index = 1; index < count && index <= 10; index++) begin
+        if ($sscanf(words[index], "%d", fields[index-1]) != 1) begin
+          $fatal(1, "tb_stream: unparsed number in '%s'", line);
+        end
+      end
+      errors_before = tb_errors + checker_failures();
+      if (count <= 0) begin
+        continue;
+      end else if (command == "end") begin
+        break;
+      end else if (command == "enable" && count == 2) begin
+        stream_enable <= fields[0][0];
+        @(posedge clk);
+      end else if (command == "go" && count == 1) begin
+        source_releases++;
+      end else if (command == "wait_held" && count == 1) begin
+        waited = 0;
+        while (!source_at_hold && waited < RESULT_TIMEOUT) begin
+          @(posedge clk);
+          waited++;
+        end
+        if (!source_at_hold) begin
+          tb_fail("the source never reached its hold");
+        end
+      end else if (command == "wait" && count == 2) begin
+        wait_cycles(fields[0]);
+      end else if (command == "idle" && count == 2) begin
+        // One cycle for the completion to reach the owed count
+        wait_cycles(2);
+        for (int step = 0; step < fields[0]; step++) begin
+          checks++;
+          if (smp_tready) begin
+            tb_fail("smp_tready high between jobs with nothing owed");
+          end
+          @(posedge clk);
+        end
+      end else if (command == "job" && count == 11) begin
+        run_job(fields[0], fields[1], fields[2], fields[3], fields[4], fields[5], fields[6],
+                fields[7], fields[8], fields[9]);
+        if (tb_errors + checker_failures() == errors_before) begin
+          jobs_passed++;
+        end else begin
+          jobs_failed++;
+        end
+        continue;
+      end else begin
+        $fatal(1, "tb_stream: unparsed step '%s'", line);
+      end
+      if (tb_errors + checker_failures() != errors_before) begin
+        jobs_failed++;
+      end
+    end
+    $fclose(file);
+  endtask
+
+  // Watchdog
+  always @(posedge clk) begin
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("%0d passed, %0d failed", jobs_passed, jobs_failed + 1);
+      $fatal(1, "tb_stream: watchdog after %0d cycles", cycle);
+    end
+  end
+
+  initial begin
+    if (!$value$plusargs("vectors=%s", vectors)) begin
+      $fatal(1, "tb_stream: +vectors=DIR missing");
+    end
+    void'($value$plusargs("gaps=%d", gaps_percent));
+    load_vectors();
+
+    wait_cycles(3);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    run_script();
+    wait_cycles(10);
+
+    $display("%0d checks, %0d testbench errors, %0d checker failures", checks, tb_errors,
+             checker_failures());
+    // Errors outside any step still fail the run
+    if (jobs_failed == 0 && (tb_errors != 0 || checker_failures() != 0)) begin
+      jobs_failed = 1;
+    end
+    // Summary ahead of the error, which stops some simulators at once
+    $display("%0d passed, %0d failed", jobs_passed, jobs_failed);
+    if (jobs_failed != 0 || tb_errors != 0 || checker_failures() != 0) begin
+      $error("tb_stream: failures");
+    end
+    $finish;
+  end
+
+endmodule

@@ -79,18 +79,27 @@ module dmn_core
   output logic                 source_data_last,
   input  logic                 source_sy_wr_valid,
   input  logic [WL_W-1:0]      source_sy_wr_wordline,
-  input  sy_line_t             source_sy_wr_line
+  input  sy_line_t             source_sy_wr_line,
+  output logic                 source_stream_enable,
+  output logic                 source_job_end,
+  input  logic                 source_fill_error,
+  input  token_t               source_token,
+  input  y_line_t [1:0]        source_y_bank,
+  input  logic                 source_flags_clear,
+  output logic                 source_write_last,
+  output logic                 source_saturated
 );
 
-  // The clock gates and their test-mode override arrive with the power
-  // controller; until then every unit runs on the free clock.
-  // verilator lint_off UNUSEDSIGNAL
-  logic test_mode_unused;
-  logic source_busy_unused;
-  // verilator lint_on UNUSEDSIGNAL
-  assign test_mode_unused = test_mode;
-  assign source_busy_unused = source_busy;
-  assign source_clk = clk;
+  // Gated clocks of the units; the register file stays on clk
+  logic ctrl_clk;
+  logic dma_clk;
+  logic sig_clk;
+  logic engine_clk;
+  logic writer_clk;
+  logic sig_ram_quiet;
+  logic writer_ram_quiet;
+  logic si_ram_quiet;
+  logic sy_ram_quiet;
 
   // Register file and job control
   host_cfg_t    regs_ctrl_cfg;
@@ -112,11 +121,9 @@ module dmn_core
   logic         sig_ctrl_load_done;
   logic         engine_ctrl_done;
   engine_stats_t engine_ctrl_stats;
-  // Idle detection of the power controller will take the engine's busy
-  // flag; until then it is only observed by the testbench.
-  /* verilator lint_off UNUSEDSIGNAL */
   logic         engine_busy;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic         sig_busy;
+  logic         writer_busy;
   logic         writer_ctrl_results_done;
   logic [COUNT_W-1:0] writer_ctrl_active_count;
   logic [COUNT_W-1:0] writer_ctrl_list_count;
@@ -186,7 +193,7 @@ module dmn_core
   );
 
   dmn_job_ctrl u_job_ctrl (
-    .clk                  (clk),
+    .clk                  (ctrl_clk),
     .rst_n                (rst_n),
     .host_cfg             (regs_ctrl_cfg),
     .ring_reset           (regs_ctrl_ring_reset),
@@ -202,6 +209,8 @@ module dmn_core
     .sig_load_done        (sig_ctrl_load_done),
     .fill_done            (source_fill_done),
     .fill_saturated       (source_fill_saturated),
+    .fill_error           (source_fill_error),
+    .job_end              (source_job_end),
     .engine_start         (ctrl_engine_start),
     .engine_done          (engine_ctrl_done),
     .engine_stats         (engine_ctrl_stats),
@@ -236,6 +245,7 @@ module dmn_core
 
   assign source_fill_start = ctrl_all_load_start;
   assign source_job_flush  = ctrl_all_job_flush;
+  assign source_stream_enable = regs_ctrl_cfg.stream_enable;
 
   // Σ_y source read client
   assign rd_req_valid[RD_SY]  = source_req_valid;
@@ -248,7 +258,7 @@ module dmn_core
   assign source_data_last     = rd_data_last[RD_SY];
 
   dmn_axi_dma u_dma (
-    .clk             (clk),
+    .clk             (dma_clk),
     .rst_n           (rst_n),
     .rd_req_valid    (rd_req_valid),
     .rd_req_ready    (rd_req_ready),
@@ -307,12 +317,14 @@ module dmn_core
   );
 
   dmn_sig_store u_sig_store (
-    .clk                 (clk),
+    .clk                 (sig_clk),
     .rst_n               (rst_n),
     .job_params          (job_params),
     .load_start          (ctrl_all_load_start),
     .job_flush           (ctrl_all_job_flush),
     .sig_load_done       (sig_ctrl_load_done),
+    .sig_busy            (sig_busy),
+    .sig_ram_quiet       (sig_ram_quiet),
     .sig_set             (sig_regs_set),
     .sig_req_valid       (rd_req_valid[RD_SIG]),
     .sig_req_ready       (rd_req_ready[RD_SIG]),
@@ -328,8 +340,10 @@ module dmn_core
   );
 
   dmn_engine u_engine (
-    .clk            (clk),
+    .clk            (engine_clk),
     .rst_n          (rst_n),
+    .si_ram_quiet   (si_ram_quiet),
+    .sy_ram_quiet   (sy_ram_quiet),
     .job_params     (job_params),
     .engine_start   (ctrl_engine_start),
     .job_flush      (ctrl_all_job_flush),
@@ -339,6 +353,11 @@ module dmn_core
     .sy_wr_valid    (source_sy_wr_valid),
     .sy_wr_wordline (source_sy_wr_wordline),
     .sy_wr_line     (source_sy_wr_line),
+    .src_token      (source_token),
+    .src_y_bank     (source_y_bank),
+    .src_flags_clear(source_flags_clear),
+    .src_write_last (source_write_last),
+    .src_saturated  (source_saturated),
     .sig_rd_valid   (engine_sig_rd_valid),
     .sig_rd_user    (engine_sig_rd_user),
     .sig_rd_data    (sig_engine_rd_data),
@@ -354,10 +373,12 @@ module dmn_core
   );
 
   dmn_result_writer u_result_writer (
-    .clk                   (clk),
+    .clk                   (writer_clk),
     .rst_n                 (rst_n),
     .job_params            (job_params),
     .job_flush             (ctrl_all_job_flush),
+    .writer_busy           (writer_busy),
+    .gamma_ram_quiet       (writer_ram_quiet),
     .engine_gamma_rd_valid (engine_gamma_rd_valid),
     .engine_gamma_rd_user  (engine_gamma_rd_user),
     .engine_gamma_rd_data  (writer_engine_gamma_rd_data),
@@ -380,6 +401,69 @@ module dmn_core
     .res_data_ready        (wr_data_ready[WR_RESULT]),
     .res_data              (wr_data[WR_RESULT]),
     .res_strb              (wr_strb[WR_RESULT])
+  );
+
+  // Power controller
+  logic host_write;
+  logic ctrl_pulse;
+  logic source_event;
+  logic engine_event;
+  logic writer_engine_access;
+
+  assign host_write = apb_psel && apb_penable && apb_pwrite && apb_pready;
+
+  // Outputs of the job controller that its own clock must take down again
+  assign ctrl_pulse = (ctrl_regs_events != '0) || ctrl_regs_enable_clear || ctrl_all_load_start
+                   || ctrl_engine_start || ctrl_writer_results_start || ctrl_all_job_flush
+                   || ctrl_dma_error_clear || rd_req_valid[RD_DESC] || wr_req_valid[WR_COMPLETION]
+                   || wr_data_valid[WR_COMPLETION] || source_job_end;
+
+  // Events aimed at the source, the engine and the result writer
+  assign source_event = source_data_valid || source_job_end;
+  assign engine_event = source_sy_wr_valid || source_token.valid || source_flags_clear;
+  assign writer_engine_access = engine_gamma_rd_valid || engine_gamma_wr_valid
+                             || engine_writer_rec_valid;
+
+  dmn_power_ctrl u_power (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .test_mode            (test_mode),
+    .host_write           (host_write),
+    .ring_reset           (regs_ctrl_ring_reset),
+    .cq_reset             (regs_ctrl_cq_reset),
+    .abort_valid          (regs_ctrl_abort_valid),
+    .halt_clear           (regs_ctrl_halt_clear),
+    .host_cfg             (regs_ctrl_cfg),
+    .host_status          (ctrl_regs_status),
+    .ctrl_pulse           (ctrl_pulse),
+    .load_start           (ctrl_all_load_start),
+    .engine_start         (ctrl_engine_start),
+    .results_start        (ctrl_writer_results_start),
+    .job_flush            (ctrl_all_job_flush),
+    .dma_error_clear      (ctrl_dma_error_clear),
+    .dma_idle             (dma_idle),
+    .dma_request          ((rd_req_valid != '0) || (wr_req_valid != '0)),
+    .dma_read_pending     (rd_data_valid != '0),
+    .axi_response         (axi_rvalid || axi_bvalid),
+    .sig_busy             (sig_busy),
+    .sig_engine_read      (engine_sig_rd_valid),
+    .source_busy          (source_busy),
+    .source_event         (source_event),
+    .engine_busy          (engine_busy),
+    .engine_done          (engine_ctrl_done),
+    .engine_event         (engine_event),
+    .writer_busy          (writer_busy),
+    .writer_engine_access (writer_engine_access),
+    .ctrl_clk             (ctrl_clk),
+    .dma_clk              (dma_clk),
+    .sig_clk              (sig_clk),
+    .source_clk           (source_clk),
+    .engine_clk           (engine_clk),
+    .writer_clk           (writer_clk),
+    .sig_ram_quiet        (sig_ram_quiet),
+    .writer_ram_quiet     (writer_ram_quiet),
+    .si_ram_quiet         (si_ram_quiet),
+    .sy_ram_quiet         (sy_ram_quiet)
   );
 
 endmodule

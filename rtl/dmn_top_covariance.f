@@ -7,6 +7,8 @@ rtl/dmn_ram_1rw.sv
 rtl/dmn_ram_1r1w.sv
 rtl/dmn_fifo.sv
 rtl/dmn_reset_sync.sv
+rtl/dmn_clock_gate.sv
+rtl/dmn_power_ctrl.sv
 rtl/dmn_multiplier.sv
 rtl/dmn_mult_pipe.sv
 rtl/dmn_token_pipe.sv

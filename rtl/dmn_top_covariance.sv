@@ -76,6 +76,14 @@ module dmn_top_covariance
   logic [WL_W-1:0]    loader_sy_wr_wordline;
   sy_line_t    loader_sy_wr_line;
 
+  // No stream in this variant
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        stream_enable_unused;
+  logic        job_end_unused;
+  logic        write_last_unused;
+  logic        saturated_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   dmn_reset_sync u_reset_sync (
     .clk         (clk),
     .rst_n_async (rst_n),
@@ -149,11 +157,16 @@ module dmn_top_covariance
     .source_data_last      (loader_data_last),
     .source_sy_wr_valid    (loader_sy_wr_valid),
     .source_sy_wr_wordline (loader_sy_wr_wordline),
-    .source_sy_wr_line     (loader_sy_wr_line)
+    .source_sy_wr_line     (loader_sy_wr_line),
+    .source_stream_enable  (stream_enable_unused),
+    .source_job_end        (job_end_unused),
+    .source_fill_error     (1'b0),
+    .source_token          ('0),
+    .source_y_bank         ('0),
+    .source_flags_clear    (1'b0),
+    .source_write_last     (write_last_unused),
+    .source_saturated      (saturated_unused)
   );
-
-  // The loader reports no busy state yet; the power controller will use it
-  assign loader_busy = 1'b0;
 
   dmn_cov_loader u_cov_loader (
     .clk            (source_clk),
@@ -163,6 +176,7 @@ module dmn_top_covariance
     .job_flush      (loader_job_flush),
     .fill_done      (loader_fill_done),
     .fill_saturated (loader_fill_saturated),
+    .fill_busy      (loader_busy),
     .sy_req_valid   (loader_req_valid),
     .sy_req_ready   (loader_req_ready),
     .sy_req_addr    (loader_req_addr),

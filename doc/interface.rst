@@ -203,7 +203,10 @@ offset  bits   field               legal values (full build; small build)
 ======  =====  ==================  =================================================
 
 A descriptor with any field outside its legal values is not run. Its
-completion entry carries the parameter-error status.
+completion entry carries the parameter-error status. Both tops check every
+field, also those they do not use (Σ_y base and pitch in the sample top, M,
+1/M and the sample shift in the covariance top), so that one descriptor is
+valid for either top.
 
 Memory formats
 --------------
@@ -287,7 +290,8 @@ A failed or aborted job writes its completion entry only after every
 transfer it started has completed. The first cause wins: once a job has a
 parameter or bus error, a later abort has no effect, and a bus error after
 an accepted abort leaves the job ABORTED. An abort and an error in the same
-cycle give ABORTED. A descriptor whose fetch fails or is aborted is still
+cycle give ABORTED, and a bus error and a stream error in the same cycle give
+BUS_ERROR. A descriptor whose fetch fails or is aborted is still
 consumed, so RING_HEAD advances past it, and its entry carries a zero job
 tag. An error response during the completion write itself halts the engine
 once the outstanding transfers have drained. Its list, records and γ̂ are undefined.
@@ -343,8 +347,9 @@ CTRL.STREAM_ENABLE reads as zero and has no effect.
 
 Each descriptor that the engine consumes is matched with one frame of the
 stream, in ring order, whatever becomes of the job. A frame is M·L beats,
-antenna by antenna: beat m·L + r (from 0) carries sample r of antenna m, with
-tlast on the last beat, beat M·L. Each 16-bit part x becomes the S9.0 sample
+antenna by antenna. Beats are counted from 1: beat m·L + r + 1 carries
+sample r of antenna m (both counted from 0), and tlast comes with the last
+beat, beat M·L. At M = 16 and L = 8, for example, tlast is on beat 128. Each 16-bit part x becomes the S9.0 sample
 sat_9(rnd(x, shift)) with the descriptor's sample shift, as the datapath
 chapter defines in section Sample variant. A part that saturates sets
 SATURATED.
@@ -356,7 +361,12 @@ included), an abort before the frame's tlast and a missing tlast. While the
 count is non-zero, the front end accepts beats and drops them up to and
 including the next tlast, and then decrements the count. No completion waits
 for the stream. A job that has taken its tlast owes nothing, whatever its
-status.
+status. A failed or aborted job stops taking beats when the job controller
+flushes it (STATUS.PHASE becomes 6), so it owes its frame exactly when its
+tlast was not taken before that cycle. The count goes up in the second cycle
+after the completion is issued, and it holds at 65,535 rather than wrap. If
+a job adds to the count in the cycle in which an owed tlast is dropped, the
+two cancel and the count stays as it was.
 
 A tlast before beat M·L ends the job with STREAM_ERROR, and because the frame
 has ended, nothing is owed. A beat M·L without tlast also ends the job with
@@ -371,7 +381,9 @@ smp_tready is high in exactly these cases:
   through the next tlast.
 * STREAM_ENABLE is 1, nothing is owed and a job is filling, from its fill
   start to its last beat (beat M·L, or an early tlast). Beats are taken at
-  one per clock, with no bubble from the design at any L.
+  one per clock, with no bubble from the design at any L. The fill starts as
+  the job enters phase 3, so smp_tready rises in the second cycle of phase 3
+  and falls in the cycle after the last beat is taken.
 
 Otherwise smp_tready is low: while the block is in reset, between jobs
 with nothing owed (the source holds the next frame until its job starts to
@@ -395,6 +407,16 @@ No wordline is read while a write to it is pending, so the front end neither
 forwards nor stalls, also at L = 8 on the small build. A checker asserts
 this.
 
+The scaled samples go to two y buffers of LANES samples, antenna m to buffer
+m mod 2, so the build pass of antenna m reads its buffer while antenna m + 1
+arrives in the other. A sample is written into its buffer in the cycle after
+its beat is taken, and the build pass of an antenna starts in the next cycle,
+two cycles after the antenna's last beat was taken. At one beat per clock,
+sample r of a buffer is therefore overwritten exactly L + r cycles after the
+first token of the pass that reads it, and never earlier with gaps in the
+stream. The engine takes a pass's samples within that time. A checker
+asserts the bound.
+
 Reset
 -----
 
@@ -406,3 +428,71 @@ flight on AXI when reset asserts are abandoned. Every register returns to its
 reset value, the signature set becomes invalid and both rings return to
 index 0. An APB access whose setup phase falls in the first cycle after the
 block leaves reset completes normally.
+
+Power
+-----
+
+Each unit outside the register file runs on its own gated clock, which the
+power controller derives from ``clk``. The register file and the power
+controller stay on ``clk``. A gate latches its enable while the clock is low,
+so an enable that is high in a cycle clocks the edge that ends that cycle,
+exactly like a flop enable. A unit's enable is high while the unit is busy or
+has something pending, and in every cycle in which an event aimed at it is
+presented. An event is therefore taken at the same edge as in an ungated
+design, and waking up costs no cycle.
+
+===================  ======================================  ==========================================
+unit                 clock runs while                        also in the cycle of
+===================  ======================================  ==========================================
+job controller       a job runs (STATUS.BUSY), a descriptor  any APB write, ring or queue reset, abort,
+                     is queued with CTRL.ENABLE set and the  halt clear; any of its one-cycle outputs
+                     engine not halted                       (unit starts, flush, events)
+DMA                  a transfer is outstanding or read       a client request, RVALID or BVALID, flush,
+                     data waits for a client                 error clear
+signature store      a load is in progress                   load start, flush, an engine read
+Σ_y source           a fill is in progress, or the stream    load start, flush, read data, the end of a
+                     front end owes a frame                  job
+engine               the sequencer is busy, and 32 cycles    engine start, flush, a Σ_y write, a source
+                     after its last activity                 token, a flag clear
+result writer        a scan, list, record or write is in     results start, flush, a γ̂ read or write,
+                     progress                                a convergence record
+===================  ======================================  ==========================================
+
+A register write is presented in the cycle after its APB access phase, as the
+job controller sees it. The job controller's clock also runs while a job
+waits for completion-queue space, because LAST_CYCLES counts those cycles.
+In the first cycle after reset every gate is open, so that RREADY and BREADY
+come up as specified. ``test_mode`` opens every gate.
+
+===========================================  ============
+wake-up and close                            cycles
+===========================================  ============
+event presented to first edge of its unit    0 (same edge)
+last activity to gate closed                 1
+last activity to engine gate closed          33
+===========================================  ============
+
+The block is idle when no descriptor is queued (or CTRL.ENABLE is 0, or the
+engine is halted), no job runs, no transfer is outstanding and the stream
+front end owes no frame. An idle block has every gate closed at most 33
+cycles after its last activity, and from then on no flop outside the
+register file changes until the next register write.
+
+Each RAM macro is quiet while every unit that drives its pins has its clock
+stopped. A quiet macro has its enables held low by its wrapper. Its address
+and data pins hold the values of the last access, because the units that
+drive them are stopped. A macro leaves quiet mode in the cycle of its first
+access.
+
+==============  ===========================  =====================================
+RAM             pins driven by               quiet while
+==============  ===========================  =====================================
+signatures      signature store, engine      the signature store's clock is stopped
+γ̂ store         result writer, engine        the result writer's clock is stopped
+Σ⁻¹ triangle    engine                       the engine's clock is stopped
+Σ_y triangle    engine, Σ_y source           both clocks are stopped
+==============  ===========================  =====================================
+
+The engine reads the signatures and the γ̂ store only through events that
+open the owner's gate, so a read never meets a quiet macro. ``test_mode``
+takes every macro out of quiet mode.

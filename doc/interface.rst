@@ -396,9 +396,17 @@ beat from the first cycle after reset. Software stops the source at a frame
 boundary and then sets STREAM_ENABLE. From then on frames go to the jobs in
 order. This realigns the stream with the descriptors after a reset in
 mid-frame, when the source may still hold the rest of an old frame. Software
-changes STREAM_ENABLE only while no sample job is queued or running. A job
-that starts to fill while STREAM_ENABLE is 0 waits, and its beats are
-dropped.
+sets STREAM_ENABLE only while no sample job is queued or running. A job
+that starts to fill while STREAM_ENABLE is 0 ends at once with STREAM_ERROR
+and owes nothing.
+
+A frame of the wrong length puts every later frame out of step with the
+descriptors, and the front end cannot tell which beat starts the next
+frame. The completion of a STREAM_ERROR job therefore clears
+STREAM_ENABLE (also against a CTRL write in the same cycle), and later
+sample jobs end with STREAM_ERROR until software has stopped the source at a
+frame boundary and set STREAM_ENABLE again. No job can then complete with
+OK on another job's frame.
 
 The build pass of one antenna writes each Σ⁻¹ wordline a few cycles (fewer
 than eight) after it reads it, and the pass of the next antenna cannot start

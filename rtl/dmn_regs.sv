@@ -220,9 +220,13 @@ module dmn_regs
     end
   end
 
-  // The stream enable exists only in the sample variant
+  // The stream enable exists only in the sample variant. A stream error
+  // clears it, even against a CTRL write in the same cycle, so that no later
+  // job can take another job's frame before software realigns the stream.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      regs_stream_enable_q <= 1'b0;
+    end else if (host_events.stream_error) begin
       regs_stream_enable_q <= 1'b0;
     end else if (write_ctrl && build_sample) begin
       regs_stream_enable_q <= merge_stream_enable;

@@ -127,7 +127,7 @@ module dmn_stream_rx
     end else if (job_flush) begin
       fill_q <= 1'b0;
     end else if (fill_start) begin
-      fill_q    <= 1'b1;
+      fill_q    <= stream_enable;
       row_q     <= '0;
       antenna_q <= '0;
     end else if (beat_take) begin
@@ -147,7 +147,8 @@ module dmn_stream_rx
     if (!rst_n) begin
       tlast_taken_q <= 1'b0;
     end else if (job_end || fill_start) begin
-      tlast_taken_q <= 1'b0;
+      // A job that starts to fill with the stream disabled owes nothing
+      tlast_taken_q <= fill_start && !stream_enable;
     end else if (beat_take && smp_tlast) begin
       tlast_taken_q <= 1'b1;
     end
@@ -177,7 +178,8 @@ module dmn_stream_rx
       fill_error_q <= 1'b0;
     end else begin
       beat_valid_q <= beat_take && !job_flush && !frame_early && !frame_missing;
-      fill_error_q <= beat_take && !job_flush && (frame_early || frame_missing);
+      fill_error_q <= (beat_take && !job_flush && (frame_early || frame_missing))
+                   || (fill_start && !stream_enable);
     end
   end
 

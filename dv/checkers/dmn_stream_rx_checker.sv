@@ -67,7 +67,7 @@ module dmn_stream_rx_checker
       if (job_flush) begin
         fill_q <= 1'b0;
       end else if (fill_start) begin
-        fill_q        <= 1'b1;
+        fill_q        <= stream_enable;
         beat_q        <= 0;
         rows_q        <= int'(job_params.sig_len);
         frame_beats_q <= int'(job_params.sig_len) * int'(job_params.num_antennas);
@@ -79,7 +79,7 @@ module dmn_stream_rx_checker
       end
 
       if (job_end || fill_start) begin
-        tlast_taken_q <= 1'b0;
+        tlast_taken_q <= fill_start && !stream_enable;
       end else if (take && smp_tlast) begin
         tlast_taken_q <= 1'b1;
       end
@@ -89,6 +89,8 @@ module dmn_stream_rx_checker
       take_row_end_q <= ((beat_q + 1) % rows_q) == 0;
     end
   end
+
+  logic start_disabled_q;
 
   // smp_tready is low in reset and otherwise follows the ready rules
   always @(posedge clk) begin
@@ -122,8 +124,24 @@ module dmn_stream_rx_checker
              fill_error);
     end
 
+  // A fill that starts with the stream disabled ends at once with an error
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      start_disabled_q <= 1'b0;
+    end else begin
+      start_disabled_q <= fill_start && !stream_enable && !job_flush;
+    end
+  end
+
+  disabled_start_error: assert property (@(posedge clk) disable iff (!rst_n)
+    start_disabled_q |-> fill_error && !sample_valid)
+    else begin
+      failures++;
+      $error("dmn_stream_rx_checker: fill started with the stream disabled, no stream error");
+    end
+
   sample_from_take: assert property (@(posedge clk) disable iff (!rst_n)
-    sample_valid || fill_error |-> take_q)
+    sample_valid || fill_error |-> take_q || start_disabled_q)
     else begin
       failures++;
       $error("dmn_stream_rx_checker: sample or stream error without a taken beat");

@@ -232,7 +232,8 @@ def build_scenario(lanes, rng, big):
     s.step("idle 30")
     s.job(KIND_NORMAL, shapes[1], antennas_min, 3)
 
-    # While disabled, beats are dropped and a filling job waits
+    # While disabled, beats are dropped, and a job that starts to fill ends at
+    # once with a stream error
     s.hold()
     s.step("wait_held")
     s.step("enable 0")

@@ -518,6 +518,9 @@ module tb_stream;
         if (job_samples != 0) begin
           tb_fail($sformatf("%0d samples taken while disabled", job_samples));
         end
+        if (!fill_error_seen) begin
+          tb_fail("a fill started with the stream disabled gave no stream error");
+        end
         pulse_job_flush();
       end
       KIND_FLUSH_SCALE: begin

@@ -357,10 +357,10 @@ module dmn_engine_checker
   end
 
   gamma_written_each_update :
-  assert property (@(posedge clk) disable iff (!rst_n || job_flush)
-    result_valid |=> gamma_wr_valid && gamma_wr_data == $past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (result_valid && !job_flush) |=> job_flush || (gamma_wr_valid && gamma_wr_data == $past(
       result_gamma
-  ))
+  )))
   else begin
     failures++;
     $error("dmn_engine_checker: update without its γ̂ write");

@@ -138,9 +138,10 @@ roc:
 	python3 dv/model/roc.py
 
 # Deliberate test bugs, each applied to a copy of the RTL
+MUTANT_JOBS := 4
 mutants:
 	@mkdir -p $(BUILD)
-	python3 dv/mutants/run.py --build-dir $(BUILD)/mutants -j 2 | tee $(BUILD)/mutants.log
+	python3 dv/mutants/run.py --build-dir $(BUILD)/mutants -j $(MUTANT_JOBS) | tee $(BUILD)/mutants.log
 
 wordlength:
 	python3 dv/model/wordlength.py

@@ -73,7 +73,8 @@ TESTS = [(r"dmn_(scalar|divider|multiplier) ", "scalar_full"),
          (r"dmn_(job_ctrl|sequencer control)", "back_to_back"),
          (r"dmn_cov_loader control", "bitexact_k64_l12"),
          (r"dmn_result_writer ", "corner_list_overflow"), (r"dmn_stream_rx ", "stream_16"),
-         (r"dmn_cov_builder ", "sample_bitexact_a"), (r"", "bitexact_k64_l16_a")]
+         (r"dmn_cov_builder ", "sample_bitexact_a"), (r"dmn_power_ctrl ", "idle_after_job"),
+         (r"", "bitexact_k64_l16_a")]
 
 IF_HEADER = re.compile(r"(end\s+)?(else\s+)?if\s*\((?P<region>.*)\)(\s*begin)?")
 ASSIGNMENT = re.compile(r"(assign\s+)?([A-Z][A-Z0-9_]*\s*:\s*)?"

@@ -65,5 +65,9 @@ bind dmn_mac_lane dmn_mac_lane_checker #(
     .sy_word     (sy_word),
     .comb_token  (comb_token),
     .comb_present(comb_present),
-    .si_word     (si_word)
+    .si_word     (si_word),
+    .op_load     (op_load),
+    .pp_load_q   (pp_load_q),
+    .save_load_q (save_load_q),
+    .pre_load_q  (pre_load_q)
 );

@@ -15,11 +15,25 @@ module dmn_mac_lane_checker
     input logic        [1:0][SY_W-1:0] sy_word,
     input token_t                      comb_token,
     input logic                        comb_present,
-    input logic        [1:0][SI_W-1:0] si_word
+    input logic        [1:0][SI_W-1:0] si_word,
+    input logic                        op_load,
+    input logic                        pp_load_q,
+    input logic                        save_load_q,
+    input logic                        pre_load_q
 );
 
   // Failures seen, for testbenches that count them
   int unsigned failures = 0;
+
+  // The load strobes of the multiplier pipeline follow the operand load
+  // stage by stage, also in the first cycle after reset
+  load_strobes_follow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    {pp_load_q, save_load_q, pre_load_q} == {$past(op_load), $past(pp_load_q), $past(save_load_q)})
+  else begin
+    failures++;
+    $error("dmn_mac_lane_checker: lane %0d multiplier load strobes out of step", LANE);
+  end
 
   // An absent lane, or any lane while no rank-1 term is pending, keeps its
   // multiplier operands

@@ -21,7 +21,8 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 TOP = "tb_top"
-DUT = "dmn_top_covariance"
+TOPS = {"covariance": ("dmn_top_covariance", "rtl/dmn_top_covariance.f", []),
+        "sample": ("dmn_top_sample", "rtl/dmn_top_sample.f", ["+define+DMN_SAMPLE_TOP"])}
 
 # Memory map shared with the testbench
 RING_BASE = 0x0000_1000
@@ -36,8 +37,10 @@ RUN_TIMEOUT = 4 * 3600
 
 
 class Test:
-    def __init__(self, name, build, seed, jobs, plusargs, known, random_init, line):
+    def __init__(self, name, build, seed, jobs, plusargs, known, random_init, line,
+                 variant="covariance"):
         self.name = name
+        self.variant = variant
         self.build = build
         self.seed = seed
         self.jobs = jobs
@@ -45,6 +48,11 @@ class Test:
         self.known = known
         self.random_init = random_init
         self.line = line
+
+    @property
+    def target(self):
+        """Build and top, which share one compiled image."""
+        return self.build if self.variant == "covariance" else f"{self.build}-{self.variant}"
 
 
 def parse_list(path):
@@ -62,12 +70,13 @@ def parse_list(path):
         if build not in ("small", "full"):
             raise ValueError(f"{path}:{number}: build must be small or full")
         random_init = "random-init" in build_words[1:]
-        unknown = [word for word in build_words[1:] if word != "random-init"]
+        variant = "sample" if "sample" in build_words[1:] else "covariance"
+        unknown = [word for word in build_words[1:] if word not in ("random-init", "sample")]
         if unknown:
             raise ValueError(f"{path}:{number}: unknown build option {unknown}")
         job_args = [shlex.split(job) for job in jobs.split(";")] if jobs else []
         tests.append(Test(name, build, int(seed), job_args, shlex.split(plusargs),
-                          known, random_init, number))
+                          known, random_init, number, variant))
     return tests
 
 
@@ -106,10 +115,20 @@ def split_corners(args):
     return kept, corners
 
 
+def corner_reached(info, name):
+    """A corner is a key the model reports non-zero, or KEY=VALUE for an exact value."""
+    if "=" in name:
+        key, value = name.split("=", 1)
+        return info.get(key) == value
+    return info.get(name, "0") not in ("0", "", "False")
+
+
 def job_arguments(test, index, ring_size):
     """Generator arguments of one job, with the addresses the testbench expects."""
     args, _ = split_corners(test.jobs[index])
     extra = ["--build", test.build]
+    if test.variant != "covariance" and not has_option(args, "--variant"):
+        extra += ["--variant", test.variant]
     if not has_option(args, "--seed"):
         extra += ["--seed", str(test.seed * 100 + index)]
     if has_option(args, "--desc-index"):
@@ -179,7 +198,8 @@ def filelist(test, folder):
     lines = []
     if test.build == "small":
         lines.append("+define+DMN_SMALL")
-    for listed in ("rtl/dmn_top_covariance.f",):
+    lines += TOPS[test.variant][2]
+    for listed in (TOPS[test.variant][1],):
         path = ROOT / listed
         if not path.exists():
             raise FileNotFoundError(f"{listed} is missing")
@@ -187,7 +207,10 @@ def filelist(test, folder):
             lines.append(str(ROOT / entry) if not entry.startswith("+") else entry)
     lines += sorted(str(path) for path in (ROOT / "dv" / "checkers").glob("*.sv"))
     for entry in (ROOT / "dv" / "tb" / "tb_top.f").read_text().split():
-        lines.append(str(ROOT / entry))
+        if entry.startswith("+incdir+"):
+            lines.append("+incdir+" + str(ROOT / entry[len("+incdir+"):]))
+        else:
+            lines.append(str(ROOT / entry))
     for line in lines:
         if not line.startswith("+") and not Path(line).exists():
             raise FileNotFoundError(f"{line} is missing")
@@ -216,6 +239,21 @@ def fill(template, **fields):
     return text
 
 
+def generate_stream(test, folder, log):
+    """Jobs and plan of a random job stream; returns the number of jobs, 0 on failure."""
+    command = " ".join(shlex.quote(part) for part in
+                       [sys.executable, str(ROOT / "dv" / "model" / "gen_stream.py")] +
+                       test.jobs[0][1:] + ["--build", test.build, "--seed", str(test.seed),
+                                           "--variant", test.variant, "--out", str(folder)])
+    if run(command, log, ROOT, 3600) != 0:
+        return 0
+    try:
+        words = (folder / "stream.txt").read_text().split()
+        return int(words[words.index("jobs") + 1])
+    except (OSError, ValueError, IndexError):
+        return 0
+
+
 def run_test(test, build_dir, compiled, generator):
     folder = build_dir / test.name
     if folder.exists():
@@ -227,7 +265,13 @@ def run_test(test, build_dir, compiled, generator):
     # Jobs from the model
     ring_size = plusarg(test.plusargs, "RING_SIZE", 16)
     extra_plusargs = []
-    for index in range(len(test.jobs)):
+    job_count = len(test.jobs)
+    stream = bool(test.jobs) and test.jobs[0][:1] == ["stream"]
+    if stream:
+        job_count = generate_stream(test, folder, log)
+        if job_count <= 0:
+            return "fail", "stream generator failed", [], time.time() - started
+    for index in range(0 if stream else len(test.jobs)):
         job_folder = folder / f"job{index}"
         args = job_arguments(test, index, ring_size)
         command = " ".join(shlex.quote(part) for part in
@@ -241,7 +285,7 @@ def run_test(test, build_dir, compiled, generator):
                 info = read_job_info(job_folder)
             except OSError as error:
                 return "fail", f"job.txt unreadable: {error}", [], time.time() - started
-            missed = [name for name in corners if info.get(name, "0") in ("0", "", "False")]
+            missed = [name for name in corners if not corner_reached(info, name)]
             if missed:
                 return "fail", f"job {index} did not reach {', '.join(missed)}", [], \
                     time.time() - started
@@ -256,19 +300,27 @@ def run_test(test, build_dir, compiled, generator):
     if not sim_run:
         return "fail", "DMN_SIM_RUN is not set", [], time.time() - started
     try:
-        files = compiled.get(test.build) or filelist(test, folder)
+        files = compiled.get(test.target) or filelist(test, folder)
     except FileNotFoundError as error:
         return "fail", str(error), [], time.time() - started
-    plusargs = [f"+CASE={folder}", f"+JOBS={len(test.jobs)}"] + test.plusargs + extra_plusargs
+    plusargs = [f"+CASE={folder}", f"+JOBS={job_count}"] + test.plusargs + extra_plusargs
     command = fill(sim_run, filelist=files, top=TOP, seed=test.seed,
                    plusargs=" ".join(shlex.quote(arg) for arg in plusargs),
-                   build=build_dir / f"sim-{test.build}")
+                   build=build_dir / f"sim-{test.target}")
     if test.random_init:
         random_init = os.environ.get("DMN_SIM_RANDOM_INIT", "")
         if not random_init:
             return "fail", "DMN_SIM_RANDOM_INIT is not set", [], time.time() - started
-        command += " " + fill(random_init, seed=test.seed, top=DUT)
+        command += " " + fill(random_init, seed=test.seed, top=TOPS[test.variant][0])
+    idle = plusarg_text(test.plusargs, "TEST", "jobs") == "idle"
+    if idle:
+        command += " " + os.environ.get("DMN_SIM_VCD_ARRAYS", "")
     status = run(command, log, ROOT, RUN_TIMEOUT)
+    if idle and status != 124 and count_idle_toggles(log) != 0:
+        text = log.read_text(errors="replace")
+        measures = re.findall(r"^MEASURE .*$", text, re.MULTILINE)
+        return "fail", "idle window not measured or not quiet (see toggle_count)", measures, \
+            time.time() - started
     text = log.read_text(errors="replace")
     measures = re.findall(r"^MEASURE .*$", text, re.MULTILINE)
     elapsed = time.time() - started
@@ -279,6 +331,20 @@ def run_test(test, build_dir, compiled, generator):
         return "pass", "", measures, elapsed
     reason = first_error(text) or f"simulator exit status {status}"
     return "fail", reason, measures, elapsed
+
+
+def count_idle_toggles(log):
+    """Counts the changes in the idle window the testbench dumped; 0 when there are none."""
+    window = re.search(r"^MEASURE idle_window cycles=(\d+) file=(\S+)$",
+                       log.read_text(errors="replace"), re.MULTILINE)
+    if not window:
+        with open(log, "a") as handle:
+            handle.write("toggle_count: the testbench reported no idle window\n")
+        return 1
+    command = " ".join(shlex.quote(part) for part in
+                       [sys.executable, str(ROOT / "dv" / "toggle_count.py"),
+                        "--vcd", window.group(2), "--cycles", window.group(1)])
+    return run(command, log, ROOT, 3600)
 
 
 def plusarg_text(plusargs, name, default):
@@ -303,18 +369,19 @@ def compile_builds(tests, build_dir):
     if not template:
         return compiled, []
     failures = []
-    for build in sorted({test.build for test in tests}):
-        folder = build_dir / f"sim-{build}"
+    for target in sorted({test.target for test in tests}):
+        first = next(test for test in tests if test.target == target)
+        folder = build_dir / f"sim-{target}"
         folder.mkdir(parents=True, exist_ok=True)
-        probe = Test(f"sim-{build}", build, 1, [], [], "", False, 0)
+        probe = Test(f"sim-{target}", first.build, 1, [], [], "", False, 0, first.variant)
         files = filelist(probe, folder)
         log = folder / "compile.log"
         if log.exists():
             log.unlink()
         command = fill(template, filelist=files, top=TOP, build=folder, seed=1, plusargs="")
         if run(command, log, ROOT, 3600) != 0:
-            failures.append(build)
-        compiled[build] = files
+            failures.append(target)
+        compiled[target] = files
     return compiled, failures
 
 
@@ -324,7 +391,7 @@ def main():
     parser.add_argument("--build-dir", default="build")
     parser.add_argument("--only", action="append", default=[],
                         help="run only tests whose name matches this pattern")
-    parser.add_argument("-j", "--jobs", type=int, default=1, help="parallel tests, at most 2")
+    parser.add_argument("-j", "--jobs", type=int, default=1, help="parallel tests")
     parser.add_argument("--generator", default=str(ROOT / "dv" / "model" / "gen_job.py"),
                         help="job generator")
     options = parser.parse_args()
@@ -346,11 +413,11 @@ def main():
     results = {}
     runnable = []
     for test in tests:
-        if test.build in compile_failures:
+        if test.target in compile_failures:
             results[test.name] = ("fail", "compile failed", [], 0.0)
         else:
             runnable.append(test)
-    workers = max(1, min(options.jobs, 2))
+    workers = max(1, options.jobs)
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
         futures = {pool.submit(run_test, test, build_dir, compiled,
                                Path(options.generator)): test for test in runnable}
@@ -363,7 +430,7 @@ def main():
 
     for test in tests:
         outcome, reason, measures, elapsed = results[test.name]
-        label = f"{test.name} ({test.build}, seed {test.seed}, {elapsed:.0f} s)"
+        label = f"{test.name} ({test.target}, seed {test.seed}, {elapsed:.0f} s)"
         if outcome == "pass":
             passed += 1
             note = " (listed as a known issue; it can be taken off the list)" if test.known else ""

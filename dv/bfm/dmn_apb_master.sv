@@ -24,6 +24,7 @@ module dmn_apb_master #(
   int unsigned failures = 0;
   int unsigned transfers = 0;
   longint      last_done_cycle = 0;
+  int unsigned last_waits = 0;
   longint      cycle = 0;
   bit          busy = 0;
 
@@ -76,6 +77,7 @@ module dmn_apb_master #(
     rdata = prdata;
     slverr = pslverr;
     last_done_cycle = cycle;
+    last_waits = waited;
     transfers++;
     @(negedge clk);
     psel = 1'b0;

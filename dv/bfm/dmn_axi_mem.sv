@@ -5,7 +5,9 @@
 // Knobs (plain variables, set by hierarchy or set_stalls/set_latency):
 //   ar_stall_pct, r_stall_pct, aw_stall_pct, w_stall_pct, b_stall_pct,
 //   rd_lat_min, rd_lat_max, wr_lat_min, wr_lat_max, interleave, reorder,
-//   write_on_error.
+//   write_on_error, rd_hold and b_hold (bit per ID: no read data or write
+//   response of that ID starts), offer_in_reset (every ready and the R and B
+//   valids stay high while rst_n is low).
 // Backdoor: load_hex(file), write_beat, read_beat, write_word, read_word,
 //   has_beat, clear_memory.
 // Errors: add_read_error_range, add_write_error_range (lo, hi, resp),
@@ -115,6 +117,9 @@ module dmn_axi_mem #(
   bit          interleave = 0;
   bit          reorder = 0;
   bit          write_on_error = 0;
+  logic [NUM_ID-1:0] rd_hold = '0;
+  logic [NUM_ID-1:0] b_hold = '0;
+  bit          offer_in_reset = 0;
 
   // Storage, one entry a beat
   data_t mem[addr_t];
@@ -363,7 +368,8 @@ module dmn_axi_mem #(
   endfunction
 
   // Oldest burst of each ID that is due; returns a random one or -1
-  function automatic int choose(ref burst_t q[$], input bit any_order);
+  function automatic int choose(ref burst_t q[$], input bit any_order,
+                                input logic [NUM_ID-1:0] held = '0);
     int candidates[$];
     bit seen[NUM_ID];
     for (int i = 0; i < NUM_ID; i++) begin
@@ -372,7 +378,7 @@ module dmn_axi_mem #(
     foreach (q[i]) begin
       if (!seen[q[i].id]) begin
         seen[q[i].id] = 1'b1;
-        if (q[i].ready_cycle <= cycle) begin
+        if (q[i].ready_cycle <= cycle && !held[q[i].id]) begin
           candidates.push_back(i);
         end
       end
@@ -392,12 +398,12 @@ module dmn_axi_mem #(
       rd_q.delete();
       r_sel = -1;
       r_lock = -1;
-      arready <= 1'b0;
-      rvalid <= 1'b0;
+      arready <= offer_in_reset;
+      rvalid <= offer_in_reset;
       rid <= '0;
-      rdata <= '0;
+      rdata <= offer_in_reset ? '1 : '0;
       rresp <= '0;
-      rlast <= 1'b0;
+      rlast <= offer_in_reset;
     end else begin
       burst_t req;
       data_t beat_data;
@@ -422,8 +428,8 @@ module dmn_axi_mem #(
         rd_bursts[arid]++;
       end
 
-      // Data beat accepted
-      if (rvalid && rready) begin
+      // Data beat accepted; a beat offered in reset has no burst behind it
+      if (rvalid && rready && r_sel >= 0) begin
         rd_beats[rd_q[r_sel].id]++;
         if (rd_q[r_sel].resp != 2'b00) begin
           rd_errors++;
@@ -443,7 +449,7 @@ module dmn_axi_mem #(
         if (r_lock >= 0) begin
           r_sel = r_lock;
         end else begin
-          r_sel = choose(rd_q, reorder);
+          r_sel = choose(rd_q, reorder, rd_hold);
         end
         if (r_sel >= 0 && chance(r_stall_pct)) begin
           r_sel = -1;
@@ -471,9 +477,9 @@ module dmn_axi_mem #(
       b_q.delete();
       wbuf.delete();
       b_sel = -1;
-      awready <= 1'b0;
-      wready <= 1'b0;
-      bvalid <= 1'b0;
+      awready <= offer_in_reset;
+      wready <= offer_in_reset;
+      bvalid <= offer_in_reset;
       bid <= '0;
       bresp <= '0;
     end else begin
@@ -543,7 +549,7 @@ module dmn_axi_mem #(
       end
 
       // Response accepted
-      if (bvalid && bready) begin
+      if (bvalid && bready && b_sel >= 0) begin
         if (b_q[b_sel].resp != 2'b00) begin
           wr_errors++;
         end
@@ -552,7 +558,7 @@ module dmn_axi_mem #(
       end
 
       if (b_sel < 0) begin
-        b_sel = choose(b_q, reorder);
+        b_sel = choose(b_q, reorder, b_hold);
         if (b_sel >= 0 && chance(b_stall_pct)) begin
           b_sel = -1;
         end

@@ -14,12 +14,15 @@ import numpy as np
 
 import dmn_model
 import scenario
+import stream
 
 DEFAULT_SHAPES = {"small": (64, 16, 32), "full": (2048, 100, 196)}
 
 # Decision threshold in units of σ², near the equal-error point of the
 # default scenario (make roc)
 DECISION_SNR = 0.9
+
+STATUS_STREAM_ERROR = 4
 
 FIELD_ALIASES = {
     "K": "num_users",
@@ -51,6 +54,10 @@ def parse_arguments(argv):
     parser.add_argument("--agc-rms", type=float, default=scenario.AGC_RMS,
                         help="sample RMS per part after the AGC, in LSB")
     parser.add_argument("--exit-threshold", type=number, default=0, help="U17.22")
+    parser.add_argument("--exit-from-sweep", type=number, metavar="N",
+                        help="early-exit threshold from sweep N's largest |d| in a first run")
+    parser.add_argument("--exit-offset", type=number, default=0,
+                        help="added to the threshold that --exit-from-sweep picks")
     parser.add_argument("--decision-threshold", type=number, help="U17.22")
     parser.add_argument("--list-capacity", type=number)
     parser.add_argument("--tag", type=number)
@@ -68,6 +75,19 @@ def parse_arguments(argv):
     parser.add_argument("--big", action="store_true")
     parser.add_argument("--override", action="append", default=[], metavar="FIELD=VALUE")
     parser.add_argument("--no-trace", action="store_true")
+    sample = parser.add_argument_group("sample variant")
+    sample.add_argument("--variant", choices=("covariance", "sample"), default="covariance")
+    sample.add_argument("--sample-shift", type=number, default=0,
+                        help="descriptor sample shift")
+    sample.add_argument("--encode-shift", type=number,
+                        help="shift the stream parts are encoded for, if not the descriptor's")
+    sample.add_argument("--saturate-samples", type=number, default=0,
+                        help="stream parts pushed past the S9 range")
+    sample.add_argument("--early-tlast", type=number, help="tlast on this beat (from 1)")
+    sample.add_argument("--missing-tlast", action="store_true",
+                        help="no tlast on beat M·L")
+    sample.add_argument("--extra-beats", type=number, default=0,
+                        help="beats after beat M·L, the last with tlast")
     return parser.parse_args(argv)
 
 
@@ -119,6 +139,71 @@ def make_inputs(args, num_users, sig_len, num_antennas):
     return job, sy_re, sy_im, inv_sigma2, rng
 
 
+def sample_frame(args, job, fields, memory, out):
+    """Frame file of a sample job, and Σ_y as the sample variant forms it.
+
+    The Σ_y words go into the model's memory after the image is written, so
+    the design finds no Σ_y in memory.
+    """
+    rng = np.random.default_rng([args.seed, 11])
+    shift = fields["sample_shift"]
+    encode_shift = args.encode_shift if args.encode_shift is not None else min(shift, 7)
+    samples = np.stack([job.samples.real, job.samples.imag]).astype(np.int64)
+    parts = stream.encode_parts(samples, encode_shift, rng, args.saturate_samples)
+    beats = stream.frame_beats(parts[0], parts[1], args.early_tlast, args.missing_tlast,
+                               args.extra_beats, rng)
+    stream.write_frame(os.path.join(out, "frame.txt"), beats)
+    sample = {
+        "frame_beats": len(beats),
+        "frame_error": int(args.early_tlast is not None or args.missing_tlast
+                           or args.extra_beats > 0),
+        "sample_saturated": 0,
+        "sigma_y_saturated": 0,
+        "triangle": None,
+    }
+    if shift > stream.SHIFT_MAX:
+        return sample
+
+    y_re, y_im, sample["sample_saturated"] = stream.scale_samples(parts[0], parts[1], shift)
+    sy_re, sy_im, sample["sigma_y_saturated"] = stream.sigma_y(y_re, y_im, fields["inv_m"])
+    sample["triangle"] = (sy_re, sy_im)
+
+    # The scenario's own Σ_y must agree when nothing differs from it
+    if (fields["inv_m"] == job.inv_m and encode_shift == shift and not args.saturate_samples
+            and job.sigma_y.shape == sy_re.shape):
+        if not (np.array_equal(np.triu(job.sigma_y.real), sy_re)
+                and np.array_equal(np.triu(job.sigma_y.imag, 1), sy_im)):
+            raise SystemExit("Σ_y from the stream differs from scenario.build_sigma_y")
+
+    for row, words in enumerate(stream.sigma_y_words(sy_re, sy_im, sy_re.shape[0])):
+        memory.write(fields["sy_base"] + row * fields["sy_pitch"], words.tobytes())
+    return sample
+
+
+def sample_outcome(result, sample, fields, desc_index, desc_wrap):
+    """Completion of a sample job: stream error, or the sample and Σ_y clamps."""
+    if result.status != dmn_model.STATUS_OK:
+        return result
+    if sample["frame_error"]:
+        result.status = STATUS_STREAM_ERROR
+        result.completion = dmn_model.completion_entry(fields["job_tag"], desc_index, desc_wrap,
+                                                       STATUS_STREAM_ERROR)
+        result.gamma = None
+        result.list_entries = []
+        result.records = []
+        result.flags = 0
+        result.sweeps = 0
+        result.active_count = 0
+        return result
+    if sample["sample_saturated"] or sample["sigma_y_saturated"]:
+        result.flags |= dmn_model.FLAG_SATURATED
+    result.sigma_y_saturated = bool(sample["sigma_y_saturated"])
+    result.completion = dmn_model.completion_entry(
+        fields["job_tag"], desc_index, desc_wrap, dmn_model.STATUS_OK, result.flags,
+        result.sweeps, result.active_count, len(result.list_entries))
+    return result
+
+
 def write_signatures(memory, rng, base, codes):
     num_users, sig_len = codes.shape
     padded = rng.integers(0, 4, size=(num_users, 128), dtype=np.int64)
@@ -157,6 +242,43 @@ def apply_overrides(fields, overrides):
         if name not in fields:
             raise SystemExit(f"unknown descriptor field {name}")
         fields[name] = int(value, 0)
+
+
+def record_largest(record):
+    return (int.from_bytes(record, "little") >> 32) & dmn_model.GAMMA_MAX
+
+
+def probe_exit_threshold(args, fields, memory, build, image_path):
+    """Runs the job once without early exit and sets the threshold from one
+    sweep's largest |d|. The descriptor is rewritten in the memory and in the
+    image, whose other beats stay as written."""
+    if not 1 <= args.exit_from_sweep <= fields["sweep_limit"]:
+        raise SystemExit(f"--exit-from-sweep {args.exit_from_sweep} is outside the sweep limit")
+    fields["exit_threshold"] = 0
+    probe = dmn_model.run_job(dmn_model.pack_descriptor(fields), memory, build,
+                              args.desc_index, args.desc_wrap)
+    if probe.status != dmn_model.STATUS_OK:
+        raise SystemExit("--exit-from-sweep needs a job that runs")
+    # A sweep with no move meets a zero threshold, so the first run may stop
+    # before sweep N; the last sweep it ran then gives the threshold
+    largest = record_largest(probe.records[min(args.exit_from_sweep, len(probe.records)) - 1])
+    fields["exit_threshold"] = max(0, largest + args.exit_offset)
+    descriptor = dmn_model.pack_descriptor(fields)
+    memory.write(args.desc_addr, descriptor)
+
+    replaced = {args.desc_addr + offset: descriptor[offset:offset + 16]
+                for offset in range(0, len(descriptor), 16)}
+    lines = []
+    with open(image_path) as image:
+        for line in image:
+            address = int(line.split()[0], 16)
+            if address in replaced:
+                value = int.from_bytes(replaced[address], "little")
+                line = f"{address:08x} {value:032x}\n"
+            lines.append(line)
+    with open(image_path, "w") as image:
+        image.writelines(lines)
+    return descriptor, largest
 
 
 def main(argv=None):
@@ -200,7 +322,7 @@ def main(argv=None):
         "sy_pitch": pitch,
         "list_base": list_base,
         "list_capacity": args.list_capacity if args.list_capacity is not None else num_users,
-        "sample_shift": 0,
+        "sample_shift": args.sample_shift,
         "reserved_27": int(rng.integers(0, 256)),
         "conv_base": conv_base,
         "reserved_2c": int(rng.integers(0, 1 << 32)),
@@ -214,14 +336,34 @@ def main(argv=None):
     descriptor = dmn_model.pack_descriptor(fields)
     memory.write(args.desc_addr, descriptor)
     write_signatures(memory, rng, sig_base, job.codes)
-    write_sigma_y(memory, rng, sy_base, pitch, sy_re, sy_im)
+    if args.variant == "covariance":
+        write_sigma_y(memory, rng, sy_base, pitch, sy_re, sy_im)
     with open(os.path.join(args.out, "image.hex"), "w") as image:
         for address in sorted(memory.beats):
             value = int.from_bytes(memory.beats[address], "little")
             image.write(f"{address:08x} {value:032x}\n")
 
+    # Σ_y triangle the design must form before the sweeps
+    triangle = None
+    if args.variant == "sample":
+        sample = sample_frame(args, job, fields, memory, args.out)
+        triangle = sample["triangle"]
+    elif not dmn_model.descriptor_errors(fields, build):
+        full_re, full_im, _ = dmn_model.load_sigma_y(memory, fields["sy_base"],
+                                                     fields["sy_pitch"], fields["sig_len"])
+        triangle = (np.triu(full_re), np.triu(full_im, 1))
+    if triangle is not None:
+        stream.write_triangle(os.path.join(args.out, "sigma_y.txt"), *triangle)
+
+    probed = None
+    if args.exit_from_sweep is not None:
+        descriptor, probed = probe_exit_threshold(args, fields, memory, build,
+                                                  os.path.join(args.out, "image.hex"))
+
     result = dmn_model.run_job(descriptor, memory, build, args.desc_index, args.desc_wrap,
                                keep_trace=not args.no_trace)
+    if args.variant == "sample":
+        result = sample_outcome(result, sample, fields, args.desc_index, args.desc_wrap)
 
     with open(os.path.join(args.out, "expect.hex"), "w") as expect:
         expect.write(f"completion 0 {int.from_bytes(result.completion, 'little'):032x}\n")
@@ -276,6 +418,17 @@ def main(argv=None):
         "rejected_c": hits.get("rejected_c", 0),
         "q_saturated": hits.get("q_saturated", 0),
         "list_overflow": int(bool(result.flags & dmn_model.FLAG_LIST_OVERFLOW)),
+        "variant": args.variant,
+        "sample_shift": fields["sample_shift"],
+        "inv_m": fields["inv_m"],
+        "frame_beats": sample["frame_beats"] if args.variant == "sample" else 0,
+        "sample_saturated": int(sample["sample_saturated"]) if args.variant == "sample" else 0,
+        "exit_threshold": fields["exit_threshold"],
+        "early_exit": int(bool(result.flags & dmn_model.FLAG_EARLY_EXIT)),
+        "largest_d": ",".join(str(record_largest(record)) for record in result.records) or "-",
+        "exit_probe_sweep": args.exit_from_sweep or 0,
+        "exit_probe_largest": probed if probed is not None else "-",
+        "exit_at_probe": int(probed is not None and result.sweeps == args.exit_from_sweep),
         "model_seconds": f"{time.time() - start:.2f}",
     }
     with open(os.path.join(args.out, "job.txt"), "w") as job_file:

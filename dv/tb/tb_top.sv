@@ -63,7 +63,27 @@ module tb_top;
   logic                axi_rvalid;
   logic                axi_rready;
 
+  // Sample stream
+  logic                smp_tvalid;
+  logic                smp_tready;
+  logic [STREAM_W-1:0] smp_tdata;
+  logic                smp_tlast;
+
+`ifdef DMN_SAMPLE_TOP
+  localparam bit SAMPLE_TOP = 1'b1;
+
+  dmn_top_sample dut (
+    .smp_tvalid  (smp_tvalid),
+    .smp_tready  (smp_tready),
+    .smp_tdata   (smp_tdata),
+    .smp_tlast   (smp_tlast),
+`else
+  localparam bit SAMPLE_TOP = 1'b0;
+
+  assign smp_tready = 1'b0;
+
   dmn_top_covariance dut (
+`endif
     .clk         (clk),
     .rst_n       (rst_n),
     .test_mode   (test_mode),
@@ -169,6 +189,25 @@ module tb_top;
     .pslverr (apb_pslverr)
   );
 
+  dmn_stream_src #(
+    .DATA_W (STREAM_W)
+  ) src (
+    .clk    (clk),
+    .tvalid (smp_tvalid),
+    .tready (smp_tready),
+    .tdata  (smp_tdata),
+    .tlast  (smp_tlast)
+  );
+
+  dmn_stream_checker stream_checker (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .smp_tvalid (smp_tvalid),
+    .smp_tready (smp_tready),
+    .smp_tdata  (smp_tdata),
+    .smp_tlast  (smp_tlast)
+  );
+
   // Memory map of the rings
   localparam logic [31:0] RING_BASE_ADDR = 32'h0000_1000;
   localparam logic [31:0] CQ_BASE_ADDR = 32'h0008_0000;
@@ -195,6 +234,8 @@ module tb_top;
     logic [127:0] records[$];
     logic [7:0]   forced_status;
     bit           forced_zero_tag;
+    int           num_antennas;
+    int           frame_beats;
   } job_t;
 
   job_t   jobs[$];
@@ -214,6 +255,7 @@ module tb_top;
   int          cq_full_seen = 0;
   int          lost = 0;
   int          visible_at_clear = 0;
+  logic [31:0] ctrl_run = 32'h1;
 
   function automatic void fail(string message);
     errors++;
@@ -241,7 +283,7 @@ module tb_top;
       if (apb_pready) begin
         fail("PREADY high in reset");
       end
-    end else begin
+    end else if (rst_n) begin
       if (axi_arvalid && (axi_arcache != 4'b0011 || axi_arprot != 3'b000)) begin
         fail($sformatf("ARCACHE %b ARPROT %b", axi_arcache, axi_arprot));
       end
@@ -367,6 +409,8 @@ module tb_top;
         "num_records": job.num_records = parse_number(value);
         "sweeps":     job.sweeps = parse_number(value);
         "status":     job.model_status = parse_number(value);
+        "M":          job.num_antennas = parse_number(value);
+        "frame_beats": job.frame_beats = parse_number(value);
         default: ;
       endcase
     end
@@ -448,6 +492,9 @@ module tb_top;
       fail({"empty image in ", jobs[index].dir});
     end
     read_descriptor(index);
+    if (SAMPLE_TOP) begin
+      queue_frame(index);
+    end
   endtask
 
   function automatic void read_jobs();
@@ -493,6 +540,7 @@ module tb_top;
     repeat (cycles) @(negedge clk);
     rst_n = 1'b1;
     repeat (3) @(negedge clk);
+    stream_after_reset();
   endtask
 
   task automatic configure_rings();
@@ -503,11 +551,14 @@ module tb_top;
     reg_write(REG_INT_ENABLE, 32'h3);
     ring_tail = 0;
     cq_head = 0;
+    if (SAMPLE_TOP) begin
+      enable_stream();
+    end
   endtask
 
   task automatic check_reset_values();
     logic [31:0] build;
-    build = {16'(K_MAX), 7'd0, 1'b0, 8'(LANES)};
+    build = {16'(K_MAX), 7'd0, SAMPLE_TOP, 8'(LANES)};
     reg_expect(REG_ID, ID_VALUE, '1, "ID");
     reg_expect(REG_BUILD, build, '1, "BUILD");
     reg_expect(REG_CTRL, 0, '1, "CTRL");
@@ -527,7 +578,7 @@ module tb_top;
   task automatic submit(int count);
     ring_tail += count;
     reg_write(REG_RING_TAIL, 32'(ring_pointer(ring_tail % (2 * ring_size), ring_size)));
-    reg_write(REG_CTRL, 32'h1);
+    reg_write(REG_CTRL, ctrl_run);
     submitted += count;
   endtask
 
@@ -660,6 +711,7 @@ module tb_top;
       8'(STATUS_PARAM_ERROR): reg_expect(REG_ERROR, 32'h4, 32'h4, "ERROR.PARAM");
       8'(STATUS_BUS_ERROR):   reg_expect(REG_ERROR, 32'h2, 32'h2, "ERROR.BUS");
       8'(STATUS_ABORTED):     reg_expect(REG_ERROR, 32'h8, 32'h8, "ERROR.ABORT");
+      8'(STATUS_STREAM_ERROR): reg_expect(REG_ERROR, 32'h10, 32'h10, "ERROR.STREAM");
       default: ;
     endcase
     if (entry[63:56] == 8'(STATUS_OK)) begin
@@ -670,6 +722,7 @@ module tb_top;
         fail($sformatf("FLAGS %h lacks the completion flags %h", flags, entry[67:64]));
       end
     end
+    check_job_shadow(index);
     reg_write(REG_FLAGS, 32'hf);
     reg_write(REG_ERROR, 32'h1f);
   endtask
@@ -850,7 +903,7 @@ module tb_top;
     reg_write(REG_ERROR, 32'h1);
     reg_write(REG_INT_STATUS, 32'h3);
     reg_expect(REG_STATUS, 0, 32'h2, "STATUS.HALTED after clear");
-    reg_write(REG_CTRL, 32'h1);
+    reg_write(REG_CTRL, ctrl_run);
 
     // The failed entry is not retried, so the next job takes slot 0 again
     lost = 1;
@@ -1090,6 +1143,556 @@ module tb_top;
     end
   endtask
 
+  // Sample variant: frames, stream rules and the Σ_y triangle before the sweeps
+  bit     drop_all_expected = 1'b0;
+  bit     stream_in_frame = 1'b0;
+  longint stream_bubbles = 0;
+  longint drop_all_faults = 0;
+  longint reset_release_cycle = -1;
+  longint ready_delay = -1;
+  longint pready_delay = -1;
+
+  function automatic void queue_frame(int index);
+    int beats;
+    beats = src.load_frame({jobs[index].dir, "/frame.txt"});
+    if (beats <= 0) begin
+      fail({"no frame in ", jobs[index].dir});
+    end else if (beats != jobs[index].frame_beats) begin
+      fail($sformatf("job %0d frame has %0d beats, the generator wrote %0d", index, beats,
+                     jobs[index].frame_beats));
+    end
+  endfunction
+
+  // Reset clears STREAM_ENABLE, so every beat is dropped until it is set again
+  function automatic void stream_after_reset();
+    ctrl_run = 32'h1;
+    drop_all_expected = SAMPLE_TOP;
+  endfunction
+
+  task automatic enable_stream();
+    if (src.tvalid || src.beat_in_frame != 0) begin
+      fail("STREAM_ENABLE set with the source not stopped at a frame boundary");
+    end
+    drop_all_expected = 1'b0;
+    reg_write(REG_CTRL, 32'h2);
+    ctrl_run = 32'h3;
+  endtask
+
+  task automatic expect_ready(logic value, int cycles, string what);
+    int faults;
+    faults = 0;
+    repeat (cycles) begin
+      @(posedge clk);
+      if (smp_tready !== value) begin
+        faults++;
+      end
+    end
+    if (faults != 0) begin
+      fail($sformatf("smp_tready not %0b in %0d of %0d cycles: %s", value, faults, cycles, what));
+    end
+  endtask
+
+  // Bubbles count cycles with tready low inside a frame that has begun. Out
+  // of reset and with STREAM_ENABLE clear, tready must be high throughout.
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (stream_in_frame && !smp_tready) begin
+        stream_bubbles++;
+      end
+      if (drop_all_expected && reset_release_cycle >= 0 && cycle > reset_release_cycle + 3 &&
+          smp_tready !== 1'b1) begin
+        if (drop_all_faults < 5) begin
+          $error("tb_top: smp_tready low with STREAM_ENABLE clear");
+        end
+        drop_all_faults++;
+      end
+    end
+    if (smp_tvalid && smp_tready) begin
+      stream_in_frame <= !smp_tlast;
+    end
+  end
+
+  // First cycle with tready and with PREADY high after rst_n rises
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_release_cycle <= -1;
+      ready_delay <= -1;
+      pready_delay <= -1;
+    end else if (reset_release_cycle < 0) begin
+      reset_release_cycle <= cycle;
+      if (smp_tready) begin
+        ready_delay <= 0;
+      end
+      if (apb_pready) begin
+        pready_delay <= 0;
+      end
+    end else begin
+      if (smp_tready && ready_delay < 0) begin
+        ready_delay <= cycle - reset_release_cycle;
+      end
+      if (apb_pready && pready_delay < 0) begin
+        pready_delay <= cycle - reset_release_cycle;
+      end
+    end
+  end
+
+`ifndef DMN_TB_NO_PROBES
+  localparam bit SY_PROBES = 1'b1;
+  wire                            probe_sy_write = dut.u_core.u_engine.u_sy_mem.wr_valid;
+  wire [WL_W-1:0]                 probe_sy_wordline = dut.u_core.u_engine.u_sy_mem.wr_wordline;
+  wire [LANES-1:0][1:0][SY_W-1:0] probe_sy_line = dut.u_core.u_engine.u_sy_mem.wr_line;
+  wire                            probe_sy_sweeping = dut.u_core.u_engine.gamma_wr_valid;
+`else
+  localparam bit SY_PROBES = 1'b0;
+  wire                            probe_sy_write = 1'b0;
+  wire [WL_W-1:0]                 probe_sy_wordline = '0;
+  wire [LANES-1:0][1:0][SY_W-1:0] probe_sy_line = '0;
+  wire                            probe_sy_sweeping = 1'b0;
+`endif
+
+  // Σ_y writes belong to the job whose completion is the next one issued
+  bit     sy_check = 1'b0;
+  int     sy_job = -1;
+  bit     sy_loaded = 1'b0;
+  int     sy_len = 0;
+  int     sy_re[LANES][LANES];
+  int     sy_im[LANES][LANES];
+  int     sy_writes[HALF];
+  bit     sy_sweeping = 1'b0;
+  int     sy_late = 0;
+  int     sy_value_errors = 0;
+  int     sy_jobs_checked = 0;
+  int     sy_jobs_expected = 0;
+  longint sy_first_write_cycle = -1;
+
+  function automatic void sy_open(int index);
+    int fd;
+    int row;
+    int column;
+    int real_part;
+    int imag_part;
+    sy_job = index;
+    sy_loaded = 1'b0;
+    sy_sweeping = 1'b0;
+    sy_late = 0;
+    sy_first_write_cycle = -1;
+    foreach (sy_writes[w]) begin
+      sy_writes[w] = 0;
+    end
+    if (index < 0 || index >= jobs.size()) begin
+      return;
+    end
+    sy_len = jobs[index].sig_len;
+    fd = $fopen({jobs[index].dir, "/sigma_y.txt"}, "r");
+    if (fd == 0) begin
+      return;
+    end
+    while ($fscanf(fd, "%d %d %d %d\n", row, column, real_part, imag_part) == 4) begin
+      if (row >= 0 && row < LANES && column >= 0 && column < LANES) begin
+        sy_re[row][column] = real_part;
+        sy_im[row][column] = imag_part;
+      end
+    end
+    $fclose(fd);
+    sy_loaded = 1'b1;
+  endfunction
+
+  task automatic sy_start(int first);
+    sy_check = arg_int("SY_CHECK", int'(SAMPLE_TOP)) != 0;
+    if (sy_check && !SY_PROBES) begin
+      fail("the Σ_y check needs the engine probes");
+      sy_check = 1'b0;
+    end
+    sy_jobs_checked = 0;
+    sy_jobs_expected = 0;
+    sy_open(first);
+  endtask
+
+  function automatic void sy_compare(int row, int column, int seen, int expected, string part);
+    if (seen != expected) begin
+      sy_value_errors++;
+      errors++;
+      if (sy_value_errors <= 10) begin
+        $error("tb_top: job %0d Σ_y(%0d, %0d) %s part written as %0d, expected %0d", sy_job,
+               row, column, part, seen, expected);
+      end
+    end
+  endfunction
+
+  // Folded layout: wordline w holds row w in lanes w and up and row
+  // LANES-1-w reflected into lanes below w. The two diagonals share lane w,
+  // with the reflected row's diagonal in the imaginary half.
+  function automatic void sy_write(int wordline, logic [LANES-1:0][1:0][SY_W-1:0] line);
+    int reflected_row;
+    sy_writes[wordline]++;
+    if (sy_first_write_cycle < 0) begin
+      sy_first_write_cycle = cycle;
+    end
+    if (sy_sweeping) begin
+      sy_late++;
+    end
+    if (!sy_loaded || jobs[sy_job].model_status == int'(STATUS_STREAM_ERROR)) begin
+      return;
+    end
+    reflected_row = LANES - 1 - wordline;
+    for (int lane = 0; lane < LANES; lane++) begin
+      int real_part;
+      int imag_part;
+      int column;
+      real_part = int'($signed(line[lane][0]));
+      imag_part = int'($signed(line[lane][1]));
+      if (lane == wordline) begin
+        if (wordline < sy_len) begin
+          sy_compare(wordline, wordline, real_part, sy_re[wordline][wordline], "real");
+        end
+        if (reflected_row < sy_len) begin
+          sy_compare(reflected_row, reflected_row, imag_part,
+                     sy_re[reflected_row][reflected_row], "real (imaginary half)");
+        end
+      end else if (lane > wordline) begin
+        if (lane < sy_len) begin
+          sy_compare(wordline, lane, real_part, sy_re[wordline][lane], "real");
+          sy_compare(wordline, lane, imag_part, sy_im[wordline][lane], "imaginary");
+        end
+      end else begin
+        column = LANES - 1 - lane;
+        if (column < sy_len) begin
+          sy_compare(reflected_row, column, real_part, sy_re[reflected_row][column], "real");
+          sy_compare(reflected_row, column, imag_part, sy_im[reflected_row][column],
+                     "imaginary");
+        end
+      end
+    end
+  endfunction
+
+  // A job that ran must write each present wordline once before its first
+  // γ̂ write; a job that was not run writes none
+  function automatic void sy_close();
+    logic [127:0] entry;
+    logic [7:0] status;
+    int wordlines;
+    int faults;
+    if (sy_job < 0 || sy_job >= jobs.size()) begin
+      return;
+    end
+    entry = expected_completion(jobs[sy_job]);
+    status = entry[63:56];
+    wordlines = sy_len < int'(HALF) ? sy_len : int'(HALF);
+    faults = 0;
+    if (status == 8'(STATUS_OK)) begin
+      sy_jobs_expected++;
+      if (!sy_loaded) begin
+        fail($sformatf("job %0d has no Σ_y triangle to check", sy_job));
+        return;
+      end
+      for (int w = 0; w < int'(HALF); w++) begin
+        if (sy_writes[w] != (w < wordlines ? 1 : 0)) begin
+          faults++;
+          fail($sformatf("job %0d: Σ_y wordline %0d written %0d times, expected %0d", sy_job,
+                         w, sy_writes[w], w < wordlines ? 1 : 0));
+        end
+      end
+      if (sy_late != 0) begin
+        faults++;
+        fail($sformatf("job %0d: %0d Σ_y writes after the first γ̂ write", sy_job, sy_late));
+      end
+      if (faults == 0) begin
+        sy_jobs_checked++;
+        $display("tb_top: job %0d Σ_y triangle written once a wordline (%0d) before the sweeps",
+                 sy_job, wordlines);
+      end
+    end else begin
+      int written;
+      written = 0;
+      foreach (sy_writes[w]) begin
+        written += sy_writes[w];
+      end
+      $display("MEASURE sigma_y_writes job=%0d status=%0d writes=%0d wordlines=%0d", sy_job,
+               status, written, wordlines);
+      if (status == 8'(STATUS_PARAM_ERROR) && written != 0) begin
+        fail($sformatf("job %0d was not run but wrote Σ_y %0d times", sy_job, written));
+      end
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && sy_check) begin
+      if (probe_sy_write) begin
+        sy_write(int'(probe_sy_wordline), probe_sy_line);
+      end
+      if (probe_sy_sweeping) begin
+        sy_sweeping = 1'b1;
+      end
+      if (axi_awvalid && axi_awready && axi_awid == 2'(WR_COMPLETION)) begin
+        sy_close();
+        sy_open(sy_job + 1);
+      end
+    end
+  end
+
+  function automatic void sy_finish();
+    logic [127:0] entry;
+    int expected;
+    if (!sy_check) begin
+      return;
+    end
+    expected = 0;
+    foreach (jobs[i]) begin
+      entry = expected_completion(jobs[i]);
+      if (entry[63:56] == 8'(STATUS_OK)) begin
+        expected++;
+      end
+    end
+    $display("MEASURE sigma_y_check jobs=%0d checked=%0d value_errors=%0d", expected,
+             sy_jobs_checked, sy_value_errors);
+    if (sy_jobs_expected != expected) begin
+      fail($sformatf("the Σ_y check closed %0d jobs that ran, the test has %0d",
+                     sy_jobs_expected, expected));
+    end
+  endfunction
+
+  // Stream checks at the end of a test
+  task automatic stream_finish();
+    longint waited;
+    if (!SAMPLE_TOP) begin
+      return;
+    end
+    waited = 0;
+    while (!src.idle() && !src.held() && waited < 4000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!src.idle()) begin
+      fail($sformatf("%0d beats left in the stream source", src.pending() + int'(src.tvalid)));
+    end
+    if (mem.rd_bursts[RD_SY] != 0) begin
+      fail($sformatf("%0d Σ_y read bursts in the sample variant", mem.rd_bursts[RD_SY]));
+    end
+    $display("MEASURE stream beats=%0d frames=%0d bubbles=%0d", src.beats_sent,
+             src.frames_sent, stream_bubbles);
+    if (arg_int("NO_BUBBLE", 0) != 0 && stream_bubbles != 0) begin
+      fail($sformatf("smp_tready low in %0d cycles inside frames", stream_bubbles));
+    end
+    if (drop_all_faults != 0) begin
+      fail($sformatf("smp_tready low in %0d cycles with STREAM_ENABLE clear", drop_all_faults));
+    end
+    errors += src.failures + stream_checker.failures;
+  endtask
+
+  // Frames held until job SMP_RELEASE is reached: jobs that fail their
+  // checks complete first, and the frames they owe must be dropped
+  task automatic test_stream_hold();
+    int release_at;
+    release_at = arg_int("SMP_RELEASE", 1);
+    set_budget(1);
+    src.hold = 1'b1;
+    for (int i = 0; i < jobs.size(); i++) begin
+      load_job(i);
+      submit(1);
+    end
+    for (int i = 0; i < jobs.size(); i++) begin
+      if (i == release_at) begin
+        if (arg_int("OWED", 0) > 0) begin
+          expect_ready(1'b1, 64, "frames owed with the source held");
+        end
+        src.hold = 1'b0;
+      end
+      collect(i);
+    end
+    check_job_registers(jobs.size() - 1);
+    expect_ready(1'b0, 64, "no job filling and nothing owed");
+  endtask
+
+  // Abort of job 0 at a point of its frame, then clean jobs on the same stream.
+  // ABORT_AT=beat aborts once ABORT_BEAT beats were taken, with the source
+  // stalled there when STALL=1; ABORT_AT=scale aborts at the first Σ_y write.
+  task automatic test_stream_abort();
+    string point;
+    int abort_beat;
+    int delay;
+    bit stall;
+    bit owed;
+    point = arg_str("ABORT_AT", "beat");
+    abort_beat = arg_int("ABORT_BEAT", 0);
+    delay = arg_int("ABORT_DELAY", 0);
+    stall = arg_int("STALL_SOURCE", 0) != 0;
+    set_budget(1);
+    if (stall) begin
+      if (abort_beat == 0) begin
+        src.hold = 1'b1;
+      end else begin
+        src.hold_at_beat = src.beats_sent + abort_beat;
+      end
+    end
+    load_job(0);
+    submit(1);
+
+    // The source is polled on the clock rather than waited on, because a
+    // wait on its state was never woken in the build under Verilator
+    if (point == "scale") begin
+      while (sy_first_write_cycle < 0) begin
+        @(posedge clk);
+      end
+    end else begin
+      while (src.beats_sent < abort_beat || stall && !src.held()) begin
+        @(posedge clk);
+      end
+    end
+    repeat (delay) @(posedge clk);
+    jobs[0].forced_status = 8'(STATUS_ABORTED);
+    reg_write(REG_ABORT, {1'b1, 14'd0, ring_pointer(0, ring_size)});
+    $display("MEASURE abort beats_taken=%0d frame_beats=%0d sigma_y_writes_started=%0d",
+             src.beats_sent, jobs[0].frame_beats, sy_first_write_cycle >= 0);
+    owed = src.beats_sent < jobs[0].frame_beats;
+    collect(0);
+    check_job_registers(0);
+
+    // Idle with the source held, then optionally released while nothing is
+    // queued, so that the owed frame is dropped before the next job exists
+    if (stall) begin
+      expect_ready(owed, arg_int("OWED_IDLE", 64),
+                   owed ? "frame owed after the abort" : "nothing owed after the abort");
+      if (arg_int("RELEASE_IDLE", 0) != 0) begin
+        src.hold = 1'b0;
+        while (src.frames_sent < 1) begin
+          @(posedge clk);
+        end
+        expect_ready(1'b0, arg_int("OWED_IDLE", 64), "idle with nothing owed");
+      end
+    end
+    for (int i = 1; i < jobs.size(); i++) begin
+      load_job(i);
+      submit(1);
+      if (i == 1 && src.hold) begin
+        repeat (arg_int("RELEASE_DELAY", 200)) @(posedge clk);
+        src.hold = 1'b0;
+      end
+      collect(i);
+      check_job_registers(i);
+    end
+  endtask
+
+  // A frame of the wrong length. Job 0's stream error clears STREAM_ENABLE,
+  // so the rest of its frame is dropped and a job queued before software
+  // realigns the stream (job 1 when there are three) ends at once with a
+  // stream error. Software then waits for the frame boundary and enables the
+  // stream, and the last job takes its own frame.
+  task automatic test_stream_error();
+    logic [31:0] ctrl;
+    set_budget(1);
+    load_job(0);
+    submit(1);
+    collect(0);
+    check_job_registers(0);
+    reg_read(REG_CTRL, ctrl);
+    if (ctrl[1] !== 1'b0) begin
+      fail("STREAM_ENABLE still set after a stream error");
+    end
+    ctrl_run = 32'h1;
+    drop_all_expected = SAMPLE_TOP;
+    while (!src.idle()) begin
+      @(posedge clk);
+    end
+    for (int i = 1; i < jobs.size(); i++) begin
+      if (i == jobs.size() - 1) begin
+        enable_stream();
+      end else begin
+        jobs[i].forced_status = 8'(STATUS_STREAM_ERROR);
+      end
+      load_job(i);
+      submit(1);
+      collect(i);
+      check_job_registers(i);
+      while (!src.idle()) begin
+        @(posedge clk);
+      end
+    end
+  endtask
+
+  // Reset in mid-frame with the source left running. The rest of the old
+  // frame is dropped, the source stops at the frame boundary, STREAM_ENABLE
+  // is set and the remaining jobs each take their own frame.
+  task automatic test_stream_reset();
+    int reset_beat;
+    longint taken;
+    reset_beat = arg_int("RESET_BEAT", 100);
+    set_budget(2);
+    load_job(0);
+    submit(1);
+    while (src.beats_sent < reset_beat) begin
+      @(posedge clk);
+    end
+    @(negedge clk);
+    rst_n = 1'b0;
+    taken = src.beats_sent;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (3) @(negedge clk);
+    stream_after_reset();
+    if (src.idle()) begin
+      fail("the old frame ended before the reset");
+    end
+    check_reset_values();
+    while (!src.idle()) begin
+      @(posedge clk);
+    end
+    $display("MEASURE reset_frame beats_before_reset=%0d beats_dropped_after=%0d", taken,
+             src.beats_sent - taken);
+    configure_rings();
+    mem.clear_counters();
+    submitted = 0;
+    completed = 0;
+    visible_at_clear = 0;
+    jobs.delete(0);
+    sy_start(0);
+    run_jobs(0, arg_int("QUEUE", 1));
+  endtask
+
+  // A beat offered through reset, and an APB access at several edges after
+  // it. No port may take a transfer in reset, and with STREAM_ENABLE clear
+  // the beat must be taken and dropped from the first cycle after it.
+  task automatic test_stream_after_reset();
+    for (int offset = 0; offset < 5; offset++) begin
+      logic [31:0] value;
+      src.hold = 1'b1;
+      src.push_random(4, 1'b1);
+      @(negedge clk);
+      rst_n = 1'b0;
+      src.hold = 1'b0;
+      repeat (4) @(negedge clk);
+      if (!src.tvalid) begin
+        fail("no beat offered during reset");
+      end
+      rst_n = 1'b1;
+      stream_after_reset();
+      repeat (offset) @(negedge clk);
+      apb.read(REG_ID, value, 0);
+      if (value != ID_VALUE) begin
+        fail($sformatf("ID read with setup %0d cycles after reset release: %h", offset, value));
+      end
+      while (!src.idle()) begin
+        @(posedge clk);
+      end
+      $display("MEASURE after_reset offset=%0d ready_delay=%0d pready_delay=%0d", offset,
+               ready_delay, pready_delay);
+      // The block leaves reset two cycles after rst_n rises, so the first
+      // edge that may take a beat or complete an APB access is the third
+      if (ready_delay != 2) begin
+        fail($sformatf("smp_tready first high at edge %0d after rst_n rose, expected 2",
+                       ready_delay));
+      end
+      if (pready_delay >= 0 && pready_delay < 2) begin
+        fail($sformatf("PREADY high at edge %0d after rst_n rose", pready_delay));
+      end
+    end
+    configure_rings();
+    if (jobs.size() > 0) begin
+      set_budget(1);
+      run_jobs(0, 1);
+    end
+  endtask
+
 `ifndef DMN_TB_NO_PROBES
   // Steady-state update interval and Σ⁻¹ accesses, from the engine's probes.
   // A read token counts whether the macro or the written flag serves it.
@@ -1250,11 +1853,20 @@ module tb_top;
       reg_read(REG_LAST_CYCLES, cycles);
       $display("MEASURE job_cycles job=%0d K=%0d L=%0d sweeps=%0d cycles=%0d", i,
                jobs[i].num_users, jobs[i].sig_len, jobs[i].sweeps, cycles);
+      if (arg_int("CYCLE_LIMIT", 0) > 0 && cycles > 32'(arg_int("CYCLE_LIMIT", 0))) begin
+        fail($sformatf("job %0d took %0d cycles, target %0d", i, cycles,
+                       arg_int("CYCLE_LIMIT", 0)));
+      end
     end
   endtask
 
+`include "tb_power.svh"
+
+`include "tb_tests_cov.svh"
+
   initial begin
     test_name = arg_str("TEST", "jobs");
+    test_mode = arg_int("TEST_MODE", 0) != 0;
     case_dir = arg_str("CASE", "");
     ring_size = arg_int("RING_SIZE", 16);
     cq_size = arg_int("CQ_SIZE", 16);
@@ -1263,11 +1875,13 @@ module tb_top;
       read_jobs();
     end
     set_knobs();
+    src.gap_pct = arg_int("SMP_GAP", 0);
     budget = 200000;
 
     apply_reset();
     check_reset_values();
     configure_rings();
+    sy_start(0);
 
     case (test_name)
       "jobs":             test_jobs();
@@ -1280,6 +1894,19 @@ module tb_top;
       "registers":        test_registers();
       "perf":             test_perf();
       "fullsize":         test_fullsize();
+      "abort_phase":      test_abort_phase();
+      "completion_error_queued": test_completion_error_queued();
+      "reset_phase":      test_reset_phase();
+      "stream":           test_stream();
+      "idle":             test_idle();
+      "gate_wake":        test_gate_wake();
+      "gate_close":       test_gate_close();
+      "isolation":        test_isolation();
+      "stream_hold":      test_stream_hold();
+      "stream_abort":     test_stream_abort();
+      "stream_reset":     test_stream_reset();
+      "stream_error":     test_stream_error();
+      "stream_after_reset": test_stream_after_reset();
       default:            fail({"unknown test ", test_name});
     endcase
 
@@ -1288,6 +1915,8 @@ module tb_top;
       fail($sformatf("%0d of %0d jobs completed", completed + lost, jobs.size()));
     end
     check_write_regions();
+    stream_finish();
+    sy_finish();
     if (mem.pending_reads() != 0 || mem.pending_writes() != 0) begin
       fail("transfers still outstanding at the end");
     end

@@ -9,6 +9,8 @@ DEFINES_full :=
 DEFINES_small := +define+DMN_SMALL
 BUILD := build
 UNIT_TIMEOUT := 1800
+# Unit runs and top-level tests run side by side, one per core
+TEST_JOBS := $(shell nproc)
 
 include tools/flow.mk
 
@@ -16,15 +18,26 @@ LINT_WAIVERS := rtl/lint_waivers.vlt
 
 # The same top-level testbench under Verilator, on a subset of the tests
 VERILATOR_TESTS := '^bitexact_k64_l16_b$$' '^corner_rejected$$' '^bus_error_signature$$' \
-  '^abort_mid_sweep$$' '^reset_mid_traffic$$' '^registers$$'
-VERILATOR_COMPILE := verilator --binary --timing --assert -j 4 -Wno-fatal -Wno-lint -Wno-style \
-  --x-assign unique --x-initial unique --top-module {top} -f {filelist} -Mdir {build}/obj
+  '^abort_mid_sweep$$' '^reset_mid_traffic$$' '^registers$$' '^gate_wake$$' '^gate_close$$' \
+  '^test_mode_job$$'
+# The testbench's test tasks make one very large C++ function, which the
+# compiler took over 20 minutes to optimize. Unoptimized and split, the code
+# builds in about two minutes, and the subset then runs in under two.
+VERILATOR_COMPILE := verilator --binary --timing --assert -j $(TEST_JOBS) -Wno-fatal -Wno-lint \
+  -Wno-style --x-assign unique --x-initial unique --output-split-cfuncs 500 \
+  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --top-module {top} -f {filelist} \
+  -Mdir {build}/obj
 VERILATOR_RUN := {build}/obj/V{top} +verilator+seed+{seed} {plusargs}
 VERILATOR_RANDOM_INIT := +verilator+rand+reset+2
 BUILDS := full small
-LINT_VERILATOR := $(addprefix lint-verilator-,$(BUILDS))
-LINT_SLANG := $(addprefix lint-slang-,$(BUILDS))
-ELAB := $(addprefix elab-,$(BUILDS))
+TOPS := dmn_top_covariance dmn_top_sample
+TOP_BUILDS := $(foreach top,$(TOPS),$(addprefix $(top)-,$(BUILDS)))
+LINT_VERILATOR := $(addprefix lint-verilator-,$(TOP_BUILDS))
+LINT_SLANG := $(addprefix lint-slang-,$(TOP_BUILDS))
+ELAB := $(addprefix elab-,$(TOP_BUILDS))
+# Top and build of a TOP-BUILD target stem
+stem_top = $(word 1,$(subst -, ,$(1)))
+stem_defines = $(DEFINES_$(word 2,$(subst -, ,$(1))))
 
 # Unit testbench runs: name | bench | build | vector generator | plusargs.
 # {out} stands for the run's own folder under build/unit.
@@ -52,12 +65,16 @@ datapath_build_128_32_m256       | tb_datapath | full  | dv/unit/datapath_vector
 datapath_build_128_65_m16_sat    | tb_datapath | full  | dv/unit/datapath_vectors.py --lanes 128 --rows 65 --antennas 16 --coherent 220 --extremes 0.05 --seed 16 --out {out} | +vectors={out} +build
 datapath_build_128_100_m16       | tb_datapath | full  | dv/unit/datapath_vectors.py --lanes 128 --rows 100 --antennas 16 --amplitude 64 --inv-m 3000 --seed 17 --out {out} | +vectors={out} +build
 datapath_build_128_128_m256_sat  | tb_datapath | full  | dv/unit/datapath_vectors.py --lanes 128 --rows 128 --antennas 256 --coherent 200 --extremes 0.02 --seed 18 --out {out} | +vectors={out} +build
+stream_16       | tb_stream   | small | dv/unit/stream_vectors.py --lanes 16 --out {out}   | +vectors={out}
+stream_16_gaps  | tb_stream   | small | dv/unit/stream_vectors.py --lanes 16 --seed 2 --out {out} | +vectors={out} +gaps=30
+stream_128      | tb_stream   | full  | dv/unit/stream_vectors.py --lanes 128 --out {out}  | +vectors={out}
+stream_128_gaps | tb_stream   | full  | dv/unit/stream_vectors.py --lanes 128 --seed 2 --out {out} | +vectors={out} +gaps=30
 axi_dma         | tb_axi_dma  | full  |                                                    |
 axi_dma_deep    | tb_axi_dma  | full  |                                                    | +deep
 endef
 export UNIT_RUNS
 
-.PHONY: all lint test elab synth fullsize roc wordlength wordlength-corners model-check mutants clean \
+.PHONY: all lint test elab synth synth-sample fullsize roc wordlength wordlength-corners model-check mutants clean \
   $(LINT_VERILATOR) $(LINT_SLANG) $(ELAB)
 
 all: lint test elab
@@ -66,48 +83,64 @@ all: lint test elab
 lint: $(LINT_VERILATOR) $(LINT_SLANG)
 
 $(LINT_VERILATOR): lint-verilator-%:
-	verilator --lint-only -Wall --top-module $(TOP) $(DEFINES_$*) $(LINT_WAIVERS) -f $(TOP_LIST)
+	verilator --lint-only -Wall --top-module $(call stem_top,$*) $(call stem_defines,$*) \
+	  $(LINT_WAIVERS) -f rtl/$(call stem_top,$*).f
 
 $(LINT_SLANG): lint-slang-%:
-	slang --quiet -Werror --top $(TOP) $(DEFINES_$*) -f $(TOP_LIST)
+	slang --quiet -Werror --top $(call stem_top,$*) $(call stem_defines,$*) \
+	  -f rtl/$(call stem_top,$*).f
 
 # Unit runs, then the system tests. Every unit testbench needs a run in
 # UNIT_RUNS. A unit run passes only if its vectors are written, the simulator
 # succeeds and the closing count shows checks and no failure. The last line
 # totals unit runs and system tests.
 test:
-	@mkdir -p $(BUILD); passed=0; failed=0; \
+	@mkdir -p $(BUILD); passed=0; failed=0; running=0; \
 	for list in dv/unit/tb_*.f; do \
 	  bench=$$(basename $$list .f); \
 	  if ! grep -Eq "\| *$$bench *\|" <<< "$$UNIT_RUNS"; then \
 	    echo "FAIL unit $$bench: no run in UNIT_RUNS"; failed=$$((failed + 1)); \
 	  fi; \
 	done; \
+	names=(); \
 	while IFS='|' read -r name bench build generator plusargs; do \
 	  name=$$(echo $$name); bench=$$(echo $$bench); build=$$(echo $$build); \
 	  [[ -n $$name ]] || continue; \
+	  names+=($$name); \
 	  out=$(abspath $(BUILD))/unit/$$name; \
 	  rm -rf $$out; mkdir -p $$out; \
 	  { [[ $$build == small ]] && echo '$(DEFINES_small)'; cat dv/unit/$$bench.f; } > $$out/files.f; \
 	  generator=$${generator//\{out\}/$$out}; plusargs=$${plusargs//\{out\}/$$out}; \
-	  if { [[ -z $${generator// /} ]] || python3 $$generator > $$out/vectors.log 2>&1; } \
+	  { if { [[ -z $${generator// /} ]] || python3 $$generator > $$out/vectors.log 2>&1; } \
 	    && timeout $(UNIT_TIMEOUT) $(call DMN_SIM,$$out/files.f,$$bench,1,$$plusargs,$(abspath $(BUILD))/unit/cache) \
 	      > $$out/sim.log 2>&1 \
 	    && tail -n 20 $$out/sim.log | grep -Eq '^([A-Za-z_]+: )?[1-9][0-9]* passed, 0 failed$$'; then \
-	    echo "PASS unit $$name"; passed=$$((passed + 1)); \
+	    echo "PASS unit $$name" > $$out/result; \
 	  else \
-	    echo "FAIL unit $$name (see $$out)"; failed=$$((failed + 1)); \
-	  fi; \
+	    echo "FAIL unit $$name (see $$out)" > $$out/result; \
+	  fi; } & \
+	  running=$$((running + 1)); \
+	  if (( running >= $(TEST_JOBS) )); then wait -n; running=$$((running - 1)); fi; \
 	done <<< "$$UNIT_RUNS"; \
-	python3 dv/run_tests.py --list dv/tests/tests.txt --build-dir $(BUILD)/test \
+	wait; \
+	for name in "$${names[@]}"; do \
+	  result=$$(cat $(BUILD)/unit/$$name/result 2>/dev/null || echo "FAIL unit $$name: no result"); \
+	  echo "$$result"; \
+	  if [[ $$result == PASS* ]]; then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
+	done; \
+	python3 dv/run_tests.py --list dv/tests/tests.txt --build-dir $(BUILD)/test -j $(TEST_JOBS) \
 	  | tee $(BUILD)/test.log; \
 	status=$$?; \
+	python3 dv/run_tests.py --list dv/tests/tests_sample.txt --build-dir $(BUILD)/test-sample \
+	  -j $(TEST_JOBS) \
+	  | tee $(BUILD)/test-sample.log; \
+	(( status |= $$? )); \
 	DMN_SIM_COMPILE='$(VERILATOR_COMPILE)' DMN_SIM_RUN='$(VERILATOR_RUN)' \
 	  DMN_SIM_RANDOM_INIT='$(VERILATOR_RANDOM_INIT)' \
 	  python3 dv/run_tests.py --list dv/tests/tests.txt $(addprefix --only ,$(VERILATOR_TESTS)) \
-	  --build-dir $(BUILD)/verilator | tee $(BUILD)/verilator.log; \
+	  --build-dir $(BUILD)/verilator -j $(TEST_JOBS) | tee $(BUILD)/verilator.log; \
 	(( status |= $$? )); \
-	for log in $(BUILD)/test.log $(BUILD)/verilator.log; do \
+	for log in $(BUILD)/test.log $(BUILD)/test-sample.log $(BUILD)/verilator.log; do \
 	  counts=$$(grep -E '^([A-Za-z_]+: )?[0-9]+ passed, [0-9]+ failed' $$log | tail -n 1); \
 	  if [[ $$counts =~ ([0-9]+)\ passed,\ ([0-9]+)\ failed ]]; then \
 	    passed=$$((passed + BASH_REMATCH[1])); failed=$$((failed + BASH_REMATCH[2])); \
@@ -122,7 +155,7 @@ test:
 elab: $(ELAB)
 
 $(ELAB): elab-%:
-	$(call ELAB_CMD,$(TOP),$(TOP_LIST),$(DEFINES_$*))
+	$(call ELAB_CMD,$(call stem_top,$*),rtl/$(call stem_top,$*).f,$(call stem_defines,$*))
 
 # Full-size synthesis at the slow corner; results in build/synth
 synth:
@@ -131,8 +164,17 @@ synth:
 	  2>&1 | tee $(BUILD)/synth/synth.log
 	@cat $(BUILD)/synth/results.txt
 
+# The same for the sample top; results in build/sample/synth
+synth-sample:
+	$(MAKE) synth TOP=dmn_top_sample TOP_LIST=rtl/dmn_top_sample.f BUILD=$(BUILD)/sample
+
 fullsize:
 	python3 dv/run_tests.py --list dv/tests/fullsize.txt --build-dir $(BUILD)/fullsize
+
+# Long random job streams on more seeds, outside CI
+.PHONY: random-long
+random-long:
+	python3 dv/run_tests.py --list dv/tests/random_long.txt --build-dir $(BUILD)/random-long -j 2
 
 roc:
 	python3 dv/model/roc.py
@@ -146,6 +188,8 @@ mutants:
 wordlength:
 	python3 dv/model/wordlength.py
 
+# Bit-accurate against double model at the six corners of the run-time range,
+# and the one-node scan at K = 256
 wordlength-corners:
 	python3 dv/model/wordlength.py --corners --scan
 

@@ -5,7 +5,9 @@ Before any RTL was written, the microarchitecture plan was reviewed against
 the requirements alone. Concrete cases were worked through it step by step,
 its budgets were recomputed, and each fault was reported with its failing
 case. A second review of the corrected plan followed, and its cases are
-rows 10 to 13. The table keeps every finding, its fix and the test or run
+rows 10 to 13. A third review took the sample variant's covariance build
+through the lanes and the power controller as built, and its cases are rows
+14 to 19. The table keeps every finding, its fix and the test or run
 that covers it. Test names refer to the top-level test list
 (``dv/tests/tests.txt``) unless a make target is named.
 
@@ -58,8 +60,10 @@ Findings
      - major
      - An unwritten wordline reads as zero in build passes and as I/σ² in
        fused passes.
-     - Not built yet (sample variant). Planned: a sample-variant bit-exact
-       job with Σ_y read back before the sweeps.
+     - ``sample_bitexact_a`` to ``sample_bitexact_d`` (the Σ_y triangle is
+       compared with the model before the sweeps); unit runs
+       ``datapath_build_*`` (a stale build pass first, so the flag clear
+       matters).
    * - 5
      - The stream falls out of step with the descriptors after a sample job
        that ends without consuming its samples (parameter error, abort with
@@ -68,9 +72,9 @@ Findings
      - tlast marks a job's last beat; the front end counts frames owed and
        drops beats through the next tlast. No completion waits for the
        stream. Specified in the interface chapter, section Sample stream.
-     - Not built yet (sample variant). Planned: parameter error followed by
-       a good job on one stream; abort with the stream stalled; early and
-       missing tlast.
+     - ``sample_param_error``, ``sample_param_error_queue``,
+       ``sample_abort_stalled``, ``sample_abort_before_fill``,
+       ``sample_early_tlast``, ``sample_missing_tlast``.
    * - 6
      - Abort during a signature load: a job with the old tag finds tag,
        base, K and L equal, skips the reload and completes with status OK
@@ -113,8 +117,8 @@ Findings
      - The front end drives tready low whenever its clock is gated and keeps
        its gate open while a frame is owed. Specified in the interface
        chapter, section Sample stream.
-     - Not built yet (sample variant, power controller). Planned: an abort
-       followed by an idle period, then a clean job.
+     - ``sample_abort_idle``, ``sample_abort_idle_drop``,
+       ``idle_after_abort_sample``.
    * - 11
      - An update rejected in sweep 1 (c ≤ 0 after rounding) wrote nothing,
        so the γ̂ store kept the previous job's estimate for that user, which
@@ -133,8 +137,8 @@ Findings
      - After reset the front end drops every beat until software, having
        stopped the source at a frame boundary, sets CTRL.STREAM_ENABLE.
        Specified in the interface chapter.
-     - Not built yet (sample variant). Planned: reset with the source left
-       running.
+     - ``sample_reset_mid_frame``, ``sample_after_reset``; unit runs
+       ``stream_16`` and ``stream_128``.
    * - 13
      - An abort meant for a finishing job can abort the next queued job,
        because the register write does not say which job it means.
@@ -143,6 +147,68 @@ Findings
        is ignored unless they match the running job.
      - ``abort_at_completion`` (an abort on each cycle around the job
        change), ``abort_stale_pointer``.
+
+   * - 14
+     - The stream rules counted beats from 0 but put tlast on "beat M·L".
+       At M = 16 and L = 8 a correct tlast on the 128th beat read as early,
+       and a missing one would only be found on the next frame's first
+       beat.
+     - medium
+     - Beats are counted from 1 in the interface chapter, so tlast is on
+       beat M·L, the last one.
+     - Every sample test (tlast on the last beat gives OK);
+       ``sample_early_tlast``, ``sample_early_tlast_last``,
+       ``sample_missing_tlast``.
+   * - 15
+     - A lost or an extra tlast put every later frame out of step. After a
+       frame of 128 beats without tlast, the owed frame dropped the next
+       job's frame and every later job completed with OK on its
+       neighbour's samples.
+     - medium
+     - The completion of a STREAM_ERROR job clears CTRL.STREAM_ENABLE, so
+       later sample jobs end with STREAM_ERROR until software realigns the
+       stream and sets it again.
+     - ``sample_early_tlast``, ``sample_early_tlast_last``,
+       ``sample_missing_tlast`` (a job queued before realignment ends with
+       STREAM_ERROR, the last job runs after it); unit runs ``stream_16``
+       and ``stream_128``.
+   * - 16
+     - Two changes of the owed count in one cycle (a job adding one while an
+       owed tlast is dropped), and a job that fails while its fill runs,
+       had no stated outcome.
+     - medium
+     - The two changes cancel, and a failed or aborted job stops taking
+       beats when it is flushed, owing its frame exactly when its tlast
+       came later. Specified in the interface chapter; the design already
+       did this.
+     - The stream front end's checker models the count every cycle in
+       every sample test and unit run. No directed test times the two
+       changes on one cycle.
+   * - 17
+     - A job that started to fill with STREAM_ENABLE at 0 waited for good,
+       because software may not set it while a job runs.
+     - minor
+     - Such a job ends at once with STREAM_ERROR and owes nothing.
+     - ``sample_early_tlast``, ``sample_missing_tlast`` (the job queued
+       while the stream is disabled); unit runs ``stream_16``,
+       ``stream_128``; the checker's ``disabled_start_error``.
+   * - 18
+     - The Σ_y source's clock runs for as long as a frame is owed, so a
+       source paused after an abort keeps the builder's y buffers clocked
+       for the whole pause, although only the dropped tlast changes state.
+     - minor
+     - None yet. No flop output toggles in that time, so the idle target
+       holds, but the clock power is spent. Listed in the README's known
+       issues.
+     - None.
+   * - 19
+     - Every descriptor field is checked in both tops, also the fields a top
+       does not use, so a Σ_y pitch of 0 fails a sample job.
+     - minor
+     - Kept on purpose, so that one descriptor is valid for either top. The
+       interface chapter says so.
+     - ``param_error_small``, ``param_error_full``,
+       ``sample_param_error``.
 
 Budgets rechecked
 -----------------

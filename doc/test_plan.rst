@@ -1,8 +1,9 @@
 Test plan
 =========
 
-The covariance top is tested end to end by one module-based testbench
-(``dv/tb/tb_top.sv``) against the bit-accurate model. For each job the model
+Both tops are tested end to end by one module-based testbench
+(``dv/tb/tb_top.sv``, with ``DMN_SAMPLE_TOP`` defined for the sample top)
+against the bit-accurate model. For each job the model
 writes the memory image and the expected completion entry, active list and
 convergence records, and the testbench compares what the design wrote into
 the AXI memory model with them. Expected values come only from the model.
@@ -13,8 +14,16 @@ test has a cycle watchdog, and the bound checkers in ``dv/checkers`` assert
 the bus protocols, the FIFOs, the job controller's invariants, the
 datapath's token order and the scalar element's handshake throughout.
 
-``make test`` runs the unit testbenches and the list ``dv/tests/tests.txt``.
-``make fullsize`` runs ``dv/tests/fullsize.txt``.
+The sample top adds a stream source that runs from frame files, with random
+gaps, holds, frames of the wrong length and no reset of its own, so it keeps
+running across a reset of the block. Its checker asserts the AXI4-Stream
+rules, and before the sweeps of every sample job the testbench compares each
+Σ_y wordline written with the model's triangle.
+
+``make test`` runs the unit testbenches and the lists ``dv/tests/tests.txt``
+and ``dv/tests/tests_sample.txt``. ``make fullsize`` runs
+``dv/tests/fullsize.txt`` and ``make random-long`` runs
+``dv/tests/random_long.txt``.
 
 Unit testbenches
 ----------------
@@ -31,9 +40,17 @@ tb_scalar              q, e, the clamp, d, g and the flags against an
                        independent implementation of the datapath chapter,
                        random and directed corners (q − c < 0, γ̂ to exactly
                        zero, 1 + dc ≤ 0, c ≤ 0, saturation of q, e and g)
+tb_datapath (+build)   build and scale passes: Σ_y from random and extreme
+                       samples, M = 16 and 256, Σ_y saturation, stalls in the
+                       stream, then a detection job on the built Σ_y
 tb_axi_dma             outstanding reads, interleaved IDs, 4 KB splits at every
                        offset, error responses on each channel, drain, flush,
-                       backpressure, reset in mid-traffic
+                       backpressure, reset in mid-traffic; with RX_BURSTS = 4,
+                       a single client keeping four bursts in flight
+tb_stream              stream front end and builder: every shift, back-to-back
+                       beats at L = 8 and 32, early and missing tlast, frames
+                       owed, drop-all while STREAM_ENABLE is clear, a fill
+                       started with the stream disabled, reset in mid-frame
 =====================  ========================================================
 
 Top-level tests
@@ -66,20 +83,42 @@ full build             cycles per steady-state update at L = 100; Σ⁻¹ reads
                        and writes per update at L = 128
 =====================  ========================================================
 
-Planned
--------
+Sample top, early exit, errors, reset and power
+-----------------------------------------------
 
-These cases belong to parts that are not built yet. Their rules are in the
-interface chapter.
-
-* Sample variant: a bit-exact sample job with Σ_y read back before the
-  sweeps; a parameter-error job followed by a good job on one stream; an
-  abort with the stream stalled, then a clean job; early and missing tlast.
-* Sample variant with the power controller: an abort with nothing else
-  queued followed by an idle period, then a clean job (the owed frame must
-  be dropped and the next frame must reach the next job).
-* Sample variant: reset with the source left running in mid-frame, then
-  STREAM_ENABLE at a frame boundary and three jobs that must each get their
-  own frame.
-* Power controller: no flop outside the register file toggles over 10,000
-  idle cycles.
+=====================  ========================================================
+group                  tests
+=====================  ========================================================
+sample bit-exact       K = 64 at L = 16 with several seeds and shifts, one from
+                       a random initial state; back-to-back jobs with
+                       different L, M and shift; samples and Σ_y saturated
+frames                 parameter error followed by a good job; abort with the
+                       stream stalled, before the fill and with an idle period
+                       of 10,000 cycles; early and missing tlast, a job queued
+                       while the stream is disabled, then realignment; reset
+                       in mid-frame with the source running; a beat and an
+                       APB access in the first cycle after reset; no bubble at
+                       L = 8 and 32
+early exit             stop after sweep 2 and 3 of 6 on both builds; a
+                       threshold equal to the sweep's largest |d| and one LSB
+                       below; exit and limit in the same sweep; the next job
+                       unaffected
+abort and errors       an abort in every phase of the covariance top, and
+                       before and during the fill, in the scale pass and in
+                       the sweeps of the sample top; AXI errors on the
+                       descriptor, signature and result transfers of the
+                       sample top; a parameter error just outside each end of
+                       every field's range on both builds; a completion-write
+                       error with a queued job
+reset                  a reset in every phase under traffic, then an access on
+                       every port in the first cycle after it
+random job streams     two fixed-seed streams of random jobs with aborts, bus
+                       errors, holds and stalls in ``make test``; longer ones
+                       in ``make random-long``
+power                  no signal outside the register file changes over 10,000
+                       idle cycles after reset, a job, a bus error and an
+                       abort; every gate opens in the cycle of its unit's
+                       first event; register writes in the cycles around a
+                       gate closing; operand isolation at L = 32; a job with
+                       test_mode high
+=====================  ========================================================

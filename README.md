@@ -6,22 +6,30 @@ estimates the activity γ̂ of up to 2,048 users with non-orthogonal QPSK
 signatures of 32 to 128 chips, by maximum-likelihood coordinate descent with
 rank-1 updates of Σ⁻¹. It is a SystemVerilog IP block for a base-station
 baseband chip: 128 complex MAC lanes, one 360 MHz clock, APB4 registers, a
-128-bit AXI4 master and one level interrupt.
+128-bit AXI4 master and one level interrupt. Two tops ship:
+`dmn_top_covariance` fetches a precomputed Σ_y triangle over AXI4, and
+`dmn_top_sample` builds Σ_y from an AXI4-Stream of antenna samples.
 
 ```
-            APB4                         AXI4 master (128 bit)
-              |                                   |
-        +-----v------+   descriptors   +----------v-----------+
- irq <--+ dmn_regs   |<--------------->|     dmn_axi_dma      |
-        | dmn_job_ctrl|  completions   +--+--------+-------+---+
-        +-----+------+                    |        |       |
-              | job control     signatures|   Σ_y  |       | list, records
-        +-----v-----------------+   +-----v----+ +-v-------+--+ +-----------------+
-        |      dmn_engine       |<--+ sig_store| | cov_loader | | result_writer   |
-        | sequencer, Σ⁻¹ and Σ_y|   +----------+ +-----+------+ | γ̂ store, list   |
-        | triangles, MAC array, |<---------------------+        +--------^--------+
-        | adder tree, scalar    |---------------- γ̂, records -----------+
-        +-----------------------+
+            APB4                          AXI4 master (128 bit)
+              |                                    |
+        +-----v-------+   descriptors   +----------v-----------+
+ irq <--+ dmn_regs    |<--------------->|     dmn_axi_dma      |
+        | (free clock)|   completions   +--+--------+-------+--+
+        +--+----------+                    |        |       |
+           |    +------------------+       |signatures      | list, records
+           +--->| dmn_power_ctrl   |       |        | Σ_y   |
+           |    | one gate a unit  |       |        | (cov.)|
+        +--v----+-----+      +-------------v-+  +---v-------+--+  +---------------+
+        | dmn_job_ctrl|      | dmn_sig_store |  | Σ_y source   |  | result_writer |
+        +--+----------+      +-------+-------+  | cov_loader,  |  | γ̂ store, list |
+           | job control             |          | or stream_rx |  +-------^-------+
+        +--v-------------------------v---+      | and builder  |          |
+        |          dmn_engine            |<-----+ (sample top) |          |
+        | sequencer, Σ⁻¹ and Σ_y         |      +------^-------+          |
+        | triangles, MAC array, adder    |             |                  |
+        | tree, scalar                   +---- γ̂, records ----------------+
+        +--------------------------------+        smp_t* (sample top)
 ```
 
 ## Features
@@ -33,6 +41,13 @@ baseband chip: 128 complex MAC lanes, one 360 MHz clock, APB4 registers, a
 - Σ⁻¹ starts at I/σ² from per-wordline written flags, with no write pass.
 - User order p = (2i − 1)·j mod K, sweep limit and early exit on the largest
   |d| of a sweep.
+- Sample variant: one complex sample a clock with no bubble at every L, the
+  programmable shift with rounding and saturation, frames owed after failed
+  jobs, and Σ_y accumulated in the Σ⁻¹ memory through the lanes' build and
+  scale passes while the next antenna arrives.
+- Power controller: a clock gate for each unit outside the register file,
+  opened in the cycle of the first event aimed at the unit, quiet SRAM mode
+  between jobs, and operand isolation of the lanes beyond L.
 - Descriptor ring and completion queue with wrap bits, abort that names its
   job, per-job shadow parameters, sticky error and flag status.
 - Resident signature set, reloaded only when the job's set differs.
@@ -41,11 +56,13 @@ baseband chip: 128 complex MAC lanes, one 360 MHz clock, APB4 registers, a
 ## Documents
 
 - doc/interface.rst: ports, registers, rings, memory formats, errors, abort,
-  ordering and reset.
+  ordering, reset, the sample stream and power.
 - doc/datapath.rst: the algorithm and its exact fixed-point arithmetic.
-- doc/wordlength.rst: the word-length study.
+- doc/wordlength.rst: the word-length study, at the default scenario and at
+  the corners of the run-time range.
 - doc/design_review.rst: faults found in the plan, their fixes and the tests
   that cover them.
+- doc/test_plan.rst: what the testbench covers.
 - tools/README.rst: which tool runs each step, and their versions.
 
 ## Build and test
@@ -56,14 +73,15 @@ tools/README.rst; the make include `tools/flow.mk` holds their commands.
 
 | target | what it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the full and the small build |
-| `make test` | unit testbenches, the top-level tests on the simulator of record, and a subset under Verilator |
-| `make elab` | the whole design of each build read by synthesis: no latch, loop, undriven or multiply driven net |
+| `make lint` | Verilator `-Wall` and slang on both tops, full and small build |
+| `make test` | unit testbenches, the top-level tests of both tops on the simulator of record, and a subset under Verilator, side by side on every core |
+| `make elab` | each top and build read by synthesis: no latch, loop, undriven or multiply driven net |
 | `make mutants` | deliberate one-line test bugs, each applied to a copy of the RTL and run against its test |
-| `make synth` | full-size synthesis at the ASAP7 slow corner, 360 MHz |
-| `make fullsize` | two full-size default jobs, bit-exact, with the whole-job cycle count |
+| `make synth`, `make synth-sample` | full-size synthesis of either top at the ASAP7 slow corner, 360 MHz |
+| `make fullsize` | two full-size default jobs on each top, bit-exact, with the whole-job cycle count |
+| `make random-long` | longer random job streams than `make test` runs |
 | `make roc` | 100 default trials, equal-error probability of the bit-accurate and the double model |
-| `make wordlength` | the word-length study |
+| `make wordlength`, `make wordlength-corners` | the word-length study, at the default scenario and at the corners of the run-time range |
 | `make model-check` | the double model's Σ⁻¹ against a direct inverse after every update |
 
 The small build (`+define+DMN_SMALL`: 16 lanes, 256 users) is used for the
@@ -75,13 +93,15 @@ flags in `rtl/verible_format.flags`.
 | target | requirement | measured | make target |
 | --- | --- | --- | --- |
 | cycles per steady-state update, L = 100 (full build, K = 256, one sweep) | at most 2L + 25 = 225 | 183 (median and maximum over 256 updates, minimum 160) | `make test` (perf_update_l100) |
-| Σ⁻¹ accesses per update, L = 128 (full build, two sweeps) | each wordline read once; written once when the rank-1 term is non-zero, never otherwise | 64 reads in every one of 512 updates; writes in exactly the 415 updates whose rank-1 term the model says is non-zero; never two | `make test` (perf_access_l128) |
+| default sample job, K = 2048, L = 100, M = 196, six sweeps | at most 2,850,000 cycles from descriptor fetch to completion | 2,068,643 and 2,066,540, both bit-exact | `make fullsize` (fullsize_sample) |
+| Σ⁻¹ accesses per update, L = 128 (full build, two sweeps) | each wordline read once; written once when the rank-1 term is non-zero, never otherwise | 64 reads in every one of 512 updates; writes in exactly the 410 updates whose rank-1 term the model says is non-zero; never two | `make test` (perf_access_l128) |
 | Σ⁻¹ storage at L = 128 | at most 55% of the full matrix | 606,208 bits, 50% | memory parameters |
-| equal-error probability, 100 default trials | at most 1.10 × the double model | 1.015 (0.01795 against 0.01769) at the stated input level of 16 LSB RMS; 1.085 at 32 LSB (`roc.py --agc-rms 32`) | `make roc` |
-| full-size default job, six sweeps, covariance variant | (2.85 M cycles applies to the sample variant) | 2,054,142 and 2,052,809 cycles from descriptor fetch to completion | `make fullsize` |
-| synthesis, full size, slow corner | 360 MHz | worst slack +730 ps with ideal clocks, period 1,501 ps by the layout estimate; 2.94 M cells, 487,248 µm² with 172 macros | `make synth` |
-| bit-exact against the model | K = 64, L = 16 and two full-size jobs | equal at K = 64, 128 and 256 with L = 16 and 12 on the small build, and on both full-size jobs | `make test`, `make fullsize` |
-| idle: no flop outside the register file toggles over 10,000 cycles | | not measured (power controller not built) | |
+| idle: no flop outside the register file toggles over 10,000 cycles | none | no value change of any signal outside the register file (about 14,700 signals on the small build, 101,063 on the full build) after reset, after a completed job, after a bus-error job and after an aborted job, in both tops | `make test` (idle_after_*) |
+| equal-error probability, 100 default trials | at most 1.10 × the double model | 1.013 (0.01791 against 0.01769) | `make roc` |
+| equal-error probability at the corners (K = 256 and 2048, L = 32, 100 and 128, 50 trials each) | at most 1.10 × the double model | 0.998, 1.021 and 1.018 at K = 2048; at K = 256 neither model makes an error | `make wordlength-corners` |
+| bit-exact against the model | K = 64, L = 16 and two full-size jobs | equal on every bit-exact test of both tops on the small build, at K = 256 and L = 100 on the full build, and on the two full-size jobs of each top (covariance top: 2,054,300 and 2,052,576 cycles) | `make test`, `make fullsize` |
+| operand isolation, L = 32 (full build) | lanes beyond L hold their operands | no operand register of the 96 absent lanes changes over a whole job | `make test` (isolation_l32) |
+| synthesis, full size, slow corner | 360 MHz | sample top: worst slack +712 ps with ideal clocks, period 1,305 ps by the layout estimate, 3.66 M cells, 568,668 µm²; covariance top: +661 ps, 1,300 ps, 3.52 M cells, 555,611 µm²; all six clock gates are the kit's ICGx1 cell | `make synth-sample`, `make synth` |
 
 The access figure reads the requirement the way the design review settled
 it: a read served from a wordline's written flag counts as its read, and a
@@ -92,32 +112,41 @@ that share of the Σ⁻¹ write energy.
 
 Each item is listed with its reason. None of them fails CI.
 
-- The sample variant is not built: `dmn_top_sample`, its file list, the
-  covariance builder and the stream front end. Its rules, including the
-  frames owed, the gating of tready and the stream flush after reset, are in
-  the interface specification, and its tests are in the test plan.
-- The power controller and the clock-gate wrappers are not built. The
-  `test_mode` input has no effect yet, and the idle target (no flop outside
-  the register file toggles over 10,000 cycles) is not measured.
-- Some full-build jobs at K = 256 and L = 100 drift away from the double
-  model in sweep 2, when users overestimated in sweep 1 are removed with
-  1 + d·c near 10⁻³: 4 of 9 such jobs in the word-length study, with 22 to
-  85 wrong decisions each. The design and the bit-accurate model agree on
-  them; the cause is rounding, not range, and no width was changed for it
-  yet.
-- The formats hold for the stated input level (16 LSB RMS a part). At
-  64 LSB the equal-error ratio was 1.37 on 10 trials.
+- While a frame is owed, the Σ_y source's clock runs until the owed tlast
+  arrives, so a source paused after an abort keeps the builder's y buffers
+  clocked for the whole pause. No flop output toggles, so the idle target
+  holds, but the clock power is spent (design review row 18).
+- Quiet SRAM mode holds the macros' enables low. Their address and data
+  pins hold because the units that drive them are stopped; there are no
+  hold registers, and only a simulation checker confirms it.
+- The engine's clock gate stays open 32 cycles after its last activity.
+  This is a margin, not a figure derived from the pipeline depth.
+- The idle toggle count runs on the simulator of record only, because it
+  reads a VCD with arrays and the Verilator build has no tracing.
+- At the K = 256 corners the double model makes no error in 50 trials, so
+  the 1.10 ratio is undefined there; we read the target as no error allowed.
+  h keeps little margin: drift still shows at 26 fraction bits, we use 28,
+  and 27 was not tried.
+- The formats hold for the stated input level (16 LSB RMS a part). With the
+  earlier formats the equal-error ratio was 1.085 at 32 LSB and 1.37 at
+  64 LSB (10 trials); these runs were not repeated with the present formats.
 - Line and branch coverage and formal proofs are not run yet, and `make pnr`
   and the equivalence check of a routed netlist have not been run.
 - Two mutants are waived, each with its reason in the table: M04 changes a
   reset value that is never read, and M08 loads a register in cycles where
-  it is never read. Neither was proved equivalent by eqy or mcy.
+  it is never read. Neither is proved equivalent by eqy or mcy; an eqy run
+  on M04 stopped on undefined bits in one partition.
+- The table scores more than the requirements' 30 mutants, because every
+  new unit added its share and top-up rows replace rows whose lines moved.
+- No directed test times a job adding to the owed-frame count in the same
+  cycle as an owed tlast is dropped; the front end's checker models the
+  count in every sample test.
 - An abort accepted up to about four cycles before the completion's AWVALID
   has no effect, because the completion write is issued inside the block
   before it reaches the bus. The specification defines the window at the
   internal issue.
-- One read client keeps at most two 16-beat bursts in flight, so a single
-  client's bandwidth falls with memory latency; the three clients together
-  keep up to eight.
+- One read client keeps at most two 16-beat bursts in flight (RX_BURSTS = 2),
+  so a single client reads 0.27 beats a cycle at 100 cycles of memory
+  latency. RX_BURSTS = 4 doubles that for about 1% more block area.
 - The balanced synthesis goal misses 360 MHz on the datapath adders, so
   `make synth` builds for speed, for about 17% more cell area.

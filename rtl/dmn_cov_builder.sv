@@ -35,24 +35,6 @@ module dmn_cov_builder
     BUILD_SCALE
   } build_state_e;
 
-  // Wordline token of a source pass, with the fields the sequencer gives its own
-  function automatic token_t pass_token(input pass_mode_e mode, input logic [WL_W-1:0] wordline,
-                                        input logic [WL_W-1:0] last, input logic [L_W-1:0] rows,
-                                        input logic bank);
-    token_t token;
-    token.valid             = 1'b1;
-    token.mode              = mode;
-    token.wordline          = wordline;
-    token.row_native        = ROW_W'(wordline);
-    token.row_reflected     = ROW_W'(LANES - 1) - ROW_W'(wordline);
-    token.native_present    = L_W'(token.row_native) < rows;
-    token.reflected_present = L_W'(token.row_reflected) < rows;
-    token.first             = (wordline == '0);
-    token.last              = (wordline == last);
-    token.bank              = bank;
-    return token;
-  endfunction
-
   build_state_e            state_q;
   logic         [WL_W-1:0] last_wordline_q;
   logic         [ M_W-1:0] last_antenna_q;
@@ -174,11 +156,11 @@ module dmn_cov_builder
       pass_mode_q     <= start_mode;
       pass_wordline_q <= '0;
       pass_bank_q     <= start_bank;
-      token_q <= pass_token(start_mode, '0, last_wordline_q, job_params.sig_len, start_bank);
+      token_q <= wordline_token(start_mode, '0, last_wordline_q, job_params.sig_len, start_bank);
     end else if (pass_active_q) begin
       pass_active_q   <= (next_wordline != last_wordline_q);
       pass_wordline_q <= next_wordline;
-      token_q <= pass_token(pass_mode_q, next_wordline, last_wordline_q, job_params.sig_len,
+      token_q <= wordline_token(pass_mode_q, next_wordline, last_wordline_q, job_params.sig_len,
                             pass_bank_q);
     end else begin
       token_q.valid <= 1'b0;

@@ -280,6 +280,24 @@ package dmn_pkg;
     logic             bank;  // y buffer of a build pass
   } token_t;
 
+  // Token of one wordline of a pass, from the sequencer or the Σ_y source
+  function automatic token_t wordline_token(pass_mode_e mode, logic [WL_W-1:0] wordline,
+                                            logic [WL_W-1:0] last, logic [L_W-1:0] num_rows,
+                                            logic bank);
+    token_t token;
+    token.valid = 1'b1;
+    token.mode = mode;
+    token.wordline = wordline;
+    token.row_native = ROW_W'(wordline);
+    token.row_reflected = ROW_W'(LANES - 1) - ROW_W'(wordline);
+    token.native_present = L_W'(token.row_native) < num_rows;
+    token.reflected_present = L_W'(token.row_reflected) < num_rows;
+    token.first = wordline == '0;
+    token.last = wordline == last;
+    token.bank = bank;
+    return token;
+  endfunction
+
   // Register map (byte offsets)
   localparam logic [APB_ADDR_W-1:0] REG_ID = 12'h000;
   localparam logic [APB_ADDR_W-1:0] REG_BUILD = 12'h004;

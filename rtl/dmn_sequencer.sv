@@ -85,23 +85,6 @@ module dmn_sequencer
   assign sweep_last_user = index_q == job_params.num_users - K_W'(1);
   assign next_user = sweep_last_user ? '0 : (user_q + step_q) & user_mask;
 
-  // Token of one wordline
-  function automatic token_t wordline_token(pass_mode_e mode, logic [WL_W-1:0] wordline,
-                                            logic [WL_W-1:0] last, logic [L_W-1:0] num_rows);
-    token_t token;
-    token.valid = 1'b1;
-    token.mode = mode;
-    token.wordline = wordline;
-    token.row_native = ROW_W'(wordline);
-    token.row_reflected = ROW_W'(LANES - 1) - ROW_W'(wordline);
-    token.native_present = L_W'(token.row_native) < num_rows;
-    token.reflected_present = L_W'(token.row_reflected) < num_rows;
-    token.first = wordline == '0;
-    token.last = wordline == last;
-    token.bank = 1'b0;
-    return token;
-  endfunction
-
   // Finalize (first), c and chip load (last) and chip load alone (both)
   function automatic token_t final_token(logic first, logic last);
     token_t token;
@@ -255,7 +238,7 @@ module dmn_sequencer
         end
 
         SEQ_FUSED: begin
-          token_q <= wordline_token(PASS_FUSED, wordline_q, last_wordline, job_params.sig_len);
+          token_q <= wordline_token(PASS_FUSED, wordline_q, last_wordline, job_params.sig_len, 1'b0);
           wordline_q <= wordline_q + WL_W'(1);
           if (wordline_q == '0 && sweep_q == SWEEP_W'(1)) begin
             gamma_old_q <= '0;
@@ -290,7 +273,7 @@ module dmn_sequencer
         end
 
         SEQ_SY: begin
-          token_q <= wordline_token(PASS_SY, wordline_q, last_wordline, job_params.sig_len);
+          token_q <= wordline_token(PASS_SY, wordline_q, last_wordline, job_params.sig_len, 1'b0);
           wordline_q <= wordline_q + WL_W'(1);
           if (wordline_q == last_wordline) begin
             state_q <= SEQ_RESULT;
@@ -314,7 +297,7 @@ module dmn_sequencer
             end else begin
               user_q <= next_user;
               index_q <= index_q + K_W'(1);
-              token_q <= wordline_token(PASS_FUSED, '0, last_wordline, job_params.sig_len);
+              token_q <= wordline_token(PASS_FUSED, '0, last_wordline, job_params.sig_len, 1'b0);
               wordline_q <= WL_W'(1);
               state_q <= SEQ_FUSED;
             end

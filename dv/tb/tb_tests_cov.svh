@@ -460,7 +460,7 @@
     reg_write(REG_ERROR, 32'h1);
     reg_write(REG_INT_STATUS, 32'h3);
     reg_expect(REG_STATUS, 0, 32'h2, "STATUS.HALTED after clear");
-    reg_write(REG_CTRL, 32'h1);
+    reg_write(REG_CTRL, ctrl_run);
     lost = 1;
     collect(1);
     check_job_registers(1);
@@ -519,6 +519,7 @@
     repeat (length) @(negedge clk);
     release_holds();
     rst_n = 1'b1;
+    stream_after_reset();
     @(negedge clk);
     apb.transfer(1'b0, REG_ID, '0, '0, value, slverr);
     if (value !== ID_VALUE || slverr !== 1'b0 || apb.last_waits != 0) begin
@@ -528,7 +529,11 @@
     mem.offer_in_reset = 1'b0;
     check_all_reset_values();
 
-    // The rest start from an empty ring and must reload their signatures
+    // The rest start from an empty ring and must reload their signatures. In
+    // the sample top the source first finishes the frame it was sending.
+    while (!src.idle()) begin
+      @(posedge clk);
+    end
     configure_rings();
     mem.clear_counters();
     submitted = 0;
@@ -537,6 +542,7 @@
     for (int i = 0; i <= target; i++) begin
       jobs.delete(0);
     end
+    sy_start(0);
     for (int i = 0; i < jobs.size(); i++) begin
       load_job(i);
       baseline = mem.rd_beats[RD_SIG];
@@ -836,7 +842,7 @@
                "CQ_TAIL after a failed completion write");
     reg_write(REG_ERROR, 32'h1);
     reg_write(REG_INT_STATUS, 32'h2);
-    reg_write(REG_CTRL, 32'h1);
+    reg_write(REG_CTRL, ctrl_run);
     $display("tb_top: stream job %0d completion write failed, engine halted and re-enabled",
              index);
   endtask
@@ -868,7 +874,7 @@
 
     stream_active = 1'b1;
     arm_stream_job(0);
-    reg_write(REG_CTRL, 32'h1);
+    reg_write(REG_CTRL, ctrl_run);
     finished = 0;
     next_submit = 0;
     entries = 0;

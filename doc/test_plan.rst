@@ -104,17 +104,20 @@ early exit             stop after sweep 2 and 3 of 6 on both builds; a
                        below; exit and limit in the same sweep; the next job
                        unaffected
 abort and errors       an abort in every phase of the covariance top, and
-                       before and during the fill, in the scale pass and in
-                       the sweeps of the sample top; AXI errors on the
+                       before and during the fill, in the scale pass, the
+                       sweeps, the result scan and list writes and after the
+                       completion issue in the sample top; AXI errors on the
                        descriptor, signature and result transfers of the
                        sample top; a parameter error just outside each end of
                        every field's range on both builds; a completion-write
                        error with a queued job
-reset                  a reset in every phase under traffic, then an access on
-                       every port in the first cycle after it
-random job streams     two fixed-seed streams of random jobs with aborts, bus
-                       errors, holds and stalls in ``make test``; longer ones
-                       in ``make random-long``
+reset                  a reset in every phase of the covariance top, and in
+                       mid-frame, the sweeps and the result writes of the
+                       sample top, under traffic, then an access on every
+                       port in the first cycle after it
+random job streams     fixed-seed streams of random jobs with aborts, bus
+                       errors, holds and stalls in ``make test``, in both
+                       tops; longer ones in ``make random-long``
 power                  no signal outside the register file changes over 10,000
                        idle cycles after reset, a job, a bus error and an
                        abort; every gate opens in the cycle of its unit's

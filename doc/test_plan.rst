@@ -103,18 +103,17 @@ early exit             stop after sweep 2 and 3 of 6 on both builds; a
                        threshold equal to the sweep's largest |d| and one LSB
                        below; exit and limit in the same sweep; the next job
                        unaffected
-abort and errors       an abort in every phase of the covariance top, and
-                       before and during the fill, in the scale pass, the
-                       sweeps, the result scan and list writes and after the
-                       completion issue in the sample top; AXI errors on the
-                       descriptor, signature and result transfers of the
-                       sample top; a parameter error just outside each end of
+abort and errors       an abort in every phase of both tops (in the sample
+                       top also before and during the fill and in the scale
+                       pass); AXI errors on the descriptor, signature, result
+                       and list transfers of the sample top, with the frame
+                       owed dropped; a parameter error just outside each end of
                        every field's range on both builds; a completion-write
                        error with a queued job
-reset                  a reset in every phase of the covariance top, and in
-                       mid-frame, the sweeps and the result writes of the
-                       sample top, under traffic, then an access on every
-                       port in the first cycle after it
+reset                  a reset in every phase of both tops (in the sample top
+                       also in mid-frame with the source running), under
+                       traffic, then an access on every port in the first
+                       cycle after it
 random job streams     fixed-seed streams of random jobs with aborts, bus
                        errors, holds and stalls in ``make test``, in both
                        tops; longer ones in ``make random-long``

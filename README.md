@@ -143,10 +143,6 @@ Each item is listed with its reason. None of them fails CI.
   the model ends with OK, but the stream's aborts and bus errors change a
   job's status at run time and the check is not told of them. The same
   stream without failures (`sample_random_stream`) passes.
-- Sample top: no abort is timed in the descriptor fetch or the signature
-  load, no AXI error is timed in the scale pass, and a reset is tested only
-  in mid-frame, the sweeps and the result writes. The covariance top has
-  these cases in every phase.
 - No directed test times a job adding to the owed-frame count in the same
   cycle as an owed tlast is dropped; the front end's checker models the
   count in every sample test.

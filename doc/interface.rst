@@ -91,10 +91,14 @@ unmapped address, a write to a read-only register, a partial write to ABORT,
 and a write to a configuration register while the engine is enabled or busy;
 such writes have no effect. Reads of unmapped addresses return zero.
 
+This document describes release 1.0, whose ID register reads 0x444D4E10 on
+both tops.
+
 =======  ================  ======  ===========  =====================================
 offset   name              access  reset        fields
 =======  ================  ======  ===========  =====================================
-0x000    ID                RO      0x444D4E01
+0x000    ID                RO      0x444D4E10   7:0 revision (7:4 major, 3:0 minor),
+                                                31:8 product code 0x444D4E ("DMN")
 0x004    BUILD             RO      build        7:0 LANES, 8 sample variant,
                                                 31:16 K_MAX
 0x008    CTRL              RW      0            0 ENABLE, 1 STREAM_ENABLE

@@ -332,7 +332,11 @@ package dmn_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_LAST_UPDATES = 12'h084;
   localparam logic [APB_ADDR_W-1:0] REG_LAST_SWEEPS = 12'h088;
 
-  localparam logic [31:0] ID_VALUE = 32'h444d_4e01;
+  // ID: product code "DMN" and the release, major and minor
+  localparam logic [23:0] ID_PRODUCT = 24'h44_4d4e;
+  localparam logic [3:0] ID_MAJOR = 4'd1;
+  localparam logic [3:0] ID_MINOR = 4'd0;
+  localparam logic [31:0] ID_VALUE = {ID_PRODUCT, ID_MAJOR, ID_MINOR};
 
   // Job phases, as shown in STATUS
   typedef enum logic [3:0] {

@@ -38,7 +38,12 @@
 #define DMN_LAST_UPDATES      0x084u
 #define DMN_LAST_SWEEPS       0x088u
 
-#define DMN_ID_VALUE          0x444D4E01u
+#define DMN_ID_VALUE          0x444D4E10u
+
+/* ID */
+#define DMN_ID_PRODUCT(v)     ((v) >> 8)
+#define DMN_ID_MAJOR(v)       (((v) >> 4) & 0xFu)
+#define DMN_ID_MINOR(v)       ((v) & 0xFu)
 
 /* BUILD */
 #define DMN_BUILD_LANES(v)    ((v) & 0xFFu)

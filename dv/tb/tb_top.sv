@@ -559,7 +559,7 @@ module tb_top;
   task automatic check_reset_values();
     logic [31:0] build;
     build = {16'(K_MAX), 7'd0, SAMPLE_TOP, 8'(LANES)};
-    reg_expect(REG_ID, ID_VALUE, '1, "ID");
+    reg_expect(REG_ID, 32'h444d_4e10, '1, "ID, release 1.0");
     reg_expect(REG_BUILD, build, '1, "BUILD");
     reg_expect(REG_CTRL, 0, '1, "CTRL");
     reg_expect(REG_STATUS, 32'h0001_0000, '1, "STATUS");

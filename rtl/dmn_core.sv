@@ -4,10 +4,12 @@
 // control, the AXI4 master, the signature store, the coordinate-update
 // engine and the result writer. A top adds its own Σ_y source, which gets a
 // DMA read client, the job's start and flush, and the engine's Σ_y write port.
+// The sample source gets a second gated clock, for its covariance builder.
 module dmn_core
   import dmn_pkg::*;
 #(
-  parameter bit SAMPLE_VARIANT = 1'b0
+  parameter  bit          SAMPLE_VARIANT = 1'b0,
+  localparam int unsigned SOURCE_GATES   = SAMPLE_VARIANT ? 2 : 1
 ) (
   input  logic                 clk,
   input  logic                 rst_n,
@@ -61,9 +63,9 @@ module dmn_core
   input  logic                axi_rvalid,
   output logic                axi_rready,
 
-  // Σ_y source, on its own gated clock
-  output logic                 source_clk,
-  input  logic                 source_busy,
+  // Σ_y source, on its own gated clocks
+  output logic [SOURCE_GATES-1:0] source_clk,
+  input  logic [SOURCE_GATES-1:0] source_busy,
   output job_params_t          job_params,
   output logic                 source_fill_start,
   output logic                 source_job_flush,
@@ -407,6 +409,9 @@ module dmn_core
   logic host_write;
   logic ctrl_pulse;
   logic source_event;
+  logic builder_busy;
+  logic builder_event;
+  logic builder_clk;
   logic engine_event;
   logic writer_engine_access;
 
@@ -420,11 +425,25 @@ module dmn_core
 
   // Events aimed at the source, the engine and the result writer
   assign source_event = source_data_valid || source_job_end;
+  assign builder_event = source_write_last || source_saturated;
   assign engine_event = source_sy_wr_valid || source_token.valid || source_flags_clear;
   assign writer_engine_access = engine_gamma_rd_valid || engine_gamma_wr_valid
                              || engine_writer_rec_valid;
 
-  dmn_power_ctrl u_power (
+  // Builder gate of the sample source
+  if (SAMPLE_VARIANT) begin : g_builder_gate
+    assign builder_busy  = source_busy[1];
+    assign source_clk[1] = builder_clk;
+  end else begin : g_no_builder_gate
+    logic builder_clk_unused;
+
+    assign builder_busy       = 1'b0;
+    assign builder_clk_unused = builder_clk;
+  end
+
+  dmn_power_ctrl #(
+      .BUILDER_GATE(SAMPLE_VARIANT)
+  ) u_power (
     .clk                  (clk),
     .rst_n                (rst_n),
     .test_mode            (test_mode),
@@ -447,8 +466,10 @@ module dmn_core
     .axi_response         (axi_rvalid || axi_bvalid),
     .sig_busy             (sig_busy),
     .sig_engine_read      (engine_sig_rd_valid),
-    .source_busy          (source_busy),
+    .source_busy          (source_busy[0]),
     .source_event         (source_event),
+    .builder_busy         (builder_busy),
+    .builder_event        (builder_event),
     .engine_busy          (engine_busy),
     .engine_done          (engine_ctrl_done),
     .engine_event         (engine_event),
@@ -457,7 +478,8 @@ module dmn_core
     .ctrl_clk             (ctrl_clk),
     .dma_clk              (dma_clk),
     .sig_clk              (sig_clk),
-    .source_clk           (source_clk),
+    .source_clk           (source_clk[0]),
+    .builder_clk          (builder_clk),
     .engine_clk           (engine_clk),
     .writer_clk           (writer_clk),
     .sig_ram_quiet        (sig_ram_quiet),

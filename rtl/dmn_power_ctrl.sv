@@ -10,6 +10,7 @@
 module dmn_power_ctrl
   import dmn_pkg::*;
 #(
+  parameter bit          BUILDER_GATE = 1'b0,
   parameter int unsigned ENGINE_DRAIN = 32
 ) (
   input  logic         clk,
@@ -43,9 +44,11 @@ module dmn_power_ctrl
   input  logic         sig_busy,
   input  logic         sig_engine_read,
 
-  // Σ_y source
+  // Σ_y source, and the sample source's covariance builder
   input  logic         source_busy,
   input  logic         source_event,
+  input  logic         builder_busy,
+  input  logic         builder_event,
 
   // Engine
   input  logic         engine_busy,
@@ -61,6 +64,7 @@ module dmn_power_ctrl
   output logic         dma_clk,
   output logic         sig_clk,
   output logic         source_clk,
+  output logic         builder_clk,
   output logic         engine_clk,
   output logic         writer_clk,
 
@@ -84,6 +88,7 @@ module dmn_power_ctrl
   logic               dma_enable;
   logic               sig_enable;
   logic               source_enable;
+  logic               builder_enable;
   logic               engine_enable;
   logic               writer_enable;
 
@@ -133,9 +138,29 @@ module dmn_power_ctrl
   // Signature store
   assign sig_enable = !power_started_q || sig_busy || load_start || job_flush || sig_engine_read;
 
-  // Σ_y source
+  // Σ_y source. In the sample top this is the stream front end, which asks
+  // for its clock only while it fills or an owed frame's tlast arrives.
   assign source_enable = !power_started_q || source_busy || load_start || job_flush
                       || source_event;
+
+  // Covariance builder, while a fill or a pass is in progress
+  if (BUILDER_GATE) begin : g_builder
+    assign builder_enable = !power_started_q || builder_busy || load_start || job_flush
+                         || builder_event;
+
+    dmn_clock_gate u_builder_gate (
+      .clk      (clk),
+      .enable   (builder_enable),
+      .test_mode(test_mode),
+      .clk_gated(builder_clk)
+    );
+  end else begin : g_no_builder
+    logic builder_unused;
+
+    assign builder_enable = 1'b0;
+    assign builder_clk    = 1'b0;
+    assign builder_unused = builder_busy ^ builder_event;
+  end
 
   // Engine. Its pipeline has no busy flag of its own, so we keep the clock
   // running for ENGINE_DRAIN cycles after the last activity.
@@ -206,6 +231,6 @@ module dmn_power_ctrl
   assign sig_ram_quiet    = !sig_enable && !test_mode;
   assign writer_ram_quiet = !writer_enable && !test_mode;
   assign si_ram_quiet     = !engine_enable && !test_mode;
-  assign sy_ram_quiet     = !engine_enable && !source_enable && !test_mode;
+  assign sy_ram_quiet     = !engine_enable && !source_enable && !builder_enable && !test_mode;
 
 endmodule

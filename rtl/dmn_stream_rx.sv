@@ -2,13 +2,16 @@
 //
 // We take one complex sample a beat, antenna by antenna, while a job fills,
 // scale each part to S9.0 and hand the sample to the covariance builder with
-// its row and the antenna's end. Frames that no job will take are
-// counted as owed and dropped through their tlast. While STREAM_ENABLE is
-// clear every beat is accepted and dropped without any clocked state.
+// its row and the antenna's end. Frames that no job will take are counted as
+// owed and dropped through their tlast, and while STREAM_ENABLE is clear every
+// beat is dropped without any clocked state. The frame position and the owed
+// count run on clk, the job shape and the beat data on fill_clk, which is
+// the builder's clock.
 module dmn_stream_rx
   import dmn_pkg::*;
 (
   input  logic                clk,
+  input  logic                fill_clk,
   input  logic                rst_n,
   input  logic                stream_enable,
   input  job_params_t         job_params,
@@ -25,7 +28,8 @@ module dmn_stream_rx
   output y_word_t             sample_word,
   output logic                sample_saturated,
   output logic                fill_error,
-  output logic                busy
+  output logic                busy,
+  output logic                fill_busy
 );
 
   localparam int unsigned OWED_W = RING_IDX_W;
@@ -80,6 +84,7 @@ module dmn_stream_rx
   logic                          frame_early;
   logic                          frame_missing;
   logic                          owed_add;
+  logic                          owed_change;
 
   // Beat stage
   logic                          beat_valid_q;
@@ -90,7 +95,7 @@ module dmn_stream_rx
   rounded_t                      beat_re;
   rounded_t                      beat_im;
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge fill_clk or negedge rst_n) begin
     if (!rst_n) begin
       last_row_q     <= '0;
       last_antenna_q <= '0;
@@ -183,7 +188,7 @@ module dmn_stream_rx
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge fill_clk) begin
     if (beat_take) begin
       beat_row_q         <= row_q;
       beat_antenna_end_q <= row_end;
@@ -203,7 +208,11 @@ module dmn_stream_rx
   assign sample_saturated = beat_valid_q && (part_clips(beat_re) || part_clips(beat_im));
   assign fill_error = fill_error_q;
 
-  assign busy = fill_q || owed_any || beat_valid_q || fill_error_q;
+  // Clock requests. While a frame is owed, only its tlast and a disabled
+  // stream change the count; the other beats are dropped on the held count.
+  assign owed_change = owed_any && (!stream_enable || (smp_tvalid && smp_tlast));
+  assign busy        = fill_q || beat_valid_q || fill_error_q || owed_change;
+  assign fill_busy   = fill_q || beat_valid_q;
 
   logic job_params_unused;
   assign job_params_unused = ^job_params;

@@ -61,9 +61,11 @@ module dmn_top_sample
   input  logic                smp_tlast
 );
 
-  logic rst_n_sync;
-  logic source_clk;
-  logic source_busy;
+  logic       rst_n_sync;
+  logic [1:0] source_clk;
+  logic [1:0] source_busy;
+  logic       front_clk;
+  logic       builder_clk;
 
   job_params_t job_params;
   logic        source_fill_start;
@@ -107,6 +109,7 @@ module dmn_top_sample
   y_word_t     sample_word;
   logic        sample_saturated;
   logic        stream_busy;
+  logic        stream_fill_busy;
   logic        builder_busy;
   token_t      builder_token;
   y_line_t [1:0] builder_y_bank;
@@ -198,10 +201,15 @@ module dmn_top_sample
     .source_saturated      (engine_saturated)
   );
 
-  assign source_busy = stream_busy || builder_busy;
+  // Two gates: the front end's frame position and owed count, and the
+  // builder with the front end's job shape and beat data
+  assign source_busy = {builder_busy || stream_fill_busy, stream_busy};
+  assign front_clk   = source_clk[0];
+  assign builder_clk = source_clk[1];
 
   dmn_stream_rx u_stream_rx (
-    .clk                (source_clk),
+    .clk                (front_clk),
+    .fill_clk           (builder_clk),
     .rst_n              (rst_n_sync),
     .stream_enable      (stream_enable),
     .job_params         (job_params),
@@ -218,11 +226,12 @@ module dmn_top_sample
     .sample_word        (sample_word),
     .sample_saturated   (sample_saturated),
     .fill_error         (fill_error),
-    .busy               (stream_busy)
+    .busy               (stream_busy),
+    .fill_busy          (stream_fill_busy)
   );
 
   dmn_cov_builder u_cov_builder (
-    .clk                (source_clk),
+    .clk                (builder_clk),
     .rst_n              (rst_n_sync),
     .job_params         (job_params),
     .fill_start         (source_fill_start),

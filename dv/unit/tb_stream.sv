@@ -46,6 +46,7 @@ module tb_stream;
   logic                sample_saturated;
   logic                fill_error;
   logic                rx_busy;
+  logic                rx_fill_busy;
   token_t              src_token;
   y_line_t [1:0]       src_y_bank;
   logic                src_flags_clear;
@@ -57,6 +58,7 @@ module tb_stream;
 
   dmn_stream_rx u_rx (
     .clk                (clk),
+    .fill_clk           (clk),
     .rst_n              (rst_n),
     .stream_enable      (stream_enable),
     .job_params         (job_params),
@@ -73,7 +75,8 @@ module tb_stream;
     .sample_word        (sample_word),
     .sample_saturated   (sample_saturated),
     .fill_error         (fill_error),
-    .busy               (rx_busy)
+    .busy               (rx_busy),
+    .fill_busy          (rx_fill_busy)
   );
 
   dmn_cov_builder u_builder (

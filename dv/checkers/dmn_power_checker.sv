@@ -3,6 +3,7 @@ module dmn_power_checker
   import dmn_pkg::*;
 #(
   parameter  int unsigned IDLE_SETTLE  = 64,
+  parameter  bit          BUILDER_GATE = 1'b0,
   localparam int unsigned SIG_PINS_W   = USER_W + 2 * LANES + 1,
   localparam int unsigned GAMMA_PINS_W = USER_W + GAMMA_W + 1,
   localparam int unsigned SI_PINS_W    = 2 * WL_W + 2 * LANES * SI_W,
@@ -17,6 +18,7 @@ module dmn_power_checker
   input logic         dma_enable,
   input logic         sig_enable,
   input logic         source_enable,
+  input logic         builder_enable,
   input logic         engine_enable,
   input logic         writer_enable,
   input logic [5:0]   gate_open,
@@ -53,6 +55,8 @@ module dmn_power_checker
   input logic         sig_engine_read,
   input logic         source_busy,
   input logic         source_data_valid,
+  input logic         builder_busy,
+  input logic         builder_event,
   input logic         engine_busy,
   input logic         engine_sy_write,
   input logic         writer_busy,
@@ -100,16 +104,26 @@ module dmn_power_checker
     (work_queued || host_status.busy) |-> ctrl_enable)
   else $error("dmn_power_checker: job controller gated with a descriptor queued or a job running");
 
+  // The builder's gate exists in the sample top only
+  logic builder_open;
+
+  assign builder_open = builder_enable || !BUILDER_GATE;
+
   start_reaches_units :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (load_start |-> sig_enable && source_enable) and (engine_start |-> engine_enable)
-    and (results_start |-> writer_enable))
+    (load_start |-> sig_enable && source_enable && builder_open)
+    and (engine_start |-> engine_enable) and (results_start |-> writer_enable))
   else $error("dmn_power_checker: start pulse presented to a gated unit");
 
   flush_reaches_units :
   assert property (@(posedge clk) disable iff (!rst_n)
-    job_flush |-> dma_enable && sig_enable && source_enable && engine_enable && writer_enable)
+    job_flush |-> dma_enable && sig_enable && source_enable && builder_open && engine_enable
+                  && writer_enable)
   else $error("dmn_power_checker: flush presented to a gated unit");
+
+  no_builder_gate :
+  assert property (@(posedge clk) disable iff (!rst_n) !BUILDER_GATE |-> !builder_enable)
+  else $error("dmn_power_checker: builder gate enabled in a top without a builder");
 
   dma_events_open_dma :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -121,6 +135,7 @@ module dmn_power_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     ((sig_busy || sig_engine_read) |-> sig_enable)
     and ((source_busy || source_data_valid || source_job_end) |-> source_enable)
+    and ((builder_busy || builder_event) && BUILDER_GATE |-> builder_enable)
     and ((engine_busy || engine_sy_write) |-> engine_enable)
     and ((writer_busy || writer_engine_access) |-> writer_enable))
   else $error("dmn_power_checker: unit gated while busy or while an access is presented");
@@ -140,7 +155,8 @@ module dmn_power_checker
   logic                             block_idle;
   logic [$clog2(IDLE_SETTLE+1)-1:0] idle_run_q;
 
-  assign block_idle = !apb_write_q && !host_status.busy && !work_queued && dma_idle && !sig_busy && !source_busy
+  assign block_idle = !apb_write_q && !host_status.busy && !work_queued && dma_idle && !sig_busy
+                   && !source_busy && !builder_busy && !builder_event
                    && !engine_busy && !writer_busy && !ring_reset && !cq_reset && !abort_valid
                    && !halt_clear && !load_start && !engine_start && !results_start && !job_flush
                    && !dma_error_clear && !dma_request && !dma_read_pending && !axi_response
@@ -160,12 +176,13 @@ module dmn_power_checker
   gates_close_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
     block_idle && (idle_run_q == '1) && !test_mode
-    |-> !ctrl_enable && !dma_enable && !sig_enable && !source_enable && !engine_enable
-        && !writer_enable && (gate_open == '0))
+    |-> !ctrl_enable && !dma_enable && !sig_enable && !source_enable && !builder_enable
+        && !engine_enable && !writer_enable && (gate_open == '0))
   else
     $error(
         "dmn_power_checker: clock gates open in an idle block (enables %b, latched %b)",
-        {writer_enable, engine_enable, source_enable, sig_enable, dma_enable, ctrl_enable},
+        {builder_enable, writer_enable, engine_enable, source_enable, sig_enable, dma_enable,
+         ctrl_enable},
         gate_open
     );
 
@@ -202,7 +219,9 @@ module dmn_power_checker
 
 endmodule
 
-bind dmn_core dmn_power_checker u_power_checker (
+bind dmn_core dmn_power_checker #(
+  .BUILDER_GATE (SAMPLE_VARIANT)
+) u_power_checker (
   .clk                 (clk),
   .rst_n               (rst_n),
   .test_mode           (test_mode),
@@ -210,6 +229,7 @@ bind dmn_core dmn_power_checker u_power_checker (
   .dma_enable          (u_power.dma_enable),
   .sig_enable          (u_power.sig_enable),
   .source_enable       (u_power.source_enable),
+  .builder_enable      (u_power.builder_enable),
   .engine_enable       (u_power.engine_enable),
   .writer_enable       (u_power.writer_enable),
   .gate_open           ({u_power.u_ctrl_gate.enable_latched, u_power.u_dma_gate.enable_latched,
@@ -241,8 +261,10 @@ bind dmn_core dmn_power_checker u_power_checker (
   .axi_response        (axi_rvalid || axi_bvalid),
   .sig_busy            (sig_busy),
   .sig_engine_read     (engine_sig_rd_valid),
-  .source_busy         (source_busy),
+  .source_busy         (source_busy[0]),
   .source_data_valid   (source_data_valid),
+  .builder_busy        (builder_busy),
+  .builder_event       (builder_event),
   .engine_busy         (engine_busy),
   .engine_sy_write     (source_sy_wr_valid),
   .writer_busy         (writer_busy),

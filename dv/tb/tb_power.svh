@@ -1,7 +1,8 @@
 // Power tests of tb_top: idle windows, gate wake and close, operand isolation
 
 `ifndef DMN_TB_NO_PROBES
-  localparam int NUM_GATES = 6;
+  // The sample top adds the builder's gate
+  localparam int NUM_GATES = SAMPLE_TOP ? 7 : 6;
 
   function automatic string gate_name(int gate);
     case (gate)
@@ -10,12 +11,16 @@
       2: return "sig";
       3: return "source";
       4: return "engine";
-      default: return "writer";
+      5: return "writer";
+      default: return "builder";
     endcase
   endfunction
 
   // Gate enables, gated clocks and the events that wake each unit
   wire [NUM_GATES-1:0] gate_enable = {
+`ifdef DMN_SAMPLE_TOP
+    dut.u_core.u_power.builder_enable,
+`endif
     dut.u_core.u_power.writer_enable,
     dut.u_core.u_power.engine_enable,
     dut.u_core.u_power.source_enable,
@@ -24,6 +29,9 @@
     dut.u_core.u_power.ctrl_enable
   };
   wire [NUM_GATES-1:0] gate_clock = {
+`ifdef DMN_SAMPLE_TOP
+    dut.u_core.u_power.builder_clk,
+`endif
     dut.u_core.u_power.writer_clk,
     dut.u_core.u_power.engine_clk,
     dut.u_core.u_power.source_clk,
@@ -32,6 +40,10 @@
     dut.u_core.u_power.ctrl_clk
   };
   wire [NUM_GATES-1:0] gate_event = {
+`ifdef DMN_SAMPLE_TOP
+    dut.u_core.ctrl_all_load_start || dut.u_core.source_write_last
+        || dut.u_core.source_saturated,
+`endif
     dut.u_core.ctrl_writer_results_start || dut.u_core.engine_gamma_rd_valid
         || dut.u_core.engine_gamma_wr_valid || dut.u_core.engine_writer_rec_valid,
     dut.u_core.ctrl_engine_start || dut.u_core.source_sy_wr_valid
@@ -73,6 +85,49 @@
     end
     gate_enable_last = enabled;
   end
+
+  // Edges of the sample source's two gated clocks, counted from a falling
+  // edge of clk while source_edge_watch is set
+  bit     source_edge_watch = 1'b0;
+  longint front_edges = 0;
+  longint builder_edges = 0;
+
+`ifdef DMN_SAMPLE_TOP
+  always @(posedge dut.front_clk) begin
+    if (source_edge_watch) begin
+      front_edges++;
+    end
+  end
+
+  always @(posedge dut.builder_clk) begin
+    if (source_edge_watch) begin
+      builder_edges++;
+    end
+  end
+`endif
+
+  task automatic source_edges_start();
+    @(negedge clk);
+    front_edges = 0;
+    builder_edges = 0;
+    source_edge_watch = 1'b1;
+  endtask
+
+  // Stops the count and fails unless each clock had the given number of edges
+  task automatic source_edges_check(string what, longint front_expected,
+                                    longint builder_expected);
+    @(negedge clk);
+    source_edge_watch = 1'b0;
+    $display("MEASURE source_edges window=%s front=%0d builder=%0d", what, front_edges,
+             builder_edges);
+    if (!SAMPLE_TOP) begin
+      return;
+    end
+    if (front_edges != front_expected || builder_edges != builder_expected) begin
+      fail($sformatf("%s: %0d front-end and %0d builder clock edges, expected %0d and %0d", what,
+                     front_edges, builder_edges, front_expected, builder_expected));
+    end
+  endtask
 
   // Idle window: the design is dumped from a falling edge for IDLE_CYCLES
   // rising edges, and the runner counts the changes in the dump
@@ -361,6 +416,14 @@
     end
   endtask
 `else
+  task automatic source_edges_start();
+  endtask
+
+  task automatic source_edges_check(string what, longint front_expected,
+                                    longint builder_expected);
+    fail("the source's clock edges need the power probes");
+  endtask
+
   task automatic test_idle();
     fail("the idle test needs the power probes");
   endtask

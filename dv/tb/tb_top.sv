@@ -1549,16 +1549,22 @@ module tb_top;
     check_job_registers(0);
 
     // Idle with the source held, then optionally released while nothing is
-    // queued, so that the owed frame is dropped before the next job exists
+    // queued, so that the owed frame is dropped before the next job exists.
+    // Neither of the source's gated clocks may tick in the pause, and the
+    // drop ticks the front end's once, for the tlast.
     if (stall) begin
+      source_edges_start();
       expect_ready(owed, arg_int("OWED_IDLE", 64),
                    owed ? "frame owed after the abort" : "nothing owed after the abort");
+      source_edges_check("pause", 0, 0);
       if (arg_int("RELEASE_IDLE", 0) != 0) begin
+        source_edges_start();
         src.hold = 1'b0;
         while (src.frames_sent < 1) begin
           @(posedge clk);
         end
         expect_ready(1'b0, arg_int("OWED_IDLE", 64), "idle with nothing owed");
+        source_edges_check("drop", owed ? 1 : 0, 0);
       end
     end
     for (int i = 1; i < jobs.size(); i++) begin

@@ -197,10 +197,15 @@ Findings
        source paused after an abort keeps the builder's y buffers clocked
        for the whole pause, although only the dropped tlast changes state.
      - minor
-     - None yet. No flop output toggles in that time, so the idle target
-       holds, but the clock power is spent. Listed in the README's known
-       issues.
-     - None.
+     - The sample source has two gates. The front end's frame position and
+       owed count have their own, which an owed frame opens only in the
+       cycle of its tlast, because smp_tready comes from the held count.
+       The builder, with the front end's job shape and beat data, has the
+       other, open only while a fill or a pass is in progress.
+     - ``sample_abort_idle`` (no edge on either gated clock over the
+       10,000-cycle pause), ``sample_abort_idle_drop`` (one front-end edge
+       for the dropped rest of the frame); the sample source's gate
+       checker in every sample test.
    * - 19
      - Every descriptor field is checked in both tops, also the fields a top
        does not use, so a Σ_y pitch of 0 fails a sample job.

@@ -458,13 +458,26 @@ job controller       a job runs (STATUS.BUSY), a descriptor  any APB write, ring
 DMA                  a transfer is outstanding or read       a client request, RVALID or BVALID, flush,
                      data waits for a client                 error clear
 signature store      a load is in progress                   load start, flush, an engine read
-Σ_y source           a fill is in progress, or the stream    load start, flush, read data, the end of a
-                     front end owes a frame                  job
+Σ_y loader           a fill is in progress                   load start, flush, read data, the end of a
+                                                             job
+stream front end     a fill is in progress, or a sample or   load start, flush, the end of a job, the
+                     a stream error is handed on             tlast of an owed frame, STREAM_ENABLE
+                                                             clear while a frame is owed
+covariance builder   a fill, a build pass or the scale pass  load start, flush, the engine's last write
+                     is in progress                          of a pass, a saturated Σ_y write
 engine               the sequencer is busy, and 32 cycles    engine start, flush, a Σ_y write, a source
                      after its last activity                 token, a flag clear
 result writer        a scan, list, record or write is in     results start, flush, a γ̂ read or write,
                      progress                                a convergence record
 ===================  ======================================  ==========================================
+
+The covariance top has one gate for its Σ_y source, the loader, and the
+sample top has two. The stream front end's gate clocks its frame position
+and owed count, while its job shape and beat data sit on the builder's gate,
+which is open for the whole fill. While a frame is owed and no job fills,
+both gates are closed. The owed frame's beats are accepted on the held count
+(smp_tready needs no clock), and only its tlast opens the front end's gate,
+for the one cycle that counts it off.
 
 A register write is presented in the cycle after its APB access phase, as the
 job controller sees it. The job controller's clock also runs while a job
@@ -498,7 +511,8 @@ RAM             pins driven by               quiet while
 signatures      signature store, engine      the signature store's clock is stopped
 γ̂ store         result writer, engine        the result writer's clock is stopped
 Σ⁻¹ triangle    engine                       the engine's clock is stopped
-Σ_y triangle    engine, Σ_y source           both clocks are stopped
+Σ_y triangle    engine, Σ_y source           the engine's and the source's clocks
+                                             are stopped
 ==============  ===========================  =====================================
 
 The engine reads the signatures and the γ̂ store only through events that

@@ -12,7 +12,8 @@ different IDs interleaved and reordered, injects error responses by address
 range or by burst count, and drops its state when the design is reset. Every
 test has a cycle watchdog, and the bound checkers in ``dv/checkers`` assert
 the bus protocols, the FIFOs, the job controller's invariants, the
-datapath's token order and the scalar element's handshake throughout.
+datapath's token order, the scalar element's handshake and the clock
+gates' enables throughout.
 
 The sample top adds a stream source that runs from frame files, with random
 gaps, holds, frames of the wrong length and no reset of its own, so it keeps
@@ -122,5 +123,10 @@ power                  no signal outside the register file changes over 10,000
                        abort; every gate opens in the cycle of its unit's
                        first event; register writes in the cycles around a
                        gate closing; operand isolation at L = 32; a job with
-                       test_mode high
+                       test_mode high; in the sample top, no edge on the
+                       front end's or the builder's gated clock while an
+                       aborted job's frame is owed with the source paused
+                       (``sample_abort_idle``, 10,000 cycles), and exactly one
+                       front-end edge, none of the builder's, when the rest
+                       of that frame is dropped (``sample_abort_idle_drop``)
 =====================  ========================================================

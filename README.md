@@ -112,10 +112,6 @@ that share of the Σ⁻¹ write energy.
 
 Each item is listed with its reason. None of them fails CI.
 
-- While a frame is owed, the Σ_y source's clock runs until the owed tlast
-  arrives, so a source paused after an abort keeps the builder's y buffers
-  clocked for the whole pause. No flop output toggles, so the idle target
-  holds, but the clock power is spent (design review row 18).
 - Quiet SRAM mode holds the macros' enables low. Their address and data
   pins hold because the units that drive them are stopped; there are no
   hold registers, and only a simulation checker confirms it.
@@ -130,6 +126,8 @@ Each item is listed with its reason. None of them fails CI.
 - The formats hold for the stated input level (16 LSB RMS a part). With the
   earlier formats the equal-error ratio was 1.085 at 32 LSB and 1.37 at
   64 LSB (10 trials); these runs were not repeated with the present formats.
+- The synthesis figures of the sample top predate the builder's clock gate,
+  its seventh, and `make synth-sample` has not been run since.
 - Line and branch coverage and formal proofs are not run yet, and `make pnr`
   and the equivalence check of a routed netlist have not been run.
 - Two mutants are waived, each with its reason in the table: M04 changes a

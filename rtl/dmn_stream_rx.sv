@@ -208,8 +208,9 @@ module dmn_stream_rx
   assign sample_saturated = beat_valid_q && (part_clips(beat_re) || part_clips(beat_im));
   assign fill_error = fill_error_q;
 
-  // Clock requests. While a frame is owed, only its tlast and a disabled
-  // stream change the count; the other beats are dropped on the held count.
+  // Clock requests. While a frame is owed, only its tlast or a disabled
+  // stream changes the count, and the other beats are dropped on the held
+  // count.
   assign owed_change = owed_any && (!stream_enable || (smp_tvalid && smp_tlast));
   assign busy        = fill_q || beat_valid_q || fill_error_q || owed_change;
   assign fill_busy   = fill_q || beat_valid_q;

@@ -24,7 +24,9 @@ module dmn_adder_tree
   input  logic    [LANES-1:0][1:0]             col_code,
   output token_t                               out_token,
   output t_word_t                              native_sum,
-  output t_word_t                              reflected_sum
+  output t_word_t                              reflected_sum,
+  // a token in the input or sum stages
+  output logic                                 inflight
 );
 
   // Multiply by j^code. A negated part comes out complemented with its flag
@@ -87,7 +89,8 @@ module dmn_adder_tree
     .rst_n      (rst_n),
     .flush      (flush),
     .in_token   (in_token),
-    .stage_token(token_q)
+    .stage_token(token_q),
+    .inflight   (inflight)
   );
 
   // Input stage: route and rotate

@@ -122,6 +122,7 @@ module dmn_core
   logic         engine_ctrl_done;
   engine_stats_t engine_ctrl_stats;
   logic         engine_busy;
+  logic         engine_inflight;
   logic         sig_busy;
   logic         writer_busy;
   logic         writer_ctrl_results_done;
@@ -350,6 +351,7 @@ module dmn_core
     .engine_done    (engine_ctrl_done),
     .engine_stats   (engine_ctrl_stats),
     .engine_busy    (engine_busy),
+    .engine_inflight(engine_inflight),
     .sy_wr_valid    (source_sy_wr_valid),
     .sy_wr_wordline (source_sy_wr_wordline),
     .sy_wr_line     (source_sy_wr_line),
@@ -452,6 +454,7 @@ module dmn_core
     .engine_busy          (engine_busy),
     .engine_done          (engine_ctrl_done),
     .engine_event         (engine_event),
+    .engine_inflight      (engine_inflight),
     .writer_busy          (writer_busy),
     .writer_engine_access (writer_engine_access),
     .ctrl_clk             (ctrl_clk),

@@ -19,7 +19,8 @@ module dmn_divider
   output logic               out_valid,
   output logic [  TAG_W-1:0] out_tag,
   output logic [RECIP_T-1:0] out_mantissa,
-  output logic [  EXP_W-1:0] out_exponent
+  output logic [  EXP_W-1:0] out_exponent,
+  output logic               inflight
 );
 
   localparam int unsigned MANT_W = RECIP_T;
@@ -115,6 +116,7 @@ module dmn_divider
     end
   end
 
+  assign inflight     = stage_valid != '0;
   assign out_valid    = stage_valid[STEPS];
   assign out_tag      = stage_data[STEPS].tag;
   assign out_mantissa = stage_data[STEPS].quotient;

@@ -17,6 +17,8 @@ module dmn_engine
   output logic                       engine_done,
   output engine_stats_t              engine_stats,
   output logic                       engine_busy,
+  // a token or result anywhere in the datapath, for the clock gate
+  output logic                       engine_inflight,
   // Σ_y wordline writes
   input  logic                       sy_wr_valid,
   input  logic          [  WL_W-1:0] sy_wr_wordline,
@@ -84,6 +86,7 @@ module dmn_engine
   token_t            engine_token;
   token_t [ST_SUM:1] stage_token;
   token_t [ST_SUM:0] tok;
+  logic              token_inflight;
 
   assign engine_token = src_token.valid ? src_token : seq_token;
 
@@ -94,7 +97,8 @@ module dmn_engine
     .rst_n      (rst_n),
     .flush      (job_flush),
     .in_token   (engine_token),
-    .stage_token(stage_token)
+    .stage_token(stage_token),
+    .inflight   (token_inflight)
   );
 
   always_comb begin
@@ -179,6 +183,7 @@ module dmn_engine
   logic    [      1:0]      h_code_native;
   logic    [      1:0]      h_code_reflected;
   logic                     h_saturated;
+  logic                     bcast_inflight;
 
   always_comb begin
     bcast_token = seq_token;
@@ -212,7 +217,8 @@ module dmn_engine
     .h_reflected     (h_reflected),
     .h_code_native   (h_code_native),
     .h_code_reflected(h_code_reflected),
-    .h_saturated     (h_saturated)
+    .h_saturated     (h_saturated),
+    .inflight        (bcast_inflight)
   );
 
   // Σ_y triangle, written from outside or by the scale pass. The two never
@@ -225,6 +231,7 @@ module dmn_engine
   sy_line_t                                    sy_mem_wr_line;
   sy_line_t                                    scale_wr_line;
   logic     [LANES-1:0][1:0][SI_W-1:0]         si_wr_line;
+  logic                                        sy_mem_inflight;
 
   always_comb begin
     sy_rd_token = tok[ST_SY_READ];
@@ -268,7 +275,8 @@ module dmn_engine
     .wr_valid       (sy_mem_wr_valid),
     .wr_wordline    (sy_mem_wr_wordline),
     .wr_line        (sy_mem_wr_line),
-    .written        ()
+    .written        (),
+    .inflight       (sy_mem_inflight)
   );
   // verilator lint_on PINCONNECTEMPTY
 
@@ -281,6 +289,7 @@ module dmn_engine
   logic   [LANES-1:0][SI_W:0]           si_lane_mirror_im;
   logic                                 si_wr_valid;
   logic                                 si_flags_clear;
+  logic                                 si_mem_inflight;
 
   always_comb begin
     if (tok[ST_SY_READ].valid && tok[ST_SY_READ].mode == PASS_SCALE) begin
@@ -320,7 +329,8 @@ module dmn_engine
     .wr_valid       (si_wr_valid),
     .wr_wordline    (tok[ST_TERM].wordline),
     .wr_line        (si_wr_line),
-    .written        ()
+    .written        (),
+    .inflight       (si_mem_inflight)
   );
   // verilator lint_on PINCONNECTEMPTY
 
@@ -354,6 +364,8 @@ module dmn_engine
   token_t                                 sum_token;
   t_word_t                                native_sum;
   t_word_t                                reflected_sum;
+  logic                                   array_inflight;
+  logic                                   tree_inflight;
 
   dmn_mac_array u_array (
     .clk             (clk),
@@ -390,7 +402,8 @@ module dmn_engine
     .col_b           (col_b),
     .col_code        (col_code),
     .saturated       (array_saturated),
-    .scale_saturated (scale_saturated)
+    .scale_saturated (scale_saturated),
+    .inflight        (array_inflight)
   );
 
   always_comb begin
@@ -416,7 +429,8 @@ module dmn_engine
     .col_code       (col_code),
     .out_token      (sum_token),
     .native_sum     (native_sum),
-    .reflected_sum  (reflected_sum)
+    .reflected_sum  (reflected_sum),
+    .inflight       (tree_inflight)
   );
 
   assign datapath_saturated = array_saturated || h_saturated;
@@ -430,6 +444,7 @@ module dmn_engine
   logic     c_valid;
   c_value_t c_value;
   logic     q_valid;
+  logic     scalar_inflight;
 
   assign c_valid = sum_token.valid && sum_token.mode == PASS_FINAL && sum_token.last &&
       !sum_token.first;
@@ -456,7 +471,15 @@ module dmn_engine
     .result_g           (result_g),
     .result_gamma       (result_gamma),
     .result_rejected    (result_rejected),
-    .result_saturated   (result_saturated)
+    .result_saturated   (result_saturated),
+    .inflight           (scalar_inflight)
   );
+
+  // In-flight indication. Each unit registers the occupancy of its own
+  // stages, including the token or flag that enters in the cycle it is
+  // formed, so this is a small OR of flops. The sequencer's state and γ̂ and
+  // record writes are covered by engine_busy and engine_done.
+  assign engine_inflight = token_inflight || sy_mem_inflight || si_mem_inflight || bcast_inflight
+                        || array_inflight || tree_inflight || scalar_inflight;
 
 endmodule

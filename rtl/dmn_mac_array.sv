@@ -52,7 +52,9 @@ module dmn_mac_array
   output logic      [LANES-1:0][   1:0]               col_code,
   output logic                                        saturated,
   // Σ_y clamp of a scale token, in the cycle of its write
-  output logic                                        scale_saturated
+  output logic                                        scale_saturated,
+  // a token at any stage of the lanes or columns, or a flag still to clear
+  output logic                                        inflight
 );
 
   // Row codes travel from the broadcast to the term stage
@@ -153,17 +155,37 @@ module dmn_mac_array
   end
 
   // Saturation of S' or b in any present lane
+  logic saturated_next;
   logic saturated_q;
+
+  assign saturated_next = (|term_saturated) || (|b_saturated);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       saturated_q <= 1'b0;
     end else begin
-      saturated_q <= (|term_saturated) || (|b_saturated);
+      saturated_q <= saturated_next;
     end
   end
 
   assign saturated = saturated_q;
   assign scale_saturated = |lane_scale_saturated;
+
+  // Occupancy for the clock gate. Every lane shifts the same op_token.valid,
+  // so code_valid_q stands for the valid chain of each lane. The tokens of
+  // the later stages cover the term and mirror flags and the columns, and
+  // saturated_next the saturation flags.
+  logic inflight_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inflight_q <= 1'b0;
+    end else begin
+      inflight_q <= op_token.valid || (code_valid_q != '0) || comb_token.valid
+          || term_token.valid || acc_token.valid || sum_token.valid || a_load || saturated_next;
+    end
+  end
+
+  assign inflight = inflight_q;
 
 endmodule

@@ -28,7 +28,8 @@ module dmn_multiplier #(
   input  logic        [SHIFT_W-1:0] in_shift,
   output logic                      out_valid,
   output logic        [  TAG_W-1:0] out_tag,
-  output logic signed [  OUT_W-1:0] out_value
+  output logic signed [  OUT_W-1:0] out_value,
+  output logic                      inflight
 );
 
   localparam int unsigned A_SLICES = (A_W + A_SLICE - 1) / A_SLICE;
@@ -69,6 +70,8 @@ module dmn_multiplier #(
       out_valid    <= stage2_valid;
     end
   end
+
+  assign inflight = stage1_valid || stage2_valid || out_valid;
 
   // Stage 1: slice products
   pp_t pp_next[NUM_PRODUCTS][A_SLICES][B_SLICES];

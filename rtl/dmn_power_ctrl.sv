@@ -9,9 +9,7 @@
 // drives its pins has its clock stopped.
 module dmn_power_ctrl
   import dmn_pkg::*;
-#(
-  parameter int unsigned ENGINE_DRAIN = 32
-) (
+(
   input  logic         clk,
   input  logic         rst_n,
   input  logic         test_mode,
@@ -51,6 +49,7 @@ module dmn_power_ctrl
   input  logic         engine_busy,
   input  logic         engine_done,
   input  logic         engine_event,
+  input  logic         engine_inflight,
 
   // Result writer
   input  logic         writer_busy,
@@ -71,14 +70,10 @@ module dmn_power_ctrl
   output logic         sy_ram_quiet
 );
 
-  localparam int unsigned DRAIN_W = $clog2(ENGINE_DRAIN + 1);
-
   logic               power_started_q;
   logic               host_write_q;
-  logic [DRAIN_W-1:0] engine_drain_q;
   logic               host_event;
   logic               work_queued;
-  logic               engine_active;
 
   logic               ctrl_enable;
   logic               dma_enable;
@@ -137,21 +132,10 @@ module dmn_power_ctrl
   assign source_enable = !power_started_q || source_busy || load_start || job_flush
                       || source_event;
 
-  // Engine. Its pipeline has no busy flag of its own, so we keep the clock
-  // running for ENGINE_DRAIN cycles after the last activity.
-  assign engine_active = engine_busy || engine_done || engine_start || job_flush || engine_event;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      engine_drain_q <= '0;
-    end else if (engine_active) begin
-      engine_drain_q <= DRAIN_W'(ENGINE_DRAIN);
-    end else if (engine_drain_q != '0) begin
-      engine_drain_q <= engine_drain_q - 1'b1;
-    end
-  end
-
-  assign engine_enable = !power_started_q || engine_active || (engine_drain_q != '0);
+  // Engine. Its in-flight indication is registered inside the engine and
+  // already covers the token that enters in the cycle it is formed.
+  assign engine_enable = !power_started_q || engine_busy || engine_done || engine_start
+                      || job_flush || engine_event || engine_inflight;
 
   // Result writer
   assign writer_enable = !power_started_q || writer_busy || results_start || job_flush

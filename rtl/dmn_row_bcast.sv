@@ -28,7 +28,9 @@ module dmn_row_bcast
   output h_word_t                   h_reflected,
   output logic     [      1:0]      h_code_native,
   output logic     [      1:0]      h_code_reflected,
-  output logic                      h_saturated
+  output logic                      h_saturated,
+  // a token in the select, product or rounding stages
+  output logic                      inflight
 );
 
   localparam int unsigned PROD_W = G_W + B_W;
@@ -53,7 +55,8 @@ module dmn_row_bcast
     .rst_n      (rst_n),
     .flush      (flush),
     .in_token   (sel_token),
-    .stage_token(token_q)
+    .stage_token(token_q),
+    .inflight   (inflight)
   );
 
   always_ff @(posedge clk) begin

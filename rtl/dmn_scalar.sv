@@ -25,7 +25,9 @@ module dmn_scalar
   output g_value_t result_g,
   output gamma_t   result_gamma,
   output logic     result_rejected,
-  output logic     result_saturated
+  output logic     result_saturated,
+  // an update or one of its products in flight, or its result pending
+  output logic     inflight
 );
 
   // Row terms rnd(Re(conj(b)·t), 2·B_F − Q_F) and their exact sum
@@ -118,6 +120,8 @@ module dmn_scalar
   e_value_t gamma_room_s1;
 
   // Row multipliers
+  logic native_inflight;
+  logic reflected_inflight;
   logic signed [B_W-1:0] native_a[2];
   logic signed [T_W-1:0] native_b[2];
   logic signed [B_W-1:0] reflected_a[2];
@@ -161,7 +165,8 @@ module dmn_scalar
     .in_shift(1'b0),
     .out_valid(native_out_valid),
     .out_tag(native_out_tag),
-    .out_value(native_product)
+    .out_value(native_product),
+    .inflight(native_inflight)
   );
 
   dmn_multiplier #(
@@ -188,7 +193,8 @@ module dmn_scalar
     .in_shift(1'b0),
     .out_valid(reflected_out_valid),
     .out_tag(reflected_out_present),
-    .out_value(reflected_product)
+    .out_value(reflected_product),
+    .inflight(reflected_inflight)
   );
 
   // q accumulation
@@ -255,6 +261,8 @@ module dmn_scalar
   recip_op_e div_out_op;
   logic [RECIP_T-1:0] div_out_mantissa;
   logic [EXP_W-1:0] div_out_exponent;
+  logic shared_inflight;
+  logic divider_inflight;
 
   logic launch_square;
   logic launch_cm;
@@ -354,7 +362,8 @@ module dmn_scalar
     .in_shift(mul_in_shift),
     .out_valid(mul_out_valid),
     .out_tag(mul_out_tag),
-    .out_value(mul_out_value)
+    .out_value(mul_out_value),
+    .inflight(shared_inflight)
   );
 
   always_comb begin
@@ -382,7 +391,8 @@ module dmn_scalar
     .out_valid(div_out_valid),
     .out_tag(div_out_tag),
     .out_mantissa(div_out_mantissa),
-    .out_exponent(div_out_exponent)
+    .out_exponent(div_out_exponent),
+    .inflight(divider_inflight)
   );
 
   // recip(c^2) and −c·m are kept for the e multiply
@@ -566,5 +576,20 @@ module dmn_scalar
       end
     end
   end
+
+  // Occupancy for the clock gate, from every valid flag above and the
+  // inputs that set them
+  logic inflight_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inflight_q <= 1'b0;
+    end else begin
+      inflight_q <= c_valid || q_valid || busy || prep_valid || d_valid || result_valid
+          || native_inflight || reflected_inflight || shared_inflight || divider_inflight;
+    end
+  end
+
+  assign inflight = inflight_q;
 
 endmodule

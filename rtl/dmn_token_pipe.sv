@@ -8,7 +8,8 @@ module dmn_token_pipe
   input  logic               rst_n,
   input  logic               flush,
   input  token_t             in_token,
-  output token_t [DEPTH-1:0] stage_token
+  output token_t [DEPTH-1:0] stage_token,
+  output logic               inflight
 );
 
   logic   [DEPTH-1:0] valid_q;
@@ -44,5 +45,30 @@ module dmn_token_pipe
       stage_token[stage].valid = valid_q[stage];
     end
   end
+
+  // Occupancy for the clock gate, registered from the valid bits that the
+  // edge will set, so it is high in exactly the cycles with a token in a
+  // stage. It ignores the flush and stays high for one cycle after one, so
+  // that a flag set from a stage in the flush cycle gets the edge that clears
+  // it.
+  logic inflight_next;
+  logic inflight_q;
+
+  always_comb begin
+    inflight_next = in_token.valid;
+    for (int stage = 0; stage < DEPTH - 1; stage++) begin
+      inflight_next = inflight_next || valid_q[stage];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inflight_q <= 1'b0;
+    end else begin
+      inflight_q <= inflight_next;
+    end
+  end
+
+  assign inflight = inflight_q;
 
 endmodule

@@ -31,7 +31,9 @@ module dmn_tri_mem
   input  logic                                            wr_valid,
   input  logic   [        WL_W-1:0]                       wr_wordline,
   input  logic   [       LANES-1:0][     1:0][PART_W-1:0] wr_line,
-  output logic   [        HALF-1:0]                       written
+  output logic   [        HALF-1:0]                       written,
+  // a read token in the read or output stage
+  output logic                                            inflight
 );
 
   localparam int unsigned LINE_W = LANES * 2 * PART_W;
@@ -113,7 +115,8 @@ module dmn_tri_mem
     .rst_n      (rst_n),
     .flush      (flush),
     .in_token   (rd_token),
-    .stage_token(token_stage)
+    .stage_token(token_stage),
+    .inflight   (inflight)
   );
 
   assign token_q = token_stage[0];

@@ -74,6 +74,56 @@
     gate_enable_last = enabled;
   end
 
+  // Engine clock during the fill of the sample top (+GATE_SHARE=1): cycles
+  // from a job's load start to its fill done in which the engine's gate is
+  // enabled, each enabled cycle clocking one edge. Also the most cycles from
+  // a source token to the first cycle with the gate closed.
+  bit     share_on;
+  bit     share_open = 1'b0;
+  longint share_cycles = 0;
+  longint share_enabled = 0;
+  int     share_fills = 0;
+  int     share_since_token = -1;
+  int     share_close_max = 0;
+
+  initial share_on = arg_int("GATE_SHARE", 0) != 0;
+
+  always @(posedge clk) begin
+    if (rst_n && share_on) begin
+      if (dut.u_core.ctrl_all_load_start) begin
+        share_open = 1'b1;
+        share_cycles = 0;
+        share_enabled = 0;
+      end
+      if (share_open) begin
+        share_cycles++;
+        share_enabled += longint'(gate_enable[4]);
+        if (dut.u_core.source_token.valid) begin
+          share_since_token = 0;
+        end else if (share_since_token >= 0 && !gate_enable[4]) begin
+          share_close_max = share_since_token + 1 > share_close_max ? share_since_token + 1
+                                                                    : share_close_max;
+          share_since_token = -1;
+        end else if (share_since_token >= 0) begin
+          share_since_token++;
+        end
+      end
+      if (share_open && dut.u_core.source_fill_done) begin
+        share_open = 1'b0;
+        $display("MEASURE engine_gate_fill fill=%0d cycles=%0d engine_enabled=%0d share=%.3f close_after_token=%0d",
+                 share_fills, share_cycles, share_enabled,
+                 real'(share_enabled) / real'(share_cycles), share_close_max);
+        share_fills++;
+      end
+    end
+  end
+
+  function automatic void gate_share_finish();
+    if (share_on && (!SAMPLE_TOP || share_fills == 0)) begin
+      fail("+GATE_SHARE=1 measured no fill of the sample top");
+    end
+  endfunction
+
   // Idle window: the design is dumped from a falling edge for IDLE_CYCLES
   // rising edges, and the runner counts the changes in the dump
   task automatic idle_window(int cycles);
@@ -361,6 +411,12 @@
     end
   endtask
 `else
+  function automatic void gate_share_finish();
+    if (arg_int("GATE_SHARE", 0) != 0) begin
+      fail("the fill measurement needs the power probes");
+    end
+  endfunction
+
   task automatic test_idle();
     fail("the idle test needs the power probes");
   endtask

@@ -1917,6 +1917,7 @@ module tb_top;
     check_write_regions();
     stream_finish();
     sy_finish();
+    gate_share_finish();
     if (mem.pending_reads() != 0 || mem.pending_writes() != 0) begin
       fail("transfers still outstanding at the end");
     end

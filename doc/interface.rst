@@ -460,11 +460,24 @@ DMA                  a transfer is outstanding or read       a client request, R
 signature store      a load is in progress                   load start, flush, an engine read
 Σ_y source           a fill is in progress, or the stream    load start, flush, read data, the end of a
                      front end owes a frame                  job
-engine               the sequencer is busy, and 32 cycles    engine start, flush, a Σ_y write, a source
-                     after its last activity                 token, a flag clear
+engine               the sequencer is busy, or a token or    engine start, flush, a Σ_y write, a source
+                     result is in the datapath               token, a flag clear
 result writer        a scan, list, record or write is in     results start, flush, a γ̂ read or write,
                      progress                                a convergence record
 ===================  ======================================  ==========================================
+
+The engine has no drain count. Its in-flight indication is the OR of one
+register in each of its pipelined units: the token delay line, the read
+stages of the two triangles, the row broadcast, the MAC array, the adder
+tree and the scalar element. Each register is loaded with the OR of the
+valid flags that the coming edge will set in its unit, the token entering in
+that cycle included, so it is high in every cycle in which the unit holds a
+token or a result not yet taken. The lanes all shift the same operand-stage
+valid, so the array registers one copy of that chain. The engine's gate
+therefore closes in the cycle after a source token leaves the last stage of
+the delay line, 14 cycles after the token on the full build and 13 on the
+small one. After a flush the delay lines keep their registers high for one
+more cycle, and the array keeps its own until the lanes have drained.
 
 A register write is presented in the cycle after its APB access phase, as the
 job controller sees it. The job controller's clock also runs while a job
@@ -477,12 +490,12 @@ wake-up and close                            cycles
 ===========================================  ============
 event presented to first edge of its unit    0 (same edge)
 last activity to gate closed                 1
-last activity to engine gate closed          33
+last source token to engine gate closed      14 (13 on the small build)
 ===========================================  ============
 
 The block is idle when no descriptor is queued (or CTRL.ENABLE is 0, or the
 engine is halted), no job runs, no transfer is outstanding and the stream
-front end owes no frame. An idle block has every gate closed at most 33
+front end owes no frame. An idle block has every gate closed at most 14
 cycles after its last activity, and from then on no flop outside the
 register file changes until the next register write.
 

@@ -12,7 +12,13 @@ different IDs interleaved and reordered, injects error responses by address
 range or by burst count, and drops its state when the design is reset. Every
 test has a cycle watchdog, and the bound checkers in ``dv/checkers`` assert
 the bus protocols, the FIFOs, the job controller's invariants, the
-datapath's token order and the scalar element's handshake throughout.
+datapath's token order and the scalar element's handshake throughout. On the
+free clock they also assert that the engine's gate is never closed in a
+cycle in which a valid flag of the engine is set, in the token delay line,
+the triangles' read stages, the row broadcast, any lane or column, the adder
+tree, the scalar element and its multipliers and divider, or the sequencer.
+They assert the same of every cycle in which the engine's in-flight
+indication, the sequencer's busy flag and its done pulse are all low.
 
 The sample top adds a stream source that runs from frame files, with random
 gaps, holds, frames of the wrong length and no reset of its own, so it keeps
@@ -122,5 +128,7 @@ power                  no signal outside the register file changes over 10,000
                        abort; every gate opens in the cycle of its unit's
                        first event; register writes in the cycles around a
                        gate closing; operand isolation at L = 32; a job with
-                       test_mode high
+                       test_mode high; the share of the fill in which the
+                       engine's clock runs, with the sample_bitexact_a job at
+                       L = 128 on the full build
 =====================  ========================================================

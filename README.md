@@ -47,7 +47,9 @@ baseband chip: 128 complex MAC lanes, one 360 MHz clock, APB4 registers, a
   scale passes while the next antenna arrives.
 - Power controller: a clock gate for each unit outside the register file,
   opened in the cycle of the first event aimed at the unit, quiet SRAM mode
-  between jobs, and operand isolation of the lanes beyond L.
+  between jobs, and operand isolation of the lanes beyond L. The engine's
+  gate closes on a registered in-flight flag of each pipelined unit, with no
+  drain count.
 - Descriptor ring and completion queue with wrap bits, abort that names its
   job, per-job shadow parameters, sticky error and flag status.
 - Resident signature set, reloaded only when the job's set differs.
@@ -96,10 +98,11 @@ flags in `rtl/verible_format.flags`.
 | default sample job, K = 2048, L = 100, M = 196, six sweeps | at most 2,850,000 cycles from descriptor fetch to completion | 2,068,643 and 2,066,540, both bit-exact | `make fullsize` (fullsize_sample) |
 | Σ⁻¹ accesses per update, L = 128 (full build, two sweeps) | each wordline read once; written once when the rank-1 term is non-zero, never otherwise | 64 reads in every one of 512 updates; writes in exactly the 410 updates whose rank-1 term the model says is non-zero; never two | `make test` (perf_access_l128) |
 | Σ⁻¹ storage at L = 128 | at most 55% of the full matrix | 606,208 bits, 50% | memory parameters |
-| idle: no flop outside the register file toggles over 10,000 cycles | none | no value change of any signal outside the register file (about 14,700 signals on the small build, 101,063 on the full build) after reset, after a completed job, after a bus-error job and after an aborted job, in both tops | `make test` (idle_after_*) |
+| idle: no flop outside the register file toggles over 10,000 cycles | none | no value change of any signal outside the register file (about 14,700 signals on the small build, 101,082 on the full build) after reset, after a completed job, after a bus-error job and after an aborted job, in both tops | `make test` (idle_after_*) |
 | equal-error probability, 100 default trials | at most 1.10 × the double model | 1.013 (0.01791 against 0.01769) | `make roc` |
 | equal-error probability at the corners (K = 256 and 2048, L = 32, 100 and 128, 50 trials each) | at most 1.10 × the double model | 0.998, 1.021 and 1.018 at K = 2048; at K = 256 neither model makes an error | `make wordlength-corners` |
 | bit-exact against the model | K = 64, L = 16 and two full-size jobs | equal on every bit-exact test of both tops on the small build, at K = 256 and L = 100 on the full build, and on the two full-size jobs of each top (covariance top: 2,054,300 and 2,052,576 cycles) | `make test`, `make fullsize` |
+| engine clock during the fill, sample top, L = 128 (full build, K = 256, M = 32, 20% stream gaps) | as little power as the algorithm allows (no figure) | runs in 48.5% (2,535) of the 5,226 fill cycles, and the gate closes 14 cycles after a pass's last token; with the former 32-cycle drain count the same test gave 60.4% (3,156) and 33 cycles | `make test` (sample_gate_fill_l128) |
 | operand isolation, L = 32 (full build) | lanes beyond L hold their operands | no operand register of the 96 absent lanes changes over a whole job | `make test` (isolation_l32) |
 | synthesis, full size, slow corner | 360 MHz | sample top: worst slack +712 ps with ideal clocks, period 1,305 ps by the layout estimate, 3.66 M cells, 568,668 µm²; covariance top: +661 ps, 1,300 ps, 3.52 M cells, 555,611 µm²; all six clock gates are the kit's ICGx1 cell | `make synth-sample`, `make synth` |
 
@@ -119,8 +122,10 @@ Each item is listed with its reason. None of them fails CI.
 - Quiet SRAM mode holds the macros' enables low. Their address and data
   pins hold because the units that drive them are stopped; there are no
   hold registers, and only a simulation checker confirms it.
-- The engine's clock gate stays open 32 cycles after its last activity.
-  This is a margin, not a figure derived from the pipeline depth.
+- Build and scale tokens ride the engine's delay line to its last stage,
+  although their pass ends at the term stage, so the engine's clock runs
+  about three cycles longer than it must after each build pass, some 2% of
+  the fill at L = 128.
 - The idle toggle count runs on the simulator of record only, because it
   reads a VCD with arrays and the Verilator build has no tracing.
 - At the K = 256 corners the double model makes no error in 50 trials, so

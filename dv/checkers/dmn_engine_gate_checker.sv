@@ -74,8 +74,7 @@ module dmn_engine_gate_checker
     !engine_inflight && !engine_busy && !engine_done |-> stage_valid == '0)
   else
     $error(
-        "dmn_engine_gate_checker: engine in-flight indication low with stages set (%b)",
-        stage_valid
+        "dmn_engine_gate_checker: engine in-flight indication low with stages set (%b)", stage_valid
     );
 
 endmodule

@@ -13,7 +13,13 @@ range or by burst count, and drops its state when the design is reset. Every
 test has a cycle watchdog, and the bound checkers in ``dv/checkers`` assert
 the bus protocols, the FIFOs, the job controller's invariants, the
 datapath's token order, the scalar element's handshake and the clock
-gates' enables throughout.
+gates' enables throughout. On the free clock they also assert that the
+engine's gate is never closed in a cycle in which a valid flag of the engine
+is set, in the token delay line, the triangles' read stages, the row
+broadcast, any lane or column, the adder tree, the scalar element and its
+multipliers and divider, or the sequencer. They assert the same of every
+cycle in which the engine's in-flight indication, the sequencer's busy flag
+and its done pulse are all low.
 
 The sample top adds a stream source that runs from frame files, with random
 gaps, holds, frames of the wrong length and no reset of its own, so it keeps
@@ -128,5 +134,8 @@ power                  no signal outside the register file changes over 10,000
                        aborted job's frame is owed with the source paused
                        (``sample_abort_idle``, 10,000 cycles), and exactly one
                        front-end edge, none of the builder's, when the rest
-                       of that frame is dropped (``sample_abort_idle_drop``)
+                       of that frame is dropped (``sample_abort_idle_drop``);
+                       the share of the fill in which the engine's clock
+                       runs, with the sample_bitexact_a job at L = 128 on the
+                       full build (``sample_gate_fill_l128``)
 =====================  ========================================================

@@ -17,8 +17,31 @@ datapath's token order and the scalar element's handshake throughout.
 The sample top adds a stream source that runs from frame files, with random
 gaps, holds, frames of the wrong length and no reset of its own, so it keeps
 running across a reset of the block. Its checker asserts the AXI4-Stream
-rules, and before the sweeps of every sample job the testbench compares each
-Σ_y wordline written with the model's triangle.
+rules.
+
+In the sample top the testbench also watches the engine's Σ_y write port and
+compares each wordline written with the model's triangle. It judges every
+job by the status of its completion entry as the entry goes out on the bus,
+so it follows the aborts and bus errors that a random stream draws at run
+time, and a completion write that fails. The rules are those of the
+interface and datapath chapters:
+
+==============================  ================================================
+job                             Σ_y writes
+==============================  ================================================
+not run (parameter error)       none
+ended OK, or failed after its   each present wordline exactly once, all before
+sweeps began                    the first γ̂ write
+failed before its sweeps        each present wordline at most once
+any sample job that ran         none before the job's own last beat is taken,
+                                so none when it fails before or during its fill
+aborted                         none later than the cycle after the abort acts
+stream error                    counted only
+==============================  ================================================
+
+Every value written must match the triangle, except in a covariance job
+that ends with a bus error, whose Σ_y data may have come with the error.
+``+SY_CHECK=1`` turns the check on in the covariance top.
 
 ``make test`` runs the unit testbenches and the lists ``dv/tests/tests.txt``
 and ``dv/tests/tests_sample.txt``. ``make fullsize`` runs

@@ -23,6 +23,7 @@ module dmn_stream_src #(
   // Counters
   longint beats_sent = 0;
   longint frames_sent = 0;
+  longint lasts_queued = 0;
   int     beat_in_frame = 0;
   int     failures = 0;
 
@@ -58,6 +59,7 @@ module dmn_stream_src #(
         break;
       end
       queue.push_back('{data: data, last: last != 0});
+      lasts_queued += longint'(last != 0);
       count++;
     end
     $fclose(fd);
@@ -69,6 +71,7 @@ module dmn_stream_src #(
     for (int i = 0; i < count; i++) begin
       queue.push_back('{data: DATA_W'($urandom), last: last && i == count - 1});
     end
+    lasts_queued += longint'(last && count > 0);
   endfunction
 
   // Beats not yet offered

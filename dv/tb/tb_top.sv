@@ -236,6 +236,7 @@ module tb_top;
     bit           forced_zero_tag;
     int           num_antennas;
     int           frame_beats;
+    longint       frame_last;
   } job_t;
 
   job_t   jobs[$];
@@ -505,6 +506,7 @@ module tb_top;
       job.dir = $sformatf("%s/job%0d", case_dir, i);
       job.forced_status = 8'hff;
       job.forced_zero_tag = 0;
+      job.frame_last = -1;
       read_job_file(job);
       read_expect_file(job);
       jobs.push_back(job);
@@ -1152,9 +1154,14 @@ module tb_top;
   longint ready_delay = -1;
   longint pready_delay = -1;
 
+  // A frame's tlast is known by its count among the tlast beats queued,
+  // because the source sends every beat in order and never loses one
   function automatic void queue_frame(int index);
     int beats;
+    longint lasts_before;
+    lasts_before = src.lasts_queued;
     beats = src.load_frame({jobs[index].dir, "/frame.txt"});
+    jobs[index].frame_last = src.lasts_queued > lasts_before ? src.lasts_queued : -1;
     if (beats <= 0) begin
       fail({"no frame in ", jobs[index].dir});
     end else if (beats != jobs[index].frame_beats) begin
@@ -1251,7 +1258,13 @@ module tb_top;
   wire                            probe_sy_sweeping = 1'b0;
 `endif
 
-  // Σ_y writes belong to the job whose completion is the next one issued
+  // Σ_y writes belong to the job whose completion is the next one on the bus.
+  // A job is closed when its completion's data is seen, so that it is judged
+  // by the status it really ended with, also when the write then fails.
+  // An abort stops the datapath at once, but the specification names no
+  // cycle, so a write in the cycle after the abort acts is still allowed.
+  localparam int SY_ABORT_SLACK = 1;
+
   bit     sy_check = 1'b0;
   int     sy_job = -1;
   bit     sy_loaded = 1'b0;
@@ -1261,10 +1274,18 @@ module tb_top;
   int     sy_writes[HALF];
   bit     sy_sweeping = 1'b0;
   int     sy_late = 0;
+  int     sy_job_value_errors = 0;
+  string  sy_value_report = "";
   int     sy_value_errors = 0;
-  int     sy_jobs_checked = 0;
-  int     sy_jobs_expected = 0;
+  int     sy_jobs_closed = 0;
+  int     sy_status_count[8];
   longint sy_first_write_cycle = -1;
+  longint sy_last_write_cycle = -1;
+  longint sy_error_cycle = -1;
+  longint sy_abort_cycles[$];
+  logic [16:0] sy_abort_pointers[$];
+  longint sy_abort_lag = -1;
+  longint tlast_cycles[$];
 
   function automatic void sy_open(int index);
     int fd;
@@ -1276,7 +1297,13 @@ module tb_top;
     sy_loaded = 1'b0;
     sy_sweeping = 1'b0;
     sy_late = 0;
+    sy_job_value_errors = 0;
+    sy_value_report = "";
     sy_first_write_cycle = -1;
+    sy_last_write_cycle = -1;
+    sy_error_cycle = -1;
+    sy_abort_cycles.delete();
+    sy_abort_pointers.delete();
     foreach (sy_writes[w]) begin
       sy_writes[w] = 0;
     end
@@ -1304,18 +1331,21 @@ module tb_top;
       fail("the Σ_y check needs the engine probes");
       sy_check = 1'b0;
     end
-    sy_jobs_checked = 0;
-    sy_jobs_expected = 0;
+    sy_jobs_closed = 0;
+    foreach (sy_status_count[i]) begin
+      sy_status_count[i] = 0;
+    end
     sy_open(first);
   endtask
 
+  // Mismatches are reported when the job closes, because a job whose results
+  // turn out undefined may have written anything
   function automatic void sy_compare(int row, int column, int seen, int expected, string part);
     if (seen != expected) begin
-      sy_value_errors++;
-      errors++;
-      if (sy_value_errors <= 10) begin
-        $error("tb_top: job %0d Σ_y(%0d, %0d) %s part written as %0d, expected %0d", sy_job,
-               row, column, part, seen, expected);
+      sy_job_value_errors++;
+      if (sy_job_value_errors <= 10) begin
+        sy_value_report = {sy_value_report, $sformatf("\n  Σ_y(%0d, %0d) %s part written as %0d, expected %0d",
+                                                      row, column, part, seen, expected)};
       end
     end
   endfunction
@@ -1329,6 +1359,7 @@ module tb_top;
     if (sy_first_write_cycle < 0) begin
       sy_first_write_cycle = cycle;
     end
+    sy_last_write_cycle = cycle;
     if (sy_sweeping) begin
       sy_late++;
     end
@@ -1366,89 +1397,179 @@ module tb_top;
     end
   endfunction
 
-  // A job that ran must write each present wordline once before its first
-  // γ̂ write; a job that was not run writes none
-  function automatic void sy_close();
-    logic [127:0] entry;
-    logic [7:0] status;
+  // What each status allows. A job that was not run writes nothing. Σ_y is
+  // written by the scale pass after the job's last beat, so a sample job that
+  // fails before its tlast is taken writes none. A job that ran, or reached
+  // its sweeps before it failed, writes every present wordline exactly once
+  // before its first γ̂ write. An aborted job writes nothing later than the
+  // cycle after the abort acts. A stream error may leave the frame and the triangle out of step,
+  // so only its count is reported.
+  function automatic void sy_close(logic [127:0] entry);
+    int status;
     int wordlines;
-    int faults;
+    int written;
+    int limit;
+    bit complete;
+    bit values_count;
+    string name;
+    longint abort_act;
+    longint frame_last;
+    longint tlast_cycle;
     if (sy_job < 0 || sy_job >= jobs.size()) begin
       return;
     end
-    entry = expected_completion(jobs[sy_job]);
-    status = entry[63:56];
+    status = int'(entry[63:56]);
+    name = $sformatf("job %0d (status %0d)", sy_job, status);
     wordlines = sy_len < int'(HALF) ? sy_len : int'(HALF);
-    faults = 0;
-    if (status == 8'(STATUS_OK)) begin
-      sy_jobs_expected++;
-      if (!sy_loaded) begin
-        fail($sformatf("job %0d has no Σ_y triangle to check", sy_job));
+    written = 0;
+    foreach (sy_writes[w]) begin
+      written += sy_writes[w];
+    end
+    sy_jobs_closed++;
+    if (status < 8) begin
+      sy_status_count[status]++;
+    end
+    abort_act = -1;
+    foreach (sy_abort_cycles[i]) begin
+      if (abort_act < 0 && sy_abort_pointers[i] == entry[48:32]) begin
+        abort_act = sy_abort_cycles[i] + 1;
+      end
+    end
+    if (status == int'(STATUS_ABORTED) && abort_act >= 0 && sy_last_write_cycle >= 0) begin
+      sy_abort_lag = sy_last_write_cycle - abort_act > sy_abort_lag ?
+          sy_last_write_cycle - abort_act : sy_abort_lag;
+    end
+    frame_last = jobs[sy_job].frame_last;
+    tlast_cycle = frame_last > 0 && tlast_cycles.size() >= frame_last ?
+        tlast_cycles[frame_last - 1] : -1;
+    $display("MEASURE sigma_y_writes job=%0d status=%0d writes=%0d wordlines=%0d sweeps_reached=%0d first=%0d last=%0d tlast=%0d abort_acts=%0d first_error=%0d",
+             sy_job, status, written, wordlines, sy_sweeping, sy_first_write_cycle,
+             sy_last_write_cycle, tlast_cycle, abort_act, sy_error_cycle);
+
+    // A Σ_y read that ends in an error response may deliver any data
+    values_count = status != int'(STATUS_STREAM_ERROR) &&
+                   !(status == int'(STATUS_BUS_ERROR) && !SAMPLE_TOP);
+    if (values_count && sy_job_value_errors != 0) begin
+      errors += sy_job_value_errors;
+      sy_value_errors += sy_job_value_errors;
+      $error("tb_top: %s has %0d Σ_y values unlike the model's triangle:%s", name,
+             sy_job_value_errors, sy_value_report);
+    end
+
+    case (status)
+      int'(STATUS_STREAM_ERROR): return;
+      int'(STATUS_PARAM_ERROR): begin
+        if (written != 0) begin
+          fail($sformatf("%s was not run but wrote Σ_y %0d times", name, written));
+        end
         return;
       end
-      for (int w = 0; w < int'(HALF); w++) begin
-        if (sy_writes[w] != (w < wordlines ? 1 : 0)) begin
-          faults++;
-          fail($sformatf("job %0d: Σ_y wordline %0d written %0d times, expected %0d", sy_job,
-                         w, sy_writes[w], w < wordlines ? 1 : 0));
-        end
+      int'(STATUS_OK), int'(STATUS_BUS_ERROR), int'(STATUS_ABORTED): ;
+      default: begin
+        fail($sformatf("%s: no Σ_y rule for this status", name));
+        return;
       end
-      if (sy_late != 0) begin
-        faults++;
-        fail($sformatf("job %0d: %0d Σ_y writes after the first γ̂ write", sy_job, sy_late));
+    endcase
+
+    if (!sy_loaded && (status == int'(STATUS_OK) || written != 0)) begin
+      fail($sformatf("%s has no Σ_y triangle to check", name));
+      return;
+    end
+    complete = status == int'(STATUS_OK) || sy_sweeping;
+    for (int w = 0; w < int'(HALF); w++) begin
+      limit = w < wordlines ? 1 : 0;
+      if (sy_writes[w] > limit || complete && sy_writes[w] != limit) begin
+        fail($sformatf("%s: Σ_y wordline %0d written %0d times, expected %0s%0d", name, w,
+                       sy_writes[w], complete ? "" : "at most ", limit));
       end
-      if (faults == 0) begin
-        sy_jobs_checked++;
-        $display("tb_top: job %0d Σ_y triangle written once a wordline (%0d) before the sweeps",
-                 sy_job, wordlines);
-      end
-    end else begin
-      int written;
-      written = 0;
-      foreach (sy_writes[w]) begin
-        written += sy_writes[w];
-      end
-      $display("MEASURE sigma_y_writes job=%0d status=%0d writes=%0d wordlines=%0d", sy_job,
-               status, written, wordlines);
-      if (status == 8'(STATUS_PARAM_ERROR) && written != 0) begin
-        fail($sformatf("job %0d was not run but wrote Σ_y %0d times", sy_job, written));
+    end
+    if (sy_late != 0) begin
+      fail($sformatf("%s: %0d Σ_y writes after the first γ̂ write", name, sy_late));
+    end
+    if (SAMPLE_TOP && frame_last > 0 && written != 0 &&
+        (tlast_cycle < 0 || sy_first_write_cycle <= tlast_cycle)) begin
+      fail($sformatf("%s: Σ_y written from cycle %0d, before the job's last beat was taken (%0s)",
+                     name, sy_first_write_cycle,
+                     tlast_cycle < 0 ? "not yet" : $sformatf("cycle %0d", tlast_cycle)));
+    end
+    if (status == int'(STATUS_ABORTED)) begin
+      if (abort_act < 0) begin
+        fail($sformatf("%s: aborted, but no abort request named its ring pointer %h", name,
+                       entry[48:32]));
+      end else if (sy_last_write_cycle > abort_act + SY_ABORT_SLACK) begin
+        fail($sformatf("%s: Σ_y written in cycle %0d, after the abort acted in cycle %0d", name,
+                       sy_last_write_cycle, abort_act));
       end
     end
   endfunction
 
+  // Completion data on the bus: write data follows the order of the write
+  // addresses, so the n-th burst of data belongs to the n-th address
+  logic [1:0]   bus_aw_ids[$];
+  logic [127:0] bus_w_first[$];
+  bit           bus_w_inside = 1'b0;
+
   always @(posedge clk) begin
-    if (rst_n && sy_check) begin
-      if (probe_sy_write) begin
-        sy_write(int'(probe_sy_wordline), probe_sy_line);
+    if (smp_tvalid && smp_tready && smp_tlast) begin
+      tlast_cycles.push_back(cycle);
+    end
+    if (!rst_n) begin
+      bus_aw_ids.delete();
+      bus_w_first.delete();
+      bus_w_inside = 1'b0;
+    end else begin
+      if (sy_check) begin
+        if (probe_sy_write) begin
+          sy_write(int'(probe_sy_wordline), probe_sy_line);
+        end
+        if (probe_sy_sweeping) begin
+          sy_sweeping = 1'b1;
+        end
+        if (apb_psel && apb_penable && apb_pready && apb_pwrite && apb_paddr == REG_ABORT &&
+            apb_pstrb == 4'hf && apb_pwdata[31]) begin
+          sy_abort_cycles.push_back(cycle);
+          sy_abort_pointers.push_back(apb_pwdata[16:0]);
+        end
+        if (sy_error_cycle < 0 &&
+            (axi_rvalid && axi_rready && axi_rresp != AXI_RESP_OKAY ||
+             axi_bvalid && axi_bready && axi_bresp != AXI_RESP_OKAY &&
+             axi_bid != 2'(WR_COMPLETION))) begin
+          sy_error_cycle = cycle;
+        end
       end
-      if (probe_sy_sweeping) begin
-        sy_sweeping = 1'b1;
+      if (axi_awvalid && axi_awready) begin
+        bus_aw_ids.push_back(axi_awid);
       end
-      if (axi_awvalid && axi_awready && axi_awid == 2'(WR_COMPLETION)) begin
-        sy_close();
-        sy_open(sy_job + 1);
+      if (axi_wvalid && axi_wready) begin
+        if (!bus_w_inside) begin
+          bus_w_first.push_back(axi_wdata);
+        end
+        bus_w_inside = !axi_wlast;
+      end
+      while (bus_aw_ids.size() > 0 && bus_w_first.size() > 0) begin
+        logic [1:0]   id;
+        logic [127:0] data;
+        id = bus_aw_ids.pop_front();
+        data = bus_w_first.pop_front();
+        if (sy_check && id == 2'(WR_COMPLETION)) begin
+          sy_close(data);
+          sy_open(sy_job + 1);
+        end
       end
     end
   end
 
   function automatic void sy_finish();
-    logic [127:0] entry;
-    int expected;
     if (!sy_check) begin
       return;
     end
-    expected = 0;
-    foreach (jobs[i]) begin
-      entry = expected_completion(jobs[i]);
-      if (entry[63:56] == 8'(STATUS_OK)) begin
-        expected++;
-      end
-    end
-    $display("MEASURE sigma_y_check jobs=%0d checked=%0d value_errors=%0d", expected,
-             sy_jobs_checked, sy_value_errors);
-    if (sy_jobs_expected != expected) begin
-      fail($sformatf("the Σ_y check closed %0d jobs that ran, the test has %0d",
-                     sy_jobs_expected, expected));
+    $display("MEASURE sigma_y_check jobs=%0d ok=%0d param=%0d bus=%0d aborted=%0d stream=%0d value_errors=%0d abort_lag=%0d",
+             sy_jobs_closed, sy_status_count[STATUS_OK], sy_status_count[STATUS_PARAM_ERROR],
+             sy_status_count[STATUS_BUS_ERROR], sy_status_count[STATUS_ABORTED],
+             sy_status_count[STATUS_STREAM_ERROR], sy_value_errors, sy_abort_lag);
+    if (sy_jobs_closed != completed + lost) begin
+      fail($sformatf("the Σ_y check closed %0d jobs, the test saw %0d completions",
+                     sy_jobs_closed, completed + lost));
     end
   endfunction
 

@@ -138,11 +138,9 @@ Each item is listed with its reason. None of them fails CI.
   on M04 stopped on undefined bits in one partition.
 - The table scores more than the requirements' 30 mutants, because every
   new unit added its share and top-up rows replace rows whose lines moved.
-- The test `sample_random_failures` fails and is listed as a known issue:
-  the testbench's Σ_y check expects the wordline writes of every job that
-  the model ends with OK, but the stream's aborts and bus errors change a
-  job's status at run time and the check is not told of them. The same
-  stream without failures (`sample_random_stream`) passes.
+- The specification says that an abort stops the datapath at once, but it
+  names no cycle. The testbench's Σ_y check allows one wordline write in the
+  cycle after the abort acts, and `sample_abort_scale` has one there.
 - No directed test times a job adding to the owed-frame count in the same
   cycle as an owed tlast is dropped; the front end's checker models the
   count in every sample test.

@@ -74,7 +74,8 @@ axi_dma_deep    | tb_axi_dma  | full  |                                         
 endef
 export UNIT_RUNS
 
-.PHONY: all lint test elab synth synth-sample fullsize roc wordlength wordlength-corners model-check mutants clean \
+.PHONY: all lint test elab synth synth-sample fullsize roc wordlength wordlength-corners wordlength-input \
+  model-check mutants clean \
   $(LINT_VERILATOR) $(LINT_SLANG) $(ELAB)
 
 all: lint test elab
@@ -192,6 +193,10 @@ wordlength:
 # and the one-node scan at K = 256
 wordlength-corners:
 	python3 dv/model/wordlength.py --corners --scan
+
+# Bit-accurate against double model at four input levels, on the first 50 trials of make roc
+wordlength-input:
+	python3 dv/model/wordlength.py --part scaling --trials 50
 
 model-check:
 	python3 dv/model/check_inverse.py

@@ -77,7 +77,9 @@ which sized b, h and g at the corners of the run-time range, where the
 removal of an overestimated user is the most sensitive step. The widths
 assume an input level at which the samples have an RMS of about 16 LSB a
 part, so that σ² is a fraction of an LSB² (see the word-length study).
-Inputs several times stronger lose fraction bits in b, h and q.
+Inputs several times stronger lose fraction bits in b, h and q. The
+interface chapter gives the range of levels in which the detection figures
+hold (section Input level).
 
 Rounding and saturation
 -----------------------

@@ -425,6 +425,55 @@ first token of the pass that reads it, and never earlier with gaps in the
 stream. The engine takes a pass's samples within that time. A checker
 asserts the bound.
 
+Input level
+-----------
+
+The datapath's fraction bits were sized for inputs near one level, so the
+detection figures hold only within a range around it. The level is the RMS
+of one part of the S9.0 samples from which Σ_y is formed: the samples after
+the shift in the sample variant, and in the covariance variant the samples
+from which software formed Σ_y. The design point is 16 LSB. The equal-error
+target (at most 1.10 times the double-precision model) is met from
+8 to 64 LSB, the range that the word-length study measured with the
+present formats (section Input level, ``make wordlength-input``).
+
+Σ_y(r, r) is the mean power of row r over the antennas, both parts
+together, so the mean of the Σ_y diagonal is twice the square of the level:
+
+======  ========================
+level   mean of the Σ_y diagonal
+======  ========================
+8       128
+16      512
+32      2,048
+64      8,192
+======  ========================
+
+Aim at 16 LSB rather than the top of the range. At 64 LSB the samples clip
+at their S9.0 limit, only four times the RMS, in most jobs. The detection
+figures still hold there, but in the sample variant nearly every job then
+raises SATURATED.
+
+In the covariance variant, software scales Σ_y so that the mean of its
+diagonal lies between 128 and 8,192, close to 512, and gives 1/σ² for the
+noise power at the same scale.
+
+In the sample variant, the sample shift s divides the 16-bit stream parts by
+2^s with rounding. Software picks s from the RMS R of the stream parts,
+which the radio's gain control sets or software measures on earlier
+occasions:
+
+  s = round(log2(R/16)), limited to 0 … 7.
+
+For R from 11.3 to 2,896 LSB the level R/2^s then lies within a factor √2
+of 16 LSB (11.3 to 22.6 LSB), inside the range. For example, a stream with
+R = 300 gives log2(300/16) = 4.23, so s = 4 and a level of
+300/16 = 18.8 LSB. The noise power in the descriptor's 1/σ² is that of the
+shifted samples, the stream's noise power divided by 4^s. A stream weaker
+than 8 LSB cannot be raised by the shift and must be amplified before the
+block, and one stronger than 2^7 times the upper end (8,192 LSB) stays above
+the range.
+
 Reset
 -----
 

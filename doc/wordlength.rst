@@ -155,7 +155,7 @@ Input scaling
 -------------
 
 The fraction bits above only hold at one input level, because nearly every
-node scales with it. The study therefore also runs the bit-accurate model
+node scales with it. The study therefore also ran the bit-accurate model
 at three AGC targets on the same 10 trials. The second attempt was rerun
 with ``python3 dv/model/wordlength.py --part scaling``.
 
@@ -181,7 +181,7 @@ and six of the ten jobs saturate. At 16 LSB the maxima of Σ⁻¹ and q also fil
 their integer parts, as the requirements intend (q needs 23 integer bits with
 the sign, close to the 23 of the reference paper). We therefore use 16 LSB,
 and a system that drives the detector should keep its samples near that
-level.
+level. Section Input level repeats these runs with the present formats.
 
 Equal-error target
 ------------------
@@ -454,5 +454,45 @@ The default scenario was rerun with these formats (``make roc``, 100
 trials). The bit-accurate model reaches an equal-error probability of
 0.01791 against 0.01769 for the double model, a ratio of 1.013 (1.015 with
 the second attempt), and 0.01791 is also the figure of the double model on
-the rounded Σ_y. No job raised SATURATED or REJECTED. The input-scaling runs
-at 32 and 64 LSB were not repeated with these formats.
+the rounded Σ_y. No job raised SATURATED or REJECTED. The input levels were
+rerun with these formats as well (section Input level).
+
+Input level
+-----------
+
+The formats of the corners rerun were again sized at 16 LSB, so we reran the
+input scaling with them at 8, 16, 32 and 64 LSB RMS a part
+(``make wordlength-input``). Each level runs the first 50 trials of
+``make roc`` (seeds 1000 to 1049) through the bit-accurate model and
+through the double model, both on the unrounded and on the rounded Σ_y. The
+AGC only scales the received block, so the double model on the unrounded Σ_y
+makes the same decisions at every level, and its figure is the reference of
+the target. One trial takes about 13 s of processor time, and the run took
+52 minutes with three processes on a heavily shared machine.
+
+=======  ========  ===============  ============  =====  ======  =========  ========  ===============  ===========
+AGC RMS  double    double, rounded  bit-accurate  ratio  target  SATURATED  REJECTED  clipped samples  clipped Σ_y
+                   Σ_y                                           jobs       jobs      jobs             jobs
+=======  ========  ===============  ============  =====  ======  =========  ========  ===============  ===========
+8        0.01863   0.01959          0.01903       1.021  met     0          0         0                0
+16       0.01863   0.01902          0.01902       1.021  met     0          0         0                0
+32       0.01863   0.01858          0.01829       0.982  met     0          0         0                0
+64       0.01863   0.01864          0.01850       0.993  met     0          0         46               0
+=======  ========  ===============  ============  =====  ======  =========  ========  ===============  ===========
+
+Every level meets the target, so the present formats hold from 8 to 64 LSB,
+and the interface chapter states this range (section Input level). The
+corners rerun added 4 fraction bits to b, as many as 64 LSB costs against
+16 LSB, and with the formats of the second attempt the ratio there was 1.367
+(10 trials, section Input scaling). Ratios below 1 at 32 and 64 LSB show the spread of
+50 trials, not a gain. At 8 LSB the rounding of the samples costs the double
+model 5% (0.01959 against 0.01863), and the bit-accurate model lies between
+the two.
+
+At 64 LSB the S9.0 samples clip in 46 of the 50 jobs, because their limit
+of 256 is only four times the RMS. The bit-accurate model and the double
+model on the rounded Σ_y start from the Σ_y of the clipped samples, so their
+figures include the clipping, and in the sample
+variant each of these jobs raises SATURATED. No Σ_y word was clipped at any
+level, and no node of the datapath saturated. Levels below 8 LSB were not
+run.

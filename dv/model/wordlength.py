@@ -66,7 +66,7 @@ FRACTION_STEPS = (-8, -4, 0, 4)
 
 RANGE_SHAPES = [(k, l, m) for k in (256, 2048) for l in (32, 100, 128) for m in (16, 196, 256)]
 DEFAULT_SHAPE = (2048, 100, 196)
-AGC_TARGETS = (16.0, 32.0, 64.0)
+AGC_TARGETS = (8.0, 16.0, 32.0, 64.0)
 RANGE_SEED = 2000
 PARTS = ("maxima", "range", "fractions", "scaling")
 NOTICEABLE = 1.02
@@ -115,8 +115,10 @@ def fixed_job(task):
     dmn_model.run_engine(engine, SWEEPS, 0, dmn_model.GAMMA_MAX)
     noise = 2.0 ** dmn_model.INV_SIGMA2_F / job.inv_sigma2
     reference, _ = dmn_double.run_scenario(job, SWEEPS)
+    rounded_input, _ = dmn_double.run_scenario(job, SWEEPS, quantized_input=True)
     return (engine.gamma / 2.0 ** dmn_model.GAMMA_F / noise, reference / job.noise_power,
-            job.active, engine.saturated, job.sample_saturated)
+            job.active, engine.saturated, job.sample_saturated,
+            rounded_input / job.noise_power, engine.rejected, job.sigma_y_saturated)
 
 
 def range_fixed_job(task):
@@ -276,19 +278,22 @@ def study_fractions(pool, seeds, nodes=FRACTION_NODES):
 def study_scaling(pool, seeds, targets=AGC_TARGETS):
     print()
     print(f"Input scaling: AGC target (RMS per part, LSB) against the bit-accurate model, "
-          f"{len(seeds)} trials")
-    print(f"{'AGC RMS':>8s} {'bit-accurate':>13s} {'double':>9s} {'ratio':>7s} "
-          f"{'SATURATED jobs':>15s} {'clipped-sample jobs':>20s}")
+          f"{len(seeds)} trials (seeds {seeds[0]}..{seeds[-1]})")
+    print(f"{'AGC RMS':>8s} {'bit-accurate':>13s} {'double':>9s} {'rounded Sigma_y':>16s} "
+          f"{'ratio':>7s} {'target':>7s} {'SATURATED':>10s} {'REJECTED':>9s} "
+          f"{'clipped samples':>16s} {'clipped Sigma_y':>16s}")
     for target in targets:
         result = pool.map(fixed_job, [(seed, target) for seed in seeds], chunksize=1)
         actives = [item[2] for item in result]
         fixed, _ = roc.equal_error([item[0] for item in result], actives)
         double, _ = roc.equal_error([item[1] for item in result], actives)
-        saturated = sum(item[3] for item in result)
-        clipped = sum(item[4] for item in result)
+        rounded, _ = roc.equal_error([item[5] for item in result], actives)
         ratio = fixed / double if double > 0 else float("inf")
-        print(f"{target:8.0f} {fixed:13.5f} {double:9.5f} {ratio:7.3f} {saturated:15d} "
-              f"{clipped:20d}")
+        verdict = "met" if ratio <= roc.TARGET_RATIO else "missed"
+        print(f"{target:8.0f} {fixed:13.5f} {double:9.5f} {rounded:16.5f} {ratio:7.3f} "
+              f"{verdict:>7s} {sum(item[3] for item in result):10d} "
+              f"{sum(item[6] > 0 for item in result):9d} "
+              f"{sum(item[4] for item in result):16d} {sum(item[7] for item in result):16d}")
 
 
 def study_corners(pool, seeds):

@@ -81,7 +81,7 @@ tools/README.rst; the make include `tools/flow.mk` holds their commands.
 | `make fullsize` | two full-size default jobs on each top, bit-exact, with the whole-job cycle count |
 | `make random-long` | longer random job streams than `make test` runs |
 | `make roc` | 100 default trials, equal-error probability of the bit-accurate and the double model |
-| `make wordlength`, `make wordlength-corners` | the word-length study, at the default scenario and at the corners of the run-time range |
+| `make wordlength`, `make wordlength-corners`, `make wordlength-input` | the word-length study, at the default scenario, at the corners of the run-time range and at four input levels |
 | `make model-check` | the double model's Σ⁻¹ against a direct inverse after every update |
 
 The small build (`+define+DMN_SMALL`: 16 lanes, 256 users) is used for the
@@ -98,6 +98,7 @@ flags in `rtl/verible_format.flags`.
 | Σ⁻¹ storage at L = 128 | at most 55% of the full matrix | 606,208 bits, 50% | memory parameters |
 | idle: no flop outside the register file toggles over 10,000 cycles | none | no value change of any signal outside the register file (about 14,700 signals on the small build, 101,063 on the full build) after reset, after a completed job, after a bus-error job and after an aborted job, in both tops | `make test` (idle_after_*) |
 | equal-error probability, 100 default trials | at most 1.10 × the double model | 1.013 (0.01791 against 0.01769) | `make roc` |
+| equal-error probability at input levels of 8, 16, 32 and 64 LSB RMS a part (50 default trials each) | at most 1.10 × the double model | 1.021, 1.021, 0.982 and 0.993 (double model 0.01863); at 64 LSB the samples clip in 46 of 50 jobs | `make wordlength-input` |
 | equal-error probability at the corners (K = 256 and 2048, L = 32, 100 and 128, 50 trials each) | at most 1.10 × the double model | 0.998, 1.021 and 1.018 at K = 2048; at K = 256 neither model makes an error | `make wordlength-corners` |
 | bit-exact against the model | K = 64, L = 16 and two full-size jobs | equal on every bit-exact test of both tops on the small build, at K = 256 and L = 100 on the full build, and on the two full-size jobs of each top (covariance top: 2,054,300 and 2,052,576 cycles) | `make test`, `make fullsize` |
 | operand isolation, L = 32 (full build) | lanes beyond L hold their operands | no operand register of the 96 absent lanes changes over a whole job | `make test` (isolation_l32) |
@@ -127,9 +128,6 @@ Each item is listed with its reason. None of them fails CI.
   the 1.10 ratio is undefined there; we read the target as no error allowed.
   h keeps little margin: drift still shows at 26 fraction bits, we use 28,
   and 27 was not tried.
-- The formats hold for the stated input level (16 LSB RMS a part). With the
-  earlier formats the equal-error ratio was 1.085 at 32 LSB and 1.37 at
-  64 LSB (10 trials); these runs were not repeated with the present formats.
 - Line and branch coverage and formal proofs are not run yet, and `make pnr`
   and the equivalence check of a routed netlist have not been run.
 - Two mutants are waived, each with its reason in the table: M04 changes a

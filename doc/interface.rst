@@ -295,9 +295,11 @@ transfer it started has completed. The first cause wins: once a job has a
 parameter or bus error, a later abort has no effect, and a bus error after
 an accepted abort leaves the job ABORTED. An abort and an error in the same
 cycle give ABORTED, and a bus error and a stream error in the same cycle give
-BUS_ERROR. A descriptor whose fetch fails or is aborted is still
-consumed, so RING_HEAD advances past it, and its entry carries a zero job
-tag. An error response during the completion write itself halts the engine
+BUS_ERROR. An abort stops the datapath in the cycle after it acts: a Σ_y
+or Σ⁻¹ wordline write issued before then still lands in that cycle, and the
+job writes no wordline after it. A descriptor whose fetch fails or is
+aborted is still consumed, so RING_HEAD advances past it, and its entry
+carries a zero job tag. An error response during the completion write itself halts the engine
 once the outstanding transfers have drained. Its list, records and γ̂ are undefined.
 Queued descriptors run normally afterwards. After a halt, software clears
 ERROR.HALT and sets CTRL.ENABLE again, and the engine continues with the next

@@ -139,12 +139,9 @@ Each item is listed with its reason. None of them fails CI.
   on M04 stopped on undefined bits in one partition.
 - The table scores more than the requirements' 30 mutants, because every
   new unit added its share and top-up rows replace rows whose lines moved.
-- The specification says that an abort stops the datapath at once, but it
-  names no cycle. The testbench's Σ_y check allows one wordline write in the
-  cycle after the abort acts, and `sample_abort_scale` has one there. For a
-  bus error it gives no time from the error response to the flush, so the
-  check bounds such a job's Σ_y writes only by the job's last beat and by
-  its first γ̂ write.
+- For a bus error the specification gives no time from the error response
+  to the flush, so the testbench's Σ_y check bounds such a job's Σ_y writes
+  only by the job's last beat and by its first γ̂ write.
 - No directed test times a job adding to the owed-frame count in the same
   cycle as an owed tlast is dropped; the front end's checker models the
   count in every sample test.

@@ -74,7 +74,7 @@ axi_dma_deep    | tb_axi_dma  | full  |                                         
 endef
 export UNIT_RUNS
 
-.PHONY: all lint test elab synth synth-sample fullsize roc wordlength wordlength-corners model-check mutants clean \
+.PHONY: all lint test elab formal synth synth-sample fullsize roc wordlength wordlength-corners model-check mutants clean \
   $(LINT_VERILATOR) $(LINT_SLANG) $(ELAB)
 
 all: lint test elab
@@ -156,6 +156,12 @@ elab: $(ELAB)
 
 $(ELAB): elab-%:
 	$(call ELAB_CMD,$(call stem_top,$*),rtl/$(call stem_top,$*).f,$(call stem_defines,$*))
+
+# Formal proofs: every task of every .sby file under dv/formal, side by
+# side; each must end PASS
+FORMAL_JOBS := $(shell nproc)
+formal:
+	python3 dv/formal/run.py --build-dir $(BUILD)/formal -j $(FORMAL_JOBS)
 
 # Full-size synthesis at the slow corner; results in build/synth
 synth:

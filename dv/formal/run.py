@@ -1,0 +1,100 @@
+#!/usr/bin/env python3
+"""Run every SymbiYosys task under dv/formal side by side.
+
+A task passes only if its status file says PASS. A failed, undecided,
+errored or timed-out task fails the run, and so does a task that leaves no
+status.
+"""
+
+import argparse
+import concurrent.futures
+import os
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+HERE = Path(__file__).resolve().parent
+
+
+def tasks_of(sby):
+    listing = subprocess.run(["sby", "--dumptasks", sby.name], cwd=HERE, check=True,
+                             capture_output=True, text=True).stdout.split()
+    return listing or [None]
+
+
+def option(sby, task, name):
+    """Value of one [options] entry as the task sees it, or None."""
+    command = ["sby", "--dumpcfg", sby.name] + ([task] if task else [])
+    text = subprocess.run(command, cwd=HERE, check=True, capture_output=True,
+                          text=True).stdout
+    section = None
+    for line in text.splitlines():
+        line = line.strip()
+        if line.startswith("["):
+            section = line
+        elif section == "[options]" and line.split()[:1] == [name]:
+            return line.split()[1]
+    return None
+
+
+def run_task(sby, task, build, timeout):
+    name = sby.stem + (f":{task}" if task else "")
+    workdir = build / (f"{sby.stem}_{task}" if task else sby.stem)
+    command = ["sby", "-f"]
+    command += ["--prefix", str(build / sby.stem), sby.name, task] if task else \
+        ["-d", str(workdir), sby.name]
+    mode = option(sby, task, "mode") or "?"
+    depth = option(sby, task, "depth")
+    kind = f"bmc, depth {depth or 20}" if mode == "bmc" else mode
+    # Yosys's ABC can hang under a long TMPDIR when TERM is unset
+    env = dict(os.environ, TMPDIR="/tmp")
+    start = time.monotonic()
+    log = build / f"{name.replace(':', '_')}.log"
+    try:
+        with open(log, "w") as out:
+            subprocess.run(command, cwd=HERE, env=env, stdout=out, stderr=subprocess.STDOUT,
+                           timeout=timeout)
+        status_file = workdir / "status"
+        status = status_file.read_text().split()[0] if status_file.exists() else "NO_STATUS"
+    except subprocess.TimeoutExpired:
+        status = "TIMEOUT"
+    seconds = time.monotonic() - start
+    return name, status, kind, seconds, log
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--build-dir", default="build/formal")
+    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--timeout", type=int, default=900, help="seconds a task")
+    parser.add_argument("--only", default="", help="run the .sby files whose name holds this")
+    args = parser.parse_args()
+
+    build = Path(args.build_dir).resolve()
+    build.mkdir(parents=True, exist_ok=True)
+    jobs = [(sby, task) for sby in sorted(HERE.glob("*.sby")) if args.only in sby.stem
+            for task in tasks_of(sby)]
+    if not jobs:
+        print("FAIL formal: no .sby file found")
+        return 1
+
+    passed = failed = 0
+    start = time.monotonic()
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_task, sby, task, build, args.timeout) for sby, task in jobs]
+        for future in concurrent.futures.as_completed(futures):
+            name, status, kind, seconds, log = future.result()
+            if status == "PASS":
+                passed += 1
+                print(f"PASS formal {name} ({kind}, {seconds:.0f} s)", flush=True)
+            else:
+                failed += 1
+                print(f"FAIL formal {name}: {status} ({kind}, {seconds:.0f} s, see {log})",
+                      flush=True)
+    print(f"formal: {passed} passed, {failed} failed in {time.monotonic() - start:.0f} s")
+    return 0 if failed == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

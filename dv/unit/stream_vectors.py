@@ -23,6 +23,8 @@ enable V                      set STREAM_ENABLE
 go                            release the source at its next hold line
 wait_held                     wait until the source stands at a hold line
 idle N                        smp_tready must stay low for N cycles
+cross                         release the source and end a job that never
+                              filled in the cycle the held beat is taken
 wait N                        let N cycles pass
 job ID KIND L M SHIFT ARG SYSAT RESULT SAT PASSES
                               KIND 0 normal, 1 no fill, 2 abort after ARG
@@ -256,6 +258,19 @@ def build_scenario(lanes, rng, big):
     s.step("go")
     for shift in (0, 4, 7):
         s.job(KIND_NORMAL, short, antennas_min, shift)
+
+    # A job that never filled ends in the cycle the owed tlast of the job
+    # before is dropped, so the count takes a frame and gives one back at
+    # the same edge. One frame is owed after it, and then none.
+    s.job(KIND_NO_FILL, short, antennas_min, 0, arg=2)
+    s.beats.insert(len(s.beats) - 1, "hold")
+    s.step("wait_held")
+    s.frame(short, antennas_min, 0)
+    s.hold()
+    s.step("cross")
+    s.step("wait_held")
+    s.step("idle 30")
+    s.step("go")
 
     # The largest frames
     if big:

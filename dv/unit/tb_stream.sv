@@ -182,7 +182,9 @@ module tb_stream;
 
   always @(posedge clk) begin
     int next_index;
+    bit released;
     next_index = source_index;
+    released = 1'b0;
     if (smp_tvalid && smp_tready) begin
       next_index = source_index + 1;
       source_index <= next_index;
@@ -200,10 +202,12 @@ module tb_stream;
       if (hold_before.exists(next_index) && !hold_passed.exists(next_index)) begin
         hold_passed[next_index] = 1'b1;
         source_releases--;
+        released = 1'b1;
       end
+      // No gap right after a hold, so that a step can time the held beat
       if (next_index >= beat_data.size()) begin
         smp_tvalid <= 1'b0;
-      end else if ((gaps_percent != 0) && ($urandom_range(99, 0) < gaps_percent)) begin
+      end else if (!released && (gaps_percent != 0) && ($urandom_range(99, 0) < gaps_percent)) begin
         smp_tvalid <= 1'b0;
       end else begin
         smp_tvalid <= 1'b1;
@@ -386,6 +390,15 @@ module tb_stream;
       if (fill_error) begin
         fill_error_seen = 1'b1;
       end
+    end
+  end
+
+  // Jobs that end in the cycle an owed tlast is dropped
+  int unsigned owed_crossings = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && job_end && !job_filling && smp_tvalid && smp_tready && smp_tlast) begin
+      owed_crossings++;
     end
   end
 
@@ -575,6 +588,7 @@ module tb_stream;
     int    count;
     int    waited;
     int    errors_before;
+    int    crossings_before;
 
     file = $fopen({vectors, "/script.txt"}, "r");
     if (file == 0) begin
@@ -609,6 +623,19 @@ module tb_stream;
         end
         if (!source_at_hold) begin
           tb_fail("the source never reached its hold");
+        end
+      end else if (command == "cross" && count == 1) begin
+        // The source is released between edges, so that its held beat and
+        // the job's end reach the block at the same edge
+        crossings_before = owed_crossings;
+        @(negedge clk);
+        source_releases++;
+        @(posedge clk);
+        pulse_job_end();
+        @(posedge clk);
+        checks++;
+        if (owed_crossings != crossings_before + 1) begin
+          tb_fail("the job's end missed the cycle of the owed tlast");
         end
       end else if (command == "wait" && count == 2) begin
         wait_cycles(fields[0]);

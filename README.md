@@ -143,9 +143,6 @@ Each item is listed with its reason. None of them fails CI.
   the model ends with OK, but the stream's aborts and bus errors change a
   job's status at run time and the check is not told of them. The same
   stream without failures (`sample_random_stream`) passes.
-- No directed test times a job adding to the owed-frame count in the same
-  cycle as an owed tlast is dropped; the front end's checker models the
-  count in every sample test.
 - An abort accepted up to about four cycles before the completion's AWVALID
   has no effect, because the completion write is issued inside the block
   before it reaches the bus. The specification defines the window at the

@@ -9,6 +9,7 @@ status.
 import argparse
 import concurrent.futures
 import os
+import signal
 import subprocess
 import sys
 import time
@@ -38,12 +39,30 @@ def option(sby, task, name):
     return None
 
 
+def descendants(pid):
+    """Every process below pid. sby starts its solvers in process groups of
+    their own, so a time-out must find them one by one."""
+    children = {}
+    for entry in Path("/proc").iterdir():
+        if entry.name.isdigit():
+            try:
+                fields = (entry / "stat").read_text().rsplit(")", 1)[1].split()
+            except OSError:
+                continue
+            children.setdefault(int(fields[1]), []).append(int(entry.name))
+    found = []
+    pending = [pid]
+    while pending:
+        for child in children.get(pending.pop(), []):
+            found.append(child)
+            pending.append(child)
+    return found
+
+
 def run_task(sby, task, build, timeout):
     name = sby.stem + (f":{task}" if task else "")
     workdir = build / (f"{sby.stem}_{task}" if task else sby.stem)
-    command = ["sby", "-f"]
-    command += ["--prefix", str(build / sby.stem), sby.name, task] if task else \
-        ["-d", str(workdir), sby.name]
+    command = ["sby", "-f", "-d", str(workdir), sby.name] + ([task] if task else [])
     mode = option(sby, task, "mode") or "?"
     depth = option(sby, task, "depth")
     kind = f"bmc, depth {depth or 20}" if mode == "bmc" else mode
@@ -51,14 +70,21 @@ def run_task(sby, task, build, timeout):
     env = dict(os.environ, TMPDIR="/tmp")
     start = time.monotonic()
     log = build / f"{name.replace(':', '_')}.log"
-    try:
-        with open(log, "w") as out:
-            subprocess.run(command, cwd=HERE, env=env, stdout=out, stderr=subprocess.STDOUT,
-                           timeout=timeout)
-        status_file = workdir / "status"
-        status = status_file.read_text().split()[0] if status_file.exists() else "NO_STATUS"
-    except subprocess.TimeoutExpired:
-        status = "TIMEOUT"
+    with open(log, "w") as out:
+        process = subprocess.Popen(command, cwd=HERE, env=env, stdout=out,
+                                   stderr=subprocess.STDOUT, start_new_session=True)
+        try:
+            process.wait(timeout=timeout)
+            status_file = workdir / "status"
+            status = status_file.read_text().split()[0] if status_file.exists() else "NO_STATUS"
+        except subprocess.TimeoutExpired:
+            for pid in [process.pid] + descendants(process.pid):
+                try:
+                    os.kill(pid, signal.SIGKILL)
+                except ProcessLookupError:
+                    pass
+            process.wait()
+            status = "TIMEOUT"
     seconds = time.monotonic() - start
     return name, status, kind, seconds, log
 

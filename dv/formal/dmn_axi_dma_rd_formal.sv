@@ -86,6 +86,11 @@ module dmn_axi_dma_rd_formal
     .axi_rready         (axi_rready)
   );
 
+  // True when a burst of len + 1 beats from this address stays in its page
+  function automatic logic in_page(logic [ADDR_W-1:0] addr, logic [LEN_W-1:0] len);
+    return ({1'b0, addr[11:BEAT_SHIFT]} + 9'(len) + 1'b1) <= 9'(4096 / BEAT_BYTES);
+  endfunction
+
   dmn_formal_start u_start (
     .clk   (clk),
     .rst_n (rst_n)
@@ -142,10 +147,14 @@ module dmn_axi_dma_rd_formal
     end
   end
 
-  // The memory holds no read data before its address
+  // The memory holds no read data before its address, and answers only the
+  // IDs in use
   always_comb begin
     if (!rst_n || !axi_rready) begin
       assume (!axi_rvalid);
+    end
+    if (axi_rvalid) begin
+      assume (axi_rid < AXI_ID_W'(NUM_RD));
     end
   end
 
@@ -263,18 +272,34 @@ module dmn_axi_dma_rd_formal
       end
     end
 
+    // Queued bursts are already inside their page
+    for (genvar slot = 0; slot < BURST_QUEUE_DEPTH; slot++) begin : g_slot
+      logic [ADDR_W+LEN_W:0] entry;
+
+      assign entry = u_rd.g_client[id].u_burst_queue.entry_q[slot];
+
+      always_comb begin
+        if (rst_n && (slot < int'(u_rd.g_client[id].u_burst_queue.count_q))) begin
+          queued_in_page : assert (in_page(entry[LEN_W+ADDR_W:LEN_W+1], entry[LEN_W:1]));
+        end
+      end
+    end : g_slot
+
   end : g_id
 
   // Bus rules
   always_comb begin
     if (rst_n) begin
       outstanding_bounded : assert (outstanding_total <= (OUT_COUNT_W + 2)'(OUTSTANDING_MAX));
+      outstanding_matches : assert ((OUT_COUNT_W + 2)'(u_rd.outstanding_q)
+                                    == outstanding_total + (OUT_COUNT_W + 2)'(axi_arvalid)
+                                       + (OUT_COUNT_W + 2)'(u_rd.r_valid_s1_q
+                                                            && u_rd.r_tag_s1_q.last));
       if (ready_due_q) begin
         rready_high : assert (axi_rready);
       end
       if (axi_arvalid) begin
-        ar_in_page : assert (({1'b0, axi_araddr[11:BEAT_SHIFT]} + 9'(axi_arlen) + 1'b1)
-                             <= 9'(4096 / BEAT_BYTES));
+        ar_in_page : assert (in_page(axi_araddr, LEN_W'(axi_arlen)));
         ar_id_known : assert (axi_arid < AXI_ID_W'(NUM_RD));
         ar_length : assert (axi_arlen < 8'(BURST_MAX));
       end

@@ -1,0 +1,26 @@
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang --top dmn_axi_dma_formal dmn_pkg.sv dmn_formal_start.sv dmn_fifo.sv dmn_dma_request.sv dmn_dma_burst_queue.sv dmn_rr_arbiter.sv dmn_axi_dma_rd.sv dmn_axi_dma_wr.sv dmn_axi_dma.sv dmn_axi_dma_formal.sv
+prep -top dmn_axi_dma_formal
+memory_map
+opt -fast
+# Bit-level cells, so that the data and address bits no property reads are removed
+simplemap
+opt_clean
+
+[files]
+../../rtl/dmn_pkg.sv
+../../rtl/dmn_fifo.sv
+../../rtl/dmn_dma_request.sv
+../../rtl/dmn_dma_burst_queue.sv
+../../rtl/dmn_rr_arbiter.sv
+../../rtl/dmn_axi_dma_rd.sv
+../../rtl/dmn_axi_dma_wr.sv
+../../rtl/dmn_axi_dma.sv
+dmn_formal_start.sv
+dmn_axi_dma_formal.sv

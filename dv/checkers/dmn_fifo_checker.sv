@@ -12,8 +12,10 @@ module dmn_fifo_checker #(
   input logic               clk,
   input logic               rst_n,
   input logic               push,
+  input logic [WIDTH-1:0]   push_data,
   input logic               full,
   input logic               pop,
+  input logic [WIDTH-1:0]   pop_data,
   input logic               empty,
   input logic [COUNT_W-1:0] count
 );
@@ -56,6 +58,31 @@ module dmn_fifo_checker #(
       expected_count <= expected_count + ((push && !full) ? 1 : 0) - ((pop && !empty) ? 1 : 0);
     end
   end
+
+  // Order, as proved under dv/formal: the first word is the oldest pushed
+  logic [WIDTH-1:0] words[$];
+  logic [WIDTH-1:0] oldest;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      words.delete();
+    end else begin
+      if (pop && !empty && words.size() != 0) begin
+        void'(words.pop_front());
+      end
+      if (push && !full) begin
+        words.push_back(push_data);
+      end
+    end
+    oldest = (words.size() != 0) ? words[0] : '0;
+  end
+
+  order_kept: assert property (@(posedge clk) disable iff (!rst_n)
+    !empty |-> (pop_data == oldest))
+    else begin
+      failures++;
+      $error("dmn_fifo_checker: first word %h, oldest pushed %h at %m", pop_data, oldest);
+    end
 
 endmodule
 /* verilator lint_on SYNCASYNCNET */

@@ -13,7 +13,8 @@ bind dmn_stream_rx dmn_stream_rx_checker u_stream_rx_checker (
   .smp_tlast          (smp_tlast),
   .sample_valid       (sample_valid),
   .sample_antenna_end (sample_antenna_end),
-  .fill_error         (fill_error)
+  .fill_error         (fill_error),
+  .owed               (owed_q)
 );
 
 bind dmn_cov_builder dmn_cov_builder_checker u_cov_builder_checker (

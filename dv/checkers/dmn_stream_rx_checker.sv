@@ -17,7 +17,8 @@ module dmn_stream_rx_checker
   input logic        smp_tlast,
   input logic        sample_valid,
   input logic        sample_antenna_end,
-  input logic        fill_error
+  input logic        fill_error,
+  input logic [RING_IDX_W-1:0] owed
 );
 
   // Failures seen, for testbenches that count them
@@ -153,6 +154,24 @@ module dmn_stream_rx_checker
     else begin
       failures++;
       $error("dmn_stream_rx_checker: completion while the job is still filling");
+    end
+
+  // Proved properties: the owed count follows our account and neither wraps
+  // nor goes below zero, also when a job adds a frame in the cycle an owed
+  // tlast is dropped, and a job takes at most M·L beats
+  owed_count: assert property (@(posedge clk) disable iff (!rst_n)
+    (owed_q < 2 ** RING_IDX_W) && (int'(owed) == owed_q))
+    else begin
+      failures++;
+      $error("dmn_stream_rx_checker: %0d frames owed, expected %0d", owed, owed_q);
+    end
+
+  beats_bounded: assert property (@(posedge clk) disable iff (!rst_n)
+    take |-> (beat_q < frame_beats_q))
+    else begin
+      failures++;
+      $error("dmn_stream_rx_checker: beat %0d taken of a %0d-beat frame", beat_q + 1,
+             frame_beats_q);
     end
 
 endmodule

@@ -9,4 +9,6 @@ rtl/dmn_axi_dma.sv
 dv/bfm/dmn_axi_mem.sv
 dv/checkers/dmn_fifo_checker.sv
 dv/checkers/dmn_axi_checker.sv
+dv/checkers/dmn_dma_checker.sv
+dv/checkers/dmn_dma_binds.sv
 dv/unit/tb_axi_dma.sv

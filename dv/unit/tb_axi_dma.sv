@@ -1713,11 +1713,13 @@ bind dmn_fifo dmn_fifo_checker #(
   .DEPTH (DEPTH),
   .WIDTH (WIDTH)
 ) u_fifo_checker (
-  .clk   (clk),
-  .rst_n (rst_n),
-  .push  (push),
-  .full  (full),
-  .pop   (pop),
-  .empty (empty),
-  .count (count)
+  .clk       (clk),
+  .rst_n     (rst_n),
+  .push      (push),
+  .push_data (push_data),
+  .full      (full),
+  .pop       (pop),
+  .pop_data  (pop_data),
+  .empty     (empty),
+  .count     (count)
 );

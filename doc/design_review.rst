@@ -181,9 +181,11 @@ Findings
        beats when it is flushed, owing its frame exactly when its tlast
        came later. Specified in the interface chapter; the design already
        did this.
-     - The stream front end's checker models the count every cycle in
-       every sample test and unit run. No directed test times the two
-       changes on one cycle.
+     - The formal proof of the stream front end (``make formal``,
+       unbounded), and unit runs ``stream_16`` and ``stream_128``, in which
+       a job that never filled ends in the cycle an owed tlast is dropped.
+       The front end's checker models the count every cycle in every sample
+       test and unit run.
    * - 17
      - A job that started to fill with STREAM_ENABLE at 0 waited for good,
        because software may not set it while a job runs.

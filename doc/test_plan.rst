@@ -50,8 +50,98 @@ tb_axi_dma             outstanding reads, interleaved IDs, 4 KB splits at every
 tb_stream              stream front end and builder: every shift, back-to-back
                        beats at L = 8 and 32, early and missing tlast, frames
                        owed, drop-all while STREAM_ENABLE is clear, a fill
-                       started with the stream disabled, reset in mid-frame
+                       started with the stream disabled, reset in mid-frame,
+                       a job that never filled ending in the cycle an owed
+                       tlast is dropped
 =====================  ========================================================
+
+Formal proofs
+-------------
+
+``make formal`` runs every SymbiYosys task under ``dv/formal`` side by side
+and fails unless each one ends PASS. Each proof instantiates its unit in a
+small harness, which constrains the inputs to the protocol the unit relies
+on and keeps whatever account the properties need (a counter, a free choice
+of one queue entry or one data beat, a model of the memory). The proofs run
+at small sizes. The DMA engines keep the package's bus sizes (three read and
+two write clients, 16-beat bursts, two ID bits), with two outstanding bursts
+and requests of at most 6 beats (4 in the bounded tasks, which also start
+requests in the last eight beats of a page). An unbounded proof holds in
+every reachable state. A bounded one holds for the stated number of cycles
+from reset and says nothing beyond them. Every property is also written as
+a concurrent assertion in the unit's bound checker, so it runs in every
+simulation that holds the unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 16 20 12 12
+
+   * - property
+     - unit
+     - size
+     - engine
+     - depth
+   * - Order kept, level matches the pushes and pops taken, flags agree
+     - dmn_fifo
+     - depth 1, 3 and 4, 4-bit words
+     - abc pdr
+     - unbounded
+   * - Order kept, level, flush empties the queue
+     - dmn_dma_burst_queue
+     - depth 1, 2 and 3, 4-bit entries
+     - abc pdr
+     - unbounded
+   * - One grant to a requester, with its data; a client that keeps asking is granted within CLIENTS grants
+     - dmn_rr_arbiter
+     - 2, 3 and 4 clients
+     - abc pdr
+     - unbounded
+   * - Bursts stay inside their 4 KB page, follow each other without gap and add up to the request, last flag on the last
+     - dmn_dma_request
+     - package sizes
+     - abc pdr
+     - unbounded
+   * - AR and queued bursts inside 4 KB, RREADY high from the second cycle after reset, outstanding bursts bounded and equal to the bus's count
+     - dmn_axi_dma_rd
+     - BURST_QUEUE_DEPTH 2, RX_DEPTH 16
+     - abc pdr
+     - unbounded
+   * - Every client gets its own beats in order, no extra beat, the last one marked, also after flushes
+     - dmn_axi_dma_rd
+     - BURST_QUEUE_DEPTH 1, RX_DEPTH 16
+     - abc bmc3
+     - 12 cycles
+   * - AW inside 4 KB, AW and W bursts in grant order with the granted length, WLAST on the last beat, BREADY high, every BVALID counted once against its own ID
+     - dmn_axi_dma_wr
+     - BURST_QUEUE_DEPTH 2, TX_DEPTH 16, W_QUEUE_DEPTH 2
+     - abc pdr
+     - unbounded
+   * - Each client's beats leave in push order, also after a flush drains the rest
+     - dmn_axi_dma_wr
+     - BURST_QUEUE_DEPTH 1, TX_DEPTH 16
+     - abc bmc3
+     - 12 cycles
+   * - The sticky bus error follows the error responses until cleared, no grant in an error or flush cycle, RREADY and BREADY held high
+     - dmn_axi_dma
+     - default parameters
+     - abc pdr
+     - unbounded
+   * - tready low in reset, the owed count neither wraps nor goes below zero (also when a frame is added as an owed tlast is dropped), at most M·L beats a job
+     - dmn_stream_rx
+     - 16-lane build, L 1 to 16, M 1 to 256
+     - smtbmc yices, k-induction of depth 6
+     - unbounded
+
+The harnesses rest on these input rules, which the checkers assert in
+simulation where the unit's own ports show them: request addresses are
+beat-aligned, the burst queue is pushed only with room and popped only with
+a head, and the memory answers only IDs in use, returns each ID's bursts in
+address order with RLAST on the last beat, and sends BVALID only after the
+burst's address and last data beat. In the read engine's proof a client
+makes its next request only once it has every beat of the previous one.
+Beats are not compared from an error response until the next flush, because
+the error drops them. The proofs are of safety only. That every request is
+eventually served is left to the simulations.
 
 Top-level tests
 ---------------

@@ -67,7 +67,7 @@ baseband chip: 128 complex MAC lanes, one 360 MHz clock, APB4 registers, a
 
 ## Build and test
 
-The test command is `make lint test elab mutants`, which CI runs through
+The test command is `make lint test elab formal mutants`, which CI runs through
 `.ci/run`. The tools each step uses, and their versions, are listed in
 tools/README.rst; the make include `tools/flow.mk` holds their commands.
 
@@ -76,6 +76,7 @@ tools/README.rst; the make include `tools/flow.mk` holds their commands.
 | `make lint` | Verilator `-Wall` and slang on both tops, full and small build |
 | `make test` | unit testbenches, the top-level tests of both tops on the simulator of record, and a subset under Verilator, side by side on every core |
 | `make elab` | each top and build read by synthesis: no latch, loop, undriven or multiply driven net |
+| `make formal` | formal proofs of the FIFO, the DMA units and the stream front end at small sizes, every task side by side |
 | `make mutants` | deliberate one-line test bugs, each applied to a copy of the RTL and run against its test |
 | `make synth`, `make synth-sample` | full-size synthesis of either top at the ASAP7 slow corner, 360 MHz |
 | `make fullsize` | two full-size default jobs on each top, bit-exact, with the whole-job cycle count |
@@ -130,7 +131,7 @@ Each item is listed with its reason. None of them fails CI.
 - The formats hold for the stated input level (16 LSB RMS a part). With the
   earlier formats the equal-error ratio was 1.085 at 32 LSB and 1.37 at
   64 LSB (10 trials); these runs were not repeated with the present formats.
-- Line and branch coverage and formal proofs are not run yet, and `make pnr`
+- Line and branch coverage is not run yet, and `make pnr`
   and the equivalence check of a routed netlist have not been run.
 - Two mutants are waived, each with its reason in the table: M04 changes a
   reset value that is never read, and M08 loads a register in cycles where
@@ -143,6 +144,12 @@ Each item is listed with its reason. None of them fails CI.
   the model ends with OK, but the stream's aborts and bus errors change a
   job's status at run time and the check is not told of them. The same
   stream without failures (`sample_random_stream`) passes.
+- The DMA engines' delivery of beats to their clients, and of each write
+  client's beats to the W channel, is proved only to a depth of 12 cycles
+  (`make formal`); their bus rules are proved unbounded. The read proof
+  also lets a client make its next request only once it has every beat of
+  the previous one. No proof covers liveness, such as every request being
+  served in the end.
 - An abort accepted up to about four cycles before the completion's AWVALID
   has no effect, because the completion write is issued inside the block
   before it reaches the bus. The specification defines the window at the

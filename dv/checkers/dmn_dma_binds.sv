@@ -27,6 +27,8 @@ bind dmn_axi_dma dmn_axi_dma_checker u_dma_checker (
   .dma_error       (dma_error),
   .rd_grant        (u_rd.grant_any),
   .wr_grant        (u_wr.grant_any),
+  .axi_awid        (axi_awid),
+  .axi_awvalid     (axi_awvalid),
   .axi_arid        (axi_arid),
   .axi_arlen       (axi_arlen),
   .axi_arvalid     (axi_arvalid),

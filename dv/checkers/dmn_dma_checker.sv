@@ -230,6 +230,8 @@ module dmn_axi_dma_checker
   input logic                           dma_error,
   input logic                           rd_grant,
   input logic                           wr_grant,
+  input logic [AXI_ID_W-1:0]            axi_awid,
+  input logic                           axi_awvalid,
   input logic [AXI_ID_W-1:0]            axi_arid,
   input logic [7:0]                     axi_arlen,
   input logic                           axi_arvalid,
@@ -344,6 +346,13 @@ module dmn_axi_dma_checker
     else begin
       failures++;
       $error("dmn_axi_dma_checker: burst granted in an error or flush cycle");
+    end
+
+  ids_in_use: assert property (@(posedge clk) disable iff (!rst_n)
+    (!axi_arvalid || axi_arid < AXI_ID_W'(NUM_RD)) && (!axi_awvalid || axi_awid < AXI_ID_W'(NUM_WR)))
+    else begin
+      failures++;
+      $error("dmn_axi_dma_checker: AR ID %0d or AW ID %0d names no client", axi_arid, axi_awid);
     end
 
   for (genvar id = 0; id < NUM_RD; id++) begin : g_client

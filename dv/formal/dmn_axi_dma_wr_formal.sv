@@ -300,6 +300,7 @@ module dmn_axi_dma_wr_formal
         bready_high : assert (axi_bready);
       end
       if (axi_awvalid) begin
+        aw_id_known : assert (axi_awid < AXI_ID_W'(NUM_WR));
         aw_in_page : assert (({1'b0, axi_awaddr[11:BEAT_SHIFT]} + 9'(axi_awlen) + 1'b1)
                              <= 9'(4096 / BEAT_BYTES));
         aw_granted : assert ((aw_count_q != '0) && (axi_awid == AXI_ID_W'(aw_order_q[0].client))

@@ -65,8 +65,8 @@ on and keeps whatever account the properties need (a counter, a free choice
 of one queue entry or one data beat, a model of the memory). The proofs run
 at small sizes. The DMA engines keep the package's bus sizes (three read and
 two write clients, 16-beat bursts, two ID bits), with two outstanding bursts
-and requests of at most 6 beats (4 in the bounded tasks, which also start
-requests in the last eight beats of a page). An unbounded proof holds in
+and requests of at most 6 beats (4 in the bounded tasks, and the bounded
+read task starts every request in the last eight beats of a page). An unbounded proof holds in
 every reachable state. A bounded one holds for the stated number of cycles
 from reset and says nothing beyond them. Every property is also written as
 a concurrent assertion in the unit's bound checker, so it runs in every
@@ -137,7 +137,10 @@ simulation where the unit's own ports show them: request addresses are
 beat-aligned, the burst queue is pushed only with room and popped only with
 a head, and the memory answers only IDs in use, returns each ID's bursts in
 address order with RLAST on the last beat, and sends BVALID only after the
-burst's address and last data beat. In the read engine's proof a client
+burst's address and last data beat. The engines' proofs take request
+addresses in the first 4 KB page, because the cut reads only the page
+offset, and the request proof covers all 32 address bits. In the read
+engine's proof a client
 makes its next request only once it has every beat of the previous one.
 Beats are not compared from an error response until the next flush, because
 the error drops them. The proofs are of safety only. That every request is

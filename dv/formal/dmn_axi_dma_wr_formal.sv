@@ -85,6 +85,11 @@ module dmn_axi_dma_wr_formal
     .axi_bready         (axi_bready)
   );
 
+  // True when a burst of len + 1 beats from this address stays in its page
+  function automatic logic in_page(logic [ADDR_W-1:0] addr, logic [LEN_W-1:0] len);
+    return ({1'b0, addr[11:BEAT_SHIFT]} + 9'(len) + 1'b1) <= 9'(4096 / BEAT_BYTES);
+  endfunction
+
   dmn_formal_start u_start (
     .clk   (clk),
     .rst_n (rst_n)
@@ -275,6 +280,19 @@ module dmn_axi_dma_wr_formal
       end
     end
 
+    // Queued bursts are already inside their page
+    for (genvar slot = 0; slot < BURST_QUEUE_DEPTH; slot++) begin : g_slot
+      logic [ADDR_W+LEN_W-1:0] entry;
+
+      assign entry = u_wr.g_client[id].u_burst_queue.entry_q[slot];
+
+      always_comb begin
+        if (rst_n && (slot < int'(u_wr.g_client[id].u_burst_queue.count_q))) begin
+          queued_in_page : assert (in_page(entry[LEN_W+ADDR_W-1:LEN_W], entry[LEN_W-1:0]));
+        end
+      end
+    end : g_slot
+
   end : g_id
 
   // The W register holds the beat it loaded
@@ -296,13 +314,15 @@ module dmn_axi_dma_wr_formal
       outstanding_counted : assert (u_wr.outstanding_q
                                     == OUT_COUNT_W'(granted_open[0]) + OUT_COUNT_W'(granted_open[1]));
       outstanding_bounded : assert (u_wr.outstanding_q <= OUT_COUNT_W'(OUTSTANDING_MAX));
+      aw_pending : assert (aw_count_q == ORDER_W'(axi_awvalid));
+      w_pending : assert (w_count_q == ORDER_W'(u_wr.u_w_queue.fifo_count_q)
+                                       + ORDER_W'(axi_wvalid && axi_wlast));
       if (ready_due_q) begin
         bready_high : assert (axi_bready);
       end
       if (axi_awvalid) begin
         aw_id_known : assert (axi_awid < AXI_ID_W'(NUM_WR));
-        aw_in_page : assert (({1'b0, axi_awaddr[11:BEAT_SHIFT]} + 9'(axi_awlen) + 1'b1)
-                             <= 9'(4096 / BEAT_BYTES));
+        aw_in_page : assert (in_page(axi_awaddr, LEN_W'(axi_awlen)));
         aw_granted : assert ((aw_count_q != '0) && (axi_awid == AXI_ID_W'(aw_order_q[0].client))
                              && (axi_awlen == 8'(aw_order_q[0].len)));
       end

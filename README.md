@@ -146,7 +146,10 @@ Each item is listed with its reason. None of them fails CI.
   stream without failures (`sample_random_stream`) passes.
 - The DMA engines' delivery of beats to their clients, and of each write
   client's beats to the W channel, is proved only to a depth of 12 cycles
-  (`make formal`); their bus rules are proved unbounded. The read proof
+  (`make formal`); their bus rules are proved unbounded. Twelve cycles do
+  not reach a flush followed by the data of a new request, so a read
+  discard count one too high (mutant M32) passes the proof; the DMA unit
+  run catches it through the checker's copy of the property. The read proof
   also lets a client make its next request only once it has every beat of
   the previous one. No proof covers liveness, such as every request being
   served in the end.

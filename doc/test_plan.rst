@@ -68,9 +68,11 @@ two write clients, 16-beat bursts, two ID bits), with two outstanding bursts
 and requests of at most 6 beats (4 in the bounded tasks, and the bounded
 read task starts every request in the last eight beats of a page). An unbounded proof holds in
 every reachable state. A bounded one holds for the stated number of cycles
-from reset and says nothing beyond them. Every property is also written as
-a concurrent assertion in the unit's bound checker, so it runs in every
-simulation that holds the unit.
+from reset and says nothing beyond them. Every property of the table is
+also an assertion in the unit's bound checker, so it runs in every
+simulation that holds the unit. The helper invariants that some harnesses
+add to close their proofs, which tie the harness's account to internal
+state, are not.
 
 .. list-table::
    :header-rows: 1

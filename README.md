@@ -69,7 +69,7 @@ baseband chip: 128 complex MAC lanes, one 360 MHz clock, APB4 registers, a
 
 ## Build and test
 
-The test command is `make lint test elab mutants`, which CI runs through
+The test command is `make lint test elab formal mutants`, which CI runs through
 `.ci/run`. The tools each step uses, and their versions, are listed in
 tools/README.rst; the make include `tools/flow.mk` holds their commands.
 
@@ -78,6 +78,7 @@ tools/README.rst; the make include `tools/flow.mk` holds their commands.
 | `make lint` | Verilator `-Wall` and slang on both tops, full and small build |
 | `make test` | unit testbenches, the top-level tests of both tops on the simulator of record, and a subset under Verilator, side by side on every core |
 | `make elab` | each top and build read by synthesis: no latch, loop, undriven or multiply driven net |
+| `make formal` | formal proofs of the FIFO, the DMA units and the stream front end at small sizes, every task side by side |
 | `make mutants` | deliberate one-line test bugs, each applied to a copy of the RTL and run against its test |
 | `make synth`, `make synth-sample` | full-size synthesis of either top at the ASAP7 slow corner, 360 MHz |
 | `make fullsize` | two full-size default jobs on each top, bit-exact, with the whole-job cycle count |
@@ -131,7 +132,7 @@ Each item is listed with its reason. None of them fails CI.
   and 27 was not tried.
 - The synthesis figures of the sample top predate the builder's clock gate,
   its seventh, and `make synth-sample` has not been run since.
-- Line and branch coverage and formal proofs are not run yet, and `make pnr`
+- Line and branch coverage is not run yet, and `make pnr`
   and the equivalence check of a routed netlist have not been run.
 - Two mutants are waived, each with its reason in the table: M04 changes a
   reset value that is never read, and M08 loads a register in cycles where
@@ -142,9 +143,15 @@ Each item is listed with its reason. None of them fails CI.
 - For a bus error the specification gives no time from the error response
   to the flush, so the testbench's Σ_y check bounds such a job's Σ_y writes
   only by the job's last beat and by its first γ̂ write.
-- No directed test times a job adding to the owed-frame count in the same
-  cycle as an owed tlast is dropped; the front end's checker models the
-  count in every sample test.
+- The DMA engines' delivery of beats to their clients, and of each write
+  client's beats to the W channel, is proved only to a depth of 12 cycles
+  (`make formal`); their bus rules are proved unbounded. Twelve cycles do
+  not reach a flush followed by the data of a new request, so a read
+  discard count one too high (mutant M32) passes the proof; the DMA unit
+  run catches it through the checker's copy of the property. The read proof
+  also lets a client make its next request only once it has every beat of
+  the previous one. No proof covers liveness, such as every request being
+  served in the end.
 - An abort accepted up to about four cycles before the completion's AWVALID
   has no effect, because the completion write is issued inside the block
   before it reaches the bus. The specification defines the window at the

@@ -1,0 +1,28 @@
+[tasks]
+order_k8
+order_k16
+bound_k8
+bound_k16
+stop_k8
+stop_k16
+
+[options]
+mode prove
+depth 4
+
+[engines]
+smtbmc yices
+
+[script]
+order_k8: read_slang -D DMN_SMALL -D SEQUENCER_ORDER -G USERS=8 --top dmn_sequencer_formal dmn_pkg.sv dmn_sequencer.sv dmn_sequencer_formal.sv
+order_k16: read_slang -D DMN_SMALL -D SEQUENCER_ORDER -G USERS=16 --top dmn_sequencer_formal dmn_pkg.sv dmn_sequencer.sv dmn_sequencer_formal.sv
+bound_k8: read_slang -D DMN_SMALL -D SEQUENCER_BOUND -G USERS=8 --top dmn_sequencer_formal dmn_pkg.sv dmn_sequencer.sv dmn_sequencer_formal.sv
+bound_k16: read_slang -D DMN_SMALL -D SEQUENCER_BOUND -G USERS=16 --top dmn_sequencer_formal dmn_pkg.sv dmn_sequencer.sv dmn_sequencer_formal.sv
+stop_k8: read_slang -D DMN_SMALL -D SEQUENCER_STOP -G USERS=8 --top dmn_sequencer_formal dmn_pkg.sv dmn_sequencer.sv dmn_sequencer_formal.sv
+stop_k16: read_slang -D DMN_SMALL -D SEQUENCER_STOP -G USERS=16 --top dmn_sequencer_formal dmn_pkg.sv dmn_sequencer.sv dmn_sequencer_formal.sv
+prep -top dmn_sequencer_formal
+
+[files]
+../../rtl/dmn_pkg.sv
+../../rtl/dmn_sequencer.sv
+dmn_sequencer_formal.sv

@@ -1,0 +1,383 @@
+// Sequencer proof harness: user order, one visit per user, sweep bound and stop rules
+module dmn_sequencer_formal
+  import dmn_pkg::*;
+#(
+  parameter int unsigned USERS = 8
+) (
+  input logic          clk,
+  input logic          engine_start,
+  input logic          job_flush,
+  input job_params_t   job_params,
+  input gamma_t        gamma_rd_data,
+  input logic          result_valid,
+  input e_value_t      result_d,
+  input g_value_t      result_g,
+  input gamma_t        result_gamma,
+  input logic          result_rejected,
+  input logic          result_saturated,
+  input logic          datapath_saturated,
+  input logic          rec_ready
+);
+
+  localparam int unsigned LOAD_GAP = 10;
+  localparam int unsigned C_GAP = 7;
+  localparam int unsigned SY_GAP = 10;
+
+  // Reset in the first cycle only
+  logic rst_n = 1'b0;
+
+  always_ff @(posedge clk) begin
+    rst_n <= 1'b1;
+  end
+
+  logic          engine_done;
+  engine_stats_t engine_stats;
+  logic          engine_busy;
+  token_t        issue_token;
+  logic          rank1_active;
+  g_value_t      rank1_g;
+  logic [USER_W-1:0] next_user;
+  logic          gamma_rd_valid;
+  logic [USER_W-1:0] gamma_rd_user;
+  logic          gamma_wr_valid;
+  logic [USER_W-1:0] gamma_wr_user;
+  gamma_t        gamma_wr_data;
+  gamma_t        gamma_old;
+  logic          rec_valid;
+  conv_record_t  rec;
+
+  dmn_sequencer #(
+    .LOAD_GAP(LOAD_GAP),
+    .C_GAP   (C_GAP),
+    .SY_GAP  (SY_GAP)
+  ) u_sequencer (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .job_params        (job_params),
+    .engine_start      (engine_start),
+    .job_flush         (job_flush),
+    .engine_done       (engine_done),
+    .engine_stats      (engine_stats),
+    .engine_busy       (engine_busy),
+    .issue_token       (issue_token),
+    .rank1_active      (rank1_active),
+    .rank1_g           (rank1_g),
+    .next_user         (next_user),
+    .gamma_rd_valid    (gamma_rd_valid),
+    .gamma_rd_user     (gamma_rd_user),
+    .gamma_rd_data     (gamma_rd_data),
+    .gamma_wr_valid    (gamma_wr_valid),
+    .gamma_wr_user     (gamma_wr_user),
+    .gamma_wr_data     (gamma_wr_data),
+    .gamma_old         (gamma_old),
+    .result_valid      (result_valid),
+    .result_d          (result_d),
+    .result_g          (result_g),
+    .result_gamma      (result_gamma),
+    .result_rejected   (result_rejected),
+    .result_saturated  (result_saturated),
+    .datapath_saturated(datapath_saturated),
+    .rec_valid         (rec_valid),
+    .rec_ready         (rec_ready),
+    .rec               (rec)
+  );
+
+  // Job shape at this size
+  logic [WL_W:0] wordlines;
+
+  assign wordlines = (job_params.sig_len > L_W'(HALF)) ? (WL_W + 1)'(HALF) :
+                                                         (WL_W + 1)'(job_params.sig_len);
+
+  job_params_t params_q;
+
+  always_ff @(posedge clk) begin
+    params_q <= job_params;
+  end
+
+  // Job controller and scalar element as the sequencer sees them. The
+  // scalar's answer and the record's acceptance may take any time.
+  logic result_owed_q;
+  logic sy_last;
+  logic waiting;
+
+  assign sy_last = issue_token.valid && (issue_token.mode == PASS_SY) && issue_token.last;
+  assign waiting = (result_owed_q && !result_valid) || (rec_valid && !rec_ready);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || job_flush || result_valid) begin
+      result_owed_q <= 1'b0;
+    end else if (sy_last) begin
+      result_owed_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    assume (job_params.num_users == K_W'(USERS));
+    // Any L from 2 up, which takes in the legal range
+    assume (job_params.sig_len >= L_W'(2));
+    assume (job_params.sig_len <= L_W'(LANES));
+    assume (job_params.sweep_limit != '0);
+    if (rst_n && (engine_busy || engine_done)) begin
+      assume (job_params == params_q);
+    end
+    if (engine_start) begin
+      assume (!engine_busy && !engine_done && !job_flush);
+    end
+    if (result_valid) begin
+      assume (result_owed_q);
+    end
+  end
+
+  // Sweep tracking. The expected user is kept as the running sum j·(2i - 1).
+  // A record is issued in the cycle the sequencer leaves its sweep end.
+  localparam int unsigned INDEX_W = $clog2(USERS);
+  localparam int unsigned UPDATE_W = 7;
+
+  typedef enum logic [3:0] {
+    SEQ_IDLE,
+    SEQ_LOAD,
+    SEQ_FUSED,
+    SEQ_FINALIZE,
+    SEQ_GAP_C,
+    SEQ_GAP_SY,
+    SEQ_SY,
+    SEQ_RESULT,
+    SEQ_SWEEP_END,
+    SEQ_DONE
+  } seq_state_e;
+
+  seq_state_e           state;
+  logic                 running_q;
+  logic [SWEEP_W-1:0]   sweep_q;
+  logic [INDEX_W:0]     visits_q;
+  logic [USERS-1:0]     visited_q;
+  logic [INDEX_W-1:0]   expected_user_q;
+  logic [INDEX_W-1:0]   step_q;
+  logic [INDEX_W-1:0]   written_user_q;
+  logic [UPDATE_W-1:0]  update_cycles_q;
+  gamma_t               max_d_q;
+  gamma_t               record_max_d_q;
+  logic [SWEEP_W-1:0]   record_sweep_q;
+  logic                 record_q;
+  logic                 stop_owed_q;
+  logic                 early_exit_q;
+  logic                 record_issue;
+  logic [E_W-1:0]       abs_d;
+  logic                 stop_limit;
+  logic                 stop_exit;
+
+  assign state = seq_state_e'(u_sequencer.state_q);
+  assign record_issue = (state == SEQ_SWEEP_END) && (!rec_valid || rec_ready) && !job_flush;
+  assign abs_d = result_d[E_W-1] ? E_W'(-result_d) : E_W'(result_d);
+  assign stop_limit = sweep_q >= job_params.sweep_limit;
+  assign stop_exit = max_d_q <= job_params.exit_threshold;
+
+  always_ff @(posedge clk) begin
+    record_q <= rst_n && record_issue;
+    if (!rst_n || job_flush) begin
+      running_q <= 1'b0;
+      sweep_q <= '0;
+      visits_q <= '0;
+      visited_q <= '0;
+      expected_user_q <= '0;
+      step_q <= '0;
+      update_cycles_q <= '0;
+      max_d_q <= '0;
+      stop_owed_q <= 1'b0;
+      early_exit_q <= 1'b0;
+    end else if (engine_start) begin
+      running_q <= 1'b1;
+      sweep_q <= SWEEP_W'(1);
+      visits_q <= '0;
+      visited_q <= '0;
+      expected_user_q <= '0;
+      step_q <= INDEX_W'(1);
+      update_cycles_q <= '0;
+      max_d_q <= '0;
+      stop_owed_q <= 1'b0;
+      early_exit_q <= 1'b0;
+    end else if (engine_done) begin
+      running_q <= 1'b0;
+      stop_owed_q <= 1'b0;
+    end else if (running_q) begin
+      if (!waiting) begin
+        update_cycles_q <= update_cycles_q + 1'b1;
+      end
+      if (result_valid) begin
+        visits_q <= visits_q + 1'b1;
+        visited_q[expected_user_q] <= 1'b1;
+        expected_user_q <= expected_user_q + step_q;
+        written_user_q <= expected_user_q;
+        update_cycles_q <= '0;
+        if (GAMMA_W'(abs_d) > max_d_q) begin
+          max_d_q <= GAMMA_W'(abs_d);
+        end
+      end
+      if (record_issue) begin
+        update_cycles_q <= '0;
+        record_max_d_q <= max_d_q;
+        record_sweep_q <= sweep_q;
+        if (stop_limit || stop_exit) begin
+          stop_owed_q <= 1'b1;
+          early_exit_q <= stop_exit && !stop_limit;
+        end else begin
+          sweep_q <= sweep_q + 1'b1;
+          visits_q <= '0;
+          visited_q <= '0;
+          expected_user_q <= '0;
+          step_q <= step_q + INDEX_W'(2);
+          max_d_q <= '0;
+        end
+      end
+    end
+  end
+
+  // Users of the first n updates of a sweep with the given step
+  function automatic logic [USERS-1:0] users_visited(logic [INDEX_W-1:0] step,
+                                                     logic [INDEX_W:0] count);
+    logic [USERS-1:0]   mask;
+    logic [INDEX_W-1:0] user;
+    mask = '0;
+    user = '0;
+    for (int unsigned update = 0; update < USERS; update++) begin
+      if ((INDEX_W + 1)'(update) < count) begin
+        mask[user] = 1'b1;
+      end
+      user = user + step;
+    end
+    return mask;
+  endfunction
+
+  // Update bound, not counting the cycles spent waiting for the scalar's
+  // answer or for the record's acceptance: two passes of the job's
+  // wordlines, the finalize and the two gaps, and the load gap before the
+  // first update of a job. A sweep then ends within K times this bound plus
+  // K answers and one record.
+  logic [UPDATE_W-1:0] update_bound;
+  logic [UPDATE_W-1:0] update_left;
+  logic [UPDATE_W-1:0] sequencer_gap;
+  logic [UPDATE_W-1:0] sequencer_wordline;
+
+  assign update_bound = UPDATE_W'(2) * UPDATE_W'(wordlines) + UPDATE_W'(LOAD_GAP + SY_GAP);
+  assign sequencer_gap = UPDATE_W'(u_sequencer.gap_q);
+  assign sequencer_wordline = UPDATE_W'(u_sequencer.wordline_q);
+
+  // Counted cycles left in the update from each state
+  always_comb begin
+    unique case (state)
+      SEQ_LOAD: update_left = sequencer_gap + UPDATE_W'(2) * UPDATE_W'(wordlines)
+                            + UPDATE_W'(C_GAP + SY_GAP - C_GAP + 2);
+      SEQ_FUSED: update_left = UPDATE_W'(2) * UPDATE_W'(wordlines) - sequencer_wordline
+                             + UPDATE_W'(C_GAP + SY_GAP - C_GAP + 1);
+      SEQ_FINALIZE: update_left = UPDATE_W'(wordlines) + UPDATE_W'(SY_GAP + 1);
+      SEQ_GAP_C: update_left = sequencer_gap + UPDATE_W'(wordlines) + UPDATE_W'(SY_GAP - C_GAP + 1);
+      SEQ_GAP_SY: update_left = sequencer_gap + UPDATE_W'(wordlines) + UPDATE_W'(2);
+      SEQ_SY: update_left = UPDATE_W'(wordlines) - sequencer_wordline + UPDATE_W'(1);
+      SEQ_RESULT: update_left = UPDATE_W'(sy_last);
+      default: update_left = '0;
+    endcase
+  end
+
+  // Each task proves one group, so that each proof sees only its own cone
+  always_comb begin
+    if (rst_n) begin
+`ifdef SEQUENCER_ORDER
+      // Users in the order (2i - 1)·j mod K, each once a sweep
+      if (result_valid) begin
+        assert (running_q && !stop_owed_q);
+        assert (!visited_q[expected_user_q]);
+        assert (visits_q < (INDEX_W + 1)'(USERS));
+      end
+      if (gamma_wr_valid) begin
+        assert (gamma_wr_user == USER_W'(written_user_q));
+      end
+      if (record_issue) begin
+        assert (visits_q == (INDEX_W + 1)'(USERS));
+        assert (&visited_q);
+      end
+      if (record_q) begin
+        assert (rec_valid && (rec.sweep == record_sweep_q));
+      end
+`endif
+
+`ifdef SEQUENCER_BOUND
+      // Each update, and so each sweep, ends within its bound
+      if (running_q && !stop_owed_q) begin
+        assert (update_cycles_q <= update_bound);
+      end
+`endif
+
+`ifdef SEQUENCER_STOP
+      // The job ends after the sweep that meets the limit or the threshold
+      if (record_q) begin
+        assert (rec.max_abs_d == record_max_d_q);
+      end
+      if (engine_done) begin
+        assert (running_q && stop_owed_q);
+        assert (engine_stats.sweeps == sweep_q);
+        assert (engine_stats.early_exit == early_exit_q);
+      end
+      if (running_q) begin
+        assert (sweep_q <= job_params.sweep_limit);
+      end
+      assert ((engine_busy || engine_done) == running_q);
+`endif
+
+      // Invariants that make the proofs inductive
+`ifdef SEQUENCER_BOUND
+      if (running_q && !stop_owed_q) begin
+        assert (update_cycles_q + update_left <= update_bound);
+      end
+`endif
+      if (state == SEQ_LOAD) begin
+        assert (u_sequencer.gap_q <= 5'(LOAD_GAP - 2));
+      end
+      if (state == SEQ_GAP_C) begin
+        assert (u_sequencer.gap_q <= 5'(C_GAP - 1));
+      end
+      if (state == SEQ_GAP_SY) begin
+        assert (u_sequencer.gap_q <= 5'(SY_GAP - C_GAP - 2));
+      end
+      if ((state == SEQ_FUSED) || (state == SEQ_SY)) begin
+        assert (UPDATE_W'(u_sequencer.wordline_q) < UPDATE_W'(wordlines));
+      end
+      assert (running_q == ((state != SEQ_IDLE) || u_sequencer.done_q));
+      assert (result_owed_q == ((state == SEQ_RESULT) && !sy_last));
+      if (running_q) begin
+        assert (sweep_q == u_sequencer.sweep_q);
+        assert (step_q == u_sequencer.step_q[INDEX_W-1:0]);
+        assert (step_q == INDEX_W'(2 * sweep_q - 1));
+        assert (visited_q == users_visited(step_q, visits_q));
+        assert (expected_user_q == INDEX_W'(visits_q * step_q));
+        assert (max_d_q == u_sequencer.max_d_q);
+        assert (u_sequencer.user_q[USER_W-1:INDEX_W] == '0);
+        assert (visits_q <= (INDEX_W + 1)'(USERS));
+        assert (u_sequencer.index_q < K_W'(USERS));
+        assert (stop_owed_q == ((state == SEQ_DONE) || u_sequencer.done_q));
+      end
+      if (running_q && !stop_owed_q && (state != SEQ_SWEEP_END)) begin
+        assert (K_W'(visits_q) == u_sequencer.index_q);
+        assert (expected_user_q == u_sequencer.user_q[INDEX_W-1:0]);
+      end
+      if ((state == SEQ_SWEEP_END) || stop_owed_q) begin
+        assert (visits_q == (INDEX_W + 1)'(USERS));
+        assert (u_sequencer.index_q == K_W'(USERS - 1));
+      end
+      if (stop_owed_q) begin
+        assert (u_sequencer.stat_sweeps_q == sweep_q);
+        assert (u_sequencer.stat_early_exit_q == early_exit_q);
+      end
+      if (u_sequencer.gamma_wr_valid_q) begin
+        assert (running_q);
+        assert (u_sequencer.gamma_wr_user_q == USER_W'(written_user_q));
+      end
+      if (record_q) begin
+        assert (u_sequencer.rec_valid_q);
+        assert (u_sequencer.rec_q.sweep == record_sweep_q);
+        assert (u_sequencer.rec_q.max_abs_d == record_max_d_q);
+      end
+      assert (u_sequencer.sweep_q != '0 || !running_q);
+    end
+  end
+
+endmodule

@@ -2,7 +2,10 @@
 module dmn_sequencer_formal
   import dmn_pkg::*;
 #(
-  parameter int unsigned USERS = 8
+  parameter int unsigned USERS = 8,
+  parameter int unsigned LOAD_GAP = 11,
+  parameter int unsigned C_GAP = 5,
+  parameter int unsigned SY_GAP = 9
 ) (
   input logic          clk,
   input logic          engine_start,
@@ -19,9 +22,6 @@ module dmn_sequencer_formal
   input logic          rec_ready
 );
 
-  localparam int unsigned LOAD_GAP = 10;
-  localparam int unsigned C_GAP = 7;
-  localparam int unsigned SY_GAP = 10;
 
   // Reset in the first cycle only
   logic rst_n = 1'b0;
@@ -131,7 +131,7 @@ module dmn_sequencer_formal
   // Sweep tracking. The expected user is kept as the running sum j·(2i - 1).
   // A record is issued in the cycle the sequencer leaves its sweep end.
   localparam int unsigned INDEX_W = $clog2(USERS);
-  localparam int unsigned UPDATE_W = 7;
+  localparam int unsigned UPDATE_W = 8;
 
   typedef enum logic [3:0] {
     SEQ_IDLE,
@@ -326,7 +326,8 @@ module dmn_sequencer_formal
       // Invariants that make the proofs inductive
 `ifdef SEQUENCER_BOUND
       if (running_q && !stop_owed_q) begin
-        assert (update_cycles_q + update_left <= update_bound);
+        assert ((UPDATE_W + 1)'(update_cycles_q) + (UPDATE_W + 1)'(update_left)
+                <= (UPDATE_W + 1)'(update_bound));
       end
 `endif
       if (state == SEQ_LOAD) begin

@@ -1,0 +1,27 @@
+[tasks]
+order
+queue
+abort
+busy
+
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+order: read_slang -D DMN_SMALL -D JOB_CTRL_ORDER --top dmn_job_ctrl_formal dmn_pkg.sv dmn_regs.sv dmn_job_ctrl.sv dmn_job_ctrl_formal.sv
+queue: read_slang -D DMN_SMALL -D JOB_CTRL_QUEUE --top dmn_job_ctrl_formal dmn_pkg.sv dmn_regs.sv dmn_job_ctrl.sv dmn_job_ctrl_formal.sv
+abort: read_slang -D DMN_SMALL -D JOB_CTRL_ABORT --top dmn_job_ctrl_formal dmn_pkg.sv dmn_regs.sv dmn_job_ctrl.sv dmn_job_ctrl_formal.sv
+busy: read_slang -D DMN_SMALL -D JOB_CTRL_BUSY --top dmn_job_ctrl_formal dmn_pkg.sv dmn_regs.sv dmn_job_ctrl.sv dmn_job_ctrl_formal.sv
+prep -top dmn_job_ctrl_formal
+flatten
+techmap t:$shiftx
+setundef -anyseq
+
+[files]
+../../rtl/dmn_pkg.sv
+../../rtl/dmn_regs.sv
+../../rtl/dmn_job_ctrl.sv
+dmn_job_ctrl_formal.sv

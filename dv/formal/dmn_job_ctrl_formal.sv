@@ -1,0 +1,490 @@
+// Job controller and register file proof harness: completions, queue space, aborts, busy and fetch
+module dmn_job_ctrl_formal
+  import dmn_pkg::*;
+#(
+  parameter int unsigned RING_MAX = 3,
+  parameter int unsigned CQ_MAX = 3
+) (
+  input logic                  clk,
+
+  // Host writes
+  input logic                  host_write,
+  input logic [APB_ADDR_W-1:0] host_addr,
+  input logic [31:0]           host_data,
+
+  // Units
+  input logic                  sig_load_done,
+  input logic                  fill_done,
+  input logic                  fill_saturated,
+  input logic                  fill_error,
+  input logic                  engine_done,
+  input engine_stats_t         engine_stats,
+  input logic                  results_done,
+  input logic [COUNT_W-1:0]    results_active_count,
+  input logic [COUNT_W-1:0]    results_list_count,
+  input logic                  results_overflow,
+  input logic                  result_wr_idle,
+
+  // DMA
+  input logic                  desc_req_ready,
+  input logic                  desc_data_valid,
+  input logic [DATA_W-1:0]     desc_data,
+  input logic                  desc_data_last,
+  input logic                  cpl_req_ready,
+  input logic                  cpl_data_ready,
+  input logic                  cpl_response,
+  input logic                  bus_error
+);
+
+  localparam int unsigned POS_W = 4;
+
+  // Reset in the first cycle only
+  logic rst_n = 1'b0;
+
+  always_ff @(posedge clk) begin
+    rst_n <= 1'b1;
+  end
+
+  // APB master: a write's setup phase, then its access phase
+  logic                  apb_psel_q;
+  logic                  apb_penable_q;
+  logic [APB_ADDR_W-1:0] apb_paddr_q;
+  logic [31:0]           apb_pwdata_q;
+  logic [31:0]           apb_prdata;
+  logic                  apb_pready;
+  logic                  apb_pslverr;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      apb_psel_q <= 1'b0;
+      apb_penable_q <= 1'b0;
+    end else if (apb_psel_q && apb_penable_q && apb_pready) begin
+      apb_psel_q <= 1'b0;
+      apb_penable_q <= 1'b0;
+    end else if (apb_psel_q) begin
+      apb_penable_q <= 1'b1;
+    end else if (host_write) begin
+      apb_psel_q <= 1'b1;
+      apb_paddr_q <= host_addr;
+      apb_pwdata_q <= host_data;
+    end
+  end
+
+  // Register file and job controller
+  host_cfg_t    host_cfg;
+  logic         ring_reset;
+  logic         cq_reset;
+  logic         abort_valid;
+  ring_ptr_t    abort_ptr;
+  logic         halt_clear;
+  logic         enable_clear;
+  host_status_t host_status;
+  host_events_t host_events;
+  job_params_t  job_params;
+  logic         irq;
+
+  dmn_regs u_regs (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .apb_psel    (apb_psel_q),
+    .apb_penable (apb_penable_q),
+    .apb_pwrite  (1'b1),
+    .apb_paddr   (apb_paddr_q),
+    .apb_pwdata  (apb_pwdata_q),
+    .apb_pstrb   (4'hf),
+    .apb_pprot   (3'b000),
+    .apb_prdata  (apb_prdata),
+    .apb_pready  (apb_pready),
+    .apb_pslverr (apb_pslverr),
+    .build_sample(1'b0),
+    .host_cfg    (host_cfg),
+    .ring_reset  (ring_reset),
+    .cq_reset    (cq_reset),
+    .abort_valid (abort_valid),
+    .abort_ptr   (abort_ptr),
+    .halt_clear  (halt_clear),
+    .enable_clear(enable_clear),
+    .host_status (host_status),
+    .host_events (host_events),
+    .job_params  (job_params),
+    .sig_set     ('0),
+    .irq         (irq)
+  );
+
+  logic              load_start;
+  logic              job_end;
+  logic              engine_start;
+  logic              results_start;
+  logic              job_flush;
+  logic              desc_req_valid;
+  logic [ADDR_W-1:0] desc_req_addr;
+  logic [BEATS_W-1:0] desc_req_beats;
+  logic              desc_data_ready;
+  logic              cpl_req_valid;
+  logic [ADDR_W-1:0] cpl_req_addr;
+  logic [BEATS_W-1:0] cpl_req_beats;
+  logic              cpl_data_valid;
+  logic [DATA_W-1:0] cpl_data;
+  logic [STRB_W-1:0] cpl_strb;
+  logic              cpl_wr_idle;
+  logic              dma_error;
+  logic              dma_idle;
+  logic              dma_error_clear;
+
+  dmn_job_ctrl u_job_ctrl (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .host_cfg            (host_cfg),
+    .ring_reset          (ring_reset),
+    .cq_reset            (cq_reset),
+    .abort_valid         (abort_valid),
+    .abort_ptr           (abort_ptr),
+    .halt_clear          (halt_clear),
+    .enable_clear        (enable_clear),
+    .host_status         (host_status),
+    .host_events         (host_events),
+    .job_params          (job_params),
+    .load_start          (load_start),
+    .sig_load_done       (sig_load_done),
+    .fill_done           (fill_done),
+    .fill_saturated      (fill_saturated),
+    .fill_error          (fill_error),
+    .job_end             (job_end),
+    .engine_start        (engine_start),
+    .engine_done         (engine_done),
+    .engine_stats        (engine_stats),
+    .results_start       (results_start),
+    .results_done        (results_done),
+    .results_active_count(results_active_count),
+    .results_list_count  (results_list_count),
+    .results_overflow    (results_overflow),
+    .job_flush           (job_flush),
+    .desc_req_valid      (desc_req_valid),
+    .desc_req_ready      (desc_req_ready),
+    .desc_req_addr       (desc_req_addr),
+    .desc_req_beats      (desc_req_beats),
+    .desc_data_valid     (desc_data_valid),
+    .desc_data_ready     (desc_data_ready),
+    .desc_data           (desc_data),
+    .desc_data_last      (desc_data_last),
+    .cpl_req_valid       (cpl_req_valid),
+    .cpl_req_ready       (cpl_req_ready),
+    .cpl_req_addr        (cpl_req_addr),
+    .cpl_req_beats       (cpl_req_beats),
+    .cpl_data_valid      (cpl_data_valid),
+    .cpl_data_ready      (cpl_data_ready),
+    .cpl_data            (cpl_data),
+    .cpl_strb            (cpl_strb),
+    .cpl_wr_idle         (cpl_wr_idle),
+    .result_wr_idle      (result_wr_idle),
+    .dma_error           (dma_error),
+    .dma_idle            (dma_idle),
+    .dma_error_clear     (dma_error_clear)
+  );
+
+  // DMA: the descriptor read's beats, one completion write and the error flag
+  logic [2:0] read_beats_q;
+  logic       cpl_req_taken_q;
+  logic       cpl_data_taken_q;
+  logic       dma_error_q;
+  logic       cpl_fire;
+  logic       cpl_beat;
+  logic       cpl_answer;
+
+  assign cpl_fire = cpl_req_valid && cpl_req_ready;
+  assign cpl_beat = cpl_data_valid && cpl_data_ready;
+  assign cpl_answer = cpl_response && cpl_data_taken_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_beats_q <= '0;
+      cpl_req_taken_q <= 1'b0;
+      cpl_data_taken_q <= 1'b0;
+      dma_error_q <= 1'b0;
+    end else begin
+      if (desc_req_valid && desc_req_ready) begin
+        read_beats_q <= 3'(DESC_BEATS);
+      end else if (desc_data_valid) begin
+        read_beats_q <= read_beats_q - 1'b1;
+      end
+      if (cpl_fire) begin
+        cpl_req_taken_q <= 1'b1;
+      end else if (cpl_answer) begin
+        cpl_req_taken_q <= 1'b0;
+      end
+      if (cpl_beat) begin
+        cpl_data_taken_q <= 1'b1;
+      end else if (cpl_answer) begin
+        cpl_data_taken_q <= 1'b0;
+      end
+      if (bus_error) begin
+        dma_error_q <= 1'b1;
+      end else if (dma_error_clear) begin
+        dma_error_q <= 1'b0;
+      end
+    end
+  end
+
+  assign cpl_wr_idle = !cpl_req_taken_q;
+  assign dma_error = dma_error_q;
+  assign dma_idle = (read_beats_q == '0) && cpl_wr_idle && result_wr_idle;
+
+  // Ring positions, the wrap bit counting as one more lap
+  function automatic logic [POS_W-1:0] ring_pos(ring_ptr_t ptr, logic [RING_IDX_W-1:0] size);
+    return POS_W'(ptr.index) + (ptr.wrap ? POS_W'(size) : '0);
+  endfunction
+
+  function automatic logic [POS_W-1:0] ring_used(ring_ptr_t tail, ring_ptr_t head,
+                                                 logic [RING_IDX_W-1:0] size);
+    logic [POS_W:0] used;
+    used = (POS_W + 1)'(ring_pos(tail, size)) + (POS_W + 1)'(2 * size)
+         - (POS_W + 1)'(ring_pos(head, size));
+    if (used >= (POS_W + 1)'(2 * size)) begin
+      used = used - (POS_W + 1)'(2 * size);
+    end
+    return POS_W'(used);
+  endfunction
+
+  function automatic ring_ptr_t ring_step(ring_ptr_t ptr, logic [RING_IDX_W-1:0] size);
+    ring_ptr_t next;
+    next = ptr;
+    if (ptr.index == size - 1'b1) begin
+      next.index = '0;
+      next.wrap  = !ptr.wrap;
+    end else begin
+      next.index = ptr.index + 1'b1;
+    end
+    return next;
+  endfunction
+
+  // Host software: small rings, the ring tail inside the ring, and the queue
+  // head moved only over written entries
+  logic      write_access;
+  ring_ptr_t write_ptr;
+
+  assign write_access = apb_psel_q && apb_penable_q;
+  assign write_ptr = ring_ptr_t'(apb_pwdata_q[RING_IDX_W:0]);
+
+  always_comb begin
+    if (host_write) begin
+      assume (host_addr inside {REG_CTRL, REG_ABORT, REG_ERROR, REG_RING_BASE, REG_RING_SIZE,
+                                REG_RING_TAIL, REG_CQ_BASE, REG_CQ_SIZE, REG_CQ_HEAD});
+    end
+    if (write_access) begin
+      if (apb_paddr_q == REG_RING_SIZE) begin
+        assume (apb_pwdata_q <= 32'(RING_MAX));
+      end
+      if (apb_paddr_q == REG_CQ_SIZE) begin
+        assume (apb_pwdata_q <= 32'(CQ_MAX));
+      end
+      if (apb_paddr_q == REG_RING_TAIL) begin
+        assume (write_ptr.index < host_cfg.ring_size);
+        assume (ring_used(write_ptr, host_status.ring_head, host_cfg.ring_size)
+                <= POS_W'(host_cfg.ring_size));
+      end
+      if (apb_paddr_q == REG_CQ_HEAD) begin
+        assume (write_ptr.index < host_cfg.cq_size);
+        assume (ring_used(host_status.cq_tail, write_ptr, host_cfg.cq_size)
+                <= ring_used(host_status.cq_tail, host_cfg.cq_head, host_cfg.cq_size));
+      end
+    end
+    if (desc_data_valid) begin
+      assume (read_beats_q != '0);
+    end
+    if (cpl_response) begin
+      assume (cpl_data_taken_q);
+    end
+  end
+
+  // Scoreboard of the fetched descriptor
+  logic      owed_q;
+  ring_ptr_t owed_ptr_q;
+  ring_ptr_t fetch_next_q;
+  logic      named_q;
+  logic      failed_q;
+  logic      answered_q;
+  logic      request_new;
+  logic      cpl_issue_new;
+  logic      cpl_issued_q;
+  ring_ptr_t cq_tail_q;
+  completion_t entry;
+
+  logic      job_open;
+  ring_ptr_t job_ptr;
+
+  assign request_new = desc_req_valid && !owed_q;
+  assign job_open = owed_q || request_new;
+  assign job_ptr = owed_q ? owed_ptr_q : host_status.ring_head;
+  assign cpl_issue_new = cpl_req_valid && !cpl_issued_q;
+  assign entry = completion_t'(cpl_data);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owed_q <= 1'b0;
+      owed_ptr_q <= '0;
+      fetch_next_q <= '0;
+      named_q <= 1'b0;
+      failed_q <= 1'b0;
+      answered_q <= 1'b0;
+      cpl_issued_q <= 1'b0;
+      cq_tail_q <= '0;
+    end else begin
+      if (ring_reset) begin
+        fetch_next_q <= '0;
+      end else if (request_new) begin
+        fetch_next_q <= ring_step(host_status.ring_head, host_cfg.ring_size);
+      end
+
+      if (request_new) begin
+        owed_q <= 1'b1;
+        owed_ptr_q <= host_status.ring_head;
+        named_q <= 1'b0;
+        failed_q <= 1'b0;
+        answered_q <= 1'b0;
+      end else if (host_events.completion || host_events.halt) begin
+        owed_q <= 1'b0;
+      end
+
+      if (job_open && abort_valid && (abort_ptr == job_ptr)) begin
+        named_q <= 1'b1;
+      end
+      if (job_open && (dma_error || fill_error)) begin
+        failed_q <= 1'b1;
+      end
+      if (cpl_answer) begin
+        answered_q <= 1'b1;
+      end
+
+      if (cpl_req_valid) begin
+        cpl_issued_q <= 1'b1;
+      end else if (host_events.completion || host_events.halt) begin
+        cpl_issued_q <= 1'b0;
+      end
+
+      if (cq_reset) begin
+        cq_tail_q <= '0;
+      end else if (host_events.completion) begin
+        cq_tail_q <= ring_step(cq_tail_q, host_cfg.cq_size);
+      end
+    end
+  end
+
+  // Progress: an idle controller with work and the engine enabled starts
+  // the fetch at once
+  logic work_waiting_q;
+
+  always_ff @(posedge clk) begin
+    work_waiting_q <= rst_n && host_cfg.enable && !host_status.busy && !host_status.halted
+                   && (host_cfg.ring_size != '0) && (host_status.ring_head != host_cfg.ring_tail);
+  end
+
+  logic busy_q;
+  logic halted_q;
+
+  always_ff @(posedge clk) begin
+    busy_q <= rst_n && host_status.busy;
+    halted_q <= host_status.halted;
+  end
+
+  // Loads seen since the job's load start. A unit reports the end of a
+  // load only after the load start that began it, and not after a flush.
+  logic sig_loading_q;
+  logic fill_loading_q;
+  logic sig_seen_q;
+  logic fill_seen_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || job_flush) begin
+      sig_loading_q <= 1'b0;
+      fill_loading_q <= 1'b0;
+      sig_seen_q <= 1'b0;
+      fill_seen_q <= 1'b0;
+    end else if (load_start) begin
+      sig_loading_q <= 1'b1;
+      fill_loading_q <= 1'b1;
+      sig_seen_q <= 1'b0;
+      fill_seen_q <= 1'b0;
+    end else begin
+      if (sig_load_done) begin
+        sig_loading_q <= 1'b0;
+        sig_seen_q <= 1'b1;
+      end
+      if (fill_done) begin
+        fill_loading_q <= 1'b0;
+        fill_seen_q <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (sig_load_done) begin
+      assume (sig_loading_q && !load_start);
+    end
+    if (fill_done) begin
+      assume (fill_loading_q && !load_start);
+    end
+  end
+
+  // Each task proves one group, so that each proof sees only its own cone
+  always_comb begin
+    if (rst_n) begin
+`ifdef JOB_CTRL_ORDER
+      // One completion a fetched descriptor, fetched in ring order, naming it
+      if (request_new) begin
+        assert (host_status.ring_head == fetch_next_q);
+      end
+      if (cpl_issue_new) begin
+        assert (owed_q);
+        assert (entry.desc_index == owed_ptr_q.index);
+        assert (entry.desc_wrap == 8'(owed_ptr_q.wrap));
+      end
+      if (host_events.completion) begin
+        assert (cpl_issued_q && answered_q);
+      end
+`endif
+
+`ifdef JOB_CTRL_QUEUE
+      // The queue has room for every entry written. The completion event
+      // trails the tail's step by a cycle.
+      if (host_events.completion) begin
+        assert (host_status.cq_tail == ring_step(cq_tail_q, host_cfg.cq_size));
+      end else begin
+        assert (host_status.cq_tail == cq_tail_q);
+      end
+      if (cpl_issue_new) begin
+        assert (ring_used(cq_tail_q, host_cfg.cq_head, host_cfg.cq_size)
+                < POS_W'(host_cfg.cq_size));
+        assert (cpl_req_addr == host_cfg.cq_base + (ADDR_W'(cq_tail_q.index) << 4));
+      end
+`endif
+
+`ifdef JOB_CTRL_ABORT
+      // An abort acts only on the job it names
+      if (cpl_issue_new && (entry.status == STATUS_ABORTED)) begin
+        assert (named_q);
+      end
+      if (job_flush && !host_status.halted) begin
+        assert (named_q || failed_q);
+      end
+`endif
+
+`ifdef JOB_CTRL_BUSY
+      // BUSY falls only after the completion write is answered, or at a halt
+      if (busy_q && !host_status.busy) begin
+        assert (answered_q || host_status.halted);
+      end
+
+      // An idle controller with work and the engine enabled starts at once
+      if (work_waiting_q) begin
+        assert (host_status.busy);
+      end
+
+      // The engine starts only once both loads of its job are done
+      if (engine_start) begin
+        assert (sig_seen_q && fill_seen_q);
+      end
+`endif
+    end
+  end
+
+endmodule

@@ -65,3 +65,28 @@ bind dmn_regs dmn_apb_checker u_apb_checker (
   .apb_pready  (apb_pready),
   .apb_pslverr (apb_pslverr)
 );
+
+bind dmn_sequencer dmn_sequencer_checker #(
+  .LOAD_GAP(LOAD_GAP),
+  .SY_GAP  (SY_GAP)
+) u_sequencer_checker (
+  .clk           (clk),
+  .rst_n         (rst_n),
+  .job_params    (job_params),
+  .engine_start  (engine_start),
+  .job_flush     (job_flush),
+  .engine_done   (engine_done),
+  .engine_stats  (engine_stats),
+  .issue_token   (issue_token),
+  .gamma_wr_valid(gamma_wr_valid),
+  .gamma_wr_user (gamma_wr_user),
+  .result_valid  (result_valid),
+  .result_d      (result_d),
+  .rec_valid     (rec_valid),
+  .rec_ready     (rec_ready),
+  .rec           (rec)
+);
+
+bind dmn_power_ctrl dmn_power_ctrl_checker #(
+  .ENGINE_DRAIN(ENGINE_DRAIN)
+) u_power_ctrl_checker (.*);

@@ -15,6 +15,7 @@ module dmn_cov_builder_checker
   input logic             sample_antenna_end,
   input logic             bank_fill,
   input token_t           src_token,
+  input logic             src_flags_clear,
   input logic             src_write_last,
   input logic             fill_done
 );
@@ -191,6 +192,14 @@ module dmn_cov_builder_checker
     else begin
       failures++;
       $error("dmn_cov_builder_checker: fill done before the scale pass's last write");
+    end
+
+  // Proved on the builder in dv/formal, with token_order and done_after_scale
+  flags_clear_in_fill: assert property (@(posedge clk) disable iff (!rst_n)
+    src_flags_clear |-> filling_q && !src_token.valid)
+    else begin
+      failures++;
+      $error("dmn_cov_builder_checker: Σ⁻¹ flags cleared outside the fill or during a pass");
     end
 
 endmodule

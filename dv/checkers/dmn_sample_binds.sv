@@ -27,6 +27,7 @@ bind dmn_cov_builder dmn_cov_builder_checker u_cov_builder_checker (
   .sample_antenna_end (sample_antenna_end),
   .bank_fill          (bank_fill_q),
   .src_token          (src_token),
+  .src_flags_clear    (src_flags_clear),
   .src_write_last     (src_write_last),
   .fill_done          (fill_done)
 );

@@ -1,0 +1,188 @@
+// Sequencer rules: user order, one visit per user a sweep, update bound and stop rules
+module dmn_sequencer_checker
+  import dmn_pkg::*;
+#(
+  parameter int unsigned LOAD_GAP = 10,
+  parameter int unsigned SY_GAP = 10
+) (
+  input logic                clk,
+  input logic                rst_n,
+  input job_params_t         job_params,
+  input logic                engine_start,
+  input logic                job_flush,
+  input logic                engine_done,
+  input engine_stats_t       engine_stats,
+  input token_t              issue_token,
+  input logic                gamma_wr_valid,
+  input logic [USER_W-1:0]   gamma_wr_user,
+  input logic                result_valid,
+  input e_value_t            result_d,
+  input logic                rec_valid,
+  input logic                rec_ready,
+  input conv_record_t        rec
+);
+
+  localparam int unsigned CYCLE_W = 16;
+
+  // Job shape
+  logic [USER_W-1:0]  user_mask;
+  logic [CYCLE_W-1:0] wordlines;
+  logic [CYCLE_W-1:0] update_bound;
+
+  assign user_mask = USER_W'(job_params.num_users - 1'b1);
+  assign wordlines = (job_params.sig_len > L_W'(HALF)) ? CYCLE_W'(HALF) :
+                                                         CYCLE_W'(job_params.sig_len);
+  assign update_bound = CYCLE_W'(2) * wordlines + CYCLE_W'(LOAD_GAP + SY_GAP);
+
+  // Scalar answer owed, and the cycles spent waiting for it or for a record
+  logic result_owed_q;
+  logic waiting;
+
+  assign waiting = (result_owed_q && !result_valid) || (rec_valid && !rec_ready);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      result_owed_q <= 1'b0;
+    end else if (job_flush || result_valid) begin
+      result_owed_q <= 1'b0;
+    end else if (issue_token.valid && (issue_token.mode == PASS_SY) && issue_token.last) begin
+      result_owed_q <= 1'b1;
+    end
+  end
+
+  // A record is new in the cycle it appears or follows an accepted one
+  logic rec_valid_q;
+  logic rec_ready_q;
+  logic record_new;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_valid_q <= 1'b0;
+      rec_ready_q <= 1'b0;
+    end else begin
+      rec_valid_q <= rec_valid && !job_flush;
+      rec_ready_q <= rec_ready;
+    end
+  end
+
+  assign record_new = rec_valid && (!rec_valid_q || rec_ready_q);
+
+  // Sweep tracking, with the expected user as the running sum j·(2i - 1)
+  logic                 running_q;
+  logic [SWEEP_W-1:0]   sweep_q;
+  logic [K_W-1:0]       visits_q;
+  logic [K_MAX-1:0]     visited_q;
+  logic [USER_W-1:0]    expected_user_q;
+  logic [USER_W-1:0]    step_q;
+  logic [CYCLE_W-1:0]   update_cycles_q;
+  gamma_t               max_d_q;
+  logic                 stop_owed_q;
+  logic                 early_exit_q;
+  logic [E_W-1:0]       abs_d;
+  logic                 stop_limit;
+  logic                 stop_exit;
+
+  assign abs_d = result_d[E_W-1] ? E_W'(-result_d) : E_W'(result_d);
+  assign stop_limit = sweep_q >= job_params.sweep_limit;
+  assign stop_exit = max_d_q <= job_params.exit_threshold;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running_q <= 1'b0;
+      sweep_q <= '0;
+      visits_q <= '0;
+      visited_q <= '0;
+      expected_user_q <= '0;
+      step_q <= '0;
+      update_cycles_q <= '0;
+      max_d_q <= '0;
+      stop_owed_q <= 1'b0;
+      early_exit_q <= 1'b0;
+    end else if (job_flush) begin
+      running_q <= 1'b0;
+      stop_owed_q <= 1'b0;
+    end else if (engine_start) begin
+      running_q <= 1'b1;
+      sweep_q <= SWEEP_W'(1);
+      visits_q <= '0;
+      visited_q <= '0;
+      expected_user_q <= '0;
+      step_q <= USER_W'(1);
+      update_cycles_q <= '0;
+      max_d_q <= '0;
+      stop_owed_q <= 1'b0;
+      early_exit_q <= 1'b0;
+    end else if (engine_done) begin
+      running_q <= 1'b0;
+      stop_owed_q <= 1'b0;
+    end else if (running_q) begin
+      if (!waiting && (update_cycles_q != '1)) begin
+        update_cycles_q <= update_cycles_q + 1'b1;
+      end
+      if (gamma_wr_valid) begin
+        visits_q <= visits_q + 1'b1;
+        visited_q[gamma_wr_user] <= 1'b1;
+        expected_user_q <= (expected_user_q + step_q) & user_mask;
+      end
+      if (result_valid) begin
+        update_cycles_q <= '0;
+        if (GAMMA_W'(abs_d) > max_d_q) begin
+          max_d_q <= GAMMA_W'(abs_d);
+        end
+      end
+      if (record_new) begin
+        update_cycles_q <= '0;
+        if (stop_limit || stop_exit) begin
+          stop_owed_q <= 1'b1;
+          early_exit_q <= stop_exit && !stop_limit;
+        end else begin
+          sweep_q <= sweep_q + 1'b1;
+          visits_q <= '0;
+          visited_q <= '0;
+          expected_user_q <= '0;
+          step_q <= step_q + USER_W'(2);
+          max_d_q <= '0;
+        end
+      end
+    end
+  end
+
+  // Proved at K = 8 and 16 in dv/formal, checked here at every K
+  seq_user_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    gamma_wr_valid |-> running_q && !stop_owed_q && (gamma_wr_user == expected_user_q))
+  else $error("dmn_sequencer_checker: update of user %0d, expected %0d in sweep %0d",
+              gamma_wr_user, expected_user_q, sweep_q);
+
+  seq_user_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    gamma_wr_valid |-> !visited_q[gamma_wr_user] && (visits_q < job_params.num_users))
+  else $error("dmn_sequencer_checker: user %0d updated twice in sweep %0d", gamma_wr_user,
+              sweep_q);
+
+  seq_sweep_whole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    record_new |-> running_q && !stop_owed_q && (visits_q == job_params.num_users)
+                   && (rec.sweep == sweep_q) && (rec.max_abs_d == max_d_q))
+  else $error("dmn_sequencer_checker: record of sweep %0d after %0d updates", rec.sweep,
+              visits_q);
+
+  seq_update_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    running_q && !stop_owed_q |-> update_cycles_q <= update_bound)
+  else $error("dmn_sequencer_checker: update took over %0d cycles", update_bound);
+
+  seq_stop_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    engine_done |-> running_q && stop_owed_q && (engine_stats.sweeps == sweep_q)
+                    && (engine_stats.early_exit == early_exit_q))
+  else $error("dmn_sequencer_checker: job ended after sweep %0d with early exit %0d",
+              engine_stats.sweeps, engine_stats.early_exit);
+
+  seq_sweep_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    running_q |-> sweep_q <= job_params.sweep_limit)
+  else $error("dmn_sequencer_checker: sweep %0d past the limit %0d", sweep_q,
+              job_params.sweep_limit);
+
+endmodule

@@ -6,18 +6,26 @@ busy
 
 [options]
 mode prove
+order: depth 3
+queue: depth 3
 
 [engines]
-abc pdr
+order: smtbmc yices
+queue: smtbmc yices
+abort: abc pdr
+busy: abc pdr
 
+# The order and queue groups carry their inductive invariants
 [script]
-order: read_slang -D DMN_SMALL -D JOB_CTRL_ORDER --top dmn_job_ctrl_formal dmn_pkg.sv dmn_regs.sv dmn_job_ctrl.sv dmn_job_ctrl_formal.sv
-queue: read_slang -D DMN_SMALL -D JOB_CTRL_QUEUE --top dmn_job_ctrl_formal dmn_pkg.sv dmn_regs.sv dmn_job_ctrl.sv dmn_job_ctrl_formal.sv
+order: read_slang -D DMN_SMALL -D JOB_CTRL_ORDER -D JOB_CTRL_INVARIANTS --top dmn_job_ctrl_formal dmn_pkg.sv dmn_regs.sv dmn_job_ctrl.sv dmn_job_ctrl_formal.sv
+queue: read_slang -D DMN_SMALL -D JOB_CTRL_QUEUE -D JOB_CTRL_INVARIANTS --top dmn_job_ctrl_formal dmn_pkg.sv dmn_regs.sv dmn_job_ctrl.sv dmn_job_ctrl_formal.sv
 abort: read_slang -D DMN_SMALL -D JOB_CTRL_ABORT --top dmn_job_ctrl_formal dmn_pkg.sv dmn_regs.sv dmn_job_ctrl.sv dmn_job_ctrl_formal.sv
 busy: read_slang -D DMN_SMALL -D JOB_CTRL_BUSY --top dmn_job_ctrl_formal dmn_pkg.sv dmn_regs.sv dmn_job_ctrl.sv dmn_job_ctrl_formal.sv
 prep -top dmn_job_ctrl_formal
 flatten
 techmap t:$shiftx
+memory_map
+opt_clean
 setundef -anyseq
 
 [files]

@@ -425,6 +425,165 @@ module dmn_job_ctrl_formal
     end
   end
 
+
+  // Invariants that make the order and queue proofs inductive
+`ifdef JOB_CTRL_INVARIANTS
+  typedef enum logic [4:0] {
+    CTRL_IDLE,
+    CTRL_START,
+    CTRL_FETCH_REQ,
+    CTRL_FETCH_DATA,
+    CTRL_CHECK,
+    CTRL_DECIDE,
+    CTRL_LOAD,
+    CTRL_SWEEP,
+    CTRL_RESULTS,
+    CTRL_DRAIN,
+    CTRL_FLUSH,
+    CTRL_CPL_READY,
+    CTRL_CPL_REQ,
+    CTRL_CPL_DATA,
+    CTRL_CPL_WAIT,
+    CTRL_CPL_SETTLE,
+    CTRL_HALT_FLUSH,
+    CTRL_HALTED
+  } ctrl_state_e;
+
+  ctrl_state_e state;
+  logic        in_job;
+  logic        cpl_open;
+  logic        ring_reset_owed;
+  logic        cq_reset_owed;
+
+  assign state = ctrl_state_e'(u_job_ctrl.ctrl_state_q);
+  assign in_job = (state != CTRL_IDLE) && (state != CTRL_START) && (state != CTRL_FETCH_REQ)
+               && (state != CTRL_HALTED);
+  assign cpl_open = (state == CTRL_CPL_REQ) || (state == CTRL_CPL_DATA)
+                 || (state == CTRL_CPL_WAIT) || (state == CTRL_CPL_SETTLE);
+  assign ring_reset_owed = u_regs.regs_ring_reset_q;
+  assign cq_reset_owed = u_regs.regs_cq_reset_q;
+
+  always_comb begin
+    if (rst_n) begin
+      assert (u_job_ctrl.ctrl_state_q <= 5'(CTRL_HALTED));
+      assert (desc_req_valid == (state == CTRL_FETCH_REQ));
+      assert (cpl_req_valid == (state == CTRL_CPL_REQ));
+      assert (cpl_data_valid == (state == CTRL_CPL_DATA));
+
+      // The fetched descriptor
+      if (in_job) begin
+        assert (owed_q);
+      end
+      if (state == CTRL_START) begin
+        assert (!owed_q);
+      end
+      if (state == CTRL_IDLE) begin
+        assert (owed_q == host_events.completion);
+      end
+      if (state == CTRL_HALTED) begin
+        assert (owed_q == host_events.halt);
+      end
+      if (owed_q) begin
+        assert (owed_ptr_q == u_job_ctrl.ctrl_job_ptr_q);
+      end
+      if ((state == CTRL_START) || (state == CTRL_FETCH_REQ)) begin
+        assert (host_status.ring_head == u_job_ctrl.ctrl_job_ptr_q);
+      end
+      if (((state == CTRL_FETCH_REQ) || (state == CTRL_FETCH_DATA)) && owed_q) begin
+        assert (host_status.ring_head == owed_ptr_q);
+        assert (fetch_next_q == ring_step(owed_ptr_q, host_cfg.ring_size));
+      end else begin
+        assert (host_status.ring_head == fetch_next_q);
+      end
+      if ((state != CTRL_IDLE) && (state != CTRL_HALTED)) begin
+        assert (!ring_reset_owed && !cq_reset_owed);
+        assert (host_cfg.ring_size != '0);
+      end
+      if (!ring_reset_owed && (host_cfg.ring_size != '0)) begin
+        assert (host_status.ring_head.index < host_cfg.ring_size);
+      end
+
+      // The completion write
+      assert (host_events.completion == (u_job_ctrl.ctrl_events_q.completion));
+      if ((state == CTRL_CPL_DATA) || (state == CTRL_CPL_WAIT) || (state == CTRL_CPL_SETTLE)) begin
+        assert (cpl_issued_q);
+      end
+      if (!cpl_open && (state != CTRL_HALT_FLUSH)
+          && !((state == CTRL_HALTED) && host_events.halt)
+          && !((state == CTRL_IDLE) && host_events.completion)) begin
+        assert (!cpl_issued_q);
+      end
+      if ((in_job || ((state == CTRL_FETCH_REQ) && owed_q)) && (state != CTRL_CPL_WAIT)
+          && (state != CTRL_CPL_SETTLE) && (state != CTRL_HALT_FLUSH)) begin
+        assert (!answered_q);
+      end
+      if (state == CTRL_CPL_REQ) begin
+        assert (!cpl_req_taken_q && !cpl_data_taken_q);
+      end
+      if (state == CTRL_CPL_DATA) begin
+        assert (cpl_req_taken_q && !cpl_data_taken_q);
+      end
+      if (state == CTRL_CPL_WAIT) begin
+        assert (cpl_data_taken_q || answered_q);
+        assert (cpl_req_taken_q != answered_q);
+      end
+      if (state == CTRL_CPL_SETTLE) begin
+        assert (answered_q && !cpl_req_taken_q);
+      end
+      if ((state == CTRL_IDLE) && host_events.completion) begin
+        assert (answered_q && cpl_issued_q);
+      end
+      if (!cpl_open && (state != CTRL_HALT_FLUSH)) begin
+        assert (!cpl_req_taken_q && !cpl_data_taken_q);
+      end
+      if (!cpl_data_taken_q) begin
+        assert (!cpl_req_taken_q || (state == CTRL_CPL_DATA) || (state == CTRL_HALT_FLUSH));
+      end
+      if (cpl_data_taken_q) begin
+        assert (cpl_req_taken_q);
+      end
+      if (cpl_open) begin
+        assert (u_job_ctrl.ctrl_cpl_q.desc_index == owed_ptr_q.index);
+        assert (u_job_ctrl.ctrl_cpl_q.desc_wrap == 8'(owed_ptr_q.wrap));
+        assert (owed_q);
+      end
+      if (!owed_q && (state != CTRL_FETCH_REQ)) begin
+        assert (!answered_q || host_events.completion || (state == CTRL_IDLE)
+                || (state == CTRL_HALTED) || (state == CTRL_START));
+      end
+
+      // The completion queue
+      assert (host_cfg.ring_size <= RING_IDX_W'(RING_MAX));
+      assert (host_cfg.cq_size <= RING_IDX_W'(CQ_MAX));
+      if (host_events.completion) begin
+        assert (host_status.cq_tail == ring_step(cq_tail_q, host_cfg.cq_size));
+      end else begin
+        assert (host_status.cq_tail == cq_tail_q);
+      end
+      if (!cq_reset_owed && (host_cfg.cq_size != '0)) begin
+        assert (host_status.cq_tail.index < host_cfg.cq_size);
+        assert (ring_used(host_status.cq_tail, host_cfg.cq_head, host_cfg.cq_size)
+                <= POS_W'(host_cfg.cq_size));
+        assert (cq_tail_q.index < host_cfg.cq_size);
+        assert (host_cfg.cq_head.index < host_cfg.cq_size);
+        assert (ring_used(cq_tail_q, host_cfg.cq_head, host_cfg.cq_size)
+                <= POS_W'(host_cfg.cq_size));
+      end
+      if (cpl_open) begin
+        assert (host_cfg.cq_size != '0);
+        assert (ring_used(cq_tail_q, host_cfg.cq_head, host_cfg.cq_size)
+                < POS_W'(host_cfg.cq_size));
+        assert (host_status.cq_tail == cq_tail_q);
+        assert (u_job_ctrl.ctrl_cpl_addr_q
+                == host_cfg.cq_base + (ADDR_W'(cq_tail_q.index) << 4));
+      end
+      if (state != CTRL_IDLE) begin
+        assert (!u_job_ctrl.ctrl_events_q.completion || (state == CTRL_START));
+      end
+    end
+  end
+`endif
+
   // Each task proves one group, so that each proof sees only its own cone
   always_comb begin
     if (rst_n) begin

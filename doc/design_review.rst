@@ -100,7 +100,9 @@ Findings
      - minor
      - Abort acts only before the completion write is issued, and names
        its job (row 13).
-     - ``abort_at_completion``, ``abort_stale_pointer``.
+     - ``abort_at_completion``, ``abort_stale_pointer``; the job
+       controller's formal proof that a completion is written once per
+       fetched descriptor and ABORTED only by an abort naming it.
    * - 9
      - The cycle budget left out forming h = g·b_row (2–3 cycles) and
        under-counted the scalar tail (26–34 cycles).
@@ -146,7 +148,9 @@ Findings
      - The ABORT write carries the descriptor's ring index and wrap bit and
        is ignored unless they match the running job.
      - ``abort_at_completion`` (an abort on each cycle around the job
-       change), ``abort_stale_pointer``.
+       change), ``abort_stale_pointer``; the job controller's formal proof
+       that only an abort naming the running job, index and wrap bit, gives
+       ABORTED.
 
    * - 14
      - The stream rules counted beats from 0 but put tlast on "beat M·L".

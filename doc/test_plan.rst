@@ -124,3 +124,127 @@ power                  no signal outside the register file changes over 10,000
                        gate closing; operand isolation at L = 32; a job with
                        test_mode high
 =====================  ========================================================
+
+Formal proofs of the control units
+----------------------------------
+
+The control units are also proved with SymbiYosys at small sizes. Each proof
+has a harness in ``dv/formal`` that instantiates the unit, drives its inputs
+under assumptions that stand for the protocol of its neighbours, and keeps
+the tracking state it needs. Every property proved here is also a concurrent
+assertion in the unit's bound checker, so it is checked at full size on every
+simulation test. All proofs below are unbounded: either k-induction with
+smtbmc, whose harness then also asserts the invariants that make the
+property inductive (depth 3 or 4 is the induction length, not a bound), or
+abc pdr. An undecided proof counts as a failure.
+
+The environment of each harness is as follows. The sequencer gets any job
+shape with K fixed, L from 2 to the build's lanes, any sweep limit from 1 and
+any threshold, a scalar answer after any delay and a record accepted after
+any delay, and a flush in any cycle. The job controller runs with the
+register file behind it, driven by APB writes to the control, abort, error
+and ring registers, with rings and queues of up to 3 entries. Software keeps
+the ring tail inside the ring and frees only written queue entries. The DMA
+returns the four descriptor beats and the completion's response after any
+delay and may raise its error flag in any cycle. The units report the end
+of a load only after its start. The power controller's inputs are free, and
+its clock gates are replaced by a model whose output is the enable, so that
+the proof sees each unit's enable. The covariance builder gets any L, 1 to 4
+antennas of L samples each, and the engine's report of each pass's last
+write after any delay.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 16 22 14 12
+
+   * - property
+     - unit
+     - size
+     - engine
+     - checker assertion
+   * - Users are updated in the order (2i − 1)·j mod K, each exactly once a
+       sweep, and the sweep's record follows the K-th update.
+     - sequencer
+     - K = 8 and 16, 16-lane build
+     - smtbmc, induction
+     - ``seq_user_order``, ``seq_user_once``, ``seq_sweep_whole``
+   * - Without the waits for the scalar and the record, an update takes at
+       most 2W + LOAD_GAP + SY_GAP cycles (W wordlines, 36 at W = 8 on the
+       16-lane build, 149 at W = 64 on the full build), so a sweep ends
+       within K times that plus K answers and one record.
+     - sequencer
+     - K = 8 and 16, 16-lane build; K = 16, full build
+     - smtbmc, induction
+     - ``seq_update_bound``
+   * - The job ends after the first sweep that reaches the sweep limit or
+       whose largest \|d\| is at or below the threshold, never later. The
+       record carries that largest \|d\|, and the statistics give the sweep
+       count and EARLY_EXIT only when the limit was not reached.
+     - sequencer
+     - K = 8 and 16, 16-lane build
+     - smtbmc, induction
+     - ``seq_stop_rule``, ``seq_sweep_limit``, ``seq_sweep_whole``
+   * - Descriptors are fetched in ring order, each completion names the
+       descriptor fetched, and the completion event follows the write's
+       response.
+     - job controller and register file
+     - ring and queue of up to 3 entries, 16-lane build
+     - smtbmc, induction
+     - ``fetch_in_ring_order``, ``completion_pointer``,
+       ``completion_unowed``, ``done_without_write``
+   * - The queue tail moves once a completion, and a completion is written
+       only into an entry the host has freed, at the tail's address.
+     - job controller and register file
+     - as above
+     - smtbmc, induction
+     - ``write_into_full_queue``, ``tail_moves_on_completion``,
+       ``tail_passes_head``
+   * - Only an abort naming the running job gives ABORTED, and a flush needs
+       such an abort or an error.
+     - job controller and register file
+     - as above
+     - abc pdr
+     - ``abort_names_job``, ``flush_has_cause``
+   * - STATUS.BUSY falls only after the completion write's response, or at a
+       halt. An idle controller with a descriptor queued and the engine
+       enabled is busy in the next cycle. The engine starts only after both
+       loads of its job have ended.
+     - job controller and register file
+     - as above
+     - abc pdr
+     - ``busy_after_answer``, ``fetch_without_delay``,
+       ``start_before_loads``
+   * - In every cycle with an event aimed at a unit, or with the unit busy,
+       its enable is high. In an idle block every enable but the engine's is
+       low from the second idle cycle, and the engine's from the 33rd. A RAM
+       is quiet only while every unit driving its pins is stopped, and never
+       in test mode.
+     - power controller
+     - engine drain of 32 cycles
+     - abc pdr
+     - ``power_events_open_gates``, ``power_idle_closes_gates``,
+       ``power_idle_closes_engine``, ``power_quiet_units_stopped``
+   * - Σ_y build and scale passes run only inside a fill, no build pass
+       follows the scale pass, the one scale pass follows the M-th build
+       write, the Σ⁻¹ flags are cleared inside the fill and outside a pass,
+       and the fill ends only after the scale pass's last write.
+     - covariance builder
+     - 1 to 4 antennas, 16-lane build
+     - abc pdr
+     - ``token_order``, ``build_after_scale``, ``scale_after_builds``,
+       ``done_after_scale``, ``flags_clear_in_fill``
+
+Ownership of Σ_y in the sample variant is proved in two local parts: the
+builder proof above (the source writes Σ_y only inside its fill and ends the
+fill after its last write) and the job controller's ``start_before_loads``
+(the sequencer, whose Σ_y passes are the only engine reads of Σ_y, starts
+only after the fill has ended). That the engine reads Σ_y through no other
+path, and that no Σ⁻¹ wordline is read while a write to it is pending, are
+not proved. The second is checked in simulation by the engine checker's
+write-pending check on every test.
+
+The proofs assume the neighbours' protocols stated above, and the
+sequencer's are proved with its gaps as the engine sets them (11, 5 and 9
+cycles on the 16-lane build, 11, 6 and 10 on the full build). The power
+controller proof is of the module as it stands, with its 32-cycle engine
+drain and one Σ_y source gate.

@@ -379,11 +379,9 @@ module dmn_job_ctrl_formal
   end
 
   logic busy_q;
-  logic halted_q;
 
   always_ff @(posedge clk) begin
     busy_q <= rst_n && host_status.busy;
-    halted_q <= host_status.halted;
   end
 
   // Loads seen since the job's load start. A unit reports the end of a

@@ -207,8 +207,9 @@ write after any delay.
      - ``abort_names_job``, ``flush_has_cause``
    * - STATUS.BUSY falls only after the completion write's response, or at a
        halt. An idle controller with a descriptor queued and the engine
-       enabled is busy in the next cycle. The engine starts only after both
-       loads of its job have ended.
+       enabled is busy in the next cycle and requests the descriptor in the
+       cycle after. The engine starts only after both loads of its job have
+       ended.
      - job controller and register file
      - as above
      - abc pdr

@@ -274,7 +274,7 @@ module dmn_job_ctrl_checker
     else $error("dmn_job_ctrl_checker: BUSY fell before the completion write was answered");
 
   fetch_without_delay: assert property (@(posedge clk) disable iff (!rst_n)
-    work_waiting_q |-> host_status.busy)
+    work_waiting_q |-> host_status.busy ##1 desc_req_valid)
     else $error("dmn_job_ctrl_checker: descriptor queued with the engine enabled and idle");
 
 endmodule

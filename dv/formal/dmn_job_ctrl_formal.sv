@@ -372,10 +372,12 @@ module dmn_job_ctrl_formal
   // Progress: an idle controller with work and the engine enabled starts
   // the fetch at once
   logic work_waiting_q;
+  logic work_waited_q;
 
   always_ff @(posedge clk) begin
     work_waiting_q <= rst_n && host_cfg.enable && !host_status.busy && !host_status.halted
                    && (host_cfg.ring_size != '0) && (host_status.ring_head != host_cfg.ring_tail);
+    work_waited_q <= rst_n && work_waiting_q;
   end
 
   logic busy_q;
@@ -631,9 +633,13 @@ module dmn_job_ctrl_formal
         assert (answered_q || host_status.halted);
       end
 
-      // An idle controller with work and the engine enabled starts at once
+      // An idle controller with work and the engine enabled is busy in the
+      // next cycle and requests the descriptor in the one after
       if (work_waiting_q) begin
         assert (host_status.busy);
+      end
+      if (work_waited_q) begin
+        assert (desc_req_valid);
       end
 
       // The engine starts only once both loads of its job are done

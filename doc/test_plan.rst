@@ -136,7 +136,11 @@ assertion in the unit's bound checker, so it is checked at full size on every
 simulation test. All proofs below are unbounded: either k-induction with
 smtbmc, whose harness then also asserts the invariants that make the
 property inductive (depth 3 or 4 is the induction length, not a bound), or
-abc pdr. An undecided proof counts as a failure.
+abc pdr. An undecided proof counts as a failure. Two cover tasks show that
+the environments are not too tight: the job controller's reaches a job that
+completes with OK (33 cycles from reset), and the builder's a fill of two
+antennas that ends. The sequencer has no such task, because its first
+record lies some 200 cycles from reset.
 
 The environment of each harness is as follows. The sequencer gets any job
 shape with K fixed, L from 2 to the build's lanes, any sweep limit from 1 and

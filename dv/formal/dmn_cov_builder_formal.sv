@@ -148,4 +148,13 @@ module dmn_cov_builder_formal
     end
   end
 
+`ifdef COV_BUILDER_COVER
+  // A fill of two antennas ends in this environment
+  always_comb begin
+    if (rst_n) begin
+      cover (fill_done && (job_params.num_antennas == M_W'(2)));
+    end
+  end
+`endif
+
 endmodule

@@ -1,11 +1,14 @@
 [tasks]
-order
-queue
-abort
-busy
+order prove
+queue prove
+abort prove
+busy prove
+cover
 
 [options]
-mode prove
+prove: mode prove
+cover: mode cover
+cover: depth 36
 order: depth 3
 queue: depth 3
 
@@ -14,12 +17,15 @@ order: smtbmc yices
 queue: smtbmc yices
 abort: abc pdr
 busy: abc pdr
+cover: smtbmc yices
 
-# The order and queue groups carry their inductive invariants
+# The order and queue groups carry their inductive invariants. The cover
+# task shows that the environment lets a job complete with OK.
 [script]
 order: read_slang -D DMN_SMALL -D JOB_CTRL_ORDER -D JOB_CTRL_INVARIANTS --top dmn_job_ctrl_formal dmn_pkg.sv dmn_regs.sv dmn_job_ctrl.sv dmn_job_ctrl_formal.sv
 queue: read_slang -D DMN_SMALL -D JOB_CTRL_QUEUE -D JOB_CTRL_INVARIANTS --top dmn_job_ctrl_formal dmn_pkg.sv dmn_regs.sv dmn_job_ctrl.sv dmn_job_ctrl_formal.sv
 abort: read_slang -D DMN_SMALL -D JOB_CTRL_ABORT --top dmn_job_ctrl_formal dmn_pkg.sv dmn_regs.sv dmn_job_ctrl.sv dmn_job_ctrl_formal.sv
+cover: read_slang -D DMN_SMALL -D JOB_CTRL_COVER --top dmn_job_ctrl_formal dmn_pkg.sv dmn_regs.sv dmn_job_ctrl.sv dmn_job_ctrl_formal.sv
 busy: read_slang -D DMN_SMALL -D JOB_CTRL_BUSY --top dmn_job_ctrl_formal dmn_pkg.sv dmn_regs.sv dmn_job_ctrl.sv dmn_job_ctrl_formal.sv
 prep -top dmn_job_ctrl_formal
 flatten

@@ -650,4 +650,23 @@ module dmn_job_ctrl_formal
     end
   end
 
+`ifdef JOB_CTRL_COVER
+  // A job that completes with OK is reachable in this environment
+  logic ok_issued_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || request_new) begin
+      ok_issued_q <= 1'b0;
+    end else if (cpl_issue_new && (entry.status == STATUS_OK)) begin
+      ok_issued_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      cover (host_events.completion && ok_issued_q);
+    end
+  end
+`endif
+
 endmodule

@@ -119,6 +119,14 @@ module dmn_cov_builder_checker
     end
   end
 
+  // Proved on the builder in dv/formal, with token_order and done_after_scale
+  flags_clear_in_fill: assert property (@(posedge clk) disable iff (!rst_n)
+    src_flags_clear |-> filling_q && !src_token.valid)
+    else begin
+      failures++;
+      $error("dmn_cov_builder_checker: Σ⁻¹ flags cleared outside the fill or during a pass");
+    end
+
   // Sample r of a bank stays until L + r cycles after the first token of
   // the pass that reads it, and no antenna lands on a bank whose pass has
   // not started
@@ -192,14 +200,6 @@ module dmn_cov_builder_checker
     else begin
       failures++;
       $error("dmn_cov_builder_checker: fill done before the scale pass's last write");
-    end
-
-  // Proved on the builder in dv/formal, with token_order and done_after_scale
-  flags_clear_in_fill: assert property (@(posedge clk) disable iff (!rst_n)
-    src_flags_clear |-> filling_q && !src_token.valid)
-    else begin
-      failures++;
-      $error("dmn_cov_builder_checker: Σ⁻¹ flags cleared outside the fill or during a pass");
     end
 
 endmodule

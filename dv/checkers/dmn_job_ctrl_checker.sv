@@ -90,6 +90,89 @@ module dmn_job_ctrl_checker
     end
   end
 
+  // Proved on the job controller with the register file in dv/formal
+  ring_ptr_t fetch_next_q;
+  logic      named_q;
+  logic      failed_q;
+  logic      cpl_beat_q;
+  logic      answered_q;
+  logic      busy_q;
+  logic      work_waiting_q;
+  logic      fetch_new;
+  ring_ptr_t job_ptr;
+
+  assign fetch_new = desc_req_valid && !owed_q;
+  assign job_ptr = fetch_new ? host_status.ring_head : owed_ptr_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_next_q <= '0;
+      named_q <= 1'b0;
+      failed_q <= 1'b0;
+      cpl_beat_q <= 1'b0;
+      answered_q <= 1'b0;
+      busy_q <= 1'b0;
+      work_waiting_q <= 1'b0;
+    end else begin
+      if (ring_reset) begin
+        fetch_next_q <= '0;
+      end else if (fetch_new) begin
+        if (host_status.ring_head.index == host_cfg.ring_size - 1'b1) begin
+          fetch_next_q <= '{wrap: !host_status.ring_head.wrap, index: '0};
+        end else begin
+          fetch_next_q <= '{wrap: host_status.ring_head.wrap,
+                            index: host_status.ring_head.index + 1'b1};
+        end
+      end
+
+      if (fetch_new) begin
+        named_q <= 1'b0;
+        failed_q <= 1'b0;
+        cpl_beat_q <= 1'b0;
+        answered_q <= 1'b0;
+      end
+      if (abort_valid && (abort_ptr == job_ptr)) begin
+        named_q <= 1'b1;
+      end
+      if (dma_error || fill_error) begin
+        failed_q <= 1'b1;
+      end
+      if (cpl_data_valid && cpl_data_ready) begin
+        cpl_beat_q <= 1'b1;
+      end
+      if (cpl_beat_q && cpl_wr_idle) begin
+        answered_q <= 1'b1;
+      end
+
+      busy_q <= host_status.busy;
+      work_waiting_q <= host_cfg.enable && !host_status.busy && !host_status.halted
+                     && (host_cfg.ring_size != '0) && (host_status.ring_head != host_cfg.ring_tail);
+    end
+  end
+
+  fetch_in_ring_order: assert property (@(posedge clk) disable iff (!rst_n)
+    fetch_new |-> host_status.ring_head == fetch_next_q)
+    else $error("dmn_job_ctrl_checker: fetch of %0d/%0d, next in the ring is %0d/%0d",
+                host_status.ring_head.index, host_status.ring_head.wrap, fetch_next_q.index,
+                fetch_next_q.wrap);
+
+  abort_names_job: assert property (@(posedge clk) disable iff (!rst_n)
+    cpl_fire && (entry.status == STATUS_ABORTED) |-> named_q)
+    else $error("dmn_job_ctrl_checker: job %0d aborted without an abort naming it",
+                owed_ptr_q.index);
+
+  flush_has_cause: assert property (@(posedge clk) disable iff (!rst_n)
+    job_flush && !host_status.halted |-> named_q || failed_q)
+    else $error("dmn_job_ctrl_checker: flush without an abort naming the job or an error");
+
+  busy_after_answer: assert property (@(posedge clk) disable iff (!rst_n)
+    busy_q && !host_status.busy |-> answered_q || host_status.halted)
+    else $error("dmn_job_ctrl_checker: BUSY fell before the completion write was answered");
+
+  fetch_without_delay: assert property (@(posedge clk) disable iff (!rst_n)
+    work_waiting_q |-> host_status.busy ##1 desc_req_valid)
+    else $error("dmn_job_ctrl_checker: descriptor queued with the engine enabled and idle");
+
   // One completion for every fetched descriptor
   fetch_while_owed: assert property (@(posedge clk) disable iff (!rst_n)
     desc_req_valid && !$past(desc_req_valid) |-> !owed_q)
@@ -193,89 +276,6 @@ module dmn_job_ctrl_checker
     (host_cfg.cq_size != '0) && !cq_reset |-> host_status.cq_tail.index < host_cfg.cq_size)
     else $error("dmn_job_ctrl_checker: CQ tail %0d, size %0d",
                 host_status.cq_tail.index, host_cfg.cq_size);
-
-  // Proved on the job controller with the register file in dv/formal
-  ring_ptr_t fetch_next_q;
-  logic      named_q;
-  logic      failed_q;
-  logic      cpl_beat_q;
-  logic      answered_q;
-  logic      busy_q;
-  logic      work_waiting_q;
-  logic      fetch_new;
-  ring_ptr_t job_ptr;
-
-  assign fetch_new = desc_req_valid && !owed_q;
-  assign job_ptr = fetch_new ? host_status.ring_head : owed_ptr_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fetch_next_q <= '0;
-      named_q <= 1'b0;
-      failed_q <= 1'b0;
-      cpl_beat_q <= 1'b0;
-      answered_q <= 1'b0;
-      busy_q <= 1'b0;
-      work_waiting_q <= 1'b0;
-    end else begin
-      if (ring_reset) begin
-        fetch_next_q <= '0;
-      end else if (fetch_new) begin
-        if (host_status.ring_head.index == host_cfg.ring_size - 1'b1) begin
-          fetch_next_q <= '{wrap: !host_status.ring_head.wrap, index: '0};
-        end else begin
-          fetch_next_q <= '{wrap: host_status.ring_head.wrap,
-                            index: host_status.ring_head.index + 1'b1};
-        end
-      end
-
-      if (fetch_new) begin
-        named_q <= 1'b0;
-        failed_q <= 1'b0;
-        cpl_beat_q <= 1'b0;
-        answered_q <= 1'b0;
-      end
-      if (abort_valid && (abort_ptr == job_ptr)) begin
-        named_q <= 1'b1;
-      end
-      if (dma_error || fill_error) begin
-        failed_q <= 1'b1;
-      end
-      if (cpl_data_valid && cpl_data_ready) begin
-        cpl_beat_q <= 1'b1;
-      end
-      if (cpl_beat_q && cpl_wr_idle) begin
-        answered_q <= 1'b1;
-      end
-
-      busy_q <= host_status.busy;
-      work_waiting_q <= host_cfg.enable && !host_status.busy && !host_status.halted
-                     && (host_cfg.ring_size != '0) && (host_status.ring_head != host_cfg.ring_tail);
-    end
-  end
-
-  fetch_in_ring_order: assert property (@(posedge clk) disable iff (!rst_n)
-    fetch_new |-> host_status.ring_head == fetch_next_q)
-    else $error("dmn_job_ctrl_checker: fetch of %0d/%0d, next in the ring is %0d/%0d",
-                host_status.ring_head.index, host_status.ring_head.wrap, fetch_next_q.index,
-                fetch_next_q.wrap);
-
-  abort_names_job: assert property (@(posedge clk) disable iff (!rst_n)
-    cpl_fire && (entry.status == STATUS_ABORTED) |-> named_q)
-    else $error("dmn_job_ctrl_checker: job %0d aborted without an abort naming it",
-                owed_ptr_q.index);
-
-  flush_has_cause: assert property (@(posedge clk) disable iff (!rst_n)
-    job_flush && !host_status.halted |-> named_q || failed_q)
-    else $error("dmn_job_ctrl_checker: flush without an abort naming the job or an error");
-
-  busy_after_answer: assert property (@(posedge clk) disable iff (!rst_n)
-    busy_q && !host_status.busy |-> answered_q || host_status.halted)
-    else $error("dmn_job_ctrl_checker: BUSY fell before the completion write was answered");
-
-  fetch_without_delay: assert property (@(posedge clk) disable iff (!rst_n)
-    work_waiting_q |-> host_status.busy ##1 desc_req_valid)
-    else $error("dmn_job_ctrl_checker: descriptor queued with the engine enabled and idle");
 
 endmodule
 

@@ -188,9 +188,11 @@ roc:
 
 # Deliberate test bugs, each applied to a copy of the RTL
 MUTANT_JOBS := 4
+# Rows to run, all when empty (make mutants MUTANTS="M55 M56")
+MUTANTS :=
 mutants:
 	@mkdir -p $(BUILD)
-	python3 dv/mutants/run.py --build-dir $(BUILD)/mutants -j $(MUTANT_JOBS) | tee $(BUILD)/mutants.log
+	python3 dv/mutants/run.py --build-dir $(BUILD)/mutants -j $(MUTANT_JOBS) $(addprefix --only ,$(MUTANTS)) | tee $(BUILD)/mutants.log
 
 wordlength:
 	python3 dv/model/wordlength.py

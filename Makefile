@@ -74,7 +74,7 @@ axi_dma_deep    | tb_axi_dma  | full  |                                         
 endef
 export UNIT_RUNS
 
-.PHONY: all lint test elab synth synth-sample fullsize roc wordlength wordlength-corners model-check mutants clean \
+.PHONY: all lint test elab coverage synth synth-sample fullsize roc wordlength wordlength-corners model-check mutants clean \
   $(LINT_VERILATOR) $(LINT_SLANG) $(ELAB)
 
 all: lint test elab
@@ -156,6 +156,28 @@ elab: $(ELAB)
 
 $(ELAB): elab-%:
 	$(call ELAB_CMD,$(call stem_top,$*),rtl/$(call stem_top,$*).f,$(call stem_defines,$*))
+
+# Line, branch and cover-point coverage of both tops under Verilator: the
+# tests and unit runs of dv/tests/coverage.txt, each image built once, runs
+# side by side, data merged per top. Fails below COVERAGE_TARGET percent of
+# lines or branches in either top, on a failed run and on a cover point with
+# no hit. Exclusions and their reasons are in dv/coverage_waivers.txt.
+COVERAGE_TARGET := 90
+COVERAGE_PLAN := dv/tests/coverage.txt
+COVERAGE_COMPILE := verilator --binary --timing --assert -j {threads} -Wno-fatal -Wno-lint \
+  -Wno-style --x-assign unique --x-initial unique --output-split-cfuncs 500 \
+  --coverage-line --coverage-user -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+  --top-module {top} dv/coverage.vlt -f {filelist} -Mdir {build}/obj
+COVERAGE_RUN := {build}/obj/V{top} +verilator+seed+{seed} \
+  +verilator+coverage+file+{folder}/coverage.dat {plusargs}
+COVERAGE_MERGE := verilator_coverage --write {out} {inputs}
+
+coverage:
+	@mkdir -p $(BUILD)
+	DMN_SIM_COMPILE='$(COVERAGE_COMPILE)' DMN_SIM_RUN='$(COVERAGE_RUN)' \
+	  DMN_SIM_RANDOM_INIT='$(VERILATOR_RANDOM_INIT)' COVERAGE_MERGE='$(COVERAGE_MERGE)' \
+	  python3 dv/coverage.py --plan $(COVERAGE_PLAN) --build-dir $(BUILD)/coverage \
+	  --target $(COVERAGE_TARGET) -j $(TEST_JOBS) | tee $(BUILD)/coverage.log
 
 # Full-size synthesis at the slow corner; results in build/synth
 synth:

@@ -4,7 +4,8 @@
 Each test generates its jobs with the bit-accurate model's job generator and
 then runs the simulator. The simulator commands come from the environment:
 DMN_SIM_COMPILE (may be empty) and DMN_SIM_RUN, with the fields {filelist},
-{top}, {seed}, {plusargs} and {build} filled in here. Tests marked for a
+{top}, {seed}, {plusargs}, {build} and {folder} (the test's own folder) filled
+in here. Tests marked for a
 random start state add DMN_SIM_RANDOM_INIT (fields {seed} and {top}).
 """
 
@@ -306,7 +307,7 @@ def run_test(test, build_dir, compiled, generator):
     plusargs = [f"+CASE={folder}", f"+JOBS={job_count}"] + test.plusargs + extra_plusargs
     command = fill(sim_run, filelist=files, top=TOP, seed=test.seed,
                    plusargs=" ".join(shlex.quote(arg) for arg in plusargs),
-                   build=build_dir / f"sim-{test.target}")
+                   build=build_dir / f"sim-{test.target}", folder=folder)
     if test.random_init:
         random_init = os.environ.get("DMN_SIM_RANDOM_INIT", "")
         if not random_init:

@@ -124,3 +124,77 @@ power                  no signal outside the register file changes over 10,000
                        gate closing; operand isolation at L = 32; a job with
                        test_mode high
 =====================  ========================================================
+
+Line and branch coverage
+------------------------
+
+``make coverage`` runs a selection of the same tests and unit runs under
+Verilator and measures line and branch coverage of the RTL, for each top.
+Each image is built once with ``--coverage-line --coverage-user``, the runs
+go side by side on every core, and their data is merged per top with
+``verilator_coverage``. The script ``dv/coverage.py`` then prints a line per
+file and a total per top, and lists the cover points. The selection is
+``dv/tests/coverage.txt``.
+
+What is counted:
+
+- The files of the top's file list under ``rtl/``, without the macro models
+  in ``rtl/macros/``. The testbench, the bus models and the checkers are
+  built without line points (``dv/coverage.vlt``).
+- A line is a source line of a procedural block. Continuous assignments
+  have no line points in Verilator, so they are not counted. A branch is one
+  arm of an ``if``, an ``else if`` chain or a ``case``, or one side of
+  ``?:``.
+- A line or branch is hit when any instance of its module hits it in any run
+  of the top. A unit run counts for every top whose file list holds all of
+  its RTL files, so ``tb_stream`` counts for the sample top only and the
+  other unit testbenches count for both.
+
+The target is 90% of the lines and 90% of the branches of each top.
+``make coverage`` fails below it in either top, and also on a failed or
+crashed run, a missing data file or report section, a line of the data it
+cannot parse, and an exclusion that no longer matches its source line.
+Lines and branches left unhit are written to
+``build/coverage/<top>.missed.txt``.
+
+The selection was made by measurement. We ran 43 covariance tests, 21
+sample tests and the 16 small-build unit runs with coverage, then kept the
+runs that add the most lines and branches per second of run time until no
+run added any. Three runs were added after that measurement:
+``reset_completion`` and ``abort_after_issue``, which time out under
+Verilator before a testbench fix and pass after it, and
+``sample_completion_error``, which takes the sample top's job controller
+through its halt paths. These runs are not taken under coverage:
+
+- the idle tests, because their toggle count reads a VCD with arrays, which
+  the Verilator build does not write;
+- every full-build test and unit run, because the small build reaches the
+  target; they were not tried under coverage;
+- ``sample_random_failures``, a known issue;
+- the random job streams. ``random_stream_b`` took 14 minutes under
+  Verilator and hit no line or branch that the selection misses, and the
+  other streams were not run under coverage.
+
+Only the small build is measured, so an arm that only the 128-lane build
+takes is counted as missed. ``dmn_sum_tree`` stays at 16 of 18 branches for
+this reason. The ``else`` of ``stage == 1`` is taken only in the second
+compression stage, which the 16-lane build does not have. The false side of
+``count > 1`` is taken in neither build, because no group of either build
+holds a single vector.
+
+Exclusions are listed in ``dv/coverage_waivers.txt``, one row each with its
+reason. Each row names its lines and the text that must still stand on the
+first of them, so a row fails once the code moves. The rows we have are the
+constant functions that size the RAM tiling and the adder trees, which run
+only at elaboration, and the case items of ``rotate_negate`` in
+``dmn_adder_tree``. Verilator 5.052 emits no counter increment for an arm
+of a function that ends in ``return``, so that arm reads zero however often
+it runs. The same loss hits the wrap arm of ``next_ptr`` in ``dmn_fifo``,
+which we leave counted as missed.
+
+Cover points are the ``cover property`` statements and covergroup bins of
+the bound checkers. A cover point exists in every instance of its checker,
+and we count it as hit when the sum of its hits over those instances,
+within one top, is not zero. The unit runs counted for a top take part in
+that sum. ``make coverage`` prints every point with its count and fails on
+any point with no hit.

@@ -83,6 +83,7 @@ tools/README.rst; the make include `tools/flow.mk` holds their commands.
 | `make roc` | 100 default trials, equal-error probability of the bit-accurate and the double model |
 | `make wordlength`, `make wordlength-corners` | the word-length study, at the default scenario and at the corners of the run-time range |
 | `make model-check` | the double model's Σ⁻¹ against a direct inverse after every update |
+| `make coverage` | line and branch coverage of both tops under Verilator, on the runs of `dv/tests/coverage.txt`, and the hit count of every cover point |
 
 The small build (`+define+DMN_SMALL`: 16 lanes, 256 users) is used for the
 fast bit-exact tests. The RTL is formatted with Verible's formatter and the
@@ -102,11 +103,64 @@ flags in `rtl/verible_format.flags`.
 | bit-exact against the model | K = 64, L = 16 and two full-size jobs | equal on every bit-exact test of both tops on the small build, at K = 256 and L = 100 on the full build, and on the two full-size jobs of each top (covariance top: 2,054,300 and 2,052,576 cycles) | `make test`, `make fullsize` |
 | operand isolation, L = 32 (full build) | lanes beyond L hold their operands | no operand register of the 96 absent lanes changes over a whole job | `make test` (isolation_l32) |
 | synthesis, full size, slow corner | 360 MHz | sample top: worst slack +712 ps with ideal clocks, period 1,305 ps by the layout estimate, 3.66 M cells, 568,668 µm²; covariance top: +661 ps, 1,300 ps, 3.52 M cells, 555,611 µm²; all six clock gates are the kit's ICGx1 cell | `make synth-sample`, `make synth` |
+| line and branch coverage of the RTL (rtl/ without the macro models), small build under Verilator | at least 90% of lines and 90% of branches in each top | covariance top: 99.1% of lines (2,114 of 2,133) and 97.7% of branches (920 of 942); sample top: 99.0% (2,102 of 2,123) and 97.3% (920 of 946); one unit below 90%, listed below; no cover point in the checkers yet | `make coverage` |
 
 The access figure reads the requirement the way the design review settled
 it: a read served from a wordline's written flag counts as its read, and a
 wordline is not written in an update whose rank-1 term is zero, which saves
 that share of the Σ⁻¹ write energy.
+
+Coverage by file, from `make coverage`. Only `dmn_sum_tree` is below 90%,
+in branches: the `else` of `stage == 1` is taken only by the second
+compression stage of the 128-lane build, which is not measured, and the
+false side of `count > 1` is taken in neither build, because no group holds
+a single vector. The exclusions and the rules of the count are in the
+test plan. The wrap arm of `next_ptr` in `dmn_fifo` is counted as missed
+although the FIFOs wrap, because Verilator emits no counter increment for
+an arm of a function that ends in `return`.
+
+| file | covariance top, lines | covariance top, branches | sample top, lines | sample top, branches |
+| --- | --- | --- | --- | --- |
+| dmn_add_select.sv | 2/2 (100.0%) | 4/4 (100.0%) | 2/2 (100.0%) | 4/4 (100.0%) |
+| dmn_adder_tree.sv | 70/70 (100.0%) | 28/28 (100.0%) | 70/70 (100.0%) | 28/28 (100.0%) |
+| dmn_axi_dma.sv | 5/5 (100.0%) | 2/2 (100.0%) | 5/5 (100.0%) | 2/2 (100.0%) |
+| dmn_axi_dma_rd.sv | 52/52 (100.0%) | 24/24 (100.0%) | 52/52 (100.0%) | 24/24 (100.0%) |
+| dmn_axi_dma_wr.sv | 65/65 (100.0%) | 34/34 (100.0%) | 65/65 (100.0%) | 34/34 (100.0%) |
+| dmn_clock_gate.sv | 3/3 (100.0%) | 2/2 (100.0%) | 3/3 (100.0%) | 2/2 (100.0%) |
+| dmn_core.sv | no procedural code |  | no procedural code |  |
+| dmn_cov_builder.sv | not in this top |  | 81/81 (100.0%) | 39/39 (100.0%) |
+| dmn_cov_loader.sv | 159/161 (98.8%) | 63/65 (96.9%) | not in this top |  |
+| dmn_divider.sv | 39/39 (100.0%) | 13/13 (100.0%) | 39/39 (100.0%) | 13/13 (100.0%) |
+| dmn_dma_burst_queue.sv | 23/23 (100.0%) | 13/13 (100.0%) | 23/23 (100.0%) | 13/13 (100.0%) |
+| dmn_dma_request.sv | 25/25 (100.0%) | 13/13 (100.0%) | 25/25 (100.0%) | 13/13 (100.0%) |
+| dmn_engine.sv | 34/34 (100.0%) | 12/12 (100.0%) | 34/34 (100.0%) | 12/12 (100.0%) |
+| dmn_fifo.sv | 18/19 (94.7%) | 13/14 (92.9%) | 18/19 (94.7%) | 13/14 (92.9%) |
+| dmn_job_ctrl.sv | 283/292 (96.9%) | 135/142 (95.1%) | 281/292 (96.2%) | 131/142 (92.3%) |
+| dmn_lane_role.sv | 17/17 (100.0%) | 5/5 (100.0%) | 17/17 (100.0%) | 5/5 (100.0%) |
+| dmn_mac_array.sv | 19/19 (100.0%) | 8/8 (100.0%) | 19/19 (100.0%) | 8/8 (100.0%) |
+| dmn_mac_column.sv | 40/40 (100.0%) | 24/24 (100.0%) | 40/40 (100.0%) | 24/24 (100.0%) |
+| dmn_mac_lane.sv | 213/213 (100.0%) | 92/92 (100.0%) | 213/213 (100.0%) | 92/92 (100.0%) |
+| dmn_mult_pipe.sv | 48/48 (100.0%) | 17/18 (94.4%) | 48/48 (100.0%) | 17/18 (94.4%) |
+| dmn_multiplier.sv | 56/56 (100.0%) | 9/9 (100.0%) | 56/56 (100.0%) | 9/9 (100.0%) |
+| dmn_pkg.sv | no procedural code |  | no procedural code |  |
+| dmn_power_ctrl.sv | 17/17 (100.0%) | 8/8 (100.0%) | 17/17 (100.0%) | 8/8 (100.0%) |
+| dmn_ram_1r1w.sv | 1/1 (100.0%) | none | 1/1 (100.0%) | none |
+| dmn_ram_1rw.sv | 7/7 (100.0%) | 4/4 (100.0%) | 7/7 (100.0%) | 4/4 (100.0%) |
+| dmn_regs.sv | 196/200 (98.0%) | 90/93 (96.8%) | 199/200 (99.5%) | 92/93 (98.9%) |
+| dmn_reset_sync.sv | 5/5 (100.0%) | 2/2 (100.0%) | 5/5 (100.0%) | 2/2 (100.0%) |
+| dmn_result_writer.sv | 141/141 (100.0%) | 76/78 (97.4%) | 139/141 (98.6%) | 75/78 (96.2%) |
+| dmn_row_bcast.sv | 26/26 (100.0%) | 12/12 (100.0%) | 26/26 (100.0%) | 12/12 (100.0%) |
+| dmn_rr_arbiter.sv | 29/29 (100.0%) | 13/13 (100.0%) | 29/29 (100.0%) | 13/13 (100.0%) |
+| dmn_scalar.sv | 182/182 (100.0%) | 70/70 (100.0%) | 182/182 (100.0%) | 70/70 (100.0%) |
+| dmn_sequencer.sv | 168/169 (99.4%) | 50/52 (96.2%) | 168/169 (99.4%) | 50/52 (96.2%) |
+| dmn_sig_store.sv | 71/73 (97.3%) | 37/39 (94.9%) | 71/73 (97.3%) | 37/39 (94.9%) |
+| dmn_stream_rx.sv | not in this top |  | 67/70 (95.7%) | 27/30 (90.0%) |
+| dmn_sum_tree.sv | 41/41 (100.0%) | 16/18 (88.9%) | 41/41 (100.0%) | 16/18 (88.9%) |
+| dmn_token_pipe.sv | 19/19 (100.0%) | 7/7 (100.0%) | 19/19 (100.0%) | 7/7 (100.0%) |
+| dmn_top_covariance.sv | no procedural code |  | not in this top |  |
+| dmn_top_sample.sv | not in this top |  | no procedural code |  |
+| dmn_tri_mem.sv | 40/40 (100.0%) | 24/24 (100.0%) | 40/40 (100.0%) | 24/24 (100.0%) |
+| **total** | 2114/2133 (99.1%) | 920/942 (97.7%) | 2102/2123 (99.0%) | 920/946 (97.3%) |
 
 ## Known issues
 
@@ -130,7 +184,10 @@ Each item is listed with its reason. None of them fails CI.
 - The formats hold for the stated input level (16 LSB RMS a part). With the
   earlier formats the equal-error ratio was 1.085 at 32 LSB and 1.37 at
   64 LSB (10 trials); these runs were not repeated with the present formats.
-- Line and branch coverage and formal proofs are not run yet, and `make pnr`
+- Line and branch coverage is measured on the small build only. No
+  full-build test or unit run was tried under coverage, so an arm that only
+  the 128-lane build takes counts as missed.
+- Formal proofs are not run yet, and `make pnr`
   and the equivalence check of a routed netlist have not been run.
 - Two mutants are waived, each with its reason in the table: M04 changes a
   reset value that is never read, and M08 loads a register in cycles where

@@ -441,6 +441,16 @@ def main():
     build_dir = Path(options.build_dir).resolve()
     build_dir.mkdir(parents=True, exist_ok=True)
 
+    try:
+        failures = collect_and_report(options, build_dir)
+    except (OSError, ValueError, RuntimeError) as error:
+        print(f"FAIL {error}")
+        failures = 1
+    print(f"\ncoverage: {'FAIL' if failures else 'PASS'} ({failures} failures)")
+    return 1 if failures else 0
+
+
+def collect_and_report(options, build_dir):
     failures = 0
     if options.report_only:
         merged = {top: build_dir / f"{top}.dat" for top in TOPS
@@ -448,13 +458,10 @@ def main():
     else:
         for name in ("DMN_SIM_COMPILE", "DMN_SIM_RUN", "COVERAGE_MERGE"):
             if not os.environ.get(name):
-                print(f"FAIL {name} is not set")
-                return 1
+                raise RuntimeError(f"{name} is not set")
         data, failures = build_and_run(parse_plan(options.plan), build_dir, options.jobs)
         merged = merge(data, build_dir)
-    failures += report(merged, options.waivers, options.target)
-    print(f"\ncoverage: {'FAIL' if failures else 'PASS'} ({failures} failures)")
-    return 1 if failures else 0
+    return failures + report(merged, options.waivers, options.target)
 
 
 if __name__ == "__main__":

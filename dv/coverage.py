@@ -400,7 +400,7 @@ def report(merged, waiver_path, target):
             print(f"FAIL {top}: no line or branch points in the data")
             failures += 1
         if line_percent < target or branch_percent < target:
-            print(f"FAIL {top}: below {target:.0f}% of lines or branches")
+            print(f"FAIL {top}: below {target:g}% of lines or branches")
             failures += 1
 
         points = cover_points(records)

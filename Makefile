@@ -162,6 +162,9 @@ $(ELAB): elab-%:
 # side by side, data merged per top. Fails below COVERAGE_TARGET percent of
 # lines or branches in either top, on a failed run and on a cover point with
 # no hit. Exclusions and their reasons are in dv/coverage_waivers.txt.
+# The images build unoptimized, as the Verilator subset of the tests does:
+# at -O1 the testbench's largest C++ file had not compiled after five
+# minutes. {threads} is each image's share of the cores.
 COVERAGE_TARGET := 90
 COVERAGE_PLAN := dv/tests/coverage.txt
 COVERAGE_COMPILE := verilator --binary --timing --assert -j {threads} -Wno-fatal -Wno-lint \

@@ -166,12 +166,12 @@ Verilator before a testbench fix and pass after it, and
 ``sample_completion_error``, which takes the sample top's job controller
 through its halt paths. These runs are not taken under coverage:
 
-- the idle tests, because their toggle count reads a VCD with arrays, which
-  the Verilator build does not write;
-- every full-build test and unit run, because the small build reaches the
-  target; they were not tried under coverage;
-- ``sample_random_failures``, a known issue;
-- the random job streams. ``random_stream_b`` took 14 minutes under
+- The idle tests, because their toggle count reads a VCD with arrays, which
+  the Verilator build does not write.
+- Every full-build test and unit run, because the small build reaches the
+  target. They were not tried under coverage.
+- ``sample_random_failures``, which is a known issue.
+- The random job streams. ``random_stream_b`` took 14 minutes under
   Verilator and hit no line or branch that the selection misses, and the
   other streams were not run under coverage.
 

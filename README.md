@@ -69,9 +69,10 @@ baseband chip: 128 complex MAC lanes, one 360 MHz clock, APB4 registers, a
 
 ## Build and test
 
-The test command is `make lint test elab coverage formal mutants`, which CI runs through
-`.ci/run`. The tools each step uses, and their versions, are listed in
-tools/README.rst; the make include `tools/flow.mk` holds their commands.
+The test command is `make lint test elab coverage formal mutants`, which CI
+runs through `.ci/run`. The tools each step uses, and their versions, are
+listed in tools/README.rst; the make include `tools/flow.mk` holds their
+commands.
 
 | target | what it does |
 | --- | --- |

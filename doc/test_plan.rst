@@ -284,11 +284,11 @@ and ring registers, with rings and queues of up to 3 entries. Software keeps
 the ring tail inside the ring and frees only written queue entries. The DMA
 returns the four descriptor beats and the completion's response after any
 delay and may raise its error flag in any cycle. The units report the end
-of a load only after its start. The power controller's inputs are free, and
-its clock gates are replaced by a model whose output is the enable, so that
-the proof sees each unit's enable. The covariance builder gets any L, 1 to 4
-antennas of L samples each, and the engine's report of each pass's last
-write after any delay.
+of a load only after its start. The power controller's inputs are free, the
+engine's in-flight flag among them, and its clock gates are replaced by a
+model whose output is the enable, so that the proof sees each unit's enable.
+The covariance builder gets any L, 1 to 4 antennas of L samples each, and
+the engine's report of each pass's last write after any delay.
 
 .. list-table::
    :header-rows: 1
@@ -353,15 +353,25 @@ write after any delay.
      - ``busy_after_answer``, ``fetch_without_delay``,
        ``start_before_loads``
    * - In every cycle with an event aimed at a unit, or with the unit busy,
-       its enable is high. In an idle block every enable but the engine's is
-       low from the second idle cycle, and the engine's from the 33rd. A RAM
-       is quiet only while every unit driving its pins is stopped, and never
-       in test mode.
+       its enable is high, and in the first cycle after reset every enable
+       is high. The engine counts as busy while its in-flight flag is high.
+       With nothing queued and every unit idle, every enable is low in that
+       same cycle, so a gate closes in the cycle after its last activity.
+       The engine's enable is low in every cycle with no engine event, no
+       work and the in-flight flag low, whatever the other units do. Without
+       the builder gate the builder's clock never runs.
      - power controller
-     - engine drain of 32 cycles
+     - builder gate absent and present (two tasks)
      - abc pdr
      - ``power_events_open_gates``, ``power_idle_closes_gates``,
-       ``power_idle_closes_engine``, ``power_quiet_units_stopped``
+       ``power_idle_closes_engine``, ``power_no_builder_gate``
+   * - A RAM is quiet only while every unit driving its pins is stopped, the
+       Σ_y triangle's while the engine, the source and the builder are, and
+       never in test mode.
+     - power controller
+     - as above
+     - abc pdr
+     - ``power_quiet_units_stopped``
    * - Σ_y build and scale passes run only inside a fill, no build pass
        follows the scale pass, the one scale pass follows the M-th build
        write, the Σ⁻¹ flags are cleared inside the fill and outside a pass,
@@ -384,5 +394,8 @@ write-pending check on every test.
 The proofs assume the neighbours' protocols stated above, and the
 sequencer's are proved with its gaps as the engine sets them (11, 5 and 9
 cycles on the 16-lane build, 11, 6 and 10 on the full build). The power
-controller proof is of the module as it stands, with its 32-cycle engine
-drain and one Σ_y source gate.
+controller proof takes the engine's in-flight flag as given. That the flag
+is high while any engine stage holds a token is checked only in simulation,
+by the engine gate checker on every test, and the 14 cycles from a pass's
+last source token to the engine's gate closed are measured by
+``sample_gate_fill_l128``.

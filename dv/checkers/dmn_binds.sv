@@ -90,5 +90,5 @@ bind dmn_sequencer dmn_sequencer_checker #(
 );
 
 bind dmn_power_ctrl dmn_power_ctrl_checker #(
-  .ENGINE_DRAIN(ENGINE_DRAIN)
+  .BUILDER_GATE(BUILDER_GATE)
 ) u_power_ctrl_checker (.*);

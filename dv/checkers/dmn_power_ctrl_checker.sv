@@ -2,7 +2,7 @@
 module dmn_power_ctrl_checker
   import dmn_pkg::*;
 #(
-  parameter int unsigned ENGINE_DRAIN = 32
+  parameter bit BUILDER_GATE = 1'b0
 ) (
   input logic         clk,
   input logic         rst_n,
@@ -28,15 +28,20 @@ module dmn_power_ctrl_checker
   input logic         sig_engine_read,
   input logic         source_busy,
   input logic         source_event,
+  input logic         builder_busy,
+  input logic         builder_event,
   input logic         engine_busy,
   input logic         engine_done,
   input logic         engine_event,
+  input logic         engine_inflight,
   input logic         writer_busy,
   input logic         writer_engine_access,
+  input logic         builder_clk,
   input logic         ctrl_enable,
   input logic         dma_enable,
   input logic         sig_enable,
   input logic         source_enable,
+  input logic         builder_enable,
   input logic         engine_enable,
   input logic         writer_enable,
   input logic         sig_ram_quiet,
@@ -45,12 +50,20 @@ module dmn_power_ctrl_checker
   input logic         sy_ram_quiet
 );
 
-  localparam int unsigned ENGINE_CLOSE = ENGINE_DRAIN + 1;
-  localparam int unsigned CLOSE_W = $clog2(ENGINE_CLOSE + 1);
-
   logic unused_fields;
 
   assign unused_fields = ^{host_cfg, host_status};
+
+  // First cycle after reset, in which every gate is open
+  logic started_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started_q <= 1'b0;
+    end else begin
+      started_q <= 1'b1;
+    end
+  end
 
   // Activity of each unit, a register write counting in the cycle after
   logic host_write_q;
@@ -59,6 +72,7 @@ module dmn_power_ctrl_checker
   logic dma_active;
   logic sig_active;
   logic source_active;
+  logic builder_active;
   logic engine_active;
   logic writer_active;
   logic block_idle;
@@ -73,55 +87,51 @@ module dmn_power_ctrl_checker
 
   assign work_queued = host_cfg.enable && !host_status.halted && (host_cfg.ring_size != '0)
                     && (host_status.ring_head != host_cfg.ring_tail);
-  assign ctrl_active = host_write_q || ring_reset || cq_reset || abort_valid || halt_clear
-                    || ctrl_pulse || host_status.busy || work_queued;
-  assign dma_active = dma_request || axi_response || job_flush || dma_error_clear || !dma_idle
-                   || dma_read_pending;
-  assign sig_active = load_start || job_flush || sig_engine_read || sig_busy;
-  assign source_active = load_start || job_flush || source_event || source_busy;
-  assign engine_active = engine_start || job_flush || engine_event || engine_done || engine_busy;
-  assign writer_active = results_start || job_flush || writer_engine_access || writer_busy;
-  assign block_idle = !(ctrl_active || dma_active || sig_active || source_active || engine_active
-                     || writer_active || test_mode);
-
-  // Idle cycles in a row, up to the engine's close
-  logic [CLOSE_W-1:0] idle_cycles_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      idle_cycles_q <= '0;
-    end else if (!block_idle) begin
-      idle_cycles_q <= '0;
-    end else if (idle_cycles_q != CLOSE_W'(ENGINE_CLOSE)) begin
-      idle_cycles_q <= idle_cycles_q + 1'b1;
-    end
-  end
+  assign ctrl_active = !started_q || host_write_q || ring_reset || cq_reset || abort_valid
+                    || halt_clear || ctrl_pulse || host_status.busy || work_queued;
+  assign dma_active = !started_q || dma_request || axi_response || job_flush || dma_error_clear
+                   || !dma_idle || dma_read_pending;
+  assign sig_active = !started_q || load_start || job_flush || sig_engine_read || sig_busy;
+  assign source_active = !started_q || load_start || job_flush || source_event || source_busy;
+  assign builder_active = BUILDER_GATE && (!started_q || load_start || job_flush || builder_event
+                       || builder_busy);
+  assign engine_active = !started_q || engine_start || job_flush || engine_event || engine_done
+                      || engine_busy || engine_inflight;
+  assign writer_active = !started_q || results_start || job_flush || writer_engine_access
+                      || writer_busy;
+  assign block_idle = !(ctrl_active || dma_active || sig_active || source_active || builder_active
+                     || engine_active || writer_active || test_mode);
 
   // Proved on this module in dv/formal
   power_events_open_gates :
   assert property (@(posedge clk) disable iff (!rst_n)
     (!ctrl_active || ctrl_enable) && (!dma_active || dma_enable) && (!sig_active || sig_enable)
-    && (!source_active || source_enable) && (!engine_active || engine_enable)
-    && (!writer_active || writer_enable))
+    && (!source_active || source_enable) && (!builder_active || builder_enable)
+    && (!engine_active || engine_enable) && (!writer_active || writer_enable))
   else $error("dmn_power_ctrl_checker: unit gated in a cycle with an event or work for it");
+
+  power_no_builder_gate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    BUILDER_GATE || (!builder_enable && !builder_clk))
+  else $error("dmn_power_ctrl_checker: builder clock running in a top without a builder gate");
 
   power_idle_closes_gates :
   assert property (@(posedge clk) disable iff (!rst_n)
-    block_idle && (idle_cycles_q != '0)
-    |-> !ctrl_enable && !dma_enable && !sig_enable && !source_enable && !writer_enable)
-  else $error("dmn_power_ctrl_checker: gate open in the second idle cycle");
+    block_idle |-> !ctrl_enable && !dma_enable && !sig_enable && !source_enable
+    && !builder_enable && !engine_enable && !writer_enable)
+  else $error("dmn_power_ctrl_checker: gate open in an idle cycle");
 
   power_idle_closes_engine :
   assert property (@(posedge clk) disable iff (!rst_n)
-    block_idle && (idle_cycles_q >= CLOSE_W'(ENGINE_CLOSE - 1)) |-> !engine_enable)
-  else $error("dmn_power_ctrl_checker: engine gate open %0d cycles after the last activity",
-              ENGINE_CLOSE);
+    !engine_active && !test_mode |-> !engine_enable)
+  else $error("dmn_power_ctrl_checker: engine gate open with no engine event, work or token");
 
   power_quiet_units_stopped :
   assert property (@(posedge clk) disable iff (!rst_n)
     (!sig_ram_quiet || (!sig_enable && !sig_engine_read))
     && (!writer_ram_quiet || (!writer_enable && !writer_engine_access))
-    && (!si_ram_quiet || !engine_enable) && (!sy_ram_quiet || (!engine_enable && !source_enable))
+    && (!si_ram_quiet || !engine_enable)
+    && (!sy_ram_quiet || (!engine_enable && !source_enable && !builder_enable))
     && (!test_mode || (!sig_ram_quiet && !writer_ram_quiet && !si_ram_quiet && !sy_ram_quiet)))
   else $error("dmn_power_ctrl_checker: RAM quiet while a unit driving it is clocked");
 

@@ -2,7 +2,7 @@
 module dmn_power_ctrl_formal
   import dmn_pkg::*;
 #(
-  parameter int unsigned ENGINE_DRAIN = 32
+  parameter bit BUILDER_GATE = 1'b0
 ) (
   input logic         clk,
   input logic         test_mode,
@@ -27,29 +27,34 @@ module dmn_power_ctrl_formal
   input logic         sig_engine_read,
   input logic         source_busy,
   input logic         source_event,
+  input logic         builder_busy,
+  input logic         builder_event,
   input logic         engine_busy,
   input logic         engine_done,
   input logic         engine_event,
+  input logic         engine_inflight,
   input logic         writer_busy,
   input logic         writer_engine_access
 );
 
-  // Last activity to the engine's gate closed, and to every other gate
-  localparam int unsigned ENGINE_CLOSE = ENGINE_DRAIN + 1;
-  localparam int unsigned CLOSE_W = $clog2(ENGINE_CLOSE + 1);
-
   // Reset in the first cycle only
   logic rst_n = 1'b0;
+  logic started_q = 1'b0;
+  logic first_cycle;
 
   always_ff @(posedge clk) begin
-    rst_n <= 1'b1;
+    rst_n     <= 1'b1;
+    started_q <= rst_n;
   end
+
+  assign first_cycle = rst_n && !started_q;
 
   // With the proof's clock gate, each gated clock is its unit's enable
   logic ctrl_enable;
   logic dma_enable;
   logic sig_enable;
   logic source_enable;
+  logic builder_enable;
   logic engine_enable;
   logic writer_enable;
   logic sig_ram_quiet;
@@ -58,7 +63,7 @@ module dmn_power_ctrl_formal
   logic sy_ram_quiet;
 
   dmn_power_ctrl #(
-    .ENGINE_DRAIN(ENGINE_DRAIN)
+    .BUILDER_GATE(BUILDER_GATE)
   ) u_power_ctrl (
     .clk                 (clk),
     .rst_n               (rst_n),
@@ -84,15 +89,19 @@ module dmn_power_ctrl_formal
     .sig_engine_read     (sig_engine_read),
     .source_busy         (source_busy),
     .source_event        (source_event),
+    .builder_busy        (builder_busy),
+    .builder_event       (builder_event),
     .engine_busy         (engine_busy),
     .engine_done         (engine_done),
     .engine_event        (engine_event),
+    .engine_inflight     (engine_inflight),
     .writer_busy         (writer_busy),
     .writer_engine_access(writer_engine_access),
     .ctrl_clk            (ctrl_enable),
     .dma_clk             (dma_enable),
     .sig_clk             (sig_enable),
     .source_clk          (source_enable),
+    .builder_clk         (builder_enable),
     .engine_clk          (engine_enable),
     .writer_clk          (writer_enable),
     .sig_ram_quiet       (sig_ram_quiet),
@@ -101,8 +110,10 @@ module dmn_power_ctrl_formal
     .sy_ram_quiet        (sy_ram_quiet)
   );
 
-  // Events and activity of each unit. A register write is presented to the
-  // job controller in the cycle after its access phase.
+  // Events and work of each unit. A register write is presented to the job
+  // controller in the cycle after its access phase. The engine's in-flight
+  // flag counts as work, and the first cycle after reset as work for every
+  // unit, because every gate must be open then.
   logic host_write_q;
 
   always_ff @(posedge clk) begin
@@ -110,55 +121,35 @@ module dmn_power_ctrl_formal
   end
 
   logic work_queued;
-  logic ctrl_event;
-  logic dma_event;
-  logic sig_event;
-  logic source_unit_event;
-  logic engine_unit_event;
-  logic writer_event;
   logic ctrl_active;
   logic dma_active;
   logic sig_active;
   logic source_active;
+  logic builder_active;
   logic engine_active;
   logic writer_active;
 
   assign work_queued = host_cfg.enable && !host_status.halted && (host_cfg.ring_size != '0)
                     && (host_status.ring_head != host_cfg.ring_tail);
 
-  assign ctrl_event = host_write_q || ring_reset || cq_reset || abort_valid || halt_clear
-                   || ctrl_pulse;
-  assign dma_event = dma_request || axi_response || job_flush || dma_error_clear;
-  assign sig_event = load_start || job_flush || sig_engine_read;
-  assign source_unit_event = load_start || job_flush || source_event;
-  assign engine_unit_event = engine_start || job_flush || engine_event || engine_done;
-  assign writer_event = results_start || job_flush || writer_engine_access;
+  assign ctrl_active = first_cycle || host_write_q || ring_reset || cq_reset || abort_valid
+                    || halt_clear || ctrl_pulse || host_status.busy || work_queued;
+  assign dma_active = first_cycle || dma_request || axi_response || job_flush || dma_error_clear
+                   || !dma_idle || dma_read_pending;
+  assign sig_active = first_cycle || load_start || job_flush || sig_engine_read || sig_busy;
+  assign source_active = first_cycle || load_start || job_flush || source_event || source_busy;
+  assign builder_active = BUILDER_GATE && (first_cycle || load_start || job_flush || builder_event
+                       || builder_busy);
+  assign engine_active = first_cycle || engine_start || job_flush || engine_event || engine_done
+                      || engine_busy || engine_inflight;
+  assign writer_active = first_cycle || results_start || job_flush || writer_engine_access
+                      || writer_busy;
 
-  assign ctrl_active = ctrl_event || host_status.busy || work_queued;
-  assign dma_active = dma_event || !dma_idle || dma_read_pending;
-  assign sig_active = sig_event || sig_busy;
-  assign source_active = source_unit_event || source_busy;
-  assign engine_active = engine_unit_event || engine_busy;
-  assign writer_active = writer_event || writer_busy;
+  // Nothing queued, every unit idle and the engine empty
+  logic block_idle;
 
-  // Cycles since the last activity of any unit
-  logic               block_idle;
-  logic [CLOSE_W-1:0] idle_cycles_q;
-  logic [CLOSE_W-1:0] idle_cycles;
-
-  assign block_idle = !(ctrl_active || dma_active || sig_active || source_active || engine_active
-                     || writer_active || test_mode);
-  assign idle_cycles = !block_idle ? '0 :
-                       (idle_cycles_q == CLOSE_W'(ENGINE_CLOSE)) ? idle_cycles_q :
-                       idle_cycles_q + 1'b1;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      idle_cycles_q <= '0;
-    end else begin
-      idle_cycles_q <= idle_cycles;
-    end
-  end
+  assign block_idle = !(ctrl_active || dma_active || sig_active || source_active
+                     || builder_active || engine_active || writer_active || test_mode);
 
   always_comb begin
     if (rst_n) begin
@@ -175,6 +166,9 @@ module dmn_power_ctrl_formal
       if (source_active) begin
         assert (source_enable);
       end
+      if (builder_active) begin
+        assert (builder_enable);
+      end
       if (engine_active) begin
         assert (engine_enable);
       end
@@ -182,12 +176,21 @@ module dmn_power_ctrl_formal
         assert (writer_enable);
       end
 
-      // An idle block closes every gate but the engine's at once, and the
-      // engine's after its drain
-      if (block_idle && idle_cycles_q != '0) begin
-        assert (!ctrl_enable && !dma_enable && !sig_enable && !source_enable && !writer_enable);
+      // No builder, no builder clock, test mode included
+      if (!BUILDER_GATE) begin
+        assert (!builder_enable);
       end
-      if (idle_cycles == CLOSE_W'(ENGINE_CLOSE)) begin
+
+      // The bound is zero cycles: every enable is low in the first idle
+      // cycle, so each gate closes in the cycle after the last activity
+      if (block_idle) begin
+        assert (!ctrl_enable && !dma_enable && !sig_enable && !source_enable && !builder_enable
+                && !engine_enable && !writer_enable);
+      end
+
+      // The engine closes on its own terms, with no drain count and without
+      // waiting for the other units
+      if (!engine_active && !test_mode) begin
         assert (!engine_enable);
       end
 
@@ -202,7 +205,7 @@ module dmn_power_ctrl_formal
         assert (!engine_enable);
       end
       if (sy_ram_quiet) begin
-        assert (!engine_enable && !source_enable);
+        assert (!engine_enable && !source_enable && !builder_enable);
       end
       if (test_mode) begin
         assert (!sig_ram_quiet && !writer_ram_quiet && !si_ram_quiet && !sy_ram_quiet);

@@ -181,8 +181,8 @@ module dmn_power_ctrl_formal
         assert (!builder_enable);
       end
 
-      // The bound is zero cycles: every enable is low in the first idle
-      // cycle, so each gate closes in the cycle after the last activity
+      // Every enable is low in the first idle cycle, so each gate closes in
+      // the cycle after the last activity
       if (block_idle) begin
         assert (!ctrl_enable && !dma_enable && !sig_enable && !source_enable && !builder_enable
                 && !engine_enable && !writer_enable);

@@ -174,7 +174,22 @@ Each item is listed with its reason. None of them fails CI.
 
 - Quiet SRAM mode holds the macros' enables low. Their address and data
   pins hold because the units that drive them are stopped; there are no
-  hold registers, and only a simulation checker confirms it.
+  hold registers. The power controller's proof shows that a RAM is quiet
+  only while its driving units are stopped, but that the pins then hold is
+  confirmed by a simulation checker only.
+- Dropping the builder's term from the Σ_y RAM's quiet condition passes the
+  sample tests tried, because the builder's gate never runs alone in them;
+  only the power controller's proof (`make formal`) catches it.
+- The job controller's proof shows at most one completion for every fetched
+  descriptor, in ring order. That each one completes in the end depends on
+  the units, the DMA and the host freeing queue space, and is shown by the
+  tests only. Progress is proved from an idle controller; the wait behind a
+  running job has no proved bound.
+- Ownership of the Σ_y triangle is proved in local pieces (the builder's
+  passes lie inside the fill, the engine starts only after both loads end);
+  that the engine reads Σ_y by no path other than the sequencer's passes,
+  and that no Σ⁻¹ wordline is read while a write to it is pending, are
+  checked in simulation only, by the engine checker on every test.
 - Build and scale tokens ride the engine's delay line to its last stage,
   although their pass ends at the term stage, so the engine's clock runs
   about three cycles longer than it must after each build pass, some 2% of

@@ -285,6 +285,32 @@ module dmn_axi_checker
     end
   end
 
+  // Cover points. The memory model gives no EXOKAY for a transfer that
+  // completes, so there is no point for it.
+  logic read_response;
+  logic write_response;
+
+  assign read_response  = axi_rvalid && axi_rready;
+  assign write_response = axi_bvalid && axi_bready;
+
+  cover_read_okay : cover property (@(posedge clk) disable iff (!rst_n)
+    read_response && (axi_rresp == AXI_RESP_OKAY));
+
+  cover_read_slverr : cover property (@(posedge clk) disable iff (!rst_n)
+    read_response && (axi_rresp == AXI_RESP_SLVERR));
+
+  cover_read_decerr : cover property (@(posedge clk) disable iff (!rst_n)
+    read_response && (axi_rresp == AXI_RESP_DECERR));
+
+  cover_write_okay : cover property (@(posedge clk) disable iff (!rst_n)
+    write_response && (axi_bresp == AXI_RESP_OKAY));
+
+  cover_write_slverr : cover property (@(posedge clk) disable iff (!rst_n)
+    write_response && (axi_bresp == AXI_RESP_SLVERR));
+
+  cover_write_decerr : cover property (@(posedge clk) disable iff (!rst_n)
+    write_response && (axi_bresp == AXI_RESP_DECERR));
+
 endmodule
 /* verilator lint_on SYNCASYNCNET */
 /* verilator lint_on PROCASSINIT */

@@ -65,3 +65,13 @@ bind dmn_regs dmn_apb_checker u_apb_checker (
   .apb_pready  (apb_pready),
   .apb_pslverr (apb_pslverr)
 );
+
+bind dmn_dma_request dmn_dma_request_checker u_request_checker (
+  .clk         (clk),
+  .rst_n       (rst_n),
+  .burst_valid (burst_valid),
+  .burst_ready (burst_ready),
+  .burst_last  (burst_last),
+  .page_left   (page_left),
+  .req_beats_q (req_beats_q)
+);

@@ -49,7 +49,10 @@ bind dmn_engine dmn_engine_checker #(
     .col_code          (col_code),
     .datapath_saturated(datapath_saturated),
     .result_saturated  (result_saturated),
-    .engine_stats      (engine_stats)
+    .engine_stats      (engine_stats),
+    .c_value           (c_value),
+    .scalar_q_saturated(u_scalar.q_saturated),
+    .src_saturated     (src_saturated)
 );
 
 bind dmn_mac_lane dmn_mac_lane_checker #(

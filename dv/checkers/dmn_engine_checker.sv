@@ -51,7 +51,10 @@ module dmn_engine_checker
     input logic          [ LANES-1:0][1:0]               col_code,
     input logic                                          datapath_saturated,
     input logic                                          result_saturated,
-    input engine_stats_t                                 engine_stats
+    input engine_stats_t                                 engine_stats,
+    input c_value_t                                      c_value,
+    input logic                                          scalar_q_saturated,
+    input logic                                          src_saturated
 );
 
   localparam int unsigned READ_TO_WRITE = ST_TERM - ST_SI_READ;
@@ -652,5 +655,65 @@ module dmn_engine_checker
     failures++;
     $error("dmn_engine_checker: source write of the last wordline misreported");
   end
+
+  // Cover points
+  c_value_t c_update_q;
+  gamma_t   gamma_update_q;
+  logic     record_fire;
+  logic     record_exit;
+  logic     record_at_limit;
+
+  always_ff @(posedge clk) begin
+    if (c_valid) begin
+      c_update_q     <= c_value;
+      gamma_update_q <= gamma_old;
+    end
+  end
+
+  assign record_fire = rec_valid && rec_ready;
+  assign record_exit = rec.max_abs_d <= job_params.exit_threshold;
+  assign record_at_limit = SWEEP_W'(rec.sweep) >= job_params.sweep_limit;
+
+  // Passes of the sequencer and the Σ_y source
+  cover_pass_fused : cover property (@(posedge clk) disable iff (!rst_n)
+    seq.valid && (seq.mode == PASS_FUSED));
+
+  cover_pass_final : cover property (@(posedge clk) disable iff (!rst_n)
+    seq.valid && (seq.mode == PASS_FINAL));
+
+  cover_pass_sy : cover property (@(posedge clk) disable iff (!rst_n)
+    seq.valid && (seq.mode == PASS_SY));
+
+`ifdef DMN_SAMPLE_TOP
+  // Only the sample top builds and scales Σ_y in the lanes
+  cover_pass_build : cover property (@(posedge clk) disable iff (!rst_n)
+    seq.valid && (seq.mode == PASS_BUILD));
+
+  cover_pass_scale : cover property (@(posedge clk) disable iff (!rst_n)
+    seq.valid && (seq.mode == PASS_SCALE));
+
+  cover_sigma_y_scale_saturated : cover property (@(posedge clk) disable iff (!rst_n)
+    src_write_last && src_saturated);
+`endif
+
+  // Sweep ends
+  cover_early_exit : cover property (@(posedge clk) disable iff (!rst_n)
+    record_fire && record_exit && !record_at_limit);
+
+  cover_exit_at_limit : cover property (@(posedge clk) disable iff (!rst_n)
+    record_fire && record_exit && record_at_limit);
+
+  // Update corners
+  cover_gamma_to_zero : cover property (@(posedge clk) disable iff (!rst_n)
+    result_valid && !result_rejected && (gamma_update_q != '0) && (result_gamma == '0));
+
+  cover_rejected_c : cover property (@(posedge clk) disable iff (!rst_n)
+    result_valid && result_rejected && (c_update_q <= 0));
+
+  cover_rejected_denominator : cover property (@(posedge clk) disable iff (!rst_n)
+    result_valid && result_rejected && (c_update_q > 0));
+
+  cover_q_saturated : cover property (@(posedge clk) disable iff (!rst_n)
+    result_valid && scalar_q_saturated);
 
 endmodule

@@ -27,7 +27,9 @@ module dmn_job_ctrl_checker
   input logic              cpl_data_valid,
   input logic              cpl_data_ready,
   input logic [DATA_W-1:0] cpl_data,
-  input logic              dma_error
+  input logic              dma_error,
+  input logic              abort_take,
+  input logic              abort_hit
 );
 
   logic        cpl_fire;
@@ -191,6 +193,105 @@ module dmn_job_ctrl_checker
     (host_cfg.cq_size != '0) && !cq_reset |-> host_status.cq_tail.index < host_cfg.cq_size)
     else $error("dmn_job_ctrl_checker: CQ tail %0d, size %0d",
                 host_status.cq_tail.index, host_cfg.cq_size);
+
+  // Cover points
+  localparam int unsigned BACK_TO_BACK_GAP = 4;
+
+  logic [2:0]     since_completion_q;
+  logic           back_to_back_q;
+  logic [L_W-1:0] last_length_q;
+  logic           length_seen_q;
+  logic           job_status_ok;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      since_completion_q <= '1;
+      back_to_back_q     <= 1'b0;
+      last_length_q      <= '0;
+      length_seen_q      <= 1'b0;
+    end else begin
+      if (host_events.completion) begin
+        since_completion_q <= '0;
+      end else if (since_completion_q != '1) begin
+        since_completion_q <= since_completion_q + 1'b1;
+      end
+
+      if (desc_req_valid && !owed_q) begin
+        back_to_back_q <= since_completion_q <= 3'(BACK_TO_BACK_GAP);
+      end
+
+      if (engine_start) begin
+        last_length_q <= job_params.sig_len;
+        length_seen_q <= 1'b1;
+      end
+    end
+  end
+
+  assign job_status_ok = cpl_fire && (entry.status == STATUS_OK);
+
+  // Job status of every completion
+  cover_status_ok : cover property (@(posedge clk) disable iff (!rst_n) job_status_ok);
+
+  cover_status_param_error : cover property (@(posedge clk) disable iff (!rst_n)
+    cpl_fire && (entry.status == STATUS_PARAM_ERROR));
+
+  cover_status_bus_error : cover property (@(posedge clk) disable iff (!rst_n)
+    cpl_fire && (entry.status == STATUS_BUS_ERROR));
+
+  cover_status_aborted : cover property (@(posedge clk) disable iff (!rst_n)
+    cpl_fire && (entry.status == STATUS_ABORTED));
+
+`ifdef DMN_SAMPLE_TOP
+  // Only the sample top has a stream
+  cover_status_stream_error : cover property (@(posedge clk) disable iff (!rst_n)
+    cpl_fire && (entry.status == STATUS_STREAM_ERROR));
+`endif
+
+  cover_ok_rejected : cover property (@(posedge clk) disable iff (!rst_n)
+    job_status_ok && entry.flags[FLAG_REJECTED]);
+
+  cover_ok_saturated : cover property (@(posedge clk) disable iff (!rst_n)
+    job_status_ok && entry.flags[FLAG_SATURATED]);
+
+  cover_ok_list_overflow : cover property (@(posedge clk) disable iff (!rst_n)
+    job_status_ok && entry.flags[FLAG_LIST_OVERFLOW]);
+
+  cover_ok_early_exit : cover property (@(posedge clk) disable iff (!rst_n)
+    job_status_ok && entry.flags[FLAG_EARLY_EXIT]);
+
+  // Abort taken in each phase, and one that comes after the request
+`define DMN_ABORT_COVER(phase_name, phase_value) \
+  cover_abort_``phase_name : cover property (@(posedge clk) disable iff (!rst_n) \
+    abort_take && (host_status.phase == phase_value));
+
+  `DMN_ABORT_COVER(fetch, PHASE_FETCH)
+  `DMN_ABORT_COVER(check, PHASE_CHECK)
+  `DMN_ABORT_COVER(load, PHASE_LOAD)
+  `DMN_ABORT_COVER(sweep, PHASE_SWEEP)
+  `DMN_ABORT_COVER(results, PHASE_RESULTS)
+  `DMN_ABORT_COVER(drain, PHASE_DRAIN)
+  `DMN_ABORT_COVER(complete, PHASE_COMPLETE)
+  `DMN_ABORT_COVER(cq_wait, PHASE_CQ_WAIT)
+
+`undef DMN_ABORT_COVER
+
+  cover_abort_after_issue : cover property (@(posedge clk) disable iff (!rst_n)
+    abort_hit && cpl_issued_q);
+
+  // Results and queues
+  cover_active_above_length : cover property (@(posedge clk) disable iff (!rst_n)
+    job_status_ok && (entry.active_count > 16'(job_params.sig_len)));
+
+  cover_back_to_back_length : cover property (@(posedge clk) disable iff (!rst_n)
+    engine_start && back_to_back_q && length_seen_q && (job_params.sig_len != last_length_q));
+
+  cover_cq_full : cover property (@(posedge clk) disable iff (!rst_n)
+    host_status.phase == PHASE_CQ_WAIT);
+
+  cover_ring_wrap : cover property (@(posedge clk) disable iff (!rst_n)
+    (host_status.ring_head.wrap != $past(host_status.ring_head.wrap)) && !$past(ring_reset));
+
+  cover_halt : cover property (@(posedge clk) disable iff (!rst_n) host_events.halt);
 
 endmodule
 

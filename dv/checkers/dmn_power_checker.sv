@@ -200,6 +200,23 @@ module dmn_power_checker
     sy_quiet && $past(sy_quiet) |-> $stable(sy_pins))
   else $error("dmn_power_checker: Σ_y RAM pins move while quiet");
 
+  // Cover points, a pair for each gate. The simulator merges the points of a
+  // generate loop into one, so every gate has its own labels.
+`define DMN_GATE_COVERS(gate, index) \
+  cover_gate_``gate``_open : cover property (@(posedge clk) disable iff (!rst_n) \
+    gate_open[index] && !$past(gate_open[index])); \
+  cover_gate_``gate``_close : cover property (@(posedge clk) disable iff (!rst_n) \
+    !gate_open[index] && $past(gate_open[index]));
+
+  `DMN_GATE_COVERS(ctrl, 5)
+  `DMN_GATE_COVERS(dma, 4)
+  `DMN_GATE_COVERS(sig, 3)
+  `DMN_GATE_COVERS(source, 2)
+  `DMN_GATE_COVERS(engine, 1)
+  `DMN_GATE_COVERS(writer, 0)
+
+`undef DMN_GATE_COVERS
+
 endmodule
 
 bind dmn_core dmn_power_checker u_power_checker (

@@ -155,4 +155,16 @@ module dmn_stream_rx_checker
       $error("dmn_stream_rx_checker: completion while the job is still filling");
     end
 
+  // Cover points
+  cover_owed_two : cover property (@(posedge clk) disable iff (!rst_n) owed_q >= 2);
+
+  cover_early_tlast : cover property (@(posedge clk) disable iff (!rst_n)
+    take && smp_tlast && !frame_last);
+
+  cover_missing_tlast : cover property (@(posedge clk) disable iff (!rst_n)
+    take && frame_last && !smp_tlast);
+
+  cover_fill_disabled : cover property (@(posedge clk) disable iff (!rst_n)
+    fill_start && !stream_enable);
+
 endmodule

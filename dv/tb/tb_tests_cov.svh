@@ -271,7 +271,7 @@
     list_watch_end = jobs[index].list_base + 32'(16 * jobs[index].list_capacity);
     list_writes_seen = 0;
     case (phase)
-      "fetch":      mem.rd_hold[RD_DESC] = 1'b1;
+      "fetch", "check": mem.rd_hold[RD_DESC] = 1'b1;
       "sigma_y":    mem.rd_hold[RD_SY] = 1'b1;
       "completion": mem.b_hold[WR_COMPLETION] = 1'b1;
       default: ;
@@ -292,6 +292,11 @@
     logic [31:0] status;
     case (phase)
       "fetch":      wait (mem.rd_bursts[RD_DESC] > phase_desc_bursts);
+      "check": begin
+        wait (mem.rd_bursts[RD_DESC] > phase_desc_bursts);
+        release_holds();
+        repeat (delay) @(posedge clk);
+      end
       "signatures": wait (mem.rd_beats[RD_SIG] - phase_sig_beats >= longint'(delay));
       "sigma_y": begin
         wait (mem.rd_bursts[RD_SY] > phase_sy_bursts);
@@ -315,6 +320,7 @@
     seen = status[7:4];
     case (phase)
       "fetch":                 phase_check(phase, seen, PHASE_FETCH, PHASE_FETCH);
+      "check":                 phase_check(phase, seen, PHASE_FETCH, PHASE_LOAD);
       "signatures", "sigma_y": phase_check(phase, seen, PHASE_LOAD, PHASE_LOAD);
       "sweep":                 phase_check(phase, seen, PHASE_SWEEP, PHASE_SWEEP);
       "scan":                  phase_check(phase, seen, PHASE_RESULTS, PHASE_RESULTS);
@@ -347,6 +353,32 @@
     release_holds();
   endtask
 
+  // Phase in which the last abort reached the job controller
+  job_phase_e abort_seen_phase;
+
+  always @(posedge clk) begin
+    if (dut.u_core.regs_ctrl_abort_valid) begin
+      abort_seen_phase <= dut.u_core.ctrl_regs_status.phase;
+    end
+  end
+
+  // A job aborted before its descriptor is complete has a zero tag. The
+  // check phase lasts two cycles, so that test sweeps the abort over the
+  // fetch, the check and the load and takes the rule from where it landed.
+  function automatic bit abort_zero_tag(string phase);
+    return phase == "fetch" || phase == "check" && abort_seen_phase == PHASE_FETCH;
+  endfunction
+
+  // Waits until the job's completion entry is in the queue, and leaves it there
+  task automatic wait_completion_written(int index);
+    logic [31:0] tail;
+    do begin
+      repeat (32) @(posedge clk);
+      reg_read(REG_CQ_TAIL, tail);
+    end while (tail == 32'(ring_pointer(completed % (2 * cq_size), cq_size)));
+    check_completion(index, completed % cq_size);
+  endtask
+
   // Abort in one phase of one job; the other jobs run clean. With
   // ABORT_REPEAT, job 0 is first aborted that many times, one cycle later
   // each time, with a reset in between.
@@ -371,7 +403,9 @@
       reg_write(REG_ABORT, abort_request(0));
       check_no_completion_while_held();
       jobs[0].forced_status = 8'(STATUS_ABORTED);
-      jobs[0].forced_zero_tag = phase == "fetch";
+      repeat (2) @(posedge clk);
+      jobs[0].forced_zero_tag = abort_zero_tag(phase);
+      $display("tb_top: abort at offset %0d landed in phase %0d", delay + k, abort_seen_phase);
       collect(0);
       check_failed_job(0);
       check_job_registers(0);
@@ -394,18 +428,30 @@
         arm_phase(phase, i);
       end
       submit(1);
+      // Under cq_wait the entry of the job ahead stays in the queue until
+      // the target has been aborted
+      if (phase == "cq_wait" && i == target - 1) begin
+        wait_completion_written(i);
+        continue;
+      end
       if (i == target) begin
         reach_phase(phase, delay, seen);
         reg_write(REG_ABORT, abort_request(i));
         $display("tb_top: abort of job %0d accepted at cycle %0d", i, apb.last_done_cycle);
-        if (phase == "completion") begin
+        if (phase == "cq_wait") begin
+          jobs[i].forced_status = 8'(STATUS_ABORTED);
+          repeat (100) @(posedge clk);
+          reg_expect(REG_STATUS, 32'h0002_0000, 32'h0002_0000, "STATUS.CQ_FULL after the abort");
+          collect(i - 1);
+        end else if (phase == "completion") begin
           // The completion is issued, so the abort has no effect
           repeat (100) @(posedge clk);
           reg_expect(REG_CQ_TAIL, 0, '1, "CQ_TAIL while the completion response is held");
           release_holds();
         end else begin
           jobs[i].forced_status = 8'(STATUS_ABORTED);
-          jobs[i].forced_zero_tag = phase == "fetch";
+          repeat (2) @(posedge clk);
+          jobs[i].forced_zero_tag = abort_zero_tag(phase);
           check_no_completion_while_held();
         end
         release_holds();
@@ -496,12 +542,7 @@
       load_job(i);
       submit(1);
       if (phase == "cq_wait" && i == target - 1) begin
-        logic [31:0] tail;
-        do begin
-          repeat (32) @(posedge clk);
-          reg_read(REG_CQ_TAIL, tail);
-        end while (tail == 32'(ring_pointer(completed % (2 * cq_size), cq_size)));
-        check_completion(i, completed % cq_size);
+        wait_completion_written(i);
         reg_expect(REG_STATUS, 32'h0002_0000, 32'h0002_0000, "STATUS.CQ_FULL");
       end else begin
         collect(i);

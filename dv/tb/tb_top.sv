@@ -848,20 +848,22 @@ module tb_top;
     int id;
     int skip;
     int target;
+    logic [1:0] resp;
     longint baseline;
     channel = arg_str("ERR_CHANNEL", "rd");
     id = arg_int("ERR_ID", 0);
     skip = arg_int("ERR_SKIP", 0);
     target = arg_int("ERR_JOB", 0);
+    resp = (arg_str("ERR_RESP", "slverr") == "decerr") ? AXI_RESP_DECERR : AXI_RESP_SLVERR;
     set_budget(1);
     for (int i = 0; i < jobs.size(); i++) begin
       if (i == target) begin
         jobs[i].forced_status = 8'(STATUS_BUS_ERROR);
         jobs[i].forced_zero_tag = channel == "rd" && id == RD_DESC;
         if (channel == "rd") begin
-          mem.fail_read_burst(id, skip, AXI_RESP_SLVERR);
+          mem.fail_read_burst(id, skip, resp);
         end else begin
-          mem.fail_write_burst(id, skip, AXI_RESP_SLVERR);
+          mem.fail_write_burst(id, skip, resp);
         end
       end
       load_job(i);

@@ -312,7 +312,13 @@
         mem.b_hold[WR_RESULT] = 1'b1;
         wait (list_writes_seen > 0);
       end
-      "completion": wait (completion_writes_logged() > phase_completions_logged);
+      // Polled, because a wait on a function of the write log is never woken
+      // under Verilator
+      "completion": begin
+        while (completion_writes_logged() <= phase_completions_logged) begin
+          @(posedge clk);
+        end
+      end
       "cq_wait":    wait_phase(PHASE_CQ_WAIT);
       default:      fail({"unknown phase ", phase});
     endcase

@@ -177,7 +177,7 @@
     entry = expected_completion(jobs[index]);
     if ((jobs[index].model_status == 0 ||
          jobs[index].model_status == int'(STATUS_STREAM_ERROR)) &&
-        !jobs[index].forced_zero_tag) begin
+        !jobs[index].forced_zero_tag && !jobs[index].params_kept) begin
       for (int beat = 0; beat < 4; beat++) begin
         desc[beat*128 +: 128] = mem.read_beat(jobs[index].desc_addr + 32'(16 * beat));
       end
@@ -368,12 +368,27 @@
     end
   end
 
-  // A job aborted before its descriptor is complete has a zero tag. The
+  // A job aborted before its descriptor is complete has a zero tag, and one
+  // aborted before it passed its checks leaves the JOB_* registers alone. The
   // check phase lasts two cycles, so that test sweeps the abort over the
-  // fetch, the check and the load and takes the rule from where it landed.
+  // fetch, the check and the load and takes the rules from where it landed.
   function automatic bit abort_zero_tag(string phase);
     return phase == "fetch" || phase == "check" && abort_seen_phase == PHASE_FETCH;
   endfunction
+
+  // Rings after a reset inside a repeated run. In the sample top the source
+  // first drops the rest of its frame, and the Σ_y check starts again at job 0.
+  task automatic rings_after_reset();
+    if (SAMPLE_TOP) begin
+      while (!src.idle()) begin
+        @(posedge clk);
+      end
+    end
+    configure_rings();
+    if (SAMPLE_TOP) begin
+      sy_start(0);
+    end
+  endtask
 
   // Waits until the job's completion entry is in the queue, and leaves it there
   task automatic wait_completion_written(int index);
@@ -411,18 +426,20 @@
       jobs[0].forced_status = 8'(STATUS_ABORTED);
       repeat (2) @(posedge clk);
       jobs[0].forced_zero_tag = abort_zero_tag(phase);
+      jobs[0].params_kept = abort_seen_phase <= PHASE_CHECK;
       $display("tb_top: abort at offset %0d landed in phase %0d", delay + k, abort_seen_phase);
       collect(0);
       check_failed_job(0);
       check_job_registers(0);
       apply_reset();
-      configure_rings();
+      rings_after_reset();
       mem.clear_counters();
       completed = 0;
       submitted = 0;
       visible_at_clear = 0;
       jobs[0].forced_status = 8'hff;
       jobs[0].forced_zero_tag = 1'b0;
+      jobs[0].params_kept = 1'b0;
     end
     if (repeats > 0) begin
       $display("tb_top: job 0 aborted at %0d cycle offsets in phase %s", repeats, phase);
@@ -458,6 +475,7 @@
           jobs[i].forced_status = 8'(STATUS_ABORTED);
           repeat (2) @(posedge clk);
           jobs[i].forced_zero_tag = abort_zero_tag(phase);
+          jobs[i].params_kept = abort_seen_phase <= PHASE_CHECK;
           check_no_completion_while_held();
         end
         release_holds();

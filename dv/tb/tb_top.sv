@@ -234,6 +234,7 @@ module tb_top;
     logic [127:0] records[$];
     logic [7:0]   forced_status;
     bit           forced_zero_tag;
+    bit           params_kept;
     int           num_antennas;
     int           frame_beats;
   } job_t;
@@ -505,6 +506,7 @@ module tb_top;
       job.dir = $sformatf("%s/job%0d", case_dir, i);
       job.forced_status = 8'hff;
       job.forced_zero_tag = 0;
+      job.params_kept = 0;
       read_job_file(job);
       read_expect_file(job);
       jobs.push_back(job);
@@ -702,7 +704,7 @@ module tb_top;
     logic [31:0] flags;
     job = jobs[index];
     entry = expected_completion(job);
-    if (job.model_status == 0 && !job.forced_zero_tag) begin
+    if (job.model_status == 0 && !job.forced_zero_tag && !job.params_kept) begin
       reg_expect(REG_JOB_TAG, job.tag, '1, "JOB_TAG");
       reg_expect(REG_JOB_SHAPE, {8'(job.sweep_limit), 8'(job.sig_len), 16'(job.num_users)},
                  '1, "JOB_SHAPE");
@@ -1014,7 +1016,7 @@ module tb_top;
       longint accepted;
       logic [127:0] seen;
       apply_reset();
-      configure_rings();
+      rings_after_reset();
       mem.clear_counters();
       completed = 0;
       visible_at_clear = 0;

@@ -124,3 +124,127 @@ power                  no signal outside the register file changes over 10,000
                        gate closing; operand isolation at L = 32; a job with
                        test_mode high
 =====================  ========================================================
+
+Cover points
+------------
+
+The bound checkers also hold the plan's cover points, as ``cover property``
+statements labelled ``cover_<what>``. Built under Verilator with
+``--coverage-user``, each point appears in the coverage data as a user point
+with its hit count, and a point counts as hit when the sum over its instances
+in one top is non-zero. Every point is placed in the checker of the unit
+where the event is visible, and is hit by the top-level tests named below.
+Every job opens and closes every clock gate, so the tables name just two of
+the many tests that hit the gate points.
+
+The tests named were read from the coverage data of Verilator runs
+(``--coverage-user --assert``, otherwise the flags of the Verilator subset
+in the Makefile) of the small-build tests of both lists. Not run under
+Verilator for these counts were the random job streams (``random_stream_a``,
+``random_stream_b``, ``sample_random_stream`` and ``sample_random_failures``),
+``abort_update_cycles``, ``param_error_small_b``, ``param_error_queue``,
+``completion_error_queued``, the covariance top's ``reset_*`` phase tests and
+the sample-top tests of ``tests.txt`` (``idle_after_*_sample``,
+``gate_wake_sample``, ``test_mode_job_sample``). They run on the simulator of
+record in ``make test``.
+
+Points that only the sample top can reach (the stream-error status, the build
+and scale passes and saturation in the Σ_y scale) are compiled only with
+``DMN_SAMPLE_TOP``, which the test runner defines for that top. The stream
+front end's points sit in its own checker, which only the sample top binds.
+Verilator merges the points of a generate loop into one, so the clock gates
+get one pair of labels each, from one macro line per gate in the power
+checker. A gate added to the power controller needs its bit in
+``gate_open`` and one more such line.
+
+Job controller (``dmn_job_ctrl_checker``). A status point counts completion
+writes with that status, an OK point counts OK completions with that flag,
+and an abort point counts aborts taken while STATUS.PHASE shows that phase.
+
+=================================  ================================  ================================================
+point                              covariance top                    sample top
+=================================  ================================  ================================================
+``cover_status_ok``                bitexact_k64_l16_a                sample_bitexact_a
+``cover_status_param_error``       param_error_small                 sample_param_error
+``cover_status_bus_error``         bus_error_descriptor              sample_bus_error_descriptor
+``cover_status_aborted``           abort_mid_sweep                   sample_abort_mid_sweep
+``cover_status_stream_error``      (not in this top)                 sample_early_tlast, sample_missing_tlast
+``cover_ok_rejected``              corner_rejected                   sample_corner_rejected
+``cover_ok_saturated``             corner_q_saturated                sample_shift_saturates
+``cover_ok_list_overflow``         corner_list_overflow              sample_corner_list_overflow
+``cover_ok_early_exit``            early_exit_sweep2                 sample_corner_rejected, sample_corner_rejected_c
+``cover_abort_fetch``              abort_fetch                       sample_abort_fetch
+``cover_abort_check``              abort_check_cycles                sample_abort_check_cycles
+``cover_abort_load``               abort_mid_load, abort_signatures  sample_abort_signatures, sample_abort_fill
+``cover_abort_sweep``              abort_mid_sweep                   sample_abort_mid_sweep
+``cover_abort_results``            abort_scan, abort_list            sample_abort_scan, sample_abort_list
+``cover_abort_drain``              abort_before_completion           sample_abort_before_completion
+``cover_abort_complete``           abort_before_completion           sample_abort_before_completion
+``cover_abort_cq_wait``            abort_cq_wait                     sample_abort_cq_wait
+``cover_abort_after_issue``        abort_after_issue                 sample_abort_after_issue
+``cover_active_above_length``      corner_list_overflow              sample_corner_list_overflow
+``cover_back_to_back_length``      back_to_back                      sample_back_to_back
+``cover_cq_full``                  cq_full                           sample_reset_cq_wait, sample_abort_cq_wait
+``cover_ring_wrap``                ring_wrap                         sample_ring_wrap
+``cover_halt``                     completion_error                  sample_completion_error
+=================================  ================================  ================================================
+
+Engine (``dmn_engine_checker``). The pass points count sequencer and source
+tokens of each mode. The exit points count convergence records whose largest
+|d| is at or below the exit threshold, before the sweep limit and at it.
+γ̂ to zero counts accepted updates that take a non-zero γ̂_k to exactly zero.
+The two rejection points split the rejected updates by the sign of c, so
+``cover_rejected_denominator`` counts 1 + dc ≤ 0 with c > 0.
+``cover_q_saturated`` counts results whose q = bᴴΣ_y b was clipped.
+
+=================================  ================================  ================================================
+point                              covariance top                    sample top
+=================================  ================================  ================================================
+``cover_pass_fused``               bitexact_k64_l16_a                sample_bitexact_a
+``cover_pass_final``               bitexact_k64_l16_a                sample_bitexact_a
+``cover_pass_sy``                  bitexact_k64_l16_a                sample_bitexact_a
+``cover_pass_build``               (not in this top)                 sample_bitexact_a
+``cover_pass_scale``               (not in this top)                 sample_bitexact_a
+``cover_early_exit``               early_exit_sweep2                 sample_corner_rejected, sample_corner_rejected_c
+``cover_exit_at_limit``            early_exit_at_limit               sample_exit_at_limit
+``cover_gamma_to_zero``            corner_gamma_to_zero              sample_corner_gamma_to_zero
+``cover_rejected_c``               stale_gamma_rejected              sample_corner_rejected_c
+``cover_rejected_denominator``     corner_rejected                   sample_corner_rejected
+``cover_q_saturated``              corner_q_saturated                sample_corner_q_saturated
+``cover_sigma_y_scale_saturated``  (not in this top)                 sample_sigma_y_saturates
+=================================  ================================  ================================================
+
+Bus, DMA, stream and power. The response points count R beats and B
+responses by code. The memory model gives EXOKAY only as a failed transfer
+(read data zeroed, write dropped), which is not what a slave means by it, so
+there is no EXOKAY point. ``cover_page_split`` counts bursts that a client
+request cuts at a 4 KB boundary with beats left over. ``cover_owed_two``
+counts cycles in which the stream front end owes two or more frames.
+
+=================================  ================================  ================================================
+point                              covariance top                    sample top
+=================================  ================================  ================================================
+``cover_read_okay``                bitexact_k64_l16_a                sample_bitexact_a
+``cover_read_slverr``              bus_error_signature               sample_bus_error_signature
+``cover_read_decerr``              bus_error_sigma_y_decerr          sample_bus_error_signature_decerr
+``cover_write_okay``               bitexact_k64_l16_a                sample_bitexact_a
+``cover_write_slverr``             bus_error_results                 sample_bus_error_results
+``cover_write_decerr``             bus_error_results_decerr          sample_bus_error_results_decerr
+``cover_page_split``               page_split                        sample_page_split
+``cover_owed_two``                 (not in this top)                 sample_owed_two
+``cover_early_tlast``              (not in this top)                 sample_early_tlast
+``cover_missing_tlast``            (not in this top)                 sample_missing_tlast
+``cover_fill_disabled``            (not in this top)                 sample_early_tlast
+``cover_gate_ctrl_open``           gate_wake                         sample_owed_two, sample_ring_wrap
+``cover_gate_ctrl_close``          gate_close                        sample_owed_two, sample_ring_wrap
+``cover_gate_dma_open``            gate_wake                         sample_owed_two, sample_ring_wrap
+``cover_gate_dma_close``           gate_wake                         sample_owed_two, sample_ring_wrap
+``cover_gate_sig_open``            gate_wake                         sample_owed_two, sample_ring_wrap
+``cover_gate_sig_close``           gate_wake                         sample_owed_two, sample_ring_wrap
+``cover_gate_source_open``         gate_wake                         sample_owed_two, sample_ring_wrap
+``cover_gate_source_close``        gate_wake                         sample_owed_two, sample_ring_wrap
+``cover_gate_engine_open``         gate_wake                         sample_owed_two, sample_ring_wrap
+``cover_gate_engine_close``        gate_wake                         sample_owed_two, sample_ring_wrap
+``cover_gate_writer_open``         gate_wake                         sample_owed_two, sample_ring_wrap
+``cover_gate_writer_close``        gate_wake                         sample_owed_two, sample_ring_wrap
+=================================  ================================  ================================================

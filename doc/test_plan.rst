@@ -67,13 +67,18 @@ corner cases           no active user; more active users than L (list
                        signature sets; stale γ̂ after a job with large
                        estimates
 rings                  descriptor ring wrap; completion queue full
+4 KB pages             Σ_y, list and record transfers that start just below
+                       a 4 KB boundary, so the DMA splits their bursts
 errors                 AXI error on the descriptor, signature, Σ_y and result
-                       transfers, each followed by a clean job; completion
+                       transfers, each followed by a clean job, with DECERR
+                       on a Σ_y read and a result write; completion
                        write error, halt and re-enable; error in mid-load
                        followed by a job with the old signature tag
 abort                  in mid-sweep; in mid-load followed by the old tag; with
                        a stale ring pointer; on each cycle around the
-                       completion write
+                       completion write and in the 14 cycles before it; on
+                       each cycle from the descriptor's arrival into the
+                       load; while the completion waits for queue space
 signatures             a set that must and must not reload, by counting
                        signature beats
 reset and registers    reset in mid-traffic from a random initial state; an
@@ -98,7 +103,7 @@ frames                 parameter error followed by a good job; abort with the
                        while the stream is disabled, then realignment; reset
                        in mid-frame with the source running; a beat and an
                        APB access in the first cycle after reset; no bubble at
-                       L = 8 and 32
+                       L = 8 and 32; two frames owed while the source is held
 early exit             stop after sweep 2 and 3 of 6 on both builds; a
                        threshold equal to the sweep's largest |d| and one LSB
                        below; exit and limit in the same sweep; the next job
@@ -106,7 +111,8 @@ early exit             stop after sweep 2 and 3 of 6 on both builds; a
 abort and errors       an abort in every phase of both tops (in the sample
                        top also before and during the fill and in the scale
                        pass); AXI errors on the descriptor, signature, result
-                       and list transfers of the sample top, with the frame
+                       and list transfers of the sample top (DECERR on a
+                       signature read and a result write), with the frame
                        owed dropped; a parameter error just outside each end of
                        every field's range on both builds; a completion-write
                        error with a queued job
@@ -191,7 +197,8 @@ point                              covariance top                    sample top
 
 Engine (``dmn_engine_checker``). The pass points count sequencer and source
 tokens of each mode. The exit points count convergence records whose largest
-|d| is at or below the exit threshold, before the sweep limit and at it.
+magnitude of d is at or below the exit threshold, before the sweep limit and
+at it.
 γ̂ to zero counts accepted updates that take a non-zero γ̂_k to exactly zero.
 The two rejection points split the rejected updates by the sign of c, so
 ``cover_rejected_denominator`` counts 1 + dc ≤ 0 with c > 0.

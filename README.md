@@ -150,6 +150,9 @@ Each item is listed with its reason. None of them fails CI.
   has no effect, because the completion write is issued inside the block
   before it reaches the bus. The specification defines the window at the
   internal issue.
+- There is no cover point for an EXOKAY response. The memory model gives any
+  response other than OKAY as a failed transfer (read data zeroed, write
+  dropped), so no test can give EXOKAY as a slave would.
 - One read client keeps at most two 16-beat bursts in flight (RX_BURSTS = 2),
   so a single client reads 0.27 beats a cycle at 100 cycles of memory
   latency. RX_BURSTS = 4 doubles that for about 1% more block area.

@@ -150,6 +150,11 @@ Each item is listed with its reason. None of them fails CI.
   has no effect, because the completion write is issued inside the block
   before it reaches the bus. The specification defines the window at the
   internal issue.
+- The tests `abort_check_cycles` and `sample_abort_check_cycles` take the
+  expected tag and JOB registers of each aborted job from the phase that
+  STATUS shows in the cycle the abort arrives, read through a probe of the
+  block. A wrong phase in the block would shift those expectations rather
+  than fail the test.
 - There is no cover point for an EXOKAY response. The memory model gives any
   response other than OKAY as a failed transfer (read data zeroed, write
   dropped), so no test can give EXOKAY as a slave would.

@@ -145,14 +145,13 @@ the many tests that hit the gate points.
 
 The tests named were read from the coverage data of Verilator runs
 (``--coverage-user --assert``, otherwise the flags of the Verilator subset
-in the Makefile) of the small-build tests of both lists. Not run under
-Verilator for these counts were the random job streams (``random_stream_a``,
-``random_stream_b``, ``sample_random_stream`` and ``sample_random_failures``),
-``abort_update_cycles``, ``param_error_small_b``, ``param_error_queue``,
-``completion_error_queued``, the covariance top's ``reset_*`` phase tests and
-the sample-top tests of ``tests.txt`` (``idle_after_*_sample``,
-``gate_wake_sample``, ``test_mode_job_sample``). They run on the simulator of
-record in ``make test``.
+in the Makefile) of the small-build tests of both lists. The random job
+streams (``random_stream_a``, ``random_stream_b``, ``sample_random_stream``
+and ``sample_random_failures``) and ``abort_update_cycles`` were not run under
+Verilator for these counts. The four ``idle_after_*_sample`` tests ran, but
+fail there, because the idle toggle count needs the simulator of record, so
+they are not named here. Every test named also passes on the simulator of
+record.
 
 Points that only the sample top can reach (the stream-error status, the build
 and scale passes and saturation in the Σ_y scale) are compiled only with
@@ -242,16 +241,16 @@ point                              covariance top                    sample top
 ``cover_early_tlast``              (not in this top)                 sample_early_tlast
 ``cover_missing_tlast``            (not in this top)                 sample_missing_tlast
 ``cover_fill_disabled``            (not in this top)                 sample_early_tlast
-``cover_gate_ctrl_open``           gate_wake                         sample_owed_two, sample_ring_wrap
-``cover_gate_ctrl_close``          gate_close                        sample_owed_two, sample_ring_wrap
-``cover_gate_dma_open``            gate_wake                         sample_owed_two, sample_ring_wrap
-``cover_gate_dma_close``           gate_wake                         sample_owed_two, sample_ring_wrap
-``cover_gate_sig_open``            gate_wake                         sample_owed_two, sample_ring_wrap
-``cover_gate_sig_close``           gate_wake                         sample_owed_two, sample_ring_wrap
-``cover_gate_source_open``         gate_wake                         sample_owed_two, sample_ring_wrap
-``cover_gate_source_close``        gate_wake                         sample_owed_two, sample_ring_wrap
-``cover_gate_engine_open``         gate_wake                         sample_owed_two, sample_ring_wrap
-``cover_gate_engine_close``        gate_wake                         sample_owed_two, sample_ring_wrap
-``cover_gate_writer_open``         gate_wake                         sample_owed_two, sample_ring_wrap
-``cover_gate_writer_close``        gate_wake                         sample_owed_two, sample_ring_wrap
+``cover_gate_ctrl_open``           gate_wake                         gate_wake_sample
+``cover_gate_ctrl_close``          gate_close                        gate_wake_sample
+``cover_gate_dma_open``            gate_wake                         gate_wake_sample
+``cover_gate_dma_close``           gate_wake                         gate_wake_sample
+``cover_gate_sig_open``            gate_wake                         gate_wake_sample
+``cover_gate_sig_close``           gate_wake                         gate_wake_sample
+``cover_gate_source_open``         gate_wake                         gate_wake_sample
+``cover_gate_source_close``        gate_wake                         gate_wake_sample
+``cover_gate_engine_open``         gate_wake                         gate_wake_sample
+``cover_gate_engine_close``        gate_wake                         gate_wake_sample
+``cover_gate_writer_open``         gate_wake                         gate_wake_sample
+``cover_gate_writer_close``        gate_wake                         gate_wake_sample
 =================================  ================================  ================================================

@@ -144,14 +144,13 @@ Every job opens and closes every clock gate, so the tables name just two of
 the many tests that hit the gate points.
 
 The tests named were read from the coverage data of Verilator runs
-(``--coverage-user --assert``, otherwise the flags of the Verilator subset
-in the Makefile) of the small-build tests of both lists. The random job
-streams (``random_stream_a``, ``random_stream_b``, ``sample_random_stream``
-and ``sample_random_failures``) and ``abort_update_cycles`` were not run under
-Verilator for these counts. The four ``idle_after_*_sample`` tests ran, but
-fail there, because the idle toggle count needs the simulator of record, so
-they are not named here. Every test named also passes on the simulator of
-record.
+(``--coverage-user --assert``, otherwise the flags of the Verilator subset in
+the Makefile) of the small-build tests of both lists. The sample top's random
+job streams (``sample_random_stream`` and ``sample_random_failures``) and
+``abort_update_cycles`` were not run under Verilator for these counts. The
+four ``idle_after_*_sample`` tests ran, but fail there, because the idle
+toggle count needs the simulator of record, so they are not named here. Every
+test named also passes on the simulator of record.
 
 Points that only the sample top can reach (the stream-error status, the build
 and scale passes and saturation in the Σ_y scale) are compiled only with
@@ -177,7 +176,7 @@ point                              covariance top                    sample top
 ``cover_ok_rejected``              corner_rejected                   sample_corner_rejected
 ``cover_ok_saturated``             corner_q_saturated                sample_shift_saturates
 ``cover_ok_list_overflow``         corner_list_overflow              sample_corner_list_overflow
-``cover_ok_early_exit``            early_exit_sweep2                 sample_corner_rejected, sample_corner_rejected_c
+``cover_ok_early_exit``            early_exit_sweep2                 sample_corner_rejected, sample_sigma_y_saturates
 ``cover_abort_fetch``              abort_fetch                       sample_abort_fetch
 ``cover_abort_check``              abort_check_cycles                sample_abort_check_cycles
 ``cover_abort_load``               abort_mid_load, abort_signatures  sample_abort_signatures, sample_abort_fill
@@ -211,7 +210,7 @@ point                              covariance top                    sample top
 ``cover_pass_sy``                  bitexact_k64_l16_a                sample_bitexact_a
 ``cover_pass_build``               (not in this top)                 sample_bitexact_a
 ``cover_pass_scale``               (not in this top)                 sample_bitexact_a
-``cover_early_exit``               early_exit_sweep2                 sample_corner_rejected, sample_corner_rejected_c
+``cover_early_exit``               early_exit_sweep2                 sample_corner_rejected, sample_sigma_y_saturates
 ``cover_exit_at_limit``            early_exit_at_limit               sample_exit_at_limit
 ``cover_gamma_to_zero``            corner_gamma_to_zero              sample_corner_gamma_to_zero
 ``cover_rejected_c``               stale_gamma_rejected              sample_corner_rejected_c

@@ -145,12 +145,11 @@ the many tests that hit the gate points.
 
 The tests named were read from the coverage data of Verilator runs
 (``--coverage-user --assert``, otherwise the flags of the Verilator subset in
-the Makefile) of the small-build tests of both lists. The sample top's random
-job streams (``sample_random_stream`` and ``sample_random_failures``) and
-``abort_update_cycles`` were not run under Verilator for these counts. The
-four ``idle_after_*_sample`` tests ran, but fail there, because the idle
-toggle count needs the simulator of record, so they are not named here. Every
-test named also passes on the simulator of record.
+the Makefile) of the small-build tests of both lists. Only
+``sample_random_failures``, a known issue, was not run under Verilator for
+these counts. The four ``idle_after_*_sample`` tests ran, but fail there,
+because the idle toggle count needs the simulator of record, so they are not
+named here. Every test named also passes on the simulator of record.
 
 Points that only the sample top can reach (the stream-error status, the build
 and scale passes and saturation in the Σ_y scale) are compiled only with

@@ -22,6 +22,7 @@ module dmn_power_checker
   input logic         engine_enable,
   input logic         writer_enable,
   input logic [5:0]   gate_open,
+  input logic         builder_gate_open,
 
   // Register file to job controller
   input logic         apb_write,
@@ -217,6 +218,30 @@ module dmn_power_checker
     sy_quiet && $past(sy_quiet) |-> $stable(sy_pins))
   else $error("dmn_power_checker: Σ_y RAM pins move while quiet");
 
+  // Cover points, a pair for each gate. The simulator merges the points of a
+  // generate loop into one, so every gate has its own labels.
+  logic [6:0] gate_all_open;
+
+  assign gate_all_open = {builder_gate_open, gate_open};
+
+`define DMN_GATE_COVERS(gate, index) \
+  cover_gate_``gate``_open : cover property (@(posedge clk) disable iff (!rst_n) \
+    gate_all_open[index] && !$past(gate_all_open[index])); \
+  cover_gate_``gate``_close : cover property (@(posedge clk) disable iff (!rst_n) \
+    !gate_all_open[index] && $past(gate_all_open[index]));
+
+  `DMN_GATE_COVERS(ctrl, 5)
+  `DMN_GATE_COVERS(dma, 4)
+  `DMN_GATE_COVERS(sig, 3)
+  `DMN_GATE_COVERS(source, 2)
+  `DMN_GATE_COVERS(engine, 1)
+  `DMN_GATE_COVERS(writer, 0)
+`ifdef DMN_SAMPLE_TOP
+  `DMN_GATE_COVERS(builder, 6)
+`endif
+
+`undef DMN_GATE_COVERS
+
 endmodule
 
 bind dmn_core dmn_power_checker #(
@@ -236,6 +261,11 @@ bind dmn_core dmn_power_checker #(
                          u_power.u_sig_gate.enable_latched, u_power.u_source_gate.enable_latched,
                          u_power.u_engine_gate.enable_latched,
                          u_power.u_writer_gate.enable_latched}),
+`ifdef DMN_SAMPLE_TOP
+  .builder_gate_open   (u_power.g_builder.u_builder_gate.enable_latched),
+`else
+  .builder_gate_open   (1'b0),
+`endif
   .apb_write           (apb_psel && apb_penable && apb_pwrite && apb_pready),
   .host_cfg            (regs_ctrl_cfg),
   .ring_reset          (regs_ctrl_ring_reset),

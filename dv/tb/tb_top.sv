@@ -234,6 +234,7 @@ module tb_top;
     logic [127:0] records[$];
     logic [7:0]   forced_status;
     bit           forced_zero_tag;
+    bit           params_kept;
     int           num_antennas;
     int           frame_beats;
     longint       frame_last;
@@ -507,6 +508,7 @@ module tb_top;
       job.forced_status = 8'hff;
       job.forced_zero_tag = 0;
       job.frame_last = -1;
+      job.params_kept = 0;
       read_job_file(job);
       read_expect_file(job);
       jobs.push_back(job);
@@ -704,7 +706,7 @@ module tb_top;
     logic [31:0] flags;
     job = jobs[index];
     entry = expected_completion(job);
-    if (job.model_status == 0 && !job.forced_zero_tag) begin
+    if (job.model_status == 0 && !job.forced_zero_tag && !job.params_kept) begin
       reg_expect(REG_JOB_TAG, job.tag, '1, "JOB_TAG");
       reg_expect(REG_JOB_SHAPE, {8'(job.sweep_limit), 8'(job.sig_len), 16'(job.num_users)},
                  '1, "JOB_SHAPE");
@@ -850,20 +852,22 @@ module tb_top;
     int id;
     int skip;
     int target;
+    logic [1:0] resp;
     longint baseline;
     channel = arg_str("ERR_CHANNEL", "rd");
     id = arg_int("ERR_ID", 0);
     skip = arg_int("ERR_SKIP", 0);
     target = arg_int("ERR_JOB", 0);
+    resp = (arg_str("ERR_RESP", "slverr") == "decerr") ? AXI_RESP_DECERR : AXI_RESP_SLVERR;
     set_budget(1);
     for (int i = 0; i < jobs.size(); i++) begin
       if (i == target) begin
         jobs[i].forced_status = 8'(STATUS_BUS_ERROR);
         jobs[i].forced_zero_tag = channel == "rd" && id == RD_DESC;
         if (channel == "rd") begin
-          mem.fail_read_burst(id, skip, AXI_RESP_SLVERR);
+          mem.fail_read_burst(id, skip, resp);
         end else begin
-          mem.fail_write_burst(id, skip, AXI_RESP_SLVERR);
+          mem.fail_write_burst(id, skip, resp);
         end
       end
       load_job(i);
@@ -1014,7 +1018,7 @@ module tb_top;
       longint accepted;
       logic [127:0] seen;
       apply_reset();
-      configure_rings();
+      rings_after_reset();
       mem.clear_counters();
       completed = 0;
       visible_at_clear = 0;

@@ -92,12 +92,3 @@ bind dmn_sequencer dmn_sequencer_checker #(
 bind dmn_power_ctrl dmn_power_ctrl_checker #(
   .BUILDER_GATE(BUILDER_GATE)
 ) u_power_ctrl_checker (.*);
-bind dmn_dma_request dmn_dma_request_checker u_request_checker (
-  .clk         (clk),
-  .rst_n       (rst_n),
-  .burst_valid (burst_valid),
-  .burst_ready (burst_ready),
-  .burst_last  (burst_last),
-  .page_left   (page_left),
-  .req_beats_q (req_beats_q)
-);

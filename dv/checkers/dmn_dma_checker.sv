@@ -80,6 +80,11 @@ module dmn_dma_request_checker
              burst_addr, burst_beats, burst_last, next_addr_q, left_q);
     end
 
+  // Cover points: a burst cut short at a 4 KB boundary, with beats left over
+  cover_page_split : cover property (@(posedge clk) disable iff (!rst_n)
+    burst_valid && burst_ready && !burst_last && (burst_beats < BURST_MAX)
+    && (int'(burst_addr[11:BEAT_SHIFT]) + burst_beats == 4096 / BEAT_BYTES));
+
 endmodule
 
 module dmn_dma_burst_queue_checker #(

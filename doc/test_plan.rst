@@ -599,6 +599,6 @@ point                              covariance top                    sample top
 ``cover_gate_engine_close``        gate_wake                         gate_wake_sample
 ``cover_gate_writer_open``         gate_wake                         gate_wake_sample
 ``cover_gate_writer_close``        gate_wake                         gate_wake_sample
-``cover_gate_builder_open``       (not in this top)                 gate_wake_sample
-``cover_gate_builder_close``      (not in this top)                 gate_wake_sample
+``cover_gate_builder_open``        (not in this top)                 gate_wake_sample
+``cover_gate_builder_close``       (not in this top)                 gate_wake_sample
 =================================  ================================  ================================================

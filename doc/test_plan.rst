@@ -230,7 +230,7 @@ frames                 parameter error followed by a good job; abort with the
                        APB access in the first cycle after reset; no bubble at
                        L = 8 and 32; two frames owed while the source is held
 early exit             stop after sweep 2 and 3 of 6 on both builds; a
-                       threshold equal to the sweep's largest |d| and one LSB
+                       threshold equal to the sweep's largest \|d\| and one LSB
                        below; exit and limit in the same sweep; the next job
                        unaffected
 abort and errors       an abort in every phase of both tops (in the sample

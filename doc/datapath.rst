@@ -183,7 +183,7 @@ and antenna m, the accumulator
   A(r, j) = Σ_m y_m,r·conj(y_m,j),   r ≤ j < L,
 
 is exact. A part of one product is at most 2·2¹⁶ in magnitude, so a part of
-A needs 27 bits at M = 256. On the diagonal only the real part, Σ_m |y_m,r|²,
+A needs 27 bits at M = 256. On the diagonal only the real part, Σ_m \|y_m,r\|²,
 is formed. After the last antenna each part is scaled once,
 
   Σ_y(r, j) = sat_15(rnd(A(r, j)·inv_m, 16)),

@@ -207,10 +207,11 @@ Each item is listed with its reason. None of them fails CI.
   the 128-lane build takes counts as missed.
 - `make pnr`
   and the equivalence check of a routed netlist have not been run.
-- Two mutants are waived, each with its reason in the table: M04 changes a
-  reset value that is never read, and M08 loads a register in cycles where
-  it is never read. Neither is proved equivalent by eqy or mcy; an eqy run
-  on M04 stopped on undefined bits in one partition.
+- Two mutants are waived, each with its reason in the table: M08 loads a
+  register in cycles where it is never read, and M57 drops the scalar's term
+  from the engine's in-flight flag, a term that is never set alone. Neither
+  is proved by eqy. M04 is proved equivalent by eqy from the reset state,
+  with the unreset descriptor register starting at zero in both designs.
 - The table scores more than the requirements' 30 mutants, because every
   new unit added its share and top-up rows replace rows whose lines moved.
 - For a bus error the specification gives no time from the error response

@@ -188,7 +188,7 @@ def build_and_run(plan, build_dir, jobs):
                     continue
                 compiled = {item.target: images[item.target][0] / "files.f"}
                 future = pool.submit(run_tests.run_test, item, build_dir, compiled, generator)
-                futures[future] = (label, build_dir / item.name, [kind])
+                futures[future] = (label, build_dir / item.name, [item.variant])
         for future in concurrent.futures.as_completed(futures):
             label, folder, tops = futures[future]
             try:

@@ -26,3 +26,14 @@ ELAB_CMD = gatesyn lint --top $(1) --rules chip --no-latches \
 # Slow-corner synthesis with the macros' Liberty views
 # $(call SYNTH_CMD,top,file list,constraints,result folder)
 SYNTH_CMD = gatesyn tools/synth.tcl $(1) $(2) $(3) $(4)
+
+# Layout: the stock OpenROAD flow with the router in place of openroad. It
+# starts from the netlist of SYNTH_CMD.
+PNR_FLOW_VARS = OPENROAD_EXE=$(shell command -v laypnr)
+
+# Gate-level runs: the kit's cell models without their timing
+DMN_GATE_SIM_OPTIONS := -nospecify
+
+# Equivalence of a routed netlist with its RTL
+# $(call EQUIV_CMD,top,file list,netlist,stages folder of its synthesis,result folder,defines)
+EQUIV_CMD = tools/equiv.sh $(1) $(2) $(3) $(4) $(5) $(6)

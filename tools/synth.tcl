@@ -47,13 +47,18 @@ foreach line [split [read $list_channel] \n] {
 close $list_channel
 read_rtl {*}$rtl_options {*}$sources
 set_reset_inputs rst_n
+# Registers keep the polarity of the source, for the equivalence check
+set_design_rules -same_polarity
+
+# The constraints time only data pins before placement
+set dmn_before_placement 1
 read_sdc $sdc_file
 
 set_thread_count 2
 # The balanced goal rebuilds the carry-save and carry-select adders of the
 # datapath as ripple chains and misses the clock on them; the speed goal keeps
 # them, for about 17% more cell area
-synthesize -goal speed
+synthesize -goal speed -stages $out_dir/stages
 
 # Reports
 report_results > $out_dir/results.txt

@@ -1,15 +1,16 @@
-# OpenROAD-flow-scripts design configuration of dmn_top_covariance on ASAP7
+# OpenROAD-flow-scripts design configuration of either top on ASAP7
 
 DMN_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+DMN_TOP ?= dmn_top_covariance
 
-export DESIGN_NAME = dmn_top_covariance
-export DESIGN_NICKNAME = dominica_aud
+export DESIGN_NAME = $(DMN_TOP)
+export DESIGN_NICKNAME = $(DMN_TOP)
 export PLATFORM = asap7
 
-# Sources from the design's file list; the macros come from their own views
-DMN_SOURCES := $(filter-out rtl/macros/%,$(shell sed -e 's#//.*##' $(DMN_ROOT)/rtl/dmn_top_covariance.f))
+# The layout starts from a netlist given as SYNTH_NETLIST_FILES; the sources
+# are named for the flow's own checks. The macros come from their own views.
+DMN_SOURCES := $(filter-out rtl/macros/%,$(shell sed -e 's#//.*##' $(DMN_ROOT)/rtl/$(DMN_TOP).f))
 export VERILOG_FILES = $(addprefix $(DMN_ROOT)/,$(DMN_SOURCES))
-export SYNTH_HDL_FRONTEND = slang
 export SDC_FILE = $(DMN_ROOT)/syn/constraints.sdc
 
 # RAM macros
@@ -19,13 +20,15 @@ export ADDITIONAL_LIBS = $(foreach macro,$(DMN_MACROS),$(PLATFORM_DIR)/lib/NLDM/
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
-# Corners: slow for synthesis and timing, fast for hold
+# Corners: slow for setup, fast for hold
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Floorplan
+# Floorplan and placement
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
-export SYNTH_HIERARCHICAL = 1
+
+# Timing repair works on every failing endpoint, not only the worst share
+export TNS_END_PERCENT = 100

@@ -32,3 +32,7 @@ export PLACE_DENSITY = 0.60
 
 # Timing repair works on every failing endpoint, not only the worst share
 export TNS_END_PERCENT = 100
+
+# The final report gives the worst slacks over both corners; this adds them
+# corner by corner
+export POST_FINAL_REPORT_TCL = $(DMN_ROOT)/syn/corner_slack.tcl

@@ -171,6 +171,62 @@ synth-sample:
 fullsize:
 	python3 dv/run_tests.py --list dv/tests/fullsize.txt --build-dir $(BUILD)/fullsize
 
+# Layout of both tops at 16 lanes and 256 users, outside CI. Each top is
+# synthesized on the small build, then laid out by the stock flow from that
+# netlist; `make -j 2 pnr` runs the two side by side. Results in build/pnr.
+PNR_TOPS := dmn_top_covariance dmn_top_sample
+PNR_CORES := 2
+PNR := $(addprefix pnr-,$(PNR_TOPS))
+pnr_results = $(BUILD)/pnr/$(1)/flow/results/asap7/$(1)/base
+
+.PHONY: pnr $(PNR)
+pnr: $(PNR)
+	python3 syn/pnr_report.py $(addprefix $(BUILD)/pnr/,$(PNR_TOPS))
+
+$(PNR): pnr-%:
+	rm -rf $(BUILD)/pnr/$*
+	mkdir -p $(BUILD)/pnr/$*/flow
+	$(call SYNTH_CMD,$*,rtl/$*.f,syn/constraints.sdc,$(BUILD)/pnr/$*/synth) DMN_SMALL \
+	  > $(BUILD)/pnr/$*/synth.log 2>&1
+	cd $(BUILD)/pnr/$*/flow && unset MAKEFLAGS MFLAGS MAKELEVEL && \
+	  make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) DMN_TOP=$* \
+	  SYNTH_NETLIST_FILES=$(abspath $(BUILD)/pnr/$*/synth/$*.v) NUM_CORES=$(PNR_CORES) \
+	  $(PNR_FLOW_VARS) > ../flow.log 2>&1
+
+# Netlists of `make pnr`, outside CI: each routed netlist proved equal to its
+# RTL, one bit-exact test of each synthesized netlist, and both netlists of
+# each top out of reset from unknown state. Results in build/gate.
+GATE := $(addprefix gate-,$(PNR_TOPS))
+GATE_TEST_dmn_top_covariance := --list dv/tests/tests.txt --only '^bitexact_k64_l16_a$$'
+GATE_TEST_dmn_top_sample := --list dv/tests/tests_sample.txt --only '^sample_bitexact_d$$'
+GATE_DEFINES_dmn_top_sample := +define+DMN_SAMPLE_TOP
+GATE_CELL_MODELS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+gate_models = $(abspath rtl/dmn_pkg.sv $(wildcard rtl/macros/*.sv)) $(GATE_CELL_MODELS)
+
+.PHONY: gate $(GATE)
+gate: $(GATE)
+
+$(GATE): gate-%:
+	@rm -rf $(BUILD)/gate/$*; mkdir -p $(BUILD)/gate/$*; status=0; \
+	synthesized=$(abspath $(BUILD)/pnr/$*/synth/$*.v); \
+	routed=$(abspath $(call pnr_results,$*)/6_final.v); \
+	$(call EQUIV_CMD,$*,rtl/$*.f,$$routed,$(BUILD)/pnr/$*/synth/stages,$(BUILD)/gate/$*/equiv,DMN_SMALL) \
+	  || status=1; \
+	echo $(gate_models) $$synthesized | tr ' ' '\n' > $(BUILD)/gate/$*/synthesized.f; \
+	DMN_SIM_RUN='$(DMN_SIM_RUN) $(DMN_GATE_SIM_OPTIONS)' python3 dv/run_tests.py $(GATE_TEST_$*) \
+	  --design-list $(BUILD)/gate/$*/synthesized.f --build-dir $(BUILD)/gate/$*/test || status=1; \
+	for netlist in synthesized routed; do \
+	  { echo +define+DMN_SMALL $(GATE_DEFINES_$*) $(gate_models) $${!netlist} \
+	    $(abspath dv/tb/tb_gate_reset.sv); } | tr ' ' '\n' > $(BUILD)/gate/$*/reset_$$netlist.f; \
+	  $(call DMN_SIM,$(BUILD)/gate/$*/reset_$$netlist.f,tb_gate_reset,1,$(DMN_GATE_SIM_OPTIONS),$(BUILD)/gate/$*/cache) \
+	    > $(BUILD)/gate/$*/reset_$$netlist.log 2>&1 \
+	    && grep -Eq '^gate_reset: [1-9][0-9]* passed, 0 failed$$' $(BUILD)/gate/$*/reset_$$netlist.log \
+	    && echo "PASS reset from unknown state, $$netlist netlist of $*" \
+	    || { echo "FAIL reset from unknown state, $$netlist netlist of $* (see $(BUILD)/gate/$*)"; status=1; }; \
+	done; \
+	exit $$status
+
 # Long random job streams on more seeds, outside CI
 .PHONY: random-long
 random-long:

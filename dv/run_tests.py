@@ -35,6 +35,9 @@ CONV_OFFSET = 0x000C_0000
 
 RUN_TIMEOUT = 4 * 3600
 
+# A file list that stands in for the top's RTL and the checkers
+DESIGN_LIST = None
+
 
 class Test:
     def __init__(self, name, build, seed, jobs, plusargs, known, random_init, line,
@@ -199,13 +202,20 @@ def filelist(test, folder):
     if test.build == "small":
         lines.append("+define+DMN_SMALL")
     lines += TOPS[test.variant][2]
-    for listed in (TOPS[test.variant][1],):
-        path = ROOT / listed
+    if DESIGN_LIST:
+        # A netlist has none of the modules that the checkers bind to or the
+        # probes reach into
+        if not DESIGN_LIST.exists():
+            raise FileNotFoundError(f"{DESIGN_LIST} is missing")
+        lines.append("+define+DMN_TB_NO_PROBES")
+        lines += DESIGN_LIST.read_text().split()
+    else:
+        path = ROOT / TOPS[test.variant][1]
         if not path.exists():
-            raise FileNotFoundError(f"{listed} is missing")
+            raise FileNotFoundError(f"{TOPS[test.variant][1]} is missing")
         for entry in path.read_text().split():
             lines.append(str(ROOT / entry) if not entry.startswith("+") else entry)
-    lines += sorted(str(path) for path in (ROOT / "dv" / "checkers").glob("*.sv"))
+        lines += sorted(str(path) for path in (ROOT / "dv" / "checkers").glob("*.sv"))
     for entry in (ROOT / "dv" / "tb" / "tb_top.f").read_text().split():
         if entry.startswith("+incdir+"):
             lines.append("+incdir+" + str(ROOT / entry[len("+incdir+"):]))
@@ -394,7 +404,13 @@ def main():
     parser.add_argument("-j", "--jobs", type=int, default=1, help="parallel tests")
     parser.add_argument("--generator", default=str(ROOT / "dv" / "model" / "gen_job.py"),
                         help="job generator")
+    parser.add_argument("--design-list",
+                        help="file list of a netlist with its cell and macro models, "
+                             "run in place of the RTL without checkers or probes")
     options = parser.parse_args()
+    if options.design_list:
+        global DESIGN_LIST
+        DESIGN_LIST = Path(options.design_list).resolve()
 
     build_dir = Path(options.build_dir).resolve()
     build_dir.mkdir(parents=True, exist_ok=True)

@@ -58,7 +58,13 @@ set_thread_count 2
 # The balanced goal rebuilds the carry-save and carry-select adders of the
 # datapath as ripple chains and misses the clock on them; the speed goal keeps
 # them, for about 17% more cell area
-synthesize -goal speed -stages $out_dir/stages
+# Inner stages as hints for the equivalence check, for the layout's builds
+# only, since at full size they fill gigabytes
+if {[info exists ::env(DMN_SYNTH_STAGES)]} {
+  synthesize -goal speed -stages $out_dir/stages
+} else {
+  synthesize -goal speed
+}
 
 # Reports
 report_results > $out_dir/results.txt

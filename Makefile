@@ -186,7 +186,7 @@ pnr: $(PNR)
 $(PNR): pnr-%:
 	rm -rf $(BUILD)/pnr/$*
 	mkdir -p $(BUILD)/pnr/$*/flow
-	$(call SYNTH_CMD,$*,rtl/$*.f,syn/constraints.sdc,$(BUILD)/pnr/$*/synth) DMN_SMALL \
+	$(call PNR_SYNTH_CMD,$*,rtl/$*.f,syn/constraints.sdc,$(BUILD)/pnr/$*/synth) \
 	  > $(BUILD)/pnr/$*/synth.log 2>&1
 	cd $(BUILD)/pnr/$*/flow && unset MAKEFLAGS MFLAGS MAKELEVEL && \
 	  make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) DMN_TOP=$* \

@@ -202,20 +202,23 @@ def filelist(test, folder):
     if test.build == "small":
         lines.append("+define+DMN_SMALL")
     lines += TOPS[test.variant][2]
+    checkers = sorted((ROOT / "dv" / "checkers").glob("*.sv"))
     if DESIGN_LIST:
-        # A netlist has none of the modules that the checkers bind to or the
-        # probes reach into
+        # A netlist has none of the modules that the binds and the probes
+        # reach into, so only the checkers that the testbench places itself
         if not DESIGN_LIST.exists():
             raise FileNotFoundError(f"{DESIGN_LIST} is missing")
         lines.append("+define+DMN_TB_NO_PROBES")
         lines += DESIGN_LIST.read_text().split()
+        checkers = [path for path in checkers
+                    if not re.search(r"^\s*bind\s", path.read_text(), re.MULTILINE)]
     else:
         path = ROOT / TOPS[test.variant][1]
         if not path.exists():
             raise FileNotFoundError(f"{TOPS[test.variant][1]} is missing")
         for entry in path.read_text().split():
             lines.append(str(ROOT / entry) if not entry.startswith("+") else entry)
-        lines += sorted(str(path) for path in (ROOT / "dv" / "checkers").glob("*.sv"))
+    lines += [str(path) for path in checkers]
     for entry in (ROOT / "dv" / "tb" / "tb_top.f").read_text().split():
         if entry.startswith("+incdir+"):
             lines.append("+incdir+" + str(ROOT / entry[len("+incdir+"):]))

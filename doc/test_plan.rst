@@ -124,3 +124,18 @@ power                  no signal outside the register file changes over 10,000
                        gate closing; operand isolation at L = 32; a job with
                        test_mode high
 =====================  ========================================================
+
+Netlists
+--------
+
+``make gate`` runs after ``make pnr``, outside CI. The equivalence checker
+proves each routed netlist equal to its RTL, with the RAM macros as black
+boxes on both sides; an undecided proof counts as a failure. The synthesized
+netlist of each top runs one bit-exact test (``bitexact_k64_l16_a`` and
+``sample_bitexact_d``) on the simulator with the kit's cell models and our
+macro models. The testbench then has no internal probes and only the
+checkers that it places itself, because the binds name RTL modules. The
+bench ``tb_gate_reset`` starts each synthesized and routed netlist with no
+initial value anywhere, memories included, and checks that PREADY, PSLVERR,
+every AXI VALID and READY, ``smp_tready`` and ``irq`` are known from the
+second cycle of reset to 200 cycles after its release.

@@ -78,6 +78,8 @@ tools/README.rst; the make include `tools/flow.mk` holds their commands.
 | `make elab` | each top and build read by synthesis: no latch, loop, undriven or multiply driven net |
 | `make mutants` | deliberate one-line test bugs, each applied to a copy of the RTL and run against its test |
 | `make synth`, `make synth-sample` | full-size synthesis of either top at the ASAP7 slow corner, 360 MHz |
+| `make pnr` | synthesis and layout of both tops on the small build at 360 MHz, slow and fast corner; outside CI (`make -j 2 pnr` runs the two side by side) |
+| `make gate` | after `make pnr`: each routed netlist proved equal to its RTL, one bit-exact test of each synthesized netlist, and both netlists of each top out of reset from unknown state; outside CI |
 | `make fullsize` | two full-size default jobs on each top, bit-exact, with the whole-job cycle count |
 | `make random-long` | longer random job streams than `make test` runs |
 | `make roc` | 100 default trials, equal-error probability of the bit-accurate and the double model |
@@ -85,7 +87,13 @@ tools/README.rst; the make include `tools/flow.mk` holds their commands.
 | `make model-check` | the double model's Σ⁻¹ against a direct inverse after every update |
 
 The small build (`+define+DMN_SMALL`: 16 lanes, 256 users) is used for the
-fast bit-exact tests. The RTL is formatted with Verible's formatter and the
+fast bit-exact tests and for the layout, which has over 500,000 cells even at
+this size. It is the full-size design with only that define changed, laid
+out from one configuration (`syn/config.mk`, with the top as `DMN_TOP`) and
+one set of constraints (`syn/constraints.sdc`) on ASAP7. The RAM wrappers
+place the Σ⁻¹ triangle in 19 fakeregfile_64x64 macros and the signatures and
+γ̂ in one fakeram7_256x256 each. At 16 lanes the Σ_y triangle holds 3,840
+bits, under the wrappers' 4,096-bit limit, so it is built from flops. The RTL is formatted with Verible's formatter and the
 flags in `rtl/verible_format.flags`.
 
 ## Measured results

@@ -134,7 +134,9 @@ boxes on both sides; an undecided proof counts as a failure. The synthesized
 netlist of each top runs one bit-exact test (``bitexact_k64_l16_a`` and
 ``sample_bitexact_d``) on the simulator with the kit's cell models and our
 macro models. The testbench then has no internal probes and only the
-checkers that it places itself, because the binds name RTL modules. The
+checkers that it places itself, because the binds name RTL modules, so the
+sample top's Σ_y triangle is not compared before the sweeps. The results in
+memory and the completion entry are compared as in every bit-exact test. The
 bench ``tb_gate_reset`` starts each synthesized and routed netlist with no
 initial value anywhere, memories included, and checks that PREADY, PSLVERR,
 every AXI VALID and READY, ``smp_tready`` and ``irq`` are known from the

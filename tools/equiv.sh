@@ -67,7 +67,10 @@ mode: replace
 golden_x: free
 coarse_cells: true
 clock: ['clk']
+reset: {rst_n: 0}
+reset_cycles: 3
 hints: ['in/stages']
+threads: 2
 budget_wall_s: 3600
 report_json: 'report.json'
 EOF

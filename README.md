@@ -110,6 +110,11 @@ flags in `rtl/verible_format.flags`.
 | bit-exact against the model | K = 64, L = 16 and two full-size jobs | equal on every bit-exact test of both tops on the small build, at K = 256 and L = 100 on the full build, and on the two full-size jobs of each top (covariance top: 2,054,300 and 2,052,576 cycles) | `make test`, `make fullsize` |
 | operand isolation, L = 32 (full build) | lanes beyond L hold their operands | no operand register of the 96 absent lanes changes over a whole job | `make test` (isolation_l32) |
 | synthesis, full size, slow corner | 360 MHz | sample top: worst slack +712 ps with ideal clocks, period 1,305 ps by the layout estimate, 3.66 M cells, 568,668 µm²; covariance top: +661 ps, 1,300 ps, 3.52 M cells, 555,611 µm²; all six clock gates are the kit's ICGx1 cell | `make synth-sample`, `make synth` |
+| layout, covariance top, small build | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corner, 360 MHz | met: 657,352 of 657,352 nets routed, no DRC violation; WC setup +27.8 ps, hold +45.5 ps; BC setup +282.4 ps, hold +10.9 ps; 620,737 standard cells and 21 macros, 90,142 µm² of cells, 41.9% of a 217,279 µm² die | `make pnr` |
+| layout, sample top, small build | as above | not met: WC setup −37.2 ps (two endpoints), hold +42.4 ps; BC setup +280.2 ps, hold +9.7 ps; 641,495 of 641,495 nets routed, no DRC violation; 603,088 standard cells and 21 macros, 87,687 µm² of cells, 41.7% of a 212,022 µm² die | `make pnr` |
+| synthesized netlists, one bit-exact test each | pass | pass: `bitexact_k64_l16_a` (covariance top, 24,727 cycles) and `sample_bitexact_d` | `make gate` |
+| netlists out of reset from unknown state | PREADY, PSLVERR, every AXI VALID and READY, smp_tready and irq known | known in all 1,863 checks of each synthesized and each routed netlist of both tops | `make gate` |
+| routed netlists equal to the RTL | proved | not proved, see the known issues | `make gate` |
 
 The access figure reads the requirement the way the design review settled
 it: a read served from a wordline's written flag counts as its read, and a
@@ -138,8 +143,34 @@ Each item is listed with its reason. None of them fails CI.
 - The formats hold for the stated input level (16 LSB RMS a part). With the
   earlier formats the equal-error ratio was 1.085 at 32 LSB and 1.37 at
   64 LSB (10 trials); these runs were not repeated with the present formats.
-- Line and branch coverage and formal proofs are not run yet, and `make pnr`
-  and the equivalence check of a routed netlist have not been run.
+- Line and branch coverage and formal proofs are not run yet.
+- The layout figures come from the steps of `make pnr` run one by one while
+  the target was being written (the same synthesis script, configuration,
+  constraints and report script), and the netlist figures from the steps of
+  `make gate` run the same way. Neither target has been run end to end.
+- The sample top misses setup at the slow corner by 37.2 ps on two
+  endpoints, `u_core.u_dma.u_wr.aw_valid_q` from `axi_bvalid` and
+  `u_core.u_regs.regs_cq_head_q[12]`. Both start at an input port. The
+  inputs are constrained against the clock at the port, while the clock
+  tree inside reaches the flops about 500 ps later, so hold repair adds
+  about 1.5 ns of buffers to each input path and the logic behind them then
+  misses setup. The covariance top passes with 27.8 ps to spare. Only one
+  layout of each top was made. The next step is either a virtual clock for
+  the port delays with the tree's insertion delay as its source latency,
+  which is how the system's balanced tree launches these inputs, or a
+  register at those inputs.
+- The equivalence checker has not proved a routed netlist equal to its RTL.
+  On the synthesized netlist of the covariance top (555,415 cells, flat) it
+  gave no answer in its hour without the reset named, and found no
+  difference in the runs it tried. The runs with the reset named were still
+  going when these figures were taken. A check unit by unit, from a
+  synthesis that keeps the hierarchy, is the likely way to a proof.
+- At 16 lanes the Σ_y triangle (3,840 bits) is built from flops, so the
+  layout does not exercise its macro placement.
+- The gate-level tests run without the testbench's internal probes and
+  bound checkers, and the sample test without the Σ_y check before the
+  sweeps. The cell models run without timing, so a gated clock reaches its
+  flops a few evaluation steps after `clk`.
 - Two mutants are waived, each with its reason in the table: M04 changes a
   reset value that is never read, and M08 loads a register in cycles where
   it is never read. Neither is proved equivalent by eqy or mcy; an eqy run

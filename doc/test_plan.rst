@@ -512,7 +512,6 @@ Job controller (``dmn_job_ctrl_checker``). A status point counts completion
 writes with that status, an OK point counts OK completions with that flag,
 and an abort point counts aborts taken while STATUS.PHASE shows that phase.
 
-=================================  ================================  ================================================
 point                              covariance top                    sample top
 =================================  ================================  ================================================
 ``cover_status_ok``                bitexact_k64_l16_a                sample_bitexact_a
@@ -602,3 +601,20 @@ point                              covariance top                    sample top
 ``cover_gate_builder_open``        (not in this top)                 gate_wake_sample
 ``cover_gate_builder_close``       (not in this top)                 gate_wake_sample
 =================================  ================================  ================================================
+=======
+Netlists
+--------
+
+``make gate`` runs after ``make pnr``, outside CI. The equivalence checker
+proves each routed netlist equal to its RTL, with the RAM macros as black
+boxes on both sides; an undecided proof counts as a failure. The synthesized
+netlist of each top runs one bit-exact test (``bitexact_k64_l16_a`` and
+``sample_bitexact_d``) on the simulator with the kit's cell models and our
+macro models. The testbench then has no internal probes and only the
+checkers that it places itself, because the binds name RTL modules, so the
+sample top's Σ_y triangle is not compared before the sweeps. The results in
+memory and the completion entry are compared as in every bit-exact test. The
+bench ``tb_gate_reset`` starts each synthesized and routed netlist with no
+initial value anywhere, memories included, and checks that PREADY, PSLVERR,
+every AXI VALID and READY, ``smp_tready`` and ``irq`` are known from the
+second cycle of reset to 200 cycles after its release.

@@ -82,6 +82,8 @@ commands.
 | `make formal` | formal proofs of the FIFO, the DMA units and the stream front end at small sizes, every task side by side |
 | `make mutants` | deliberate one-line test bugs, each applied to a copy of the RTL and run against its test |
 | `make synth`, `make synth-sample` | full-size synthesis of either top at the ASAP7 slow corner, 360 MHz |
+| `make pnr` | synthesis and layout of both tops on the small build at 360 MHz, slow and fast corner; outside CI (`make -j 2 pnr` runs the two side by side) |
+| `make gate` | after `make pnr`: each routed netlist proved equal to its RTL, one bit-exact test of each synthesized netlist, and both netlists of each top out of reset from unknown state; outside CI |
 | `make fullsize` | two full-size default jobs on each top, bit-exact, with the whole-job cycle count |
 | `make random-long` | longer random job streams than `make test` runs |
 | `make roc` | 100 default trials, equal-error probability of the bit-accurate and the double model |
@@ -90,8 +92,15 @@ commands.
 | `make coverage` | line and branch coverage of both tops under Verilator, on the runs of `dv/tests/coverage.txt`, and the hit count of every cover point |
 
 The small build (`+define+DMN_SMALL`: 16 lanes, 256 users) is used for the
-fast bit-exact tests. The RTL is formatted with Verible's formatter and the
-flags in `rtl/verible_format.flags`.
+fast bit-exact tests and for the layout, which has over 500,000 cells even at
+this size. It is the full-size design with only that define changed, laid
+out from one configuration (`syn/config.mk`, with the top as `DMN_TOP`) and
+one set of constraints (`syn/constraints.sdc`) on ASAP7. The RAM wrappers
+place the Σ⁻¹ triangle in 19 fakeregfile_64x64 macros and the signatures and
+γ̂ in one fakeram7_256x256 each. At 16 lanes the Σ_y triangle holds 3,840
+bits, under the wrappers' 4,096-bit limit, so it is built from flops. The
+RTL is formatted with Verible's formatter and the flags in
+`rtl/verible_format.flags`.
 
 ## Measured results
 
@@ -110,6 +119,11 @@ flags in `rtl/verible_format.flags`.
 | operand isolation, L = 32 (full build) | lanes beyond L hold their operands | no operand register of the 96 absent lanes changes over a whole job | `make test` (isolation_l32) |
 | synthesis, full size, slow corner | 360 MHz | sample top: worst slack +712 ps with ideal clocks, period 1,305 ps by the layout estimate, 3.66 M cells, 568,668 µm²; covariance top: +661 ps, 1,300 ps, 3.52 M cells, 555,611 µm²; all six clock gates are the kit's ICGx1 cell | `make synth-sample`, `make synth` |
 | line and branch coverage of the RTL (rtl/ without the macro models), small build under Verilator | at least 90% of lines and 90% of branches in each top | covariance top: 99.1% of lines (2,114 of 2,133) and 97.7% of branches (920 of 942); sample top: 99.0% (2,102 of 2,123) and 97.3% (920 of 946); one unit below 90%, listed below; no cover point in the checkers yet | `make coverage` |
+| layout, covariance top, small build | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corner, 360 MHz | met: 657,352 of 657,352 nets routed, no DRC violation; WC setup +27.8 ps, hold +45.5 ps; BC setup +282.4 ps, hold +10.9 ps; 620,737 standard cells and 21 macros, 90,142 µm² of cells, 41.9% of a 217,279 µm² die | `make pnr` |
+| layout, sample top, small build | as above | not met: WC setup −37.2 ps (two endpoints), hold +42.4 ps; BC setup +280.2 ps, hold +9.7 ps; 641,495 of 641,495 nets routed, no DRC violation; 603,088 standard cells and 21 macros, 87,687 µm² of cells, 41.7% of a 212,022 µm² die | `make pnr` |
+| synthesized netlists, one bit-exact test each | pass | pass: `bitexact_k64_l16_a` (covariance top, 24,727 cycles) and `sample_bitexact_d` | `make gate` |
+| netlists out of reset from unknown state | PREADY, PSLVERR, every AXI VALID and READY, smp_tready and irq known | known in all 1,863 checks of each synthesized and each routed netlist of both tops | `make gate` |
+| routed netlists equal to the RTL | proved | not proved, see the known issues | `make gate` |
 
 The access figure reads the requirement the way the design review settled
 it: a read served from a wordline's written flag counts as its read, and a
@@ -205,13 +219,38 @@ Each item is listed with its reason. None of them fails CI.
 - Line and branch coverage is measured on the small build only. No
   full-build test or unit run was tried under coverage, so an arm that only
   the 128-lane build takes counts as missed.
-- `make pnr`
-  and the equivalence check of a routed netlist have not been run.
 - Two mutants are waived, each with its reason in the table: M08 loads a
   register in cycles where it is never read, and M57 drops the scalar's term
   from the engine's in-flight flag, a term that is never set alone. Neither
   is proved by eqy. M04 is proved equivalent by eqy from the reset state,
   with the unreset descriptor register starting at zero in both designs.
+- The layout figures come from the steps of `make pnr` run one by one while
+  the target was being written (the same synthesis script, configuration,
+  constraints and report script), and the netlist figures from the steps of
+  `make gate` run the same way. Neither target has been run end to end.
+- The sample top misses setup at the slow corner by 37.2 ps on two
+  endpoints, `u_core.u_dma.u_wr.aw_valid_q` from `axi_bvalid` and
+  `u_core.u_regs.regs_cq_head_q[12]`. Both start at an input port. The
+  inputs are constrained against the clock at the port, while the clock
+  tree inside reaches the flops about 500 ps later, so hold repair adds
+  about 1.5 ns of buffers to each input path and the logic behind them then
+  misses setup. The covariance top passes with 27.8 ps to spare. Only one
+  layout of each top was made. The next step is either a virtual clock for
+  the port delays with the tree's insertion delay as its source latency,
+  which is how the system's balanced tree launches these inputs, or a
+  register at those inputs.
+- The equivalence checker has not proved a routed netlist equal to its RTL.
+  On the synthesized netlist of the covariance top (555,415 cells, flat) it
+  gave no answer in its hour without the reset named, and found no
+  difference in the runs it tried. The runs with the reset named were still
+  going when these figures were taken. A check unit by unit, from a
+  synthesis that keeps the hierarchy, is the likely way to a proof.
+- At 16 lanes the Σ_y triangle (3,840 bits) is built from flops, so the
+  layout does not exercise its macro placement.
+- The gate-level tests run without the testbench's internal probes and
+  bound checkers, and the sample test without the Σ_y check before the
+  sweeps. The cell models run without timing, so a gated clock reaches its
+  flops a few evaluation steps after `clk`.
 - The table scores more than the requirements' 30 mutants, because every
   new unit added its share and top-up rows replace rows whose lines moved.
 - For a bus error the specification gives no time from the error response

@@ -445,7 +445,9 @@ run added any. Three runs were added after that measurement:
 ``reset_completion`` and ``abort_after_issue``, which time out under
 Verilator before a testbench fix and pass after it, and
 ``sample_completion_error``, which takes the sample top's job controller
-through its halt paths. These runs are not taken under coverage:
+through its halt paths. The runs named in the cover-point tables below
+were added last, so that every cover point is hit. These runs are not taken
+under coverage:
 
 - The idle tests, because their toggle count reads a VCD with arrays, which
   the Verilator build does not write.

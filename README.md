@@ -10,6 +10,9 @@ baseband chip: 128 complex MAC lanes, one 360 MHz clock, APB4 registers, a
 `dmn_top_covariance` fetches a precomputed Σ_y triangle over AXI4, and
 `dmn_top_sample` builds Σ_y from an AXI4-Stream of antenna samples.
 
+This is release 1.0 of the block. Its ID register reads 0x444D4E10 on both
+tops, with the revision in bits 7:0 (major 1, minor 0).
+
 ```
             APB4                          AXI4 master (128 bit)
               |                                    |

@@ -82,7 +82,7 @@ commands.
 | `make lint` | Verilator `-Wall` and slang on both tops, full and small build |
 | `make test` | unit testbenches, the top-level tests of both tops on the simulator of record, and a subset under Verilator, side by side on every core |
 | `make elab` | each top and build read by synthesis: no latch, loop, undriven or multiply driven net |
-| `make formal` | formal proofs of the FIFO, the DMA units and the stream front end at small sizes, every task side by side |
+| `make formal` | formal proofs at small sizes of the FIFO, the DMA units, the stream front end, the sequencer, the job controller with the register file, the power controller and the covariance builder, every task side by side |
 | `make mutants` | deliberate one-line test bugs, each applied to a copy of the RTL and run against its test |
 | `make synth`, `make synth-sample` | full-size synthesis of either top at the ASAP7 slow corner, 360 MHz |
 | `make pnr` | synthesis and layout of both tops on the small build at 360 MHz, slow and fast corner; outside CI (`make -j 2 pnr` runs the two side by side) |

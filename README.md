@@ -121,7 +121,7 @@ RTL is formatted with Verible's formatter and the flags in
 | engine clock during the fill, sample top, L = 128 (full build, K = 256, M = 32, 20% stream gaps) | as little power as the algorithm allows (no figure) | runs in 48.5% (2,535) of the 5,226 fill cycles, and the gate closes 14 cycles after a pass's last token; with the former 32-cycle drain count the same test gave 60.4% (3,156) and 33 cycles | `make test` (sample_gate_fill_l128) |
 | operand isolation, L = 32 (full build) | lanes beyond L hold their operands | no operand register of the 96 absent lanes changes over a whole job | `make test` (isolation_l32) |
 | synthesis, full size, slow corner, covariance top (release RTL and constraints) | 360 MHz | worst slack +281 ps with ideal clocks (the synthesis tool times with ideal clocks only; the six clock gates, all the kit's ICGx1 cell, are in the netlist), period 1,571 ps by its layout estimate with a clock tree; 3,379,097 cells, 330,910 registers, 539,051 µm² | `make synth` |
-| synthesis, full size, slow corner, sample top | 360 MHz | +712 ps with ideal clocks, period 1,305 ps by the layout estimate, 3.66 M cells, 568,668 µm², six ICGx1 gates; measured before the builder's gate, the engine's in-flight flag and the present port budget | `make synth-sample` |
+| synthesis, full size, slow corner, sample top (release RTL and constraints) | 360 MHz | worst slack +299 ps with ideal clocks, period 1,570 ps by the layout estimate; 3,417,625 cells, 328,289 registers, 547,032 µm²; seven ICGx1 gates | `make synth-sample` |
 | deliberate one-line test bugs (mutants), 57 rows | every scored row killed by its test, proved equivalent by eqy or mcy, or one of at most two waived | 47 scored: 43 killed, 2 proved equivalent by eqy (M04, M47), 2 waived (M08, M57); 7 rows whose line is gone and 3 whose copy does not build are not scored, each replaced by a top-up row | `make mutants` |
 | formal proofs at small sizes | every task proved | 32 tasks pass: unbounded proofs of the FIFO, burst queue, arbiter, DMA request cut, DMA bus rules, stream front end, sequencer, job controller with the register file, power controller and covariance builder; client delivery of the DMA engines to a depth of 12 cycles; two cover tasks | `make formal` |
 | line and branch coverage of the RTL (rtl/ without the macro models), small build under Verilator, and the cover points of the bound checkers | at least 90% of lines and 90% of branches in each top; every cover point hit | covariance top: 99.1% of lines (2,128 of 2,147) and 97.7% of branches (922 of 944); sample top: 99.3% (2,121 of 2,137) and 97.7% (926 of 948); one unit below 90% in branches, dmn_sum_tree (16 of 18), for the reason in the test plan; all 50 cover points of the covariance top and all 60 of the sample top hit | `make coverage` |
@@ -220,8 +220,6 @@ Each item is listed with its reason. None of them fails CI.
   the 1.10 ratio is undefined there; we read the target as no error allowed.
   h keeps little margin: drift still shows at 26 fraction bits, we use 28,
   and 27 was not tried.
-- The synthesis figures of the sample top predate the builder's clock gate,
-  its seventh, and `make synth-sample` has not been run since.
 - Line and branch coverage is measured on the small build only. No
   full-build test or unit run was tried under coverage, so an arm that only
   the 128-lane build takes counts as missed.

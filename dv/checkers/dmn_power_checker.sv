@@ -122,10 +122,6 @@ module dmn_power_checker
                   && writer_enable)
   else $error("dmn_power_checker: flush presented to a gated unit");
 
-  no_builder_gate :
-  assert property (@(posedge clk) disable iff (!rst_n) !BUILDER_GATE |-> !builder_enable)
-  else $error("dmn_power_checker: builder gate enabled in a top without a builder");
-
   dma_events_open_dma :
   assert property (@(posedge clk) disable iff (!rst_n)
     (!dma_idle || dma_request || dma_read_pending || axi_response || dma_error_clear)

@@ -1,9 +1,11 @@
 // APB4 register file
 //
-// Every access completes in its access phase with no wait states. Read data
-// is captured in the setup phase, and writes, PSLVERR and the pulses to the
-// job controller are decided in the access phase. The pulses are registered,
-// so the job controller sees a register write one cycle after it completes.
+// Every access completes in its access phase with no wait states. The setup
+// phase only captures the request, so that no bus input reaches the decode.
+// Read data, writes, PSLVERR and the pulses to the job controller are then
+// decided in the access phase from the captured request. The pulses are
+// registered, so the job controller sees a register write one cycle after it
+// completes.
 module dmn_regs
   import dmn_pkg::*;
 (
@@ -71,8 +73,18 @@ module dmn_regs
   logic [RING_IDX_W-1:0]     regs_cq_size_q;
   ring_ptr_t                 regs_cq_head_q;
 
+  // APB request, captured in the setup phase
+  typedef struct packed {
+    logic                  write;
+    logic [APB_ADDR_W-1:0] word_addr;
+    logic [31:0]           wdata;
+    logic [3:0]            strb;
+  } apb_request_t;
+
+  apb_request_t              apb_request_q;
+  logic                      apb_capture;
+
   // APB phases
-  logic                      apb_setup;
   logic                      apb_access;
   logic                      apb_write_ok;
   logic [APB_ADDR_W-1:0]     apb_word_addr;
@@ -82,16 +94,29 @@ module dmn_regs
   logic                      apb_error;
   logic [31:0]               regs_read_data;
   logic                      regs_ready_q;
-  logic [31:0]               regs_prdata_q;
 
-  assign apb_word_addr = {apb_paddr[APB_ADDR_W-1:2], 2'b00};
-  assign apb_setup     = apb_psel && !apb_penable;
+  // A transfer set up before PREADY first rises is captured again in every
+  // cycle until its access phase can complete, like one in its setup phase
+  assign apb_capture = apb_psel && (!apb_penable || !regs_ready_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apb_request_q <= '0;
+    end else if (apb_capture) begin
+      apb_request_q.write     <= apb_pwrite;
+      apb_request_q.word_addr <= {apb_paddr[APB_ADDR_W-1:2], 2'b00};
+      apb_request_q.wdata     <= apb_pwdata;
+      apb_request_q.strb      <= apb_pstrb;
+    end
+  end
+
+  assign apb_word_addr = apb_request_q.word_addr;
   assign apb_access    = apb_psel && apb_penable && regs_ready_q;
-  assign apb_strb_full = &apb_pstrb;
+  assign apb_strb_full = &apb_request_q.strb;
 
   always_comb begin
     for (int unsigned lane = 0; lane < 4; lane++) begin
-      apb_byte_mask[8*lane+:8] = {8{apb_pstrb[lane]}};
+      apb_byte_mask[8*lane+:8] = {8{apb_request_q.strb[lane]}};
     end
   end
 
@@ -116,18 +141,19 @@ module dmn_regs
     apb_error = 1'b0;
     unique case (apb_access_kind)
       ACCESS_NONE: apb_error = 1'b1;
-      ACCESS_RO: apb_error = apb_pwrite;
-      ACCESS_CONFIG: apb_error = apb_pwrite && (regs_enable_q || host_status.busy);
-      ACCESS_RW: apb_error = apb_pwrite && (apb_word_addr == REG_ABORT) && !apb_strb_full;
+      ACCESS_RO: apb_error = apb_request_q.write;
+      ACCESS_CONFIG: apb_error = apb_request_q.write && (regs_enable_q || host_status.busy);
+      ACCESS_RW:
+      apb_error = apb_request_q.write && (apb_word_addr == REG_ABORT) && !apb_strb_full;
       default: apb_error = 1'b1;
     endcase
   end
 
-  assign apb_write_ok = apb_access && apb_pwrite && !apb_error;
+  assign apb_write_ok = apb_access && apb_request_q.write && !apb_error;
 
   assign apb_pready  = regs_ready_q;
   assign apb_pslverr = apb_access && apb_error;
-  assign apb_prdata  = regs_prdata_q;
+  assign apb_prdata  = regs_read_data;
 
   // PREADY stays low until the first clock after reset
   always_ff @(posedge clk or negedge rst_n) begin
@@ -185,25 +211,25 @@ module dmn_regs
   logic [INT_W-1:0]        clear_int_status;
 
   always_comb begin
-    merge_enable     = 1'(merge_bytes(32'(regs_enable_q), apb_pwdata, apb_byte_mask));
-    merge_stream_enable = apb_byte_mask[CTRL_STREAM_ENABLE] ? apb_pwdata[CTRL_STREAM_ENABLE]
+    merge_enable     = 1'(merge_bytes(32'(regs_enable_q), apb_request_q.wdata, apb_byte_mask));
+    merge_stream_enable = apb_byte_mask[CTRL_STREAM_ENABLE] ? apb_request_q.wdata[CTRL_STREAM_ENABLE]
                                                             : regs_stream_enable_q;
-    merge_int_enable = INT_W'(merge_bytes(32'(regs_int_enable_q), apb_pwdata, apb_byte_mask));
+    merge_int_enable = INT_W'(merge_bytes(32'(regs_int_enable_q), apb_request_q.wdata, apb_byte_mask));
     merge_ring_base  = (32 - RING_BASE_LSB)'(
-        merge_bytes({regs_ring_base_q, 6'b0}, apb_pwdata, apb_byte_mask) >> RING_BASE_LSB);
-    merge_ring_size  = RING_IDX_W'(merge_bytes(32'(regs_ring_size_q), apb_pwdata, apb_byte_mask));
+        merge_bytes({regs_ring_base_q, 6'b0}, apb_request_q.wdata, apb_byte_mask) >> RING_BASE_LSB);
+    merge_ring_size  = RING_IDX_W'(merge_bytes(32'(regs_ring_size_q), apb_request_q.wdata, apb_byte_mask));
     merge_ring_tail  = (RING_IDX_W + 1)'(
-        merge_bytes(32'(regs_ring_tail_q), apb_pwdata, apb_byte_mask));
+        merge_bytes(32'(regs_ring_tail_q), apb_request_q.wdata, apb_byte_mask));
     merge_cq_base    = (32 - CQ_BASE_LSB)'(
-        merge_bytes({regs_cq_base_q, 4'b0}, apb_pwdata, apb_byte_mask) >> CQ_BASE_LSB);
-    merge_cq_size    = RING_IDX_W'(merge_bytes(32'(regs_cq_size_q), apb_pwdata, apb_byte_mask));
+        merge_bytes({regs_cq_base_q, 4'b0}, apb_request_q.wdata, apb_byte_mask) >> CQ_BASE_LSB);
+    merge_cq_size    = RING_IDX_W'(merge_bytes(32'(regs_cq_size_q), apb_request_q.wdata, apb_byte_mask));
     merge_cq_head    = (RING_IDX_W + 1)'(
-        merge_bytes(32'(regs_cq_head_q), apb_pwdata, apb_byte_mask));
-    clear_error      = apb_pwdata[ERROR_W-1:0] & apb_byte_mask[ERROR_W-1:0]
+        merge_bytes(32'(regs_cq_head_q), apb_request_q.wdata, apb_byte_mask));
+    clear_error      = apb_request_q.wdata[ERROR_W-1:0] & apb_byte_mask[ERROR_W-1:0]
                      & {ERROR_W{write_error}};
-    clear_flags      = apb_pwdata[FLAGS_W-1:0] & apb_byte_mask[FLAGS_W-1:0]
+    clear_flags      = apb_request_q.wdata[FLAGS_W-1:0] & apb_byte_mask[FLAGS_W-1:0]
                      & {FLAGS_W{write_flags}};
-    clear_int_status = apb_pwdata[INT_W-1:0] & apb_byte_mask[INT_W-1:0]
+    clear_int_status = apb_request_q.wdata[INT_W-1:0] & apb_byte_mask[INT_W-1:0]
                      & {INT_W{write_int_status}};
   end
 
@@ -354,7 +380,7 @@ module dmn_regs
   logic      regs_halt_clear_q;
   logic      abort_request;
 
-  assign abort_request = write_abort && apb_pwdata[ABORT_REQUEST];
+  assign abort_request = write_abort && apb_request_q.wdata[ABORT_REQUEST];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -374,7 +400,7 @@ module dmn_regs
     if (!rst_n) begin
       regs_abort_ptr_q <= '0;
     end else if (abort_request) begin
-      regs_abort_ptr_q <= apb_pwdata[RING_IDX_W:0];
+      regs_abort_ptr_q <= apb_request_q.wdata[RING_IDX_W:0];
     end
   end
 
@@ -454,17 +480,6 @@ module dmn_regs
       REG_LAST_SWEEPS: regs_read_data[SWEEP_W-1:0] = host_status.last_sweeps;
       default: regs_read_data = '0;
     endcase
-  end
-
-  // Read data is taken in the setup phase and held through the access phase.
-  // A transfer that was set up during reset waits for PREADY, so we keep
-  // sampling until the access phase can complete.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      regs_prdata_q <= '0;
-    end else if ((apb_setup || (apb_psel && !regs_ready_q)) && !apb_pwrite) begin
-      regs_prdata_q <= regs_read_data;
-    end
   end
 
   // Inputs without a register view

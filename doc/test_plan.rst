@@ -153,7 +153,7 @@ state, are not.
      - BURST_QUEUE_DEPTH 1, TX_DEPTH 16
      - abc bmc3
      - 12 cycles
-   * - The sticky bus error follows the error responses until cleared, no grant in an error or flush cycle, RREADY and BREADY held high
+   * - The sticky bus error follows the error responses until cleared, no grant after an error response or in a flush cycle, RREADY and BREADY held high
      - dmn_axi_dma
      - default parameters
      - abc pdr

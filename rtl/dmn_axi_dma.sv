@@ -107,8 +107,9 @@ module dmn_axi_dma
 
   assign dma_error = dma_error_q;
 
-  // No burst is granted in the cycle of an error response or a flush
-  assign dma_issue_block = dma_error_q || bus_error_now || job_flush;
+  // No burst is granted after an error response or in the cycle of a flush.
+  // The registered error keeps the response pins out of the arbiters.
+  assign dma_issue_block = dma_error_q || job_flush;
 
   dmn_axi_dma_rd #(
       .OUTSTANDING_MAX   (RD_OUTSTANDING_MAX),

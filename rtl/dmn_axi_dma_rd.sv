@@ -170,8 +170,10 @@ module dmn_axi_dma_rd
 
   end : g_client
 
-  // Round-robin pick, starting after the last client served
-  assign ar_free = !ar_valid_q || axi_arready;
+  // Round-robin pick, starting after the last client served. A burst is
+  // granted only into an empty AR register, so that ARREADY never reaches the
+  // arbiter; AR then issues at most every other cycle.
+  assign ar_free = !ar_valid_q;
   assign grant_enable = ar_free && !dma_rd_issue_block
                         && (outstanding_q < OUT_COUNT_W'(OUTSTANDING_MAX));
 

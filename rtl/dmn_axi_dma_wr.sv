@@ -239,8 +239,10 @@ module dmn_axi_dma_wr
 
   end : g_client
 
-  // Round-robin pick, starting after the last client served
-  assign aw_free = !aw_valid_q || axi_awready;
+  // Round-robin pick, starting after the last client served. A burst is
+  // granted only into an empty AW register, so that AWREADY never reaches the
+  // arbiter; AW then issues at most every other cycle.
+  assign aw_free = !aw_valid_q;
   assign grant_enable = aw_free && !wq_full && !dma_wr_issue_block
                         && (outstanding_q < OUT_COUNT_W'(OUTSTANDING_MAX));
 

@@ -154,7 +154,7 @@ module dmn_axi_dma_formal
       if (ready_due_q) begin
         ready_held : assert (axi_rready && axi_bready);
       end
-      if (error_response || dma_error || job_flush) begin
+      if (dma_error || job_flush) begin
         no_grant_on_error : assert (!u_dma.u_rd.grant_any && !u_dma.u_wr.grant_any);
       end
     end

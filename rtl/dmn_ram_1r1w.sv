@@ -20,7 +20,7 @@ module dmn_ram_1r1w #(
   input  logic [ WIDTH-1:0] wr_data
 );
 
-  localparam int unsigned FLOP_MAX_BITS = 4096;
+  localparam int unsigned FLOP_MAX_BITS = 1024;
 
   function automatic int unsigned ceil_div(int unsigned num, int unsigned den);
     return (num + den - 1) / den;

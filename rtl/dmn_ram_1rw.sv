@@ -19,7 +19,7 @@ module dmn_ram_1rw #(
   output logic [ WIDTH-1:0] ram_rdata
 );
 
-  localparam int unsigned FLOP_MAX_BITS = 4096;
+  localparam int unsigned FLOP_MAX_BITS = 1024;
 
   // Macro shapes
   localparam int unsigned NUM_SHAPES = 3;

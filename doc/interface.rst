@@ -391,11 +391,11 @@ smp_tready is high in exactly these cases:
   the job enters phase 3, so smp_tready rises in the second cycle of phase 3
   and falls in the cycle after the last beat is taken.
 
-Otherwise smp_tready is low: while the block is in reset, between jobs
+Otherwise smp_tready is low: while the block is in reset, and between jobs
 with nothing owed (the source holds the next frame until its job starts to
-fill), and whenever the front end's clock is gated, except in the first case.
-The front end's clock gate stays open while the owed count is non-zero, so a
-frame owed is dropped as soon as its beats arrive.
+fill). A frame owed is dropped as soon as its beats arrive. smp_tready comes
+from the held owed count, so the front end's clock stays gated while the
+owed beats are dropped, and only the owed tlast opens it (section Power).
 
 After reset, STREAM_ENABLE is 0, so the front end accepts and drops every
 beat from the first cycle after reset. Software stops the source at a frame

@@ -8,8 +8,9 @@ case. A second review of the corrected plan followed, and its cases are
 rows 10 to 13. A third review took the sample variant's covariance build
 through the lanes and the power controller as built, and its cases are rows
 14 to 19. The table keeps every finding, its fix and the test or run
-that covers it. Test names refer to the top-level test list
-(``dv/tests/tests.txt``) unless a make target is named.
+that covers it. Test names refer to the top-level test lists
+(``dv/tests/tests.txt`` and ``dv/tests/tests_sample.txt``) unless a unit
+run or a make target is named.
 
 Findings
 --------
@@ -101,8 +102,8 @@ Findings
      - Abort acts only before the completion write is issued, and names
        its job (row 13).
      - ``abort_at_completion``, ``abort_stale_pointer``; the job
-       controller's formal proof that a completion is written once per
-       fetched descriptor and ABORTED only by an abort naming it.
+       controller's formal proof that a fetched descriptor gets at most one
+       completion, and ABORTED only from an abort naming it.
    * - 9
      - The cycle budget left out forming h = g·b_row (2–3 cycles) and
        under-counted the scalar tail (26–34 cycles).
@@ -116,9 +117,10 @@ Findings
        the frame, tlast included, goes into a stopped clock, and the next
        job's frame is dropped as the owed one.
      - major
-     - The front end drives tready low whenever its clock is gated and keeps
-       its gate open while a frame is owed. Specified in the interface
-       chapter, section Sample stream.
+     - The front end keeps its owed count while the gates are closed and
+       drops the owed frame as its beats arrive. As first fixed, its gate
+       stayed open while a frame was owed. Row 18 gives the present form.
+       Specified in the interface chapter, sections Sample stream and Power.
      - ``sample_abort_idle``, ``sample_abort_idle_drop``,
        ``idle_after_abort_sample``.
    * - 11
@@ -218,8 +220,9 @@ Findings
      - minor
      - Kept on purpose, so that one descriptor is valid for either top. The
        interface chapter says so.
-     - ``param_error_small``, ``param_error_full``,
-       ``sample_param_error``.
+     - ``param_error_small`` and ``param_error_full`` (M, and the sample
+       shift on the full build, in the covariance top),
+       ``sample_param_error_unused`` (Σ_y pitch and base in the sample top).
 
 Budgets rechecked
 -----------------

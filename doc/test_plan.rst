@@ -100,7 +100,7 @@ read task starts every request in the last eight beats of a page). An unbounded 
 every reachable state. A bounded one holds for the stated number of cycles
 from reset and says nothing beyond them. Every property of the table is
 also an assertion in the unit's bound checker, so it runs in every
-simulation that holds the unit. The helper invariants that some harnesses
+simulation that holds the unit. The auxiliary invariants that some harnesses
 add to close their proofs, which tie the harness's account to internal
 state, are not.
 
@@ -239,8 +239,10 @@ abort and errors       an abort in every phase of both tops (in the sample
                        and list transfers of the sample top (DECERR on a
                        signature read and a result write), with the frame
                        owed dropped; a parameter error just outside each end of
-                       every field's range on both builds; a completion-write
-                       error with a queued job
+                       every field's range on both builds, and a sample job
+                       with a bad Σ_y pitch and base, fields that only the
+                       covariance top uses; a completion-write error with a
+                       queued job
 reset                  a reset in every phase of both tops (in the sample top
                        also in mid-frame with the source running), under
                        traffic, then an access on every port in the first
@@ -439,9 +441,9 @@ Lines and branches left unhit are written to
 ``build/coverage/<top>.missed.txt``.
 
 The selection was made by measurement. We ran 43 covariance tests, 21
-sample tests and the 16 small-build unit runs with coverage, then kept the
-runs that add the most lines and branches per second of run time until no
-run added any. Three runs were added after that measurement:
+sample tests, the 14 small-build unit runs and the two DMA unit runs with
+coverage, then kept the runs that add the most lines and branches per
+second of run time until no run added any. Three runs were added after that measurement:
 ``reset_completion`` and ``abort_after_issue``, which time out under
 Verilator before a testbench fix and pass after it, and
 ``sample_completion_error``, which takes the sample top's job controller
@@ -451,9 +453,12 @@ under coverage:
 
 - The idle tests, because their toggle count reads a VCD with arrays, which
   the Verilator build does not write.
-- Every full-build test and unit run, because the small build reaches the
-  target. They were not tried under coverage.
-- ``sample_random_failures``, which is a known issue.
+- Every full-build test and every full-build unit run other than the DMA's,
+  whose RTL does not depend on the build. The small build reaches the
+  target, and these were not tried under coverage.
+- ``sample_random_failures``, which failed when the selection was made,
+  because of a testbench fault since mended. It has not been run under
+  coverage since.
 - The random job streams. ``random_stream_b`` took 14 minutes under
   Verilator and hit no line or branch that the selection misses, and the
   other streams were not run under coverage.
@@ -481,6 +486,7 @@ and we count it as hit when the sum of its hits over those instances,
 within one top, is not zero. The unit runs counted for a top take part in
 that sum. ``make coverage`` prints every point with its count and fails on
 any point with no hit.
+
 Cover points
 ------------
 
@@ -496,10 +502,10 @@ the many tests that hit the gate points.
 The tests named were read from the coverage data of Verilator runs
 (``--coverage-user --assert``, otherwise the flags of the Verilator subset in
 the Makefile) of the small-build tests of both lists. Only
-``sample_random_failures``, a known issue, was not run under Verilator for
-these counts. The four ``idle_after_*_sample`` tests ran, but fail there,
-because the idle toggle count needs the simulator of record, so they are not
-named here. Every test named also passes on the simulator of record.
+``sample_random_failures``, which failed at the time, was not run under
+Verilator for these counts. The four ``idle_after_*_sample`` tests ran, but
+fail there, because the idle toggle count needs the simulator of record, so
+they are not named here. Every test named also passes on the simulator of record.
 
 Points that only the sample top can reach (the stream-error status, the build
 and scale passes and saturation in the Σ_y scale) are compiled only with
@@ -514,6 +520,7 @@ Job controller (``dmn_job_ctrl_checker``). A status point counts completion
 writes with that status, an OK point counts OK completions with that flag,
 and an abort point counts aborts taken while STATUS.PHASE shows that phase.
 
+=================================  ================================  ================================================
 point                              covariance top                    sample top
 =================================  ================================  ================================================
 ``cover_status_ok``                bitexact_k64_l16_a                sample_bitexact_a
@@ -603,7 +610,7 @@ point                              covariance top                    sample top
 ``cover_gate_builder_open``        (not in this top)                 gate_wake_sample
 ``cover_gate_builder_close``       (not in this top)                 gate_wake_sample
 =================================  ================================  ================================================
-=======
+
 Netlists
 --------
 

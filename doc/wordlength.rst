@@ -23,8 +23,12 @@ The figures of the first attempt were produced by ``make wordlength`` (the
 study, 10 trials of the default scenario) and ``make roc`` (the equal-error
 target, 100 trials), unless another command is named next to them. For the
 second attempt, only the parts named in section Second attempt were rerun,
-each with the command given there. All runs use fixed seeds, so a rerun
-gives the same numbers.
+each with the command given there. All runs use fixed seeds. The script and
+the make targets now run the present formats, so a rerun repeats the last
+table of section Corners of the run-time range, the figures of section
+Input level and the node maxima, which come from the double model alone. The figures of the two
+earlier attempts were measured with the formats of their time and are kept
+as a record, which the present make targets do not repeat.
 
 Scenario
 --------

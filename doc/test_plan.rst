@@ -262,8 +262,9 @@ power                  no signal outside the register file changes over 10,000
                        front-end edge, none of the builder's, when the rest
                        of that frame is dropped (``sample_abort_idle_drop``);
                        the share of the fill in which the engine's clock
-                       runs, with the sample_bitexact_a job at L = 128 on the
-                       full build (``sample_gate_fill_l128``)
+                       runs, in a job of K = 256, L = 128 and M = 32 on the
+                       full build, with the stalls and stream gaps of
+                       sample_bitexact_a (``sample_gate_fill_l128``)
 =====================  ========================================================
 
 Formal proofs of the control units
@@ -615,8 +616,9 @@ Netlists
 --------
 
 ``make gate`` runs after ``make pnr``, outside CI. The equivalence checker
-proves each routed netlist equal to its RTL, with the RAM macros as black
-boxes on both sides; an undecided proof counts as a failure. The synthesized
+is to prove each routed netlist equal to its RTL, with the RAM macros as
+black boxes on both sides, and an undecided proof counts as a failure. No
+routed netlist has been proved equal so far. The synthesized
 netlist of each top runs one bit-exact test (``bitexact_k64_l16_a`` and
 ``sample_bitexact_d``) on the simulator with the kit's cell models and our
 macro models. The testbench then has no internal probes and only the
@@ -626,4 +628,6 @@ memory and the completion entry are compared as in every bit-exact test. The
 bench ``tb_gate_reset`` starts each synthesized and routed netlist with no
 initial value anywhere, memories included, and checks that PREADY, PSLVERR,
 every AXI VALID and READY, ``smp_tready`` and ``irq`` are known from the
-second cycle of reset to 200 cycles after its release.
+second cycle of reset to 200 cycles after its release. Neither ``make pnr``
+nor ``make gate`` has been run end to end. Their figures in the README come
+from the targets' steps run one by one.

@@ -274,8 +274,8 @@ The control units are also proved with SymbiYosys at small sizes. Each proof
 has a harness in ``dv/formal`` that instantiates the unit, drives its inputs
 under assumptions that stand for the protocol of its neighbours, and keeps
 the tracking state it needs. Every property proved here is also a concurrent
-assertion in the unit's bound checker, so it is checked at full size on every
-simulation test. All proofs below are unbounded: either k-induction with
+assertion in the unit's bound checker, so it is checked at full size in every
+RTL simulation that holds the unit. All proofs below are unbounded: either k-induction with
 smtbmc, whose harness then also asserts the invariants that make the
 property inductive (depth 3 or 4 is the induction length, not a bound), or
 abc pdr. An undecided proof counts as a failure. Two cover tasks show that

@@ -76,8 +76,8 @@ outstanding, from one write client or both. Every client also queues up to two
 cut bursts for the bus. The FIFO size in bursts and the queue depth are
 parameters of the master (RX_BURSTS and BURST_QUEUE_DEPTH), 2 in both builds.
 With 100 cycles from a read address to its first data beat, one client alone
-reads 0.27 beats a cycle, and 0.52 with RX_BURSTS = 4 (``make test``, runs
-axi_dma and axi_dma_deep).
+reads 0.27 beats a cycle, and 0.52 with RX_BURSTS = 4 and
+BURST_QUEUE_DEPTH = 3 (``make test``, runs axi_dma and axi_dma_deep).
 Write data of a burst may be sent before, with or after its address. A slave
 must not depend on that order.
 

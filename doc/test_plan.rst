@@ -75,8 +75,9 @@ tb_datapath (+build)   build and scale passes: Σ_y from random and extreme
                        stream, then a detection job on the built Σ_y
 tb_axi_dma             outstanding reads, interleaved IDs, 4 KB splits at every
                        offset, error responses on each channel, drain, flush,
-                       backpressure, reset in mid-traffic; with RX_BURSTS = 4,
-                       a single client keeping four bursts in flight
+                       backpressure, reset in mid-traffic; with RX_BURSTS = 4
+                       and BURST_QUEUE_DEPTH = 3, a single client keeping
+                       four bursts in flight
 tb_stream              stream front end and builder: every shift, back-to-back
                        beats at L = 8 and 32, early and missing tlast, frames
                        owed, drop-all while STREAM_ENABLE is clear, a fill

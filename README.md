@@ -286,9 +286,10 @@ Each item is listed with its reason. None of them fails CI.
   zeroed, write dropped), which no slave means by EXOKAY.
 - One read client keeps at most two 16-beat bursts in flight
   (RX_BURSTS = 2), so alone it reads 0.27 beats a cycle at 100 cycles of
-  memory latency, and 0.52 with RX_BURSTS = 4 (`make test`, unit runs
-  `axi_dma` and `axi_dma_deep`). RX_BURSTS = 4 would cost about 1% of
-  block area, by a one-off estimate that no make target repeats.
+  memory latency, and 0.52 with RX_BURSTS = 4 and BURST_QUEUE_DEPTH = 3
+  (`make test`, unit runs `axi_dma` and `axi_dma_deep`). RX_BURSTS = 4
+  would cost about 1% of block area, by a one-off estimate that no make
+  target repeats.
 - Synthesis optimizes for speed alone, because with area weighed in as well
   the datapath's adders became ripple chains that miss 360 MHz. This costs
   about 17% of cell area, by a one-off comparison that no make target

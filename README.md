@@ -217,10 +217,10 @@ Each item is listed with its reason. None of them fails CI.
   new request. A read discard count two too high, after a flush in the
   cycle of a burst's last beat (mutant M32), therefore passes the proof,
   and the DMA unit run catches it through the checker's copy of the
-  property. The read proof also lets a client make its next
-  request only once it has every beat of the previous one. The bus rules
-  are proved unbounded, and no proof covers liveness, such as every request
-  being served in the end.
+  property. The read proof also lets a client make its next request only
+  once it has every beat of the previous one. The bus rules are proved
+  unbounded, and no proof covers liveness, such as every request being
+  served in the end.
 - The job controller's proof shows at most one completion for every fetched
   descriptor, in ring order, and progress only from an idle controller.
   That each descriptor completes in the end, which rests on the units, the

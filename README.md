@@ -192,53 +192,24 @@ an arm of a function that ends in `return`.
 
 Each item is listed with its reason. None of them fails CI.
 
-- The sample top's layout misses setup at the slow corner by 37.2 ps on two
-  endpoints, `u_core.u_dma.u_wr.aw_valid_q` (from `axi_bvalid`) and
-  `u_core.u_regs.regs_cq_head_q[12]`. Both paths start at an input port,
-  whose delay is constrained against the clock at the port while the clock
-  tree reaches the flops about 500 ps later, so hold repair adds about
-  1.5 ns of buffers to each input path. The next step is a virtual clock
-  for the port delays with the tree's insertion delay as its source
-  latency, as the system's balanced tree launches these inputs, or a
-  register at those inputs. Only one layout of each top was made.
-- No routed netlist is proved equal to its RTL. On the flat synthesized
-  netlist of the covariance top (555,415 cells) the equivalence checker
-  gave no answer within its hour without the reset named, and found no
-  difference in the runs it tried. The runs with the reset named had not
-  ended when these figures were taken. A check unit by unit, from a
-  synthesis that keeps the hierarchy, is the likely way to a proof.
-- `make pnr` and `make gate` have not been run end to end. Their figures
-  come from the targets' steps run one by one while the targets were
-  written, with the same synthesis script, configuration, constraints and
-  report script.
-- The DMA engines' delivery of beats to their clients, and of each write
-  client's beats to the W channel, is proved only to a depth of 12 cycles
-  (`make formal`), which does not reach a flush followed by the data of a
-  new request. A read discard count two too high, after a flush in the
-  cycle of a burst's last beat (mutant M32), therefore passes the proof,
-  and the DMA unit run catches it through the checker's copy of the
-  property. The read proof also lets a client make its next request only
-  once it has every beat of the previous one. The bus rules are proved
-  unbounded, and no proof covers liveness, such as every request being
-  served in the end.
+- Quiet SRAM mode holds the macros' enables low. Their address and data
+  pins hold because the units that drive them are stopped; there are no
+  hold registers. The power controller's proof shows that a RAM is quiet
+  only while its driving units are stopped, but that the pins then hold is
+  confirmed by a simulation checker only.
+- Dropping the builder's term from the Σ_y RAM's quiet condition passes the
+  sample tests tried, because the builder's gate never runs alone in them;
+  only the power controller's proof (`make formal`) catches it.
 - The job controller's proof shows at most one completion for every fetched
-  descriptor, in ring order, and progress only from an idle controller.
-  That each descriptor completes in the end, which rests on the units, the
-  DMA and the host freeing queue space, and any bound on the wait behind a
-  running job are shown by the tests only.
+  descriptor, in ring order. That each one completes in the end depends on
+  the units, the DMA and the host freeing queue space, and is shown by the
+  tests only. Progress is proved from an idle controller; the wait behind a
+  running job has no proved bound.
 - Ownership of the Σ_y triangle is proved in local pieces (the builder's
-  passes lie inside the fill, and the engine starts only after both loads
-  end). That the engine reads Σ_y by no path other than the sequencer's
-  passes, and that no Σ⁻¹ wordline is read while a write to it is pending,
-  are checked only in simulation, by the engine checker on every test.
-- In quiet SRAM mode the macros' address and data pins hold only because
-  the units that drive them are stopped, as there are no hold registers.
-  The power controller's proof shows that a RAM is quiet only while those
-  units are stopped, and a simulation checker alone confirms that the pins
-  then hold.
-- No sample test catches the builder's term missing from the Σ_y RAM's
-  quiet condition, because the builder's gate never runs alone in them.
-  Only the power controller's proof (`make formal`) does.
+  passes lie inside the fill, the engine starts only after both loads end);
+  that the engine reads Σ_y by no path other than the sequencer's passes,
+  and that no Σ⁻¹ wordline is read while a write to it is pending, are
+  checked in simulation only, by the engine checker on every test.
 - Build and scale tokens ride the engine's delay line to its last stage,
   although their pass ends at the term stage, so the engine's clock runs
   about three cycles longer than it must after each build pass, some 2% of
@@ -246,51 +217,73 @@ Each item is listed with its reason. None of them fails CI.
 - The idle toggle count runs on the simulator of record only, because it
   reads a VCD with arrays and the Verilator build has no tracing.
 - At the K = 256 corners the double model makes no error in 50 trials, so
-  the 1.10 ratio is undefined there, and we read the target as no error
-  allowed.
-- h keeps little margin, because drift still shows at 26 fraction bits. We
-  use 28, and 27 was not tried.
-- Line and branch coverage is measured on the small build only, so an arm
-  that only the 128-lane build takes counts as missed. No full-build test,
-  and no full-build unit run other than the DMA's (whose RTL does not
-  depend on the build), was tried under coverage.
+  the 1.10 ratio is undefined there; we read the target as no error allowed.
+  h keeps little margin: drift still shows at 26 fraction bits, we use 28,
+  and 27 was not tried.
+- Line and branch coverage is measured on the small build only. No
+  full-build test, and no full-build unit run other than the DMA's (whose
+  RTL does not depend on the build), was tried under coverage, so an arm
+  that only the 128-lane build takes counts as missed.
 - Two mutants are waived, each with its reason in the table: M08 loads a
-  register in cycles where it is never read, and M57 drops the scalar's
-  term from the engine's in-flight flag, a term that is never set alone.
-  Neither is proved by eqy.
-- M04's proof by eqy starts from the reset state with the descriptor
-  register, which has no reset, at zero in both designs.
-- The table scores more than the requirements' 30 mutants, because every
-  new unit added its share and top-up rows replace rows whose lines moved.
+  register in cycles where it is never read, and M57 drops the scalar's term
+  from the engine's in-flight flag, a term that is never set alone. Neither
+  is proved by eqy. M04 is proved equivalent by eqy from the reset state,
+  with the unreset descriptor register starting at zero in both designs.
+- The layout figures come from the steps of `make pnr` run one by one while
+  the target was being written (the same synthesis script, configuration,
+  constraints and report script), and the netlist figures from the steps of
+  `make gate` run the same way. Neither target has been run end to end.
+- The sample top misses setup at the slow corner by 37.2 ps on two paths
+  from input ports, to `u_core.u_dma.u_wr.aw_valid_q` (from `axi_bvalid`)
+  and to `u_core.u_regs.regs_cq_head_q[12]`. The port delays are set
+  against the clock at the port while the clock tree reaches the flops
+  about 500 ps later, so hold repair adds about 1.5 ns of buffers to each
+  input path. Only one layout of each top was made. The next step is a
+  virtual clock whose source latency is the tree's insertion delay, as the
+  system's balanced tree launches these inputs, or registered inputs.
+- The equivalence checker has not proved a routed netlist equal to its RTL.
+  On the synthesized netlist of the covariance top (555,415 cells, flat) it
+  gave no answer in its hour without the reset named, and found no
+  difference in the runs it tried. The runs with the reset named were still
+  going when these figures were taken. A check unit by unit, from a
+  synthesis that keeps the hierarchy, is the likely way to a proof.
 - At 16 lanes the Σ_y triangle (3,840 bits) is built from flops, so the
   layout does not exercise its macro placement.
 - The gate-level tests run without the testbench's internal probes and
-  bound checkers, because these name RTL modules, and so the sample test
-  runs without the Σ_y check before the sweeps. The cell models run without
-  timing, so a gated clock reaches its flops a few evaluation steps after
-  `clk`.
-- The specification gives no time from a bus error response to the flush,
-  so the testbench's Σ_y check bounds such a job's Σ_y writes only by the
-  job's last beat and by its first γ̂ write.
+  bound checkers, and the sample test without the Σ_y check before the
+  sweeps. The cell models run without timing, so a gated clock reaches its
+  flops a few evaluation steps after `clk`.
+- The table scores more than the requirements' 30 mutants, because every
+  new unit added its share and top-up rows replace rows whose lines moved.
+- For a bus error the specification gives no time from the error response
+  to the flush, so the testbench's Σ_y check bounds such a job's Σ_y writes
+  only by the job's last beat and by its first γ̂ write.
+- The DMA engines' delivery of beats to their clients, and of each write
+  client's beats to the W channel, is proved only to a depth of 12 cycles
+  (`make formal`); their bus rules are proved unbounded. Twelve cycles do
+  not reach a flush followed by the data of a new request, so a read
+  discard count two too high (mutant M32) passes the proof; the DMA unit
+  run catches it through the checker's copy of the property. The read proof
+  also lets a client make its next request only once it has every beat of
+  the previous one. No proof covers liveness, such as every request being
+  served in the end.
 - An abort accepted up to about four cycles before the completion's AWVALID
   has no effect, because the completion write is issued inside the block
   before it reaches the bus. The specification defines the window at the
   internal issue.
 - The tests `abort_check_cycles` and `sample_abort_check_cycles` take the
   expected tag and JOB registers of each aborted job from the phase that
-  STATUS shows when the abort arrives, read through a probe of the block,
-  so a wrong phase in the block would shift those expectations rather than
-  fail the test.
-- There is no cover point for an EXOKAY response, because the memory model
-  gives any response other than OKAY as a failed transfer (read data
-  zeroed, write dropped), which no slave means by EXOKAY.
-- One read client keeps at most two 16-beat bursts in flight
-  (RX_BURSTS = 2), so alone it reads 0.27 beats a cycle at 100 cycles of
-  memory latency, and 0.52 with RX_BURSTS = 4 and BURST_QUEUE_DEPTH = 3
-  (`make test`, unit runs `axi_dma` and `axi_dma_deep`). RX_BURSTS = 4
-  would cost about 1% of block area, by a one-off estimate that no make
-  target repeats.
-- Synthesis optimizes for speed alone, because with area weighed in as well
-  the datapath's adders became ripple chains that miss 360 MHz. This costs
-  about 17% of cell area, by a one-off comparison that no make target
-  repeats.
+  STATUS shows in the cycle the abort arrives, read through a probe of the
+  block. A wrong phase in the block would shift those expectations rather
+  than fail the test.
+- There is no cover point for an EXOKAY response. The memory model gives any
+  response other than OKAY as a failed transfer (read data zeroed, write
+  dropped), so no test can give EXOKAY as a slave would.
+- One read client keeps at most two 16-beat bursts in flight (RX_BURSTS = 2),
+  so a single client reads 0.27 beats a cycle at 100 cycles of memory
+  latency. RX_BURSTS = 4 with a burst queue of three doubles that
+  (`make test`), for about 1% more block area by a one-off estimate that no
+  make target repeats.
+- Synthesis optimizes for speed alone, because with area weighed in the
+  datapath adders became ripple chains that miss 360 MHz. That costs about
+  17% more cell area, by a one-off comparison that no make target repeats.

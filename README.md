@@ -221,8 +221,9 @@ Each item is listed with its reason. None of them fails CI.
   h keeps little margin: drift still shows at 26 fraction bits, we use 28,
   and 27 was not tried.
 - Line and branch coverage is measured on the small build only. No
-  full-build test or unit run was tried under coverage, so an arm that only
-  the 128-lane build takes counts as missed.
+  full-build test, and no full-build unit run other than the DMA's (whose
+  RTL does not depend on the build), was tried under coverage, so an arm
+  that only the 128-lane build takes counts as missed.
 - Two mutants are waived, each with its reason in the table: M08 loads a
   register in cycles where it is never read, and M57 drops the scalar's term
   from the engine's in-flight flag, a term that is never set alone. Neither
@@ -232,17 +233,14 @@ Each item is listed with its reason. None of them fails CI.
   the target was being written (the same synthesis script, configuration,
   constraints and report script), and the netlist figures from the steps of
   `make gate` run the same way. Neither target has been run end to end.
-- The sample top misses setup at the slow corner by 37.2 ps on two
-  endpoints, `u_core.u_dma.u_wr.aw_valid_q` from `axi_bvalid` and
-  `u_core.u_regs.regs_cq_head_q[12]`. Both start at an input port. The
-  inputs are constrained against the clock at the port, while the clock
-  tree inside reaches the flops about 500 ps later, so hold repair adds
-  about 1.5 ns of buffers to each input path and the logic behind them then
-  misses setup. The covariance top passes with 27.8 ps to spare. Only one
-  layout of each top was made. The next step is either a virtual clock for
-  the port delays with the tree's insertion delay as its source latency,
-  which is how the system's balanced tree launches these inputs, or a
-  register at those inputs.
+- The sample top misses setup at the slow corner by 37.2 ps on two paths
+  from input ports, to `u_core.u_dma.u_wr.aw_valid_q` (from `axi_bvalid`)
+  and to `u_core.u_regs.regs_cq_head_q[12]`. The port delays are set
+  against the clock at the port while the clock tree reaches the flops
+  about 500 ps later, so hold repair adds about 1.5 ns of buffers to each
+  input path. Only one layout of each top was made. The next step is a
+  virtual clock whose source latency is the tree's insertion delay, as the
+  system's balanced tree launches these inputs, or registered inputs.
 - The equivalence checker has not proved a routed netlist equal to its RTL.
   On the synthesized netlist of the covariance top (555,415 cells, flat) it
   gave no answer in its hour without the reset named, and found no
@@ -264,7 +262,7 @@ Each item is listed with its reason. None of them fails CI.
   client's beats to the W channel, is proved only to a depth of 12 cycles
   (`make formal`); their bus rules are proved unbounded. Twelve cycles do
   not reach a flush followed by the data of a new request, so a read
-  discard count one too high (mutant M32) passes the proof; the DMA unit
+  discard count two too high (mutant M32) passes the proof; the DMA unit
   run catches it through the checker's copy of the property. The read proof
   also lets a client make its next request only once it has every beat of
   the previous one. No proof covers liveness, such as every request being
@@ -283,6 +281,9 @@ Each item is listed with its reason. None of them fails CI.
   dropped), so no test can give EXOKAY as a slave would.
 - One read client keeps at most two 16-beat bursts in flight (RX_BURSTS = 2),
   so a single client reads 0.27 beats a cycle at 100 cycles of memory
-  latency. RX_BURSTS = 4 doubles that for about 1% more block area.
-- The balanced synthesis goal misses 360 MHz on the datapath adders, so
-  `make synth` builds for speed, for about 17% more cell area.
+  latency. RX_BURSTS = 4 with a burst queue of three doubles that
+  (`make test`), for about 1% more block area by a one-off estimate that no
+  make target repeats.
+- Synthesis optimizes for speed alone, because with area weighed in the
+  datapath adders became ripple chains that miss 360 MHz. That costs about
+  17% more cell area, by a one-off comparison that no make target repeats.

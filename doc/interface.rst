@@ -276,9 +276,9 @@ Errors and abort
 event                                          action                                       status
 =============================================  ===========================================  ============
 descriptor field out of range                  job not run                                  PARAM_ERROR
-error response on a read or write of a job     no new requests; outstanding ones drain;     BUS_ERROR
-                                               a signature load in progress leaves the
-                                               set invalid
+error response on a read or write of a job     no address after the next cycle;             BUS_ERROR
+                                               outstanding transfers drain; a signature
+                                               load in progress leaves the set invalid
 error response on a completion write           engine halts, ERROR.HALT and INT_STATUS.     none written
                                                ERROR set, CTRL.ENABLE cleared
 ABORT write naming the running job             datapath stops at once; outstanding          ABORTED
@@ -290,8 +290,11 @@ more active users than the list capacity       list truncated, count exact      
                                                                                             LIST_OVERFLOW
 =============================================  ===========================================  ============
 
-A failed or aborted job writes its completion entry only after every
-transfer it started has completed. The first cause wins: once a job has a
+One read and one write address may still appear in the cycle after an
+error response, because those bursts were taken up in the cycle of the
+response. They complete normally, and no address appears later. A failed or
+aborted job writes its completion entry only after every transfer it started
+has completed. The first cause wins: once a job has a
 parameter or bus error, a later abort has no effect, and a bus error after
 an accepted abort leaves the job ABORTED. An abort and an error in the same
 cycle give ABORTED, and a bus error and a stream error in the same cycle give

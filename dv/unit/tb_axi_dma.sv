@@ -759,8 +759,9 @@ module tb_axi_dma #(
       error_now = (axi_rvalid && axi_rready && axi_rresp[1])
                   || (axi_bvalid && axi_bready && axi_bresp[1]);
 
-      // New bursts presented after an error response
-      if (late_check && error_cycle >= 0 && cycle > error_cycle) begin
+      // New bursts presented after an error response. A burst taken up in the
+      // response's own cycle shows its address in the next one.
+      if (late_check && error_cycle >= 0 && cycle > error_cycle + 1) begin
         if ((axi_arvalid && !ar_waiting) || (axi_awvalid && !aw_waiting)) begin
           late_bursts++;
           tb_fail($sformatf("new burst presented after the error response of cycle %0d",

@@ -100,9 +100,9 @@ this size. It is the full-size design with only that define changed, laid
 out from one configuration (`syn/config.mk`, with the top as `DMN_TOP`) and
 one set of constraints (`syn/constraints.sdc`) on ASAP7. The RAM wrappers
 place the Σ⁻¹ triangle in 19 fakeregfile_64x64 macros and the signatures and
-γ̂ in one fakeram7_256x256 each. At 16 lanes the Σ_y triangle holds 3,840
-bits, under the wrappers' 4,096-bit limit, so it is built from flops. The
-RTL is formatted with Verible's formatter and the flags in
+γ̂ in one fakeram7_256x256 each, and the Σ_y triangle (8 wordlines of 480
+bits) in two fakeram7_64x256. The wrappers build only arrays of up to 1,024
+bits from flops. The RTL is formatted with Verible's formatter and the flags in
 `rtl/verible_format.flags`.
 
 ## Measured results
@@ -247,8 +247,6 @@ Each item is listed with its reason. None of them fails CI.
   difference in the runs it tried. The runs with the reset named were still
   going when these figures were taken. A check unit by unit, from a
   synthesis that keeps the hierarchy, is the likely way to a proof.
-- At 16 lanes the Σ_y triangle (3,840 bits) is built from flops, so the
-  layout does not exercise its macro placement.
 - The gate-level tests run without the testbench's internal probes and
   bound checkers, and the sample test without the Σ_y check before the
   sweeps. The cell models run without timing, so a gated clock reaches its

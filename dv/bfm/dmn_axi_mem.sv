@@ -7,7 +7,13 @@
 //   rd_lat_min, rd_lat_max, wr_lat_min, wr_lat_max, interleave, reorder,
 //   write_on_error, rd_hold and b_hold (bit per ID: no read data or write
 //   response of that ID starts), offer_in_reset (every ready and the R and B
-//   valids stay high while rst_n is low).
+//   valids stay high while rst_n is low), ready_toggle (ARREADY, AWREADY and
+//   WREADY high every other cycle, in place of the random stalls),
+//   completion_id (write ID of completion entries; turns on the check of
+//   addresses after an error response, see host_resumed), rd_beats_limit
+//   (read beats outstanding per ID), rd_bursts_limit and wr_bursts_limit
+//   (bursts outstanding, a write until its response); a limit of 0 is not
+//   checked.
 // Backdoor: load_hex(file), write_beat, read_beat, write_word, read_word,
 //   has_beat, clear_memory.
 // Errors: add_read_error_range, add_write_error_range (lo, hi, resp),
@@ -120,6 +126,11 @@ module dmn_axi_mem #(
   logic [NUM_ID-1:0] rd_hold = '0;
   logic [NUM_ID-1:0] b_hold = '0;
   bit          offer_in_reset = 0;
+  bit          ready_toggle = 0;
+  int          completion_id = -1;
+  int unsigned rd_beats_limit = 0;
+  int unsigned rd_bursts_limit = 0;
+  int unsigned wr_bursts_limit = 0;
 
   // Storage, one entry a beat
   data_t mem[addr_t];
@@ -466,7 +477,7 @@ module dmn_axi_mem #(
         end
       end
 
-      arready <= !chance(ar_stall_pct);
+      arready <= ready_toggle ? ready_phase : !chance(ar_stall_pct);
     end
   end
 
@@ -571,8 +582,9 @@ module dmn_axi_mem #(
         end
       end
 
-      awready <= !chance(aw_stall_pct);
-      wready <= (wbuf.size() < WBUF_DEPTH - 1) && !chance(w_stall_pct);
+      awready <= ready_toggle ? ready_phase : !chance(aw_stall_pct);
+      wready <= (wbuf.size() < WBUF_DEPTH - 1) &&
+                (ready_toggle ? ready_phase : !chance(w_stall_pct));
     end
   end
 
@@ -580,14 +592,20 @@ module dmn_axi_mem #(
   logic [ID_W-1:0]   ar_id_held;
   addr_t             ar_addr_held;
   logic [7:0]        ar_len_held;
+  logic [2:0]        ar_size_held;
+  logic [1:0]        ar_burst_held;
   logic              ar_waiting;
   logic [ID_W-1:0]   aw_id_held;
   addr_t             aw_addr_held;
   logic [7:0]        aw_len_held;
+  logic [2:0]        aw_size_held;
+  logic [1:0]        aw_burst_held;
   logic              aw_waiting;
   data_t             w_data_held;
+  logic [BYTES-1:0]  w_strb_held;
   logic              w_last_held;
   logic              w_waiting;
+  bit                ready_phase;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -595,19 +613,24 @@ module dmn_axi_mem #(
       ar_waiting <= 1'b0;
       aw_waiting <= 1'b0;
       w_waiting <= 1'b0;
+      ready_phase <= 1'b1;
     end else begin
       cycle <= cycle + 1;
+      ready_phase <= !ready_phase;
       if (ar_waiting && (!arvalid || arid != ar_id_held || araddr != ar_addr_held ||
-                         arlen != ar_len_held)) begin
+                         arlen != ar_len_held || arsize != ar_size_held ||
+                         arburst != ar_burst_held)) begin
         failures++;
         $error("dmn_axi_mem: AR changed or dropped before ARREADY");
       end
       if (aw_waiting && (!awvalid || awid != aw_id_held || awaddr != aw_addr_held ||
-                         awlen != aw_len_held)) begin
+                         awlen != aw_len_held || awsize != aw_size_held ||
+                         awburst != aw_burst_held)) begin
         failures++;
         $error("dmn_axi_mem: AW changed or dropped before AWREADY");
       end
-      if (w_waiting && (!wvalid || wdata != w_data_held || wlast != w_last_held)) begin
+      if (w_waiting && (!wvalid || wdata != w_data_held || wstrb != w_strb_held ||
+                        wlast != w_last_held)) begin
         failures++;
         $error("dmn_axi_mem: W changed or dropped before WREADY");
       end
@@ -615,13 +638,194 @@ module dmn_axi_mem #(
       ar_id_held <= arid;
       ar_addr_held <= araddr;
       ar_len_held <= arlen;
+      ar_size_held <= arsize;
+      ar_burst_held <= arburst;
       aw_waiting <= awvalid && !awready;
       aw_id_held <= awid;
       aw_addr_held <= awaddr;
       aw_len_held <= awlen;
+      aw_size_held <= awsize;
+      aw_burst_held <= awburst;
       w_waiting <= wvalid && !wready;
       w_data_held <= wdata;
+      w_strb_held <= wstrb;
       w_last_held <= wlast;
+    end
+  end
+
+  // Addresses after an error response. The first SLVERR or DECERR of a job
+  // opens a window: one new AR and one new AW may still appear in the next
+  // cycle, later only the job's completion write, and that only once every
+  // transfer the job started has completed. The completion's write response
+  // closes the window. A failed completion write halts the block, so its
+  // window stays open until the testbench calls host_resumed().
+  bit          err_open;
+  bit          err_halt;
+  bit          err_completion_issued;
+  longint      err_cycle;
+  bit          ar_offered;
+  bit          aw_offered;
+  longint      ar_taken;
+  longint      aw_taken;
+  longint      r_bursts_done;
+  longint      w_bursts_done;
+  longint      b_taken;
+  bit          w_in_burst;
+  longint      ar_last_taken;
+  longint      aw_last_taken;
+  longint      rd_open_beats[NUM_ID];
+  int unsigned err_windows = 0;
+  int unsigned err_next_ar = 0;
+  int unsigned err_next_aw = 0;
+  int unsigned err_completions = 0;
+  longint      ar_gap_min = -1;
+  longint      aw_gap_min = -1;
+
+  function automatic void host_resumed();
+    if (err_open && err_halt) begin
+      err_open = 1'b0;
+      err_halt = 1'b0;
+    end
+  endfunction
+
+  // Closest issue of two addresses on one channel
+  function automatic void note_issue(ref longint last_taken, ref longint gap_min);
+    if (last_taken >= 0 && (gap_min < 0 || cycle - last_taken < gap_min)) begin
+      gap_min = cycle - last_taken;
+    end
+    last_taken = cycle;
+  endfunction
+
+  function automatic void error_window_fail(string message);
+    failures++;
+    $error("dmn_axi_mem: cycle %0d, %0d cycles after the error response of cycle %0d: %s",
+           cycle, cycle - err_cycle, err_cycle, message);
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_open = 1'b0;
+      err_halt = 1'b0;
+      err_completion_issued = 1'b0;
+      ar_offered = 1'b0;
+      aw_offered = 1'b0;
+      ar_taken = 0;
+      aw_taken = 0;
+      r_bursts_done = 0;
+      w_bursts_done = 0;
+      b_taken = 0;
+      w_in_burst = 1'b0;
+      ar_last_taken = -1;
+      aw_last_taken = -1;
+      for (int i = 0; i < NUM_ID; i++) begin
+        rd_open_beats[i] = 0;
+      end
+    end else begin
+      bit ar_new;
+      bit aw_new;
+      bit completion_response;
+      ar_new = arvalid && !ar_offered;
+      aw_new = awvalid && !aw_offered;
+      completion_response = bvalid && bready && int'(bid) == completion_id;
+
+      // Addresses that appear while the window is open
+      if (err_open) begin
+        if (cycle == err_cycle + 1) begin
+          err_next_ar += ar_new;
+          err_next_aw += aw_new;
+        end else begin
+          if (ar_new) begin
+            error_window_fail($sformatf("new AR id %0d addr %h", arid, araddr));
+          end
+          if (aw_new && (err_halt || int'(awid) != completion_id)) begin
+            error_window_fail($sformatf("new AW id %0d addr %h", awid, awaddr));
+          end
+        end
+        if (aw_new && !err_halt && int'(awid) == completion_id) begin
+          if (err_completion_issued) begin
+            error_window_fail($sformatf("second completion write, addr %h", awaddr));
+          end
+          if (ar_taken != r_bursts_done || aw_taken != b_taken || w_in_burst ||
+              w_bursts_done > aw_taken + 1) begin
+            error_window_fail($sformatf(
+                "completion write with %0d reads, %0d writes and %0d data bursts still open",
+                ar_taken - r_bursts_done, aw_taken - b_taken,
+                w_bursts_done - aw_taken + longint'(w_in_burst)));
+          end
+          err_completion_issued = 1'b1;
+          err_completions++;
+        end
+      end
+
+      // Bursts taken and completed
+      if (arvalid && arready) begin
+        note_issue(ar_last_taken, ar_gap_min);
+        ar_taken++;
+        rd_open_beats[arid] += longint'(arlen) + 1;
+        if (rd_beats_limit > 0 && rd_open_beats[arid] > longint'(rd_beats_limit)) begin
+          failures++;
+          $error("dmn_axi_mem: %0d read beats outstanding on ID %0d, limit %0d",
+                 rd_open_beats[arid], arid, rd_beats_limit);
+        end
+        if (rd_bursts_limit > 0 && ar_taken - r_bursts_done > longint'(rd_bursts_limit)) begin
+          failures++;
+          $error("dmn_axi_mem: %0d read bursts outstanding, limit %0d",
+                 ar_taken - r_bursts_done, rd_bursts_limit);
+        end
+      end
+      if (awvalid && awready) begin
+        note_issue(aw_last_taken, aw_gap_min);
+        aw_taken++;
+        if (wr_bursts_limit > 0 && aw_taken - b_taken > longint'(wr_bursts_limit)) begin
+          failures++;
+          $error("dmn_axi_mem: %0d write bursts outstanding, limit %0d", aw_taken - b_taken,
+                 wr_bursts_limit);
+        end
+      end
+      if (rvalid && rready) begin
+        rd_open_beats[rid]--;
+        if (rlast) begin
+          r_bursts_done++;
+        end
+      end
+      if (wvalid && wready) begin
+        w_in_burst = !wlast;
+        if (wlast) begin
+          w_bursts_done++;
+        end
+      end
+      if (bvalid && bready) begin
+        b_taken++;
+      end
+
+      // The completion's response ends the job; a failed one halts the block
+      if (completion_id >= 0) begin
+        if (completion_response && err_open && !err_halt) begin
+          err_open = 1'b0;
+          if (ar_taken != r_bursts_done || aw_taken != b_taken || w_in_burst ||
+              w_bursts_done != aw_taken) begin
+            error_window_fail("transfers still open at the completion's response");
+          end
+        end
+        if (!err_open && (rvalid && rready && rresp[1] || bvalid && bready && bresp[1])) begin
+          err_open = 1'b1;
+          err_halt = completion_response;
+          err_completion_issued = 1'b0;
+          err_cycle = cycle;
+          err_windows++;
+        end
+      end
+
+      ar_offered = arvalid && !arready;
+      aw_offered = awvalid && !awready;
+    end
+  end
+
+  final begin
+    if (completion_id >= 0) begin
+      $display("MEASURE axi_error_windows windows=%0d ar_next=%0d aw_next=%0d completions=%0d",
+               err_windows, err_next_ar, err_next_aw, err_completions);
+      $display("MEASURE axi_issue_gap ar_min=%0d aw_min=%0d", ar_gap_min, aw_gap_min);
     end
   end
 

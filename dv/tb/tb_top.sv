@@ -172,6 +172,15 @@ module tb_top;
     .rready  (axi_rready)
   );
 
+  // The host's CTRL write that sets ENABLE ends a halt for the memory
+  // model's check of addresses after an error response
+  always @(posedge clk) begin
+    if (apb_psel && apb_penable && apb_pready && apb_pwrite && apb_paddr == REG_CTRL &&
+        apb_pstrb[0] && apb_pwdata[0]) begin
+      mem.host_resumed();
+    end
+  end
+
   dmn_apb_master #(
     .ADDR_W (APB_ADDR_W),
     .DATA_W (APB_DATA_W)
@@ -765,9 +774,15 @@ module tb_top;
     stall = arg_int("STALL", 0);
     latency = arg_int("LAT", 2);
     mem.set_stalls(stall, stall, stall, stall, stall);
-    mem.set_latency(1, latency, 1, latency);
+    mem.set_latency(arg_int("LAT_MIN", 1), latency, arg_int("LAT_MIN", 1), latency);
     mem.reorder = arg_int("REORDER", 1) != 0;
     mem.interleave = arg_int("INTERLEAVE", 1) != 0;
+    mem.ready_toggle = arg_int("READY_TOGGLE", 0) != 0;
+    mem.completion_id = WR_COMPLETION;
+    // Outstanding limits of the AXI4 master with two bursts a read client
+    mem.rd_beats_limit = 2 * BURST_MAX;
+    mem.rd_bursts_limit = 8;
+    mem.wr_bursts_limit = 8;
   endfunction
 
   function automatic longint job_budget(job_t job);

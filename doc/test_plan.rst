@@ -21,6 +21,32 @@ multipliers and divider, or the sequencer. They assert the same of every
 cycle in which the engine's in-flight indication, the sequencer's busy flag
 and its done pulse are all low.
 
+The memory model also checks the master's side of the bus from the ports
+alone. Every VALID must stay high until its READY with the payload unchanged
+(ID, address, length, size and burst, or data, strobes and WLAST), every
+burst is INCR, aligned, at most 16 beats of 16 bytes and inside one 4 KB
+page, and every write burst carries exactly AWLEN + 1 data beats with WLAST
+on the last one. The outstanding transfers must stay within the limits that
+the interface chapter gives in section AXI4 master: 32 read beats for each
+read ID, eight read bursts and eight write bursts, a write counting until
+its response. The testbench adds the ID values, AxCACHE and AxPROT, and
+RREADY and BREADY high from the second cycle after the block leaves reset.
+
+The model also checks what follows an error response (SLVERR or DECERR on R
+or B). One new AR and one new AW address may still appear in the next cycle.
+After that only the job's completion write may appear, and only once every
+transfer the job started has completed. The job ends with the completion's
+write response, which the model knows by its write ID, so the check needs no
+probe of the block. A failed completion write halts the engine, and then no
+address may appear until the host's CTRL write that sets ENABLE again. Every
+top-level test prints how many windows it checked and how many addresses
+came in the cycle after the response (``MEASURE axi_error_windows``). With
+the model edited for one run to allow no address in that cycle, the check
+failed ``bus_error_sigma_y_decerr`` and ``idle_after_bus_error``, in each of
+which a Σ_y read appears in the cycle after the response. No test so far has
+had an AW address in that cycle, so only the AR half of the allowance has
+been exercised.
+
 The sample top adds a stream source that runs from frame files, with random
 gaps, holds, frames of the wrong length and no reset of its own, so it keeps
 running across a reset of the block. Its checker asserts the AXI4-Stream
@@ -195,6 +221,10 @@ corner cases           no active user; more active users than L (list
 rings                  descriptor ring wrap; completion queue full
 4 KB pages             Σ_y, list and record transfers that start just below
                        a 4 KB boundary, so the DMA splits their bursts
+bus readies            ARREADY, AWREADY and WREADY high in every cycle with
+                       no memory latency, and high only in every other
+                       cycle, on the same two jobs (``axi_ready_always``,
+                       ``axi_ready_toggle``)
 errors                 AXI error on the descriptor, signature, Σ_y and result
                        transfers, each followed by a clean job, with DECERR
                        on a Σ_y read and a result write; completion
@@ -251,6 +281,9 @@ reset                  a reset in every phase of both tops (in the sample top
 random job streams     fixed-seed streams of random jobs with aborts, bus
                        errors, holds and stalls in ``make test``, in both
                        tops; longer ones in ``make random-long``
+bus readies            as in the covariance top
+                       (``sample_axi_ready_always``,
+                       ``sample_axi_ready_toggle``)
 power                  no signal outside the register file changes over 10,000
                        idle cycles after reset, a job, a bus error and an
                        abort; every gate opens in the cycle of its unit's

@@ -9,11 +9,10 @@
 //   response of that ID starts), offer_in_reset (every ready and the R and B
 //   valids stay high while rst_n is low), ready_toggle (ARREADY, AWREADY and
 //   WREADY high every other cycle, in place of the random stalls),
-//   completion_id (write ID of completion entries; turns on the check of
-//   addresses after an error response, see host_resumed), rd_beats_limit
-//   (read beats outstanding per ID), rd_bursts_limit and wr_bursts_limit
-//   (bursts outstanding, a write until its response); a limit of 0 is not
-//   checked.
+//   completion_id (write ID of completion entries, which turns on the check
+//   of addresses after an error response), rd_beats_limit (read beats
+//   outstanding per ID), rd_bursts_limit and wr_bursts_limit (bursts
+//   outstanding, a write until its response). A limit of 0 is not checked.
 // Backdoor: load_hex(file), write_beat, read_beat, write_word, read_word,
 //   has_beat, clear_memory.
 // Errors: add_read_error_range, add_write_error_range (lo, hi, resp),
@@ -798,7 +797,7 @@ module dmn_axi_mem #(
         b_taken++;
       end
 
-      // The completion's response ends the job; a failed one halts the block
+      // End of the job, or a halt when the completion write fails
       if (completion_id >= 0) begin
         if (completion_response && err_open && !err_halt) begin
           err_open = 1'b0;

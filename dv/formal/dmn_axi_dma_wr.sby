@@ -4,12 +4,12 @@ client
 
 [options]
 bus: mode prove
-client: mode bmc
-client: depth 12
+client: mode prove
+client: depth 1
 
 [engines]
 bus: abc pdr
-client: abc bmc3
+client: smtbmc yices
 
 [script]
 bus: read_slang --top dmn_axi_dma_wr_formal dmn_pkg.sv dmn_formal_start.sv dmn_fifo.sv dmn_dma_request.sv dmn_dma_burst_queue.sv dmn_rr_arbiter.sv dmn_axi_dma_wr.sv dmn_axi_dma_wr_formal.sv
@@ -20,9 +20,10 @@ opt -fast
 # Bit-level cells, so that the data and address bits no property reads are removed
 simplemap
 opt_clean
-bus: cd dmn_axi_dma_wr_formal
-bus: chformal -remove t:$check n:*client_* %i
-bus: cd ..
+cd dmn_axi_dma_wr_formal
+bus: chformal -assert -remove t:$check n:*client_* n:*invariant_* %u %i
+client: chformal -assert -remove t:$check n:*client_* n:*invariant_* %u %d
+cd ..
 
 [files]
 ../../rtl/dmn_pkg.sv

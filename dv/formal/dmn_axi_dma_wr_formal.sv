@@ -106,6 +106,13 @@ module dmn_axi_dma_wr_formal
   logic   grant;
   burst_t grant_burst;
 
+  typedef struct packed {
+    logic [CLIENT_W-1:0] client;
+    logic [LEN_W-1:0]    len;
+  } w_entry_t;
+
+  localparam int unsigned TX_COUNT_W_MAX = $clog2(TX_DEPTH + BURST_MAX + 1);
+
   assign aw_fire = axi_awvalid && axi_awready;
   assign w_fire  = axi_wvalid && axi_wready;
   assign b_fire  = axi_bvalid && axi_bready;
@@ -280,6 +287,74 @@ module dmn_axi_dma_wr_formal
       end
     end
 
+    // Strengthening invariants: the data FIFO holds the last beats pushed,
+    // and the beats claimed by granted bursts are the first of them
+    localparam int unsigned DEPTH = (id == WR_COMPLETION) ? BURST_MAX : TX_DEPTH;
+    localparam int unsigned PTR_W = $clog2(DEPTH);
+    localparam int unsigned FIFO_COUNT_W = $clog2(DEPTH + 1);
+    localparam int unsigned W_COUNT_W = $clog2(W_QUEUE_DEPTH + 1);
+
+    logic [FIFO_COUNT_W-1:0] tx_count;
+    logic [PTR_W-1:0]        tx_read;
+    logic [TX_COUNT_W_MAX:0] claimed_beats;
+    logic                    tx_data_right;
+
+    logic [SEQ_W-1:0] track_ahead;
+
+    assign tx_count = u_wr.g_client[id].u_tx_data_fifo.fifo_count_q;
+    assign track_ahead = track_seq - (pushed_q - SEQ_W'(tx_count));
+    assign tx_read  = u_wr.g_client[id].u_tx_data_fifo.fifo_rd_ptr_q;
+
+    always_comb begin
+      logic [PTR_W-1:0] ahead;
+      w_entry_t         entry;
+      logic [W_COUNT_W-1:0] queued;
+      tx_data_right = 1'b1;
+      for (int slot = 0; slot < DEPTH; slot++) begin
+        ahead = PTR_W'(slot) - tx_read;
+        if ((ahead < PTR_W'(tx_count)) || (tx_count == FIFO_COUNT_W'(DEPTH))) begin
+          if ((u_wr.g_client[id].u_tx_data_fifo.fifo_mem_q[slot][0]
+               != ((track_client == CLIENT_W'(id)) && (SEQ_W'(ahead) == track_ahead)))
+              || (u_wr.g_client[id].u_tx_strb_fifo.fifo_mem_q[slot][0]
+                  != u_wr.g_client[id].u_tx_data_fifo.fifo_mem_q[slot][0])) begin
+            tx_data_right = 1'b0;
+          end
+        end
+      end
+      claimed_beats = '0;
+      queued = u_wr.u_w_queue.fifo_count_q;
+      for (int slot = 0; slot < W_QUEUE_DEPTH; slot++) begin
+        entry = u_wr.u_w_queue.fifo_mem_q[(int'(u_wr.u_w_queue.fifo_rd_ptr_q) + slot) % W_QUEUE_DEPTH];
+        if ((W_COUNT_W'(slot) < queued) && (entry.client == CLIENT_W'(id))) begin
+          claimed_beats = claimed_beats + (TX_COUNT_W_MAX + 1)'(entry.len) + 1'b1
+                          - ((slot == 0) ? (TX_COUNT_W_MAX + 1)'(u_wr.w_beat_q) : '0);
+        end
+      end
+    end
+
+    always_comb begin
+      if (rst_n) begin
+        invariant_tx_pointers : assert (
+            (int'(u_wr.g_client[id].u_tx_data_fifo.fifo_wr_ptr_q)
+             == (int'(tx_read) + int'(tx_count)) % DEPTH)
+            && (tx_count <= FIFO_COUNT_W'(DEPTH))
+            && (u_wr.g_client[id].u_tx_strb_fifo.fifo_rd_ptr_q == tx_read)
+            && (u_wr.g_client[id].u_tx_strb_fifo.fifo_wr_ptr_q
+                == u_wr.g_client[id].u_tx_data_fifo.fifo_wr_ptr_q)
+            && (u_wr.g_client[id].u_tx_strb_fifo.fifo_count_q == tx_count));
+        invariant_tx_data : assert (tx_data_right);
+        invariant_claimed : assert (((TX_COUNT_W_MAX + 1)'(u_wr.claimed_q[id]) == claimed_beats)
+                                    && (claimed_beats <= (TX_COUNT_W_MAX + 1)'(tx_count)));
+        if (!u_wr.drain_q[id] || (u_wr.claimed_q[id] != '0)) begin
+          invariant_taken : assert (taken_q + SEQ_W'(tx_count) == pushed_q);
+        end
+        if (u_wr.drain_q[id]) begin
+          invariant_drain : assert (!u_wr.g_client[id].u_request.req_active_q
+                                    && (u_wr.g_client[id].u_burst_queue.count_q == '0));
+        end
+      end
+    end
+
     // Queued bursts are already inside their page
     for (genvar slot = 0; slot < BURST_QUEUE_DEPTH; slot++) begin : g_slot
       logic [ADDR_W+LEN_W-1:0] entry;
@@ -303,6 +378,18 @@ module dmn_axi_dma_wr_formal
       w_data_q <= 1'b0;
     end else if (u_wr.w_load) begin
       w_data_q <= u_wr.tx_data[u_wr.wq_head.client][0];
+    end
+  end
+
+  // The W queue
+  always_comb begin
+    if (rst_n) begin
+      invariant_w_queue : assert (
+          (int'(u_wr.u_w_queue.fifo_wr_ptr_q)
+           == (int'(u_wr.u_w_queue.fifo_rd_ptr_q) + int'(u_wr.u_w_queue.fifo_count_q))
+              % W_QUEUE_DEPTH)
+          && (u_wr.u_w_queue.fifo_count_q <= ($clog2(W_QUEUE_DEPTH + 1))'(W_QUEUE_DEPTH))
+          && (u_wr.wq_empty ? (u_wr.w_beat_q == '0) : (u_wr.w_beat_q <= u_wr.wq_head.len)));
     end
   end
 

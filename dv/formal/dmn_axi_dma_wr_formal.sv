@@ -301,6 +301,30 @@ module dmn_axi_dma_wr_formal
 
     logic [SEQ_W-1:0] track_ahead;
 
+    // Slot of the tracked beat while this FIFO holds it
+    logic             held;
+    logic [PTR_W-1:0] held_slot;
+    logic             held_q;
+    logic [PTR_W-1:0] held_slot_q;
+
+    assign held      = held_q && (track_client == CLIENT_W'(id));
+    assign held_slot = held_slot_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        held_q      <= 1'b0;
+        held_slot_q <= '0;
+      end else begin
+        if (u_wr.tx_pop[id] && (tx_read == held_slot_q)) begin
+          held_q <= 1'b0;
+        end
+        if (wr_data_valid[id] && wr_data_ready[id] && tracked_beat) begin
+          held_q      <= 1'b1;
+          held_slot_q <= u_wr.g_client[id].u_tx_data_fifo.fifo_wr_ptr_q;
+        end
+      end
+    end
+
     assign tx_count = u_wr.g_client[id].u_tx_data_fifo.fifo_count_q;
     assign track_ahead = track_seq - (pushed_q - SEQ_W'(tx_count));
     assign tx_read  = u_wr.g_client[id].u_tx_data_fifo.fifo_rd_ptr_q;
@@ -314,7 +338,7 @@ module dmn_axi_dma_wr_formal
         ahead = PTR_W'(slot) - tx_read;
         if ((ahead < PTR_W'(tx_count)) || (tx_count == FIFO_COUNT_W'(DEPTH))) begin
           if ((u_wr.g_client[id].u_tx_data_fifo.fifo_mem_q[slot][0]
-               != ((track_client == CLIENT_W'(id)) && (SEQ_W'(ahead) == track_ahead)))
+               != (held && (held_slot == PTR_W'(slot))))
               || (u_wr.g_client[id].u_tx_strb_fifo.fifo_mem_q[slot][0]
                   != u_wr.g_client[id].u_tx_data_fifo.fifo_mem_q[slot][0])) begin
             tx_data_right = 1'b0;
@@ -343,6 +367,12 @@ module dmn_axi_dma_wr_formal
                 == u_wr.g_client[id].u_tx_data_fifo.fifo_wr_ptr_q)
             && (u_wr.g_client[id].u_tx_strb_fifo.fifo_count_q == tx_count));
         invariant_tx_data : assert (tx_data_right);
+        if (track_client == CLIENT_W'(id)) begin
+          invariant_held : assert (held ? ((PTR_W'(held_slot - tx_read) < PTR_W'(tx_count)
+                                            || (tx_count == FIFO_COUNT_W'(DEPTH)))
+                                           && (SEQ_W'(PTR_W'(held_slot - tx_read)) == track_ahead))
+                                        : (track_ahead >= SEQ_W'(tx_count)));
+        end
         invariant_claimed : assert (((TX_COUNT_W_MAX + 1)'(u_wr.claimed_q[id]) == claimed_beats)
                                     && (claimed_beats <= (TX_COUNT_W_MAX + 1)'(tx_count)));
         if (!u_wr.drain_q[id] || (u_wr.claimed_q[id] != '0)) begin

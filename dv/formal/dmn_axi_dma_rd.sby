@@ -1,28 +1,33 @@
 [tasks]
 bus
-client
+client0 client
+client1 client
+client2 client
 
 [options]
 bus: mode prove
-client: mode bmc
-client: depth 12
+client: mode prove
+client: depth 1
 
 [engines]
 bus: abc pdr
-client: abc bmc3
+client: smtbmc yices
 
 [script]
 bus: read_slang --top dmn_axi_dma_rd_formal dmn_pkg.sv dmn_formal_start.sv dmn_fifo.sv dmn_dma_request.sv dmn_dma_burst_queue.sv dmn_rr_arbiter.sv dmn_axi_dma_rd.sv dmn_axi_dma_rd_formal.sv
-client: read_slang --top dmn_axi_dma_rd_formal -G BURST_QUEUE_DEPTH=1 -G REQUEST_BEATS_MAX=4 -G PAGE_END=1 dmn_pkg.sv dmn_formal_start.sv dmn_fifo.sv dmn_dma_request.sv dmn_dma_burst_queue.sv dmn_rr_arbiter.sv dmn_axi_dma_rd.sv dmn_axi_dma_rd_formal.sv
+client0: read_slang --top dmn_axi_dma_rd_formal -G OBSERVED=0 -G BURST_QUEUE_DEPTH=1 -G REQUEST_BEATS_MAX=4 -G PAGE_END=1 dmn_pkg.sv dmn_formal_start.sv dmn_fifo.sv dmn_dma_request.sv dmn_dma_burst_queue.sv dmn_rr_arbiter.sv dmn_axi_dma_rd.sv dmn_axi_dma_rd_formal.sv
+client1: read_slang --top dmn_axi_dma_rd_formal -G OBSERVED=1 -G BURST_QUEUE_DEPTH=1 -G REQUEST_BEATS_MAX=4 -G PAGE_END=1 dmn_pkg.sv dmn_formal_start.sv dmn_fifo.sv dmn_dma_request.sv dmn_dma_burst_queue.sv dmn_rr_arbiter.sv dmn_axi_dma_rd.sv dmn_axi_dma_rd_formal.sv
+client2: read_slang --top dmn_axi_dma_rd_formal -G OBSERVED=2 -G BURST_QUEUE_DEPTH=1 -G REQUEST_BEATS_MAX=4 -G PAGE_END=1 dmn_pkg.sv dmn_formal_start.sv dmn_fifo.sv dmn_dma_request.sv dmn_dma_burst_queue.sv dmn_rr_arbiter.sv dmn_axi_dma_rd.sv dmn_axi_dma_rd_formal.sv
 prep -top dmn_axi_dma_rd_formal
 memory_map
 opt -fast
 # Bit-level cells, so that the data and address bits no property reads are removed
 simplemap
 opt_clean
-bus: cd dmn_axi_dma_rd_formal
-bus: chformal -remove t:$check n:*client_* %i
-bus: cd ..
+cd dmn_axi_dma_rd_formal
+bus: chformal -assert -remove t:$check n:*client_* n:*invariant_* %u %i
+client: chformal -assert -remove t:$check n:*in_page %i
+cd ..
 
 [files]
 ../../rtl/dmn_pkg.sv

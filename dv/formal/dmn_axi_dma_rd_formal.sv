@@ -1,9 +1,12 @@
 // Formal harness of the read engine: bursts inside 4 KB, RREADY held high,
-// and every client gets the beats of its own request in order with the
-// last one marked. The memory returns each ID's bursts in order, with IDs
-// interleaved freely. One beat, chosen by its ID and number, carries a set
-// data bit and every other beat a clear one, so that it must reach its own
-// client at the same place in the client's count.
+// and every client gets the beats of its own requests in order with the
+// last one of each request marked. A client may make its next request as
+// soon as the engine takes it. The memory returns each ID's bursts in order,
+// with IDs interleaved freely. Beats are numbered per client as the client
+// will see them; one beat, picked freely as it arrives, carries a set data
+// bit and every other beat a clear one, so that it must reach its own client
+// at its own number. One request, picked freely as it is taken, has its
+// last beat checked.
 module dmn_axi_dma_rd_formal
   import dmn_pkg::*;
 #(
@@ -14,9 +17,13 @@ module dmn_axi_dma_rd_formal
   parameter  int unsigned REQUEST_BEATS_MAX = 6,
   // Requests start in the last beats of a page, where short ones are cut
   parameter  bit          PAGE_END          = 1'b0,
+  // Client whose beats and requests are tracked
+  parameter  int unsigned OBSERVED          = 0,
   localparam int unsigned LEN_W             = $clog2(BURST_MAX),
-  localparam int unsigned SEQ_W             = 4,
+  localparam int unsigned SEQ_W             = 6,
   localparam int unsigned OUT_COUNT_W       = $clog2(OUTSTANDING_MAX + 1),
+  localparam int unsigned RX_COUNT_W        = $clog2(RX_DEPTH + 1),
+  localparam int unsigned RX_PTR_W          = $clog2(RX_DEPTH),
   localparam int unsigned BEAT_SHIFT        = $clog2(BEAT_BYTES)
 ) (
   input logic                           clk,
@@ -34,8 +41,8 @@ module dmn_axi_dma_rd_formal
   input logic [1:0]                     axi_rresp,
   input logic                           axi_rlast,
   input logic                           axi_rvalid,
-  input logic [AXI_ID_W-1:0]            track_id,
-  input logic [SEQ_W-1:0]               track_seq
+  input logic                           track_beat_pick,
+  input logic                           track_request_pick
 );
 
   logic [NUM_RD-1:0][ADDR_W-1:0] rd_req_addr;
@@ -132,21 +139,6 @@ module dmn_axi_dma_rd_formal
     end
   end
 
-  // The tracked beat is chosen once
-  logic [AXI_ID_W-1:0] track_id_q;
-  logic [SEQ_W-1:0]    track_seq_q;
-
-  always_ff @(posedge clk) begin
-    track_id_q  <= track_id;
-    track_seq_q <= track_seq;
-  end
-
-  always_comb begin
-    if (u_start.started_q) begin
-      assume ((track_id == track_id_q) && (track_seq == track_seq_q));
-    end
-  end
-
   // The memory holds no read data before its address, and answers only the
   // IDs in use
   always_comb begin
@@ -158,8 +150,47 @@ module dmn_axi_dma_rd_formal
     end
   end
 
+  // A burst granted before a flush is flushed: its beats are owed to nobody.
+  // The one in the AR register at a flush is marked until it is taken.
+  logic ar_flushed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_flushed_q <= 1'b0;
+    end else if (ar_fire) begin
+      ar_flushed_q <= 1'b0;
+    end else if (job_flush && axi_arvalid) begin
+      ar_flushed_q <= 1'b1;
+    end
+  end
+
+  // The beat in the read data stage, as the harness saw it on the bus
+  logic             s1_kept_q;
+  logic             s1_tracked_q;
+  logic [LEN_W-1:0] s1_len_q;
+
+  // The tracked beat: picked as it arrives, forgotten when delivered or at
+  // a flush
+  logic                track_beat_q;
+  logic [AXI_ID_W-1:0] track_beat_id_q;
+  logic [SEQ_W-1:0]    track_beat_seq_q;
+  logic                track_beat_tag;
+  logic [NUM_RD-1:0]   track_beat_done;
+
+  // The tracked request, with the number after its last beat
+  logic                track_request_q;
+  logic [AXI_ID_W-1:0] track_request_id_q;
+  logic [SEQ_W-1:0]    track_request_end_q;
+  logic [LEN_W:0]      track_request_beats_q;
+  logic [NUM_RD-1:0]   track_request_take;
+  logic [NUM_RD-1:0]   track_request_done;
+
   logic [NUM_RD-1:0][OUT_COUNT_W-1:0] open_count;
   logic [OUT_COUNT_W+1:0]             outstanding_total;
+  logic [NUM_RD-1:0]                  beat_kept;
+  logic [NUM_RD-1:0][SEQ_W-1:0]       kept_seq;
+  logic [NUM_RD-1:0][SEQ_W-1:0]       requested_seq;
+  logic [NUM_RD-1:0][LEN_W-1:0]       open_head_len;
 
   always_comb begin
     outstanding_total = '0;
@@ -168,14 +199,60 @@ module dmn_axi_dma_rd_formal
     end
   end
 
+  assign track_beat_tag = r_fire && !track_beat_q && track_beat_pick
+                          && (axi_rid == AXI_ID_W'(OBSERVED)) && beat_kept[axi_rid];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_kept_q        <= 1'b0;
+      s1_tracked_q     <= 1'b0;
+      s1_len_q         <= '0;
+      track_beat_q     <= 1'b0;
+      track_beat_id_q  <= '0;
+      track_beat_seq_q <= '0;
+    end else begin
+      s1_kept_q    <= r_fire && beat_kept[axi_rid];
+      s1_tracked_q <= track_beat_tag;
+      if (r_fire) begin
+        s1_len_q <= open_head_len[axi_rid];
+      end
+      if (job_flush || (|track_beat_done)) begin
+        track_beat_q <= 1'b0;
+      end else if (track_beat_tag) begin
+        track_beat_q     <= 1'b1;
+        track_beat_id_q  <= axi_rid;
+        track_beat_seq_q <= kept_seq[axi_rid];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      track_request_q       <= 1'b0;
+      track_request_id_q    <= '0;
+      track_request_end_q   <= '0;
+      track_request_beats_q <= '0;
+    end else if (job_flush || (|track_request_done)) begin
+      track_request_q <= 1'b0;
+    end else begin
+      for (int id = 0; id < NUM_RD; id++) begin
+        if (track_request_take[id]) begin
+          track_request_q       <= 1'b1;
+          track_request_id_q    <= AXI_ID_W'(id);
+          track_request_end_q   <= requested_seq[id] + SEQ_W'(rd_req_beats[id]);
+          track_request_beats_q <= (LEN_W + 1)'(rd_req_beats[id]);
+        end
+      end
+    end
+  end
+
   for (genvar id = 0; id < NUM_RD; id++) begin : g_id
 
     // Memory side: bursts of this ID in address order
     logic [OUTSTANDING_MAX-1:0][LEN_W-1:0] open_len_q;
+    logic [OUTSTANDING_MAX-1:0]            open_flushed_q;
     logic [OUT_COUNT_W-1:0]                open_count_q;
     logic [LEN_W-1:0]                      open_beat_q;
-    logic [SEQ_W-1:0]                      sent_q;
-    logic [SEQ_W-1:0]                      issued_q;
     logic                                  id_ar;
     logic                                  id_r;
     logic                                  id_r_done;
@@ -183,31 +260,33 @@ module dmn_axi_dma_rd_formal
     // Only the page offset matters to the cut, so requests start in page 0
     assign rd_req_addr[id] = ADDR_W'(rd_req_page_offset[id]);
     assign open_count[id] = open_count_q;
+    assign open_head_len[id] = open_len_q[0];
     assign id_ar     = ar_fire && (axi_arid == AXI_ID_W'(id));
     assign id_r      = r_fire && (axi_rid == AXI_ID_W'(id));
     assign id_r_done = id_r && (open_beat_q == open_len_q[0]);
+    assign beat_kept[id] = !job_flush && !open_flushed_q[0];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        open_len_q   <= '0;
-        open_count_q <= '0;
-        open_beat_q  <= '0;
-        sent_q       <= '0;
-        issued_q     <= '0;
+        open_len_q     <= '0;
+        open_flushed_q <= '0;
+        open_count_q   <= '0;
+        open_beat_q    <= '0;
       end else begin
-        if (id_ar) begin
-          issued_q <= issued_q + SEQ_W'(axi_arlen) + 1'b1;
-        end
         if (id_r) begin
-          sent_q      <= sent_q + 1'b1;
           open_beat_q <= id_r_done ? '0 : open_beat_q + 1'b1;
         end
         for (int slot = 0; slot < OUTSTANDING_MAX; slot++) begin
           if (id_r_done) begin
-            open_len_q[slot] <= (slot + 1 < OUTSTANDING_MAX) ? open_len_q[slot+1] : '0;
+            open_len_q[slot]     <= (slot + 1 < OUTSTANDING_MAX) ? open_len_q[slot+1] : '0;
+            open_flushed_q[slot] <= (slot + 1 < OUTSTANDING_MAX) && open_flushed_q[slot+1];
+          end
+          if (job_flush) begin
+            open_flushed_q[slot] <= 1'b1;
           end
           if (id_ar && (OUT_COUNT_W'(slot) == open_count_q - OUT_COUNT_W'(id_r_done))) begin
-            open_len_q[slot] <= LEN_W'(axi_arlen);
+            open_len_q[slot]     <= LEN_W'(axi_arlen);
+            open_flushed_q[slot] <= ar_flushed_q || job_flush;
           end
         end
         open_count_q <= open_count_q + OUT_COUNT_W'(id_ar) - OUT_COUNT_W'(id_r_done);
@@ -218,18 +297,30 @@ module dmn_axi_dma_rd_formal
       if (axi_rvalid && (axi_rid == AXI_ID_W'(id))) begin
         assume (open_count_q != '0);
         assume (axi_rlast == (open_beat_q == open_len_q[0]));
-        assume (axi_rdata[0] == ((track_id == AXI_ID_W'(id)) && (track_seq == sent_q)));
+        assume (axi_rdata[0] == track_beat_tag);
       end
     end
 
-    // Client side: one request at a time, beats counted down
-    logic [BEATS_W-1:0] due_q;
-    logic [SEQ_W-1:0]   received_q;
-    logic               req_fire;
-    logic               data_fire;
+    // Client side, numbered from the flush: beats kept from the bus,
+    // requested and delivered. A flush drops the request taken with it.
+    logic [SEQ_W-1:0] kept_q;
+    logic [SEQ_W-1:0] requested_q;
+    logic [SEQ_W-1:0] received_q;
+    logic             req_fire;
+    logic             data_fire;
 
+    assign kept_seq[id] = kept_q;
+    assign requested_seq[id] = requested_q;
     assign req_fire  = rd_req_valid[id] && rd_req_ready[id];
     assign data_fire = rd_data_valid[id] && rd_data_ready[id];
+    assign track_request_take[id] = (id == OBSERVED) && req_fire && !track_request_q
+                                    && track_request_pick && (rd_req_beats[id] != '0);
+    assign track_beat_done[id] = data_fire && track_beat_q
+                                 && (track_beat_id_q == AXI_ID_W'(id))
+                                 && (track_beat_seq_q == received_q);
+    assign track_request_done[id] = data_fire && track_request_q
+                                    && (track_request_id_q == AXI_ID_W'(id))
+                                    && (track_request_end_q == received_q + 1'b1);
 
     always_comb begin
       assume (rd_req_addr[id][BEAT_SHIFT-1:0] == '0);
@@ -237,37 +328,440 @@ module dmn_axi_dma_rd_formal
         assume (rd_req_page_offset[id][11:BEAT_SHIFT+3] == '1);
       end
       assume (rd_req_beats[id] <= BEATS_W'(REQUEST_BEATS_MAX));
-      if (rd_req_valid[id]) begin
-        assume (due_q == '0);
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        kept_q      <= '0;
+        requested_q <= '0;
+        received_q  <= '0;
+      end else begin
+        if (id_r && beat_kept[id]) begin
+          kept_q <= kept_q + 1'b1;
+        end
+        if (job_flush) begin
+          requested_q <= kept_q;
+          received_q  <= kept_q;
+        end else begin
+          if (req_fire) begin
+            requested_q <= requested_q + SEQ_W'(rd_req_beats[id]);
+          end
+          if (data_fire) begin
+            received_q <= received_q + 1'b1;
+          end
+        end
       end
     end
 
-    // After a flush the next beat is the first of a burst granted later;
-    // the one in the AR register was granted before it
+    // Beat numbers as offsets from the client's next beat, moved up by the
+    // longest request so that a tracked request begun earlier stays positive
+    localparam int unsigned BACK = REQUEST_BEATS_MAX;
+
+    function automatic logic [SEQ_W-1:0] offset(logic [SEQ_W-1:0] seq);
+      return seq - received_q + SEQ_W'(BACK);
+    endfunction
+
+    logic tracking_request;
+    logic [SEQ_W-1:0] request_start;
+    logic [SEQ_W-1:0] request_end;
+
+    assign tracking_request = track_request_q && (track_request_id_q == AXI_ID_W'(id));
+    assign request_end = offset(track_request_end_q);
+    assign request_start = request_end - SEQ_W'(track_request_beats_q);
+
+    // A burst that touches the tracked request lies inside it and is marked
+    // last exactly when it ends with it
+    function automatic logic burst_fits(logic [SEQ_W-1:0] burst_end, logic [SEQ_W-1:0] beats,
+                                        logic last);
+      logic [SEQ_W-1:0] burst_start;
+      burst_start = burst_end - beats;
+      if (!tracking_request || (burst_start >= request_end) || (burst_end <= request_start)) begin
+        return 1'b1;
+      end
+      return (burst_start >= request_start) && (burst_end <= request_end)
+             && (last == (burst_end == request_end));
+    endfunction
+
+    logic in_request;
+    logic drain;
+    logic s1_here;
+    logic ar_here;
+
+    assign in_request = tracking_request && (offset(received_q) >= request_start)
+                        && (offset(received_q) < request_end);
+    assign drain   = u_rd.drain_q[id];
+    assign s1_here = u_rd.r_valid_s1_q && (u_rd.r_tag_s1_q.id == AXI_ID_W'(id));
+    assign ar_here = axi_arvalid && (axi_arid == AXI_ID_W'(id));
+
+    always_comb begin
+      if (rst_n) begin
+        open_bounded : assert (open_count_q <= OUT_COUNT_W'(OUTSTANDING_MAX));
+        if ((id == OBSERVED) && !suspend_q && rd_data_valid[id]) begin
+          client_beat_owed : assert (requested_q != received_q);
+          client_beat_in_order : assert (rd_data[id][0]
+                                         == (track_beat_q && (track_beat_id_q == AXI_ID_W'(id))
+                                             && (track_beat_seq_q == received_q)));
+          if (in_request) begin
+            client_last_on_last : assert (rd_data_last[id]
+                                          == (offset(received_q) + 1'b1 == request_end));
+          end
+        end
+      end
+    end
+
+    // Strengthening invariants: every granted burst of this ID in the
+    // order of the engine's track FIFO, with the beat number after its end
+    localparam int unsigned LIST_MAX = OUTSTANDING_MAX + 2;
+
+    logic [LIST_MAX-1:0]            list_valid;
+    logic [LIST_MAX-1:0]            list_kept;
+    logic [LIST_MAX-1:0][SEQ_W-1:0] list_end;
+    logic [LIST_MAX-1:0][SEQ_W-1:0] list_beats;
+    logic [SEQ_W-1:0]               granted_end;
+    logic [SEQ_W-1:0]               kept_owed;
+    logic [RX_COUNT_W+1:0]          pending;
+    logic [OUT_COUNT_W+1:0]         flushed_bursts;
+    logic [OUT_COUNT_W+1:0]         listed;
+
+    always_comb begin
+      list_valid     = '0;
+      list_kept      = '0;
+      list_end       = '0;
+      list_beats     = '0;
+      granted_end    = kept_q;
+      kept_owed      = '0;
+      pending        = '0;
+      flushed_bursts = '0;
+      listed         = '0;
+
+      list_valid[0] = s1_here && u_rd.r_tag_s1_q.last;
+      list_kept[0]  = s1_kept_q;
+      list_end[0]   = kept_q;
+      list_beats[0] = SEQ_W'(s1_len_q) + 1'b1;
+      pending       = (RX_COUNT_W + 2)'(s1_here);
+
+      for (int slot = 0; slot < OUTSTANDING_MAX; slot++) begin
+        list_valid[slot+1] = OUT_COUNT_W'(slot) < open_count_q;
+        list_kept[slot+1]  = !open_flushed_q[slot];
+        list_beats[slot+1] = SEQ_W'(open_len_q[slot]) + 1'b1;
+        if (list_valid[slot+1]) begin
+          pending = pending + (RX_COUNT_W + 2)'(open_len_q[slot]) + 1'b1
+                    - ((slot == 0) ? (RX_COUNT_W + 2)'(open_beat_q) : '0);
+          if (list_kept[slot+1]) begin
+            granted_end = granted_end + list_beats[slot+1]
+                          - ((slot == 0) ? SEQ_W'(open_beat_q) : '0);
+          end
+        end
+        list_end[slot+1] = granted_end;
+      end
+
+      list_valid[LIST_MAX-1] = ar_here;
+      list_kept[LIST_MAX-1]  = !ar_flushed_q;
+      list_beats[LIST_MAX-1] = SEQ_W'(axi_arlen[LEN_W-1:0]) + 1'b1;
+      if (ar_here) begin
+        pending = pending + (RX_COUNT_W + 2)'(axi_arlen[LEN_W-1:0]) + 1'b1;
+        if (!ar_flushed_q) begin
+          granted_end = granted_end + list_beats[LIST_MAX-1];
+        end
+      end
+      list_end[LIST_MAX-1] = granted_end;
+      kept_owed = granted_end - kept_q;
+
+      for (int entry = 0; entry < LIST_MAX; entry++) begin
+        listed = listed + (OUT_COUNT_W + 2)'(list_valid[entry]);
+        if (list_valid[entry] && !list_kept[entry]) begin
+          flushed_bursts = flushed_bursts + 1'b1;
+        end
+      end
+    end
+
+    // The track FIFO entry of each listed burst
+    logic [LIST_MAX-1:0] list_track_last;
+
+    always_comb begin
+      int position;
+      position = 0;
+      list_track_last = '0;
+      for (int entry = 0; entry < LIST_MAX; entry++) begin
+        if (list_valid[entry]) begin
+          list_track_last[entry] = u_rd.g_receive[id].u_track_fifo.fifo_mem_q[
+              (int'(u_rd.g_receive[id].u_track_fifo.fifo_rd_ptr_q) + position) % OUTSTANDING_MAX];
+          position++;
+        end
+      end
+    end
+
+    // Queued and unqueued beats of the request being cut
+    localparam int unsigned QUEUE_W = $clog2(BURST_QUEUE_DEPTH + 1);
+
+    logic [BURST_QUEUE_DEPTH-1:0][SEQ_W-1:0] queue_end;
+    logic [BURST_QUEUE_DEPTH-1:0][SEQ_W-1:0] queue_beats;
+    logic [BURST_QUEUE_DEPTH-1:0]            queue_last;
+    logic [BURST_QUEUE_DEPTH-1:0]            queue_valid;
+    logic [SEQ_W-1:0]                        queued_end;
+    logic                                    cutting;
+
+    assign cutting = u_rd.g_client[id].u_request.req_active_q;
+
+    always_comb begin
+      logic [ADDR_W+LEN_W:0] entry;
+      queued_end = granted_end;
+      for (int slot = 0; slot < BURST_QUEUE_DEPTH; slot++) begin
+        entry = u_rd.g_client[id].u_burst_queue.entry_q[slot];
+        queue_valid[slot] = slot < int'(u_rd.g_client[id].u_burst_queue.count_q);
+        queue_beats[slot] = SEQ_W'(entry[LEN_W:1]) + 1'b1;
+        queue_last[slot]  = entry[0];
+        if (queue_valid[slot]) begin
+          queued_end = queued_end + queue_beats[slot];
+        end
+        queue_end[slot] = queued_end;
+      end
+    end
+
+    logic [RX_COUNT_W-1:0] rx_count;
+    logic [RX_PTR_W-1:0]   rx_read;
+    logic                  s1_kept_here;
+
+    assign rx_count = u_rd.g_receive[id].g_rx_slice[0].u_rx_data_fifo.fifo_count_q;
+    assign rx_read  = u_rd.g_receive[id].g_rx_slice[0].u_rx_data_fifo.fifo_rd_ptr_q;
+    assign s1_kept_here = s1_here && s1_kept_q;
+
+    // The tracked beat and request as counts of beats ahead of the client's
+    // next beat
+    logic             tracking_beat;
+    logic [SEQ_W-1:0] beat_ahead;
+    logic [SEQ_W-1:0] request_low;
+    logic [SEQ_W-1:0] request_high;
+
+    assign tracking_beat = track_beat_q && (track_beat_id_q == AXI_ID_W'(id));
+    assign beat_ahead    = track_beat_seq_q - received_q;
+    assign request_high  = request_end - SEQ_W'(BACK);
+    assign request_low   = (request_start > SEQ_W'(BACK)) ? request_start - SEQ_W'(BACK) : '0;
+
+    // Slots of the tracked beat and of the tracked request's beats in the
+    // receive FIFO. The request's beats sit in consecutive slots from its
+    // first one; of those pushed, the first ones may be popped already.
+    logic                beat_held_q;
+    logic [RX_PTR_W-1:0] beat_slot_q;
+    logic [RX_PTR_W-1:0] request_slot_q;
+    logic [LEN_W:0]      request_pushed_q;
+    logic [LEN_W:0]      request_popped_q;
+    logic [RX_PTR_W-1:0] rx_write;
+    logic [SEQ_W-1:0]    push_in_request;
+    logic                push_here;
+    logic                pop_here;
+
+    assign rx_write  = u_rd.g_receive[id].g_rx_slice[0].u_rx_data_fifo.fifo_wr_ptr_q;
+    assign push_here = u_rd.rx_push[id];
+    assign pop_here  = u_rd.rx_pop[id] && (rx_count != '0);
+    assign push_in_request = kept_q - 1'b1 - (track_request_end_q - SEQ_W'(track_request_beats_q));
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        due_q      <= '0;
-        received_q <= '0;
-      end else if (job_flush) begin
-        due_q      <= '0;
-        received_q <= issued_q + ((axi_arvalid && (axi_arid == AXI_ID_W'(id)))
-                                  ? SEQ_W'(axi_arlen) + 1'b1 : '0);
-      end else if (req_fire) begin
-        due_q <= rd_req_beats[id];
-      end else if (data_fire) begin
-        due_q      <= due_q - 1'b1;
-        received_q <= received_q + 1'b1;
+        beat_held_q <= 1'b0;
+        beat_slot_q <= '0;
+      end else if (job_flush || (|track_beat_done)) begin
+        beat_held_q <= 1'b0;
+      end else if (push_here && s1_here && s1_tracked_q) begin
+        beat_held_q <= 1'b1;
+        beat_slot_q <= rx_write;
+      end else if (pop_here && (rx_read == beat_slot_q)) begin
+        beat_held_q <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        request_slot_q   <= '0;
+        request_pushed_q <= '0;
+        request_popped_q <= '0;
+      end else if (job_flush || track_request_take[id] || track_request_done[id]) begin
+        request_pushed_q <= '0;
+        request_popped_q <= '0;
+      end else if (tracking_request) begin
+        if (pop_here && (request_popped_q < request_pushed_q)
+            && (rx_read == request_slot_q + RX_PTR_W'(request_popped_q))) begin
+          request_popped_q <= request_popped_q + 1'b1;
+        end
+        if (push_here && (push_in_request < SEQ_W'(track_request_beats_q))) begin
+          if (request_pushed_q == '0) begin
+            request_slot_q <= rx_write;
+          end
+          request_pushed_q <= request_pushed_q + 1'b1;
+        end
+      end
+    end
+
+    // Checks over the listed bursts, the queue and the FIFO slots
+    logic flushed_first;
+    logic lengths_bounded;
+    logic bursts_fit;
+    logic rx_data_right;
+    logic rx_last_right;
+
+    always_comb begin
+      logic                kept_seen;
+      logic [RX_PTR_W-1:0] ahead;
+      logic [LEN_W:0]      request_beat;
+      flushed_first   = 1'b1;
+      lengths_bounded = 1'b1;
+      bursts_fit      = 1'b1;
+      rx_data_right   = 1'b1;
+      rx_last_right   = 1'b1;
+      kept_seen       = 1'b0;
+      for (int entry = 0; entry < LIST_MAX; entry++) begin
+        if (list_valid[entry]) begin
+          if (!list_kept[entry] && kept_seen) begin
+            flushed_first = 1'b0;
+          end
+          kept_seen = kept_seen || list_kept[entry];
+          if (list_beats[entry] > SEQ_W'(REQUEST_BEATS_MAX)) begin
+            lengths_bounded = 1'b0;
+          end
+          if (list_kept[entry]
+              && !burst_fits(offset(list_end[entry]), list_beats[entry], list_track_last[entry])) begin
+            bursts_fit = 1'b0;
+          end
+        end
+      end
+      for (int slot = 0; slot < BURST_QUEUE_DEPTH; slot++) begin
+        if (queue_valid[slot]) begin
+          if (queue_beats[slot] > SEQ_W'(REQUEST_BEATS_MAX)) begin
+            lengths_bounded = 1'b0;
+          end
+          if (!burst_fits(offset(queue_end[slot]), queue_beats[slot], queue_last[slot])) begin
+            bursts_fit = 1'b0;
+          end
+        end
+      end
+      for (int slot = 0; slot < RX_DEPTH; slot++) begin
+        ahead = RX_PTR_W'(slot) - rx_read;
+        if ((ahead < RX_PTR_W'(rx_count)) || (rx_count == RX_COUNT_W'(RX_DEPTH))) begin
+          if (u_rd.g_receive[id].g_rx_slice[0].u_rx_data_fifo.fifo_mem_q[slot][0]
+              != (beat_held_q && (beat_slot_q == RX_PTR_W'(slot)))) begin
+            rx_data_right = 1'b0;
+          end
+          request_beat = (LEN_W + 1)'(RX_PTR_W'(RX_PTR_W'(slot) - request_slot_q));
+          if ((request_beat >= request_popped_q) && (request_beat < request_pushed_q)
+              && (u_rd.g_receive[id].u_rx_last_fifo.fifo_mem_q[slot]
+                  != (request_beat + 1'b1 == track_request_beats_q))) begin
+            rx_last_right = 1'b0;
+          end
+        end
       end
     end
 
     always_comb begin
       if (rst_n) begin
-        open_bounded : assert (open_count_q <= OUT_COUNT_W'(OUTSTANDING_MAX));
-        if (!suspend_q && rd_data_valid[id]) begin
-          client_beat_owed : assert (due_q != '0);
-          client_beat_in_order : assert (rd_data[id][0]
-                                         == ((track_id == AXI_ID_W'(id)) && (track_seq == received_q)));
-          client_last_on_last : assert (rd_data_last[id] == (due_q == BEATS_W'(1)));
+        // Bookkeeping of the engine against the bus
+        invariant_track_count : assert ((OUT_COUNT_W + 2)'(u_rd.g_receive[id].u_track_fifo.fifo_count_q)
+                                        == listed);
+        invariant_discard : assert ((OUT_COUNT_W + 2)'(u_rd.discard_q[id]) == flushed_bursts);
+        invariant_room : assert ((RX_COUNT_W + 2)'(u_rd.room_q[id]) + (RX_COUNT_W + 2)'(rx_count)
+                                 + pending == (RX_COUNT_W + 2)'(RX_DEPTH));
+        invariant_open_beat : assert ((open_count_q == '0) ? (open_beat_q == '0)
+                                                           : (open_beat_q <= open_len_q[0]));
+        if (s1_here) begin
+          invariant_s1_burst : assert (u_rd.r_tag_s1_q.last ? (open_beat_q == '0)
+                                       : ((open_count_q != '0) && (open_beat_q != '0)
+                                          && (open_flushed_q[0] == !s1_kept_q)));
+        end
+        if (ar_flushed_q) begin
+          invariant_ar_flushed : assert (axi_arvalid);
+        end
+        invariant_flushed_first : assert (flushed_first);
+        invariant_burst_length : assert (lengths_bounded);
+        if (cutting) begin
+          invariant_cut_length : assert ((u_rd.g_client[id].u_request.req_beats_q != '0)
+                                         && (u_rd.g_client[id].u_request.req_beats_q
+                                             <= BEATS_W'(REQUEST_BEATS_MAX)));
+        end
+      end
+      if (rst_n && (id == OBSERVED)) begin
+        // Every requested beat is granted, queued or still being cut
+        invariant_requested : assert (requested_q == queued_end
+                                      + (cutting ? SEQ_W'(u_rd.g_client[id].u_request.req_beats_q)
+                                                 : '0));
+        // Nothing new while the receive FIFO is drained
+        if (drain) begin
+          invariant_drain : assert ((requested_q == received_q) && (kept_q == received_q)
+                                    && !s1_kept_here);
+        end
+        // With the error still set after a flush, nothing is granted
+        if (error_q && !suspend_q) begin
+          invariant_error_kept : assert ((kept_owed == '0) && !s1_kept_here && (kept_q == received_q));
+        end
+        // FIFO pointers
+        invariant_rx_pointers : assert (
+            (u_rd.g_receive[id].g_rx_slice[0].u_rx_data_fifo.fifo_wr_ptr_q
+             == rx_read + RX_PTR_W'(rx_count))
+            && (rx_count <= RX_COUNT_W'(RX_DEPTH))
+            && (u_rd.g_receive[id].u_rx_last_fifo.fifo_rd_ptr_q == rx_read)
+            && (u_rd.g_receive[id].u_rx_last_fifo.fifo_wr_ptr_q
+                == u_rd.g_receive[id].g_rx_slice[0].u_rx_data_fifo.fifo_wr_ptr_q)
+            && (u_rd.g_receive[id].u_rx_last_fifo.fifo_count_q == rx_count));
+        invariant_track_pointers : assert (
+            int'(u_rd.g_receive[id].u_track_fifo.fifo_wr_ptr_q)
+            == (int'(u_rd.g_receive[id].u_track_fifo.fifo_rd_ptr_q)
+                + int'(u_rd.g_receive[id].u_track_fifo.fifo_count_q)) % OUTSTANDING_MAX);
+        if (!suspend_q && !drain) begin
+          // Beats in the FIFO and the data stage carry the next numbers
+          invariant_kept : assert (received_q + SEQ_W'(rx_count) + SEQ_W'(s1_kept_here) == kept_q);
+          if (s1_kept_here) begin
+            invariant_s1_data : assert (u_rd.r_data_s1_q[0]
+                                        == (track_beat_q && (track_beat_id_q == AXI_ID_W'(id))
+                                            && (track_beat_seq_q == kept_q - 1'b1)));
+          end
+          invariant_rx_data : assert (rx_data_right);
+          if (tracking_request) begin
+            invariant_rx_last : assert (rx_last_right);
+          end
+          // The tracked beat is in the data stage or in its slot
+          invariant_track_beat : assert (
+              beat_held_q ? (tracking_beat && !(s1_here && s1_tracked_q)
+                             && ((RX_PTR_W'(beat_slot_q - rx_read) < RX_PTR_W'(rx_count))
+                                 || (rx_count == RX_COUNT_W'(RX_DEPTH)))
+                             && (SEQ_W'(RX_PTR_W'(beat_slot_q - rx_read)) == beat_ahead))
+                          : (tracking_beat == (s1_kept_here && s1_tracked_q)));
+          if (s1_here && s1_tracked_q) begin
+            invariant_s1_tracked : assert (s1_kept_q && tracking_beat
+                                           && (track_beat_seq_q == kept_q - 1'b1));
+          end
+          if (tracking_request) begin
+            invariant_track_request : assert ((request_end > SEQ_W'(BACK))
+                                              && (request_end <= offset(requested_q))
+                                              && (track_request_beats_q != '0)
+                                              && (track_request_beats_q
+                                                  <= (LEN_W + 1)'(REQUEST_BEATS_MAX)));
+            invariant_bursts_fit : assert (bursts_fit);
+            // Beats of the request delivered and pushed, and where they sit
+            invariant_request_slots : assert (
+                (request_popped_q == ((request_start > SEQ_W'(BACK)) ? '0
+                                      : (LEN_W + 1)'(SEQ_W'(BACK) - request_start)))
+                && (request_pushed_q == ((request_start >= SEQ_W'(rx_count) + SEQ_W'(BACK)) ? '0
+                                         : (request_high <= SEQ_W'(rx_count))
+                                           ? track_request_beats_q
+                                           : (LEN_W + 1)'(SEQ_W'(rx_count) + SEQ_W'(BACK)
+                                                          - request_start)))
+                && ((request_pushed_q == request_popped_q)
+                    || (request_slot_q + RX_PTR_W'(request_popped_q)
+                        == rx_read + RX_PTR_W'(request_low)))
+                && ((request_pushed_q == '0) || (request_pushed_q == track_request_beats_q)
+                    || (request_slot_q + RX_PTR_W'(request_pushed_q) == rx_write)));
+            if (cutting) begin
+              invariant_cut_fits : assert (burst_fits(offset(requested_q),
+                                                      SEQ_W'(u_rd.g_client[id].u_request.req_beats_q),
+                                                      request_end == offset(requested_q)));
+            end
+          end
+        end
+        if (track_beat_q && (track_beat_id_q == AXI_ID_W'(id))) begin
+          invariant_track_beat_drain : assert (!drain);
+        end
+        invariant_held_tracked : assert ((!beat_held_q || tracking_beat)
+                                         && (tracking_request || (request_pushed_q == '0)));
+        if (tracking_request) begin
+          invariant_track_request_drain : assert (!drain);
         end
       end
     end
@@ -291,6 +785,16 @@ module dmn_axi_dma_rd_formal
   always_comb begin
     if (rst_n) begin
       outstanding_bounded : assert (outstanding_total <= (OUT_COUNT_W + 2)'(OUTSTANDING_MAX));
+      invariant_outstanding : assert (u_rd.outstanding_q <= OUT_COUNT_W'(OUTSTANDING_MAX));
+      if (u_rd.r_valid_s1_q) begin
+        invariant_s1_id : assert (u_rd.r_tag_s1_q.id < AXI_ID_W'(NUM_RD));
+      end
+      invariant_tracked_id : assert ((!track_beat_q || (track_beat_id_q == AXI_ID_W'(OBSERVED)))
+                                     && (!track_request_q
+                                         || (track_request_id_q == AXI_ID_W'(OBSERVED)))
+                                     && (!s1_tracked_q
+                                         || (track_beat_q && s1_kept_q && u_rd.r_valid_s1_q
+                                             && (u_rd.r_tag_s1_q.id == track_beat_id_q))));
       outstanding_matches : assert ((OUT_COUNT_W + 2)'(u_rd.outstanding_q)
                                     == outstanding_total + (OUT_COUNT_W + 2)'(axi_arvalid)
                                        + (OUT_COUNT_W + 2)'(u_rd.r_valid_s1_q

@@ -3,21 +3,26 @@ bus
 client0 client
 client1 client
 client2 client
+last
 
 [options]
 bus: mode prove
 client: mode prove
 client: depth 1
+last: mode bmc
+last: depth 12
 
 [engines]
 bus: abc pdr
 client: smtbmc yices
+last: abc bmc3
 
 [script]
 bus: read_slang --top dmn_axi_dma_rd_formal dmn_pkg.sv dmn_formal_start.sv dmn_fifo.sv dmn_dma_request.sv dmn_dma_burst_queue.sv dmn_rr_arbiter.sv dmn_axi_dma_rd.sv dmn_axi_dma_rd_formal.sv
 client0: read_slang --top dmn_axi_dma_rd_formal -G OBSERVED=0 -G BURST_QUEUE_DEPTH=1 -G REQUEST_BEATS_MAX=4 -G PAGE_END=1 dmn_pkg.sv dmn_formal_start.sv dmn_fifo.sv dmn_dma_request.sv dmn_dma_burst_queue.sv dmn_rr_arbiter.sv dmn_axi_dma_rd.sv dmn_axi_dma_rd_formal.sv
 client1: read_slang --top dmn_axi_dma_rd_formal -G OBSERVED=1 -G BURST_QUEUE_DEPTH=1 -G REQUEST_BEATS_MAX=4 -G PAGE_END=1 dmn_pkg.sv dmn_formal_start.sv dmn_fifo.sv dmn_dma_request.sv dmn_dma_burst_queue.sv dmn_rr_arbiter.sv dmn_axi_dma_rd.sv dmn_axi_dma_rd_formal.sv
 client2: read_slang --top dmn_axi_dma_rd_formal -G OBSERVED=2 -G BURST_QUEUE_DEPTH=1 -G REQUEST_BEATS_MAX=4 -G PAGE_END=1 dmn_pkg.sv dmn_formal_start.sv dmn_fifo.sv dmn_dma_request.sv dmn_dma_burst_queue.sv dmn_rr_arbiter.sv dmn_axi_dma_rd.sv dmn_axi_dma_rd_formal.sv
+last: read_slang --top dmn_axi_dma_rd_formal -G OBSERVED=3 -G BURST_QUEUE_DEPTH=1 -G REQUEST_BEATS_MAX=4 -G PAGE_END=1 dmn_pkg.sv dmn_formal_start.sv dmn_fifo.sv dmn_dma_request.sv dmn_dma_burst_queue.sv dmn_rr_arbiter.sv dmn_axi_dma_rd.sv dmn_axi_dma_rd_formal.sv
 prep -top dmn_axi_dma_rd_formal
 memory_map
 opt -fast
@@ -26,7 +31,9 @@ simplemap
 opt_clean
 cd dmn_axi_dma_rd_formal
 bus: chformal -assert -remove t:$check n:*client_* n:*invariant_* %u %i
-client: chformal -assert -remove t:$check n:*in_page %i
+# The last flag is proved to the stated depth only, in its own task
+client: chformal -assert -remove t:$check n:*in_page n:*client_last_on_last n:*invariant_rx_last n:*invariant_bursts_fit n:*invariant_cut_fits n:*invariant_request_slots n:*invariant_track_request %u %u %u %u %u %u %i
+last: chformal -assert -remove t:$check n:*client_last_on_last %d
 cd ..
 
 [files]

@@ -17,10 +17,11 @@ module dmn_axi_dma_rd_formal
   parameter  int unsigned REQUEST_BEATS_MAX = 6,
   // Requests start in the last beats of a page, where short ones are cut
   parameter  bit          PAGE_END          = 1'b0,
-  // Client whose beats and requests are tracked
+  // Client whose beats and requests are tracked, and whose invariants are
+  // stated; NUM_RD tracks every client and states none
   parameter  int unsigned OBSERVED          = 0,
   localparam int unsigned LEN_W             = $clog2(BURST_MAX),
-  localparam int unsigned SEQ_W             = 6,
+  localparam int unsigned SEQ_W             = $clog2(RX_DEPTH + (BURST_QUEUE_DEPTH + 2) * REQUEST_BEATS_MAX + 1),
   localparam int unsigned OUT_COUNT_W       = $clog2(OUTSTANDING_MAX + 1),
   localparam int unsigned RX_COUNT_W        = $clog2(RX_DEPTH + 1),
   localparam int unsigned RX_PTR_W          = $clog2(RX_DEPTH),
@@ -200,7 +201,8 @@ module dmn_axi_dma_rd_formal
   end
 
   assign track_beat_tag = r_fire && !track_beat_q && track_beat_pick
-                          && (axi_rid == AXI_ID_W'(OBSERVED)) && beat_kept[axi_rid];
+                          && ((OBSERVED == NUM_RD) || (axi_rid == AXI_ID_W'(OBSERVED)))
+                          && beat_kept[axi_rid];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -309,11 +311,13 @@ module dmn_axi_dma_rd_formal
     logic             req_fire;
     logic             data_fire;
 
+    localparam bit observed = (OBSERVED == NUM_RD) || (id == OBSERVED);
+
     assign kept_seq[id] = kept_q;
     assign requested_seq[id] = requested_q;
     assign req_fire  = rd_req_valid[id] && rd_req_ready[id];
     assign data_fire = rd_data_valid[id] && rd_data_ready[id];
-    assign track_request_take[id] = (id == OBSERVED) && req_fire && !track_request_q
+    assign track_request_take[id] = observed && req_fire && !track_request_q
                                     && track_request_pick && (rd_req_beats[id] != '0);
     assign track_beat_done[id] = data_fire && track_beat_q
                                  && (track_beat_id_q == AXI_ID_W'(id))
@@ -396,7 +400,7 @@ module dmn_axi_dma_rd_formal
     always_comb begin
       if (rst_n) begin
         open_bounded : assert (open_count_q <= OUT_COUNT_W'(OUTSTANDING_MAX));
-        if ((id == OBSERVED) && !suspend_q && rd_data_valid[id]) begin
+        if (observed && !suspend_q && rd_data_valid[id]) begin
           client_beat_owed : assert (requested_q != received_q);
           client_beat_in_order : assert (rd_data[id][0]
                                          == (track_beat_q && (track_beat_id_q == AXI_ID_W'(id))
@@ -789,12 +793,13 @@ module dmn_axi_dma_rd_formal
       if (u_rd.r_valid_s1_q) begin
         invariant_s1_id : assert (u_rd.r_tag_s1_q.id < AXI_ID_W'(NUM_RD));
       end
-      invariant_tracked_id : assert ((!track_beat_q || (track_beat_id_q == AXI_ID_W'(OBSERVED)))
-                                     && (!track_request_q
-                                         || (track_request_id_q == AXI_ID_W'(OBSERVED)))
-                                     && (!s1_tracked_q
-                                         || (track_beat_q && s1_kept_q && u_rd.r_valid_s1_q
-                                             && (u_rd.r_tag_s1_q.id == track_beat_id_q))));
+      invariant_tracked_id : assert (
+          ((OBSERVED == NUM_RD)
+           || ((!track_beat_q || (track_beat_id_q == AXI_ID_W'(OBSERVED)))
+               && (!track_request_q || (track_request_id_q == AXI_ID_W'(OBSERVED)))))
+          && (!s1_tracked_q
+              || (track_beat_q && s1_kept_q && u_rd.r_valid_s1_q
+                  && (u_rd.r_tag_s1_q.id == track_beat_id_q))));
       outstanding_matches : assert ((OUT_COUNT_W + 2)'(u_rd.outstanding_q)
                                     == outstanding_total + (OUT_COUNT_W + 2)'(axi_arvalid)
                                        + (OUT_COUNT_W + 2)'(u_rd.r_valid_s1_q

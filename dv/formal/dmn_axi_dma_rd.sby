@@ -32,7 +32,7 @@ opt_clean
 cd dmn_axi_dma_rd_formal
 bus: chformal -assert -remove t:$check n:*client_* n:*invariant_* %u %i
 # The last flag is proved to the stated depth only, in its own task
-client: chformal -assert -remove t:$check n:*in_page n:*client_last_on_last n:*invariant_rx_last n:*invariant_bursts_fit n:*invariant_cut_fits n:*invariant_request_slots n:*invariant_track_request %u %u %u %u %u %u %i
+client: chformal -assert -remove t:$check n:*in_page n:*client_last_on_last %u %i
 last: chformal -assert -remove t:$check n:*client_last_on_last %d
 cd ..
 

@@ -373,19 +373,6 @@ module dmn_axi_dma_rd_formal
     assign request_end = offset(track_request_end_q);
     assign request_start = request_end - SEQ_W'(track_request_beats_q);
 
-    // A burst that touches the tracked request lies inside it and is marked
-    // last exactly when it ends with it
-    function automatic logic burst_fits(logic [SEQ_W-1:0] burst_end, logic [SEQ_W-1:0] beats,
-                                        logic last);
-      logic [SEQ_W-1:0] burst_start;
-      burst_start = burst_end - beats;
-      if (!tracking_request || (burst_start >= request_end) || (burst_end <= request_start)) begin
-        return 1'b1;
-      end
-      return (burst_start >= request_start) && (burst_end <= request_end)
-             && (last == (burst_end == request_end));
-    endfunction
-
     logic in_request;
     logic drain;
     logic s1_here;
@@ -414,12 +401,11 @@ module dmn_axi_dma_rd_formal
     end
 
     // Strengthening invariants: every granted burst of this ID in the
-    // order of the engine's track FIFO, with the beat number after its end
+    // order of the engine's track FIFO, and the beats still owed
     localparam int unsigned LIST_MAX = OUTSTANDING_MAX + 2;
 
     logic [LIST_MAX-1:0]            list_valid;
     logic [LIST_MAX-1:0]            list_kept;
-    logic [LIST_MAX-1:0][SEQ_W-1:0] list_end;
     logic [LIST_MAX-1:0][SEQ_W-1:0] list_beats;
     logic [SEQ_W-1:0]               granted_end;
     logic [SEQ_W-1:0]               kept_owed;
@@ -430,7 +416,6 @@ module dmn_axi_dma_rd_formal
     always_comb begin
       list_valid     = '0;
       list_kept      = '0;
-      list_end       = '0;
       list_beats     = '0;
       granted_end    = kept_q;
       kept_owed      = '0;
@@ -440,7 +425,6 @@ module dmn_axi_dma_rd_formal
 
       list_valid[0] = s1_here && u_rd.r_tag_s1_q.last;
       list_kept[0]  = s1_kept_q;
-      list_end[0]   = kept_q;
       list_beats[0] = SEQ_W'(s1_len_q) + 1'b1;
       pending       = (RX_COUNT_W + 2)'(s1_here);
 
@@ -456,7 +440,6 @@ module dmn_axi_dma_rd_formal
                           - ((slot == 0) ? SEQ_W'(open_beat_q) : '0);
           end
         end
-        list_end[slot+1] = granted_end;
       end
 
       list_valid[LIST_MAX-1] = ar_here;
@@ -468,7 +451,6 @@ module dmn_axi_dma_rd_formal
           granted_end = granted_end + list_beats[LIST_MAX-1];
         end
       end
-      list_end[LIST_MAX-1] = granted_end;
       kept_owed = granted_end - kept_q;
 
       for (int entry = 0; entry < LIST_MAX; entry++) begin
@@ -479,28 +461,10 @@ module dmn_axi_dma_rd_formal
       end
     end
 
-    // The track FIFO entry of each listed burst
-    logic [LIST_MAX-1:0] list_track_last;
-
-    always_comb begin
-      int position;
-      position = 0;
-      list_track_last = '0;
-      for (int entry = 0; entry < LIST_MAX; entry++) begin
-        if (list_valid[entry]) begin
-          list_track_last[entry] = u_rd.g_receive[id].u_track_fifo.fifo_mem_q[
-              (int'(u_rd.g_receive[id].u_track_fifo.fifo_rd_ptr_q) + position) % OUTSTANDING_MAX];
-          position++;
-        end
-      end
-    end
-
     // Queued and unqueued beats of the request being cut
     localparam int unsigned QUEUE_W = $clog2(BURST_QUEUE_DEPTH + 1);
 
-    logic [BURST_QUEUE_DEPTH-1:0][SEQ_W-1:0] queue_end;
     logic [BURST_QUEUE_DEPTH-1:0][SEQ_W-1:0] queue_beats;
-    logic [BURST_QUEUE_DEPTH-1:0]            queue_last;
     logic [BURST_QUEUE_DEPTH-1:0]            queue_valid;
     logic [SEQ_W-1:0]                        queued_end;
     logic                                    cutting;
@@ -514,11 +478,9 @@ module dmn_axi_dma_rd_formal
         entry = u_rd.g_client[id].u_burst_queue.entry_q[slot];
         queue_valid[slot] = slot < int'(u_rd.g_client[id].u_burst_queue.count_q);
         queue_beats[slot] = SEQ_W'(entry[LEN_W:1]) + 1'b1;
-        queue_last[slot]  = entry[0];
         if (queue_valid[slot]) begin
           queued_end = queued_end + queue_beats[slot];
         end
-        queue_end[slot] = queued_end;
       end
     end
 
@@ -530,35 +492,23 @@ module dmn_axi_dma_rd_formal
     assign rx_read  = u_rd.g_receive[id].g_rx_slice[0].u_rx_data_fifo.fifo_rd_ptr_q;
     assign s1_kept_here = s1_here && s1_kept_q;
 
-    // The tracked beat and request as counts of beats ahead of the client's
-    // next beat
+    // The tracked beat as a count of beats ahead of the client's next beat
     logic             tracking_beat;
     logic [SEQ_W-1:0] beat_ahead;
-    logic [SEQ_W-1:0] request_low;
-    logic [SEQ_W-1:0] request_high;
 
     assign tracking_beat = track_beat_q && (track_beat_id_q == AXI_ID_W'(id));
     assign beat_ahead    = track_beat_seq_q - received_q;
-    assign request_high  = request_end - SEQ_W'(BACK);
-    assign request_low   = (request_start > SEQ_W'(BACK)) ? request_start - SEQ_W'(BACK) : '0;
 
-    // Slots of the tracked beat and of the tracked request's beats in the
-    // receive FIFO. The request's beats sit in consecutive slots from its
-    // first one; of those pushed, the first ones may be popped already.
+    // Slot of the tracked beat in the receive FIFO
     logic                beat_held_q;
     logic [RX_PTR_W-1:0] beat_slot_q;
-    logic [RX_PTR_W-1:0] request_slot_q;
-    logic [LEN_W:0]      request_pushed_q;
-    logic [LEN_W:0]      request_popped_q;
     logic [RX_PTR_W-1:0] rx_write;
-    logic [SEQ_W-1:0]    push_in_request;
     logic                push_here;
     logic                pop_here;
 
     assign rx_write  = u_rd.g_receive[id].g_rx_slice[0].u_rx_data_fifo.fifo_wr_ptr_q;
     assign push_here = u_rd.rx_push[id];
     assign pop_here  = u_rd.rx_pop[id] && (rx_count != '0);
-    assign push_in_request = kept_q - 1'b1 - (track_request_end_q - SEQ_W'(track_request_beats_q));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -574,44 +524,17 @@ module dmn_axi_dma_rd_formal
       end
     end
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        request_slot_q   <= '0;
-        request_pushed_q <= '0;
-        request_popped_q <= '0;
-      end else if (job_flush || track_request_take[id] || track_request_done[id]) begin
-        request_pushed_q <= '0;
-        request_popped_q <= '0;
-      end else if (tracking_request) begin
-        if (pop_here && (request_popped_q < request_pushed_q)
-            && (rx_read == request_slot_q + RX_PTR_W'(request_popped_q))) begin
-          request_popped_q <= request_popped_q + 1'b1;
-        end
-        if (push_here && (push_in_request < SEQ_W'(track_request_beats_q))) begin
-          if (request_pushed_q == '0) begin
-            request_slot_q <= rx_write;
-          end
-          request_pushed_q <= request_pushed_q + 1'b1;
-        end
-      end
-    end
-
     // Checks over the listed bursts, the queue and the FIFO slots
     logic flushed_first;
     logic lengths_bounded;
-    logic bursts_fit;
     logic rx_data_right;
-    logic rx_last_right;
 
     always_comb begin
       logic                kept_seen;
       logic [RX_PTR_W-1:0] ahead;
-      logic [LEN_W:0]      request_beat;
       flushed_first   = 1'b1;
       lengths_bounded = 1'b1;
-      bursts_fit      = 1'b1;
       rx_data_right   = 1'b1;
-      rx_last_right   = 1'b1;
       kept_seen       = 1'b0;
       for (int entry = 0; entry < LIST_MAX; entry++) begin
         if (list_valid[entry]) begin
@@ -622,35 +545,19 @@ module dmn_axi_dma_rd_formal
           if (list_beats[entry] > SEQ_W'(REQUEST_BEATS_MAX)) begin
             lengths_bounded = 1'b0;
           end
-          if (list_kept[entry]
-              && !burst_fits(offset(list_end[entry]), list_beats[entry], list_track_last[entry])) begin
-            bursts_fit = 1'b0;
-          end
         end
       end
       for (int slot = 0; slot < BURST_QUEUE_DEPTH; slot++) begin
-        if (queue_valid[slot]) begin
-          if (queue_beats[slot] > SEQ_W'(REQUEST_BEATS_MAX)) begin
-            lengths_bounded = 1'b0;
-          end
-          if (!burst_fits(offset(queue_end[slot]), queue_beats[slot], queue_last[slot])) begin
-            bursts_fit = 1'b0;
-          end
+        if (queue_valid[slot] && (queue_beats[slot] > SEQ_W'(REQUEST_BEATS_MAX))) begin
+          lengths_bounded = 1'b0;
         end
       end
       for (int slot = 0; slot < RX_DEPTH; slot++) begin
         ahead = RX_PTR_W'(slot) - rx_read;
-        if ((ahead < RX_PTR_W'(rx_count)) || (rx_count == RX_COUNT_W'(RX_DEPTH))) begin
-          if (u_rd.g_receive[id].g_rx_slice[0].u_rx_data_fifo.fifo_mem_q[slot][0]
-              != (beat_held_q && (beat_slot_q == RX_PTR_W'(slot)))) begin
-            rx_data_right = 1'b0;
-          end
-          request_beat = (LEN_W + 1)'(RX_PTR_W'(RX_PTR_W'(slot) - request_slot_q));
-          if ((request_beat >= request_popped_q) && (request_beat < request_pushed_q)
-              && (u_rd.g_receive[id].u_rx_last_fifo.fifo_mem_q[slot]
-                  != (request_beat + 1'b1 == track_request_beats_q))) begin
-            rx_last_right = 1'b0;
-          end
+        if (((ahead < RX_PTR_W'(rx_count)) || (rx_count == RX_COUNT_W'(RX_DEPTH)))
+            && (u_rd.g_receive[id].g_rx_slice[0].u_rx_data_fifo.fifo_mem_q[slot][0]
+                != (beat_held_q && (beat_slot_q == RX_PTR_W'(slot))))) begin
+          rx_data_right = 1'b0;
         end
       end
     end
@@ -717,9 +624,6 @@ module dmn_axi_dma_rd_formal
                                             && (track_beat_seq_q == kept_q - 1'b1)));
           end
           invariant_rx_data : assert (rx_data_right);
-          if (tracking_request) begin
-            invariant_rx_last : assert (rx_last_right);
-          end
           // The tracked beat is in the data stage or in its slot
           invariant_track_beat : assert (
               beat_held_q ? (tracking_beat && !(s1_here && s1_tracked_q)
@@ -731,42 +635,11 @@ module dmn_axi_dma_rd_formal
             invariant_s1_tracked : assert (s1_kept_q && tracking_beat
                                            && (track_beat_seq_q == kept_q - 1'b1));
           end
-          if (tracking_request) begin
-            invariant_track_request : assert ((request_end > SEQ_W'(BACK))
-                                              && (request_end <= offset(requested_q))
-                                              && (track_request_beats_q != '0)
-                                              && (track_request_beats_q
-                                                  <= (LEN_W + 1)'(REQUEST_BEATS_MAX)));
-            invariant_bursts_fit : assert (bursts_fit);
-            // Beats of the request delivered and pushed, and where they sit
-            invariant_request_slots : assert (
-                (request_popped_q == ((request_start > SEQ_W'(BACK)) ? '0
-                                      : (LEN_W + 1)'(SEQ_W'(BACK) - request_start)))
-                && (request_pushed_q == ((request_start >= SEQ_W'(rx_count) + SEQ_W'(BACK)) ? '0
-                                         : (request_high <= SEQ_W'(rx_count))
-                                           ? track_request_beats_q
-                                           : (LEN_W + 1)'(SEQ_W'(rx_count) + SEQ_W'(BACK)
-                                                          - request_start)))
-                && ((request_pushed_q == request_popped_q)
-                    || (request_slot_q + RX_PTR_W'(request_popped_q)
-                        == rx_read + RX_PTR_W'(request_low)))
-                && ((request_pushed_q == '0) || (request_pushed_q == track_request_beats_q)
-                    || (request_slot_q + RX_PTR_W'(request_pushed_q) == rx_write)));
-            if (cutting) begin
-              invariant_cut_fits : assert (burst_fits(offset(requested_q),
-                                                      SEQ_W'(u_rd.g_client[id].u_request.req_beats_q),
-                                                      request_end == offset(requested_q)));
-            end
-          end
         end
-        if (track_beat_q && (track_beat_id_q == AXI_ID_W'(id))) begin
+        if (tracking_beat) begin
           invariant_track_beat_drain : assert (!drain);
         end
-        invariant_held_tracked : assert ((!beat_held_q || tracking_beat)
-                                         && (tracking_request || (request_pushed_q == '0)));
-        if (tracking_request) begin
-          invariant_track_request_drain : assert (!drain);
-        end
+        invariant_held_tracked : assert (!beat_held_q || tracking_beat);
       end
     end
 

@@ -303,12 +303,10 @@ module dmn_axi_dma_wr_formal
 
     // Slot of the tracked beat while this FIFO holds it
     logic             held;
-    logic [PTR_W-1:0] held_slot;
     logic             held_q;
     logic [PTR_W-1:0] held_slot_q;
 
-    assign held      = held_q && (track_client == CLIENT_W'(id));
-    assign held_slot = held_slot_q;
+    assign held = held_q && (track_client == CLIENT_W'(id));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -338,7 +336,7 @@ module dmn_axi_dma_wr_formal
         ahead = PTR_W'(slot) - tx_read;
         if ((ahead < PTR_W'(tx_count)) || (tx_count == FIFO_COUNT_W'(DEPTH))) begin
           if ((u_wr.g_client[id].u_tx_data_fifo.fifo_mem_q[slot][0]
-               != (held && (held_slot == PTR_W'(slot))))
+               != (held && (held_slot_q == PTR_W'(slot))))
               || (u_wr.g_client[id].u_tx_strb_fifo.fifo_mem_q[slot][0]
                   != u_wr.g_client[id].u_tx_data_fifo.fifo_mem_q[slot][0])) begin
             tx_data_right = 1'b0;
@@ -368,9 +366,9 @@ module dmn_axi_dma_wr_formal
             && (u_wr.g_client[id].u_tx_strb_fifo.fifo_count_q == tx_count));
         invariant_tx_data : assert (tx_data_right);
         if (track_client == CLIENT_W'(id)) begin
-          invariant_held : assert (held ? ((PTR_W'(held_slot - tx_read) < PTR_W'(tx_count)
+          invariant_held : assert (held ? ((PTR_W'(held_slot_q - tx_read) < PTR_W'(tx_count)
                                             || (tx_count == FIFO_COUNT_W'(DEPTH)))
-                                           && (SEQ_W'(PTR_W'(held_slot - tx_read)) == track_ahead))
+                                           && (SEQ_W'(PTR_W'(held_slot_q - tx_read)) == track_ahead))
                                         : (track_ahead >= SEQ_W'(tx_count)));
         end
         invariant_claimed : assert (((TX_COUNT_W_MAX + 1)'(u_wr.claimed_q[id]) == claimed_beats)

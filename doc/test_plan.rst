@@ -95,14 +95,26 @@ on and keeps whatever account the properties need (a counter, a free choice
 of one queue entry or one data beat, a model of the memory). The proofs run
 at small sizes. The DMA engines keep the package's bus sizes (three read and
 two write clients, 16-beat bursts, two ID bits), with two outstanding bursts
-and requests of at most 6 beats (4 in the bounded tasks, and the bounded
-read task starts every request in the last eight beats of a page). An unbounded proof holds in
-every reachable state. A bounded one holds for the stated number of cycles
-from reset and says nothing beyond them. Every property of the table is
-also an assertion in the unit's bound checker, so it runs in every
-simulation that holds the unit. The helper invariants that some harnesses
-add to close their proofs, which tie the harness's account to internal
-state, are not.
+and requests of at most 6 beats. The delivery tasks take requests of at most
+4 beats and one queued burst a client, and the read ones start every request
+in the last eight beats of a page, so that short requests are cut too. An
+unbounded proof holds in every reachable state. A bounded one holds for the
+stated number of cycles from reset and says nothing beyond them. Every
+property of the table is also an assertion in the unit's bound checker, so
+it runs in every simulation that holds the unit. The helper invariants that
+some harnesses add to close their proofs, which tie the harness's account to
+internal state, are not.
+
+The delivery proofs of the DMA engines are k-inductions of depth 1. The
+harness numbers each client's beats as the client will see them, picks one
+beat freely and follows it to its FIFO slot, and states invariants that tie
+its account to the engine's state: the receive or transmit FIFO holds the
+next beats in order, the room and claim counters match the beats promised,
+the track FIFO holds one entry for each granted burst, and the discard count
+equals the bursts granted before the last flush that still owe beats. The
+read delivery runs as one task for each client, whose beats and invariants
+that task follows. With the read discard count one too high (mutant M32)
+applied to a copy of the RTL, all three of these tasks fail.
 
 .. list-table::
    :header-rows: 1
@@ -138,7 +150,12 @@ state, are not.
      - BURST_QUEUE_DEPTH 2, RX_DEPTH 16
      - abc pdr
      - unbounded
-   * - Every client gets its own beats in order, no extra beat, the last one marked, also after flushes
+   * - Every client gets its own beats in order and no extra beat, also after flushes and with several requests in flight
+     - dmn_axi_dma_rd
+     - BURST_QUEUE_DEPTH 1, RX_DEPTH 16, one task for each client
+     - smtbmc yices, k-induction of depth 1
+     - unbounded
+   * - The last beat of every request is marked, and no other
      - dmn_axi_dma_rd
      - BURST_QUEUE_DEPTH 1, RX_DEPTH 16
      - abc bmc3
@@ -148,11 +165,11 @@ state, are not.
      - BURST_QUEUE_DEPTH 2, TX_DEPTH 16, W_QUEUE_DEPTH 2
      - abc pdr
      - unbounded
-   * - Each client's beats leave in push order, also after a flush drains the rest
+   * - Each client's beats leave in push order, also after a flush drains the rest, and the W register sends the beat it loaded
      - dmn_axi_dma_wr
-     - BURST_QUEUE_DEPTH 1, TX_DEPTH 16
-     - abc bmc3
-     - 12 cycles
+     - BURST_QUEUE_DEPTH 1, TX_DEPTH 16, W_QUEUE_DEPTH 2
+     - smtbmc yices, k-induction of depth 1
+     - unbounded
    * - The sticky bus error follows the error responses until cleared, no grant in an error or flush cycle, RREADY and BREADY held high
      - dmn_axi_dma
      - default parameters
@@ -171,10 +188,9 @@ a head, and the memory answers only IDs in use, returns each ID's bursts in
 address order with RLAST on the last beat, and sends BVALID only after the
 burst's address and last data beat. The engines' proofs take request
 addresses in the first 4 KB page, because the cut reads only the page
-offset, and the request proof covers all 32 address bits. In the read
-engine's proof a client
-makes its next request only once it has every beat of the previous one.
-Beats are not compared from an error response until the next flush, because
+offset, and the request proof covers all 32 address bits. A read client
+may make its next request as soon as the engine takes it, so that several of
+its requests are in flight. Beats are not compared from an error response until the next flush, because
 the error drops them. The proofs are of safety only. That every request is
 eventually served is left to the simulations.
 

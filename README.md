@@ -260,15 +260,15 @@ Each item is listed with its reason. None of them fails CI.
 - For a bus error the specification gives no time from the error response
   to the flush, so the testbench's Σ_y check bounds such a job's Σ_y writes
   only by the job's last beat and by its first γ̂ write.
-- The DMA engines' delivery of beats to their clients, and of each write
-  client's beats to the W channel, is proved only to a depth of 12 cycles
-  (`make formal`); their bus rules are proved unbounded. Twelve cycles do
-  not reach a flush followed by the data of a new request, so a read
-  discard count one too high (mutant M32) passes the proof; the DMA unit
-  run catches it through the checker's copy of the property. The read proof
-  also lets a client make its next request only once it has every beat of
-  the previous one. No proof covers liveness, such as every request being
-  served in the end.
+- The read engine's last flag on the last beat of each request is proved
+  only to a depth of 12 cycles (`make formal`), which does not reach a
+  flush followed by the data of a new request; the DMA checker's copy of
+  the property checks it on every test that holds the master. The rest of
+  the engines' delivery to their clients and to the W channel is proved
+  unbounded. An induction of the last flag, with invariants that place
+  every queued and granted burst of the tracked request, ran for over nine
+  minutes on a shared machine without an answer and was left out. No proof covers liveness,
+  such as every request being served in the end.
 - An abort accepted up to about four cycles before the completion's AWVALID
   has no effect, because the completion write is issued inside the block
   before it reaches the bus. The specification defines the window at the

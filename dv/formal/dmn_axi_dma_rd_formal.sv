@@ -462,8 +462,6 @@ module dmn_axi_dma_rd_formal
     end
 
     // Queued and unqueued beats of the request being cut
-    localparam int unsigned QUEUE_W = $clog2(BURST_QUEUE_DEPTH + 1);
-
     logic [BURST_QUEUE_DEPTH-1:0][SEQ_W-1:0] queue_beats;
     logic [BURST_QUEUE_DEPTH-1:0]            queue_valid;
     logic [SEQ_W-1:0]                        queued_end;

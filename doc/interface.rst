@@ -76,8 +76,8 @@ outstanding, from one write client or both. Every client also queues up to two
 cut bursts for the bus. The FIFO size in bursts and the queue depth are
 parameters of the master (RX_BURSTS and BURST_QUEUE_DEPTH), 2 in both builds.
 With 100 cycles from a read address to its first data beat, one client alone
-reads 0.27 beats a cycle, and 0.52 with RX_BURSTS = 4 (``make test``, runs
-axi_dma and axi_dma_deep).
+reads 0.27 beats a cycle, and 0.52 with RX_BURSTS = 4 and
+BURST_QUEUE_DEPTH = 3 (``make test``, runs axi_dma and axi_dma_deep).
 Write data of a burst may be sent before, with or after its address. A slave
 must not depend on that order.
 
@@ -276,9 +276,9 @@ Errors and abort
 event                                          action                                       status
 =============================================  ===========================================  ============
 descriptor field out of range                  job not run                                  PARAM_ERROR
-error response on a read or write of a job     no new requests; outstanding ones drain;     BUS_ERROR
-                                               a signature load in progress leaves the
-                                               set invalid
+error response on a read or write of a job     no address after the next cycle;             BUS_ERROR
+                                               outstanding transfers drain; a signature
+                                               load in progress leaves the set invalid
 error response on a completion write           engine halts, ERROR.HALT and INT_STATUS.     none written
                                                ERROR set, CTRL.ENABLE cleared
 ABORT write naming the running job             datapath stops at once; outstanding          ABORTED
@@ -290,8 +290,11 @@ more active users than the list capacity       list truncated, count exact      
                                                                                             LIST_OVERFLOW
 =============================================  ===========================================  ============
 
-A failed or aborted job writes its completion entry only after every
-transfer it started has completed. The first cause wins: once a job has a
+One read and one write address may still appear in the cycle after an
+error response, because those bursts were taken up in the cycle of the
+response. They complete normally, and no address appears later. A failed or
+aborted job writes its completion entry only after every transfer it started
+has completed. The first cause wins: once a job has a
 parameter or bus error, a later abort has no effect, and a bus error after
 an accepted abort leaves the job ABORTED. An abort and an error in the same
 cycle give ABORTED, and a bus error and a stream error in the same cycle give
@@ -391,11 +394,11 @@ smp_tready is high in exactly these cases:
   the job enters phase 3, so smp_tready rises in the second cycle of phase 3
   and falls in the cycle after the last beat is taken.
 
-Otherwise smp_tready is low: while the block is in reset, between jobs
+Otherwise smp_tready is low: while the block is in reset, and between jobs
 with nothing owed (the source holds the next frame until its job starts to
-fill), and whenever the front end's clock is gated, except in the first case.
-The front end's clock gate stays open while the owed count is non-zero, so a
-frame owed is dropped as soon as its beats arrive.
+fill). A frame owed is dropped as soon as its beats arrive. smp_tready comes
+from the held owed count, so the front end's clock stays gated while the
+owed beats are dropped, and only the owed tlast opens it (section Power).
 
 After reset, STREAM_ENABLE is 0, so the front end accepts and drops every
 beat from the first cycle after reset. Software stops the source at a frame

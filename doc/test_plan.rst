@@ -75,8 +75,9 @@ tb_datapath (+build)   build and scale passes: Σ_y from random and extreme
                        stream, then a detection job on the built Σ_y
 tb_axi_dma             outstanding reads, interleaved IDs, 4 KB splits at every
                        offset, error responses on each channel, drain, flush,
-                       backpressure, reset in mid-traffic; with RX_BURSTS = 4,
-                       a single client keeping four bursts in flight
+                       backpressure, reset in mid-traffic; with RX_BURSTS = 4
+                       and BURST_QUEUE_DEPTH = 3, a single client keeping
+                       four bursts in flight
 tb_stream              stream front end and builder: every shift, back-to-back
                        beats at L = 8 and 32, early and missing tlast, frames
                        owed, drop-all while STREAM_ENABLE is clear, a fill
@@ -101,9 +102,9 @@ in the last eight beats of a page, so that short requests are cut too. An
 unbounded proof holds in every reachable state. A bounded one holds for the
 stated number of cycles from reset and says nothing beyond them. Every
 property of the table is also an assertion in the unit's bound checker, so
-it runs in every simulation that holds the unit. The helper invariants that
-some harnesses add to close their proofs, which tie the harness's account to
-internal state, are not.
+it runs in every simulation that holds the unit. The auxiliary invariants
+that some harnesses add to close their proofs, which tie the harness's
+account to internal state, are not.
 
 The delivery proofs of the DMA engines are k-inductions of depth 1. The
 harness numbers each client's beats as the client will see them, picks one
@@ -113,7 +114,7 @@ next beats in order, the room and claim counters match the beats promised,
 the track FIFO holds one entry for each granted burst, and the discard count
 equals the bursts granted before the last flush that still owe beats. The
 read delivery runs as one task for each client, whose beats and invariants
-that task follows. With the read discard count one too high (mutant M32)
+that task follows. With the read discard count two too high (mutant M32)
 applied to a copy of the RTL, all three of these tasks fail.
 
 .. list-table::
@@ -170,7 +171,7 @@ applied to a copy of the RTL, all three of these tasks fail.
      - BURST_QUEUE_DEPTH 1, TX_DEPTH 16, W_QUEUE_DEPTH 2
      - smtbmc yices, k-induction of depth 1
      - unbounded
-   * - The sticky bus error follows the error responses until cleared, no grant in an error or flush cycle, RREADY and BREADY held high
+   * - The sticky bus error follows the error responses until cleared, no grant after an error response or in a flush cycle, RREADY and BREADY held high
      - dmn_axi_dma
      - default parameters
      - abc pdr
@@ -190,9 +191,9 @@ burst's address and last data beat. The engines' proofs take request
 addresses in the first 4 KB page, because the cut reads only the page
 offset, and the request proof covers all 32 address bits. A read client
 may make its next request as soon as the engine takes it, so that several of
-its requests are in flight. Beats are not compared from an error response until the next flush, because
-the error drops them. The proofs are of safety only. That every request is
-eventually served is left to the simulations.
+its requests are in flight. Beats are not compared from an error response
+until the next flush, because the error drops them. The proofs are of safety
+only. That every request is eventually served is left to the simulations.
 
 Top-level tests
 ---------------
@@ -255,8 +256,10 @@ abort and errors       an abort in every phase of both tops (in the sample
                        and list transfers of the sample top (DECERR on a
                        signature read and a result write), with the frame
                        owed dropped; a parameter error just outside each end of
-                       every field's range on both builds; a completion-write
-                       error with a queued job
+                       every field's range on both builds, and a sample job
+                       with a bad Σ_y pitch and base, fields that only the
+                       covariance top uses; a completion-write error with a
+                       queued job
 reset                  a reset in every phase of both tops (in the sample top
                        also in mid-frame with the source running), under
                        traffic, then an access on every port in the first
@@ -276,8 +279,9 @@ power                  no signal outside the register file changes over 10,000
                        front-end edge, none of the builder's, when the rest
                        of that frame is dropped (``sample_abort_idle_drop``);
                        the share of the fill in which the engine's clock
-                       runs, with the sample_bitexact_a job at L = 128 on the
-                       full build (``sample_gate_fill_l128``)
+                       runs, in a job of K = 256, L = 128 and M = 32 on the
+                       full build, with the stalls and stream gaps of
+                       sample_bitexact_a (``sample_gate_fill_l128``)
 =====================  ========================================================
 
 Formal proofs of the control units
@@ -287,8 +291,8 @@ The control units are also proved with SymbiYosys at small sizes. Each proof
 has a harness in ``dv/formal`` that instantiates the unit, drives its inputs
 under assumptions that stand for the protocol of its neighbours, and keeps
 the tracking state it needs. Every property proved here is also a concurrent
-assertion in the unit's bound checker, so it is checked at full size on every
-simulation test. All proofs below are unbounded: either k-induction with
+assertion in the unit's bound checker, so it is checked at full size in every
+RTL simulation that holds the unit. All proofs below are unbounded: either k-induction with
 smtbmc, whose harness then also asserts the invariants that make the
 property inductive (depth 3 or 4 is the induction length, not a bound), or
 abc pdr. An undecided proof counts as a failure. Two cover tasks show that
@@ -455,9 +459,9 @@ Lines and branches left unhit are written to
 ``build/coverage/<top>.missed.txt``.
 
 The selection was made by measurement. We ran 43 covariance tests, 21
-sample tests and the 16 small-build unit runs with coverage, then kept the
-runs that add the most lines and branches per second of run time until no
-run added any. Three runs were added after that measurement:
+sample tests, the 14 small-build unit runs and the two DMA unit runs with
+coverage, then kept the runs that add the most lines and branches per
+second of run time until no run added any. Three runs were added after that measurement:
 ``reset_completion`` and ``abort_after_issue``, which time out under
 Verilator before a testbench fix and pass after it, and
 ``sample_completion_error``, which takes the sample top's job controller
@@ -467,9 +471,12 @@ under coverage:
 
 - The idle tests, because their toggle count reads a VCD with arrays, which
   the Verilator build does not write.
-- Every full-build test and unit run, because the small build reaches the
-  target. They were not tried under coverage.
-- ``sample_random_failures``, which is a known issue.
+- Every full-build test and every full-build unit run other than the DMA's,
+  whose RTL does not depend on the build. The small build reaches the
+  target, and these were not tried under coverage.
+- ``sample_random_failures``, which failed when the selection was made,
+  because of a testbench fault since mended. It has not been run under
+  coverage since.
 - The random job streams. ``random_stream_b`` took 14 minutes under
   Verilator and hit no line or branch that the selection misses, and the
   other streams were not run under coverage.
@@ -497,6 +504,7 @@ and we count it as hit when the sum of its hits over those instances,
 within one top, is not zero. The unit runs counted for a top take part in
 that sum. ``make coverage`` prints every point with its count and fails on
 any point with no hit.
+
 Cover points
 ------------
 
@@ -512,10 +520,10 @@ the many tests that hit the gate points.
 The tests named were read from the coverage data of Verilator runs
 (``--coverage-user --assert``, otherwise the flags of the Verilator subset in
 the Makefile) of the small-build tests of both lists. Only
-``sample_random_failures``, a known issue, was not run under Verilator for
-these counts. The four ``idle_after_*_sample`` tests ran, but fail there,
-because the idle toggle count needs the simulator of record, so they are not
-named here. Every test named also passes on the simulator of record.
+``sample_random_failures``, which failed at the time, was not run under
+Verilator for these counts. The four ``idle_after_*_sample`` tests ran, but
+fail there, because the idle toggle count needs the simulator of record, so
+they are not named here. Every test named also passes on the simulator of record.
 
 Points that only the sample top can reach (the stream-error status, the build
 and scale passes and saturation in the Σ_y scale) are compiled only with
@@ -530,6 +538,7 @@ Job controller (``dmn_job_ctrl_checker``). A status point counts completion
 writes with that status, an OK point counts OK completions with that flag,
 and an abort point counts aborts taken while STATUS.PHASE shows that phase.
 
+=================================  ================================  ================================================
 point                              covariance top                    sample top
 =================================  ================================  ================================================
 ``cover_status_ok``                bitexact_k64_l16_a                sample_bitexact_a
@@ -619,13 +628,14 @@ point                              covariance top                    sample top
 ``cover_gate_builder_open``        (not in this top)                 gate_wake_sample
 ``cover_gate_builder_close``       (not in this top)                 gate_wake_sample
 =================================  ================================  ================================================
-=======
+
 Netlists
 --------
 
 ``make gate`` runs after ``make pnr``, outside CI. The equivalence checker
-proves each routed netlist equal to its RTL, with the RAM macros as black
-boxes on both sides; an undecided proof counts as a failure. The synthesized
+is to prove each routed netlist equal to its RTL, with the RAM macros as
+black boxes on both sides, and an undecided proof counts as a failure. No
+routed netlist has been proved equal so far. The synthesized
 netlist of each top runs one bit-exact test (``bitexact_k64_l16_a`` and
 ``sample_bitexact_d``) on the simulator with the kit's cell models and our
 macro models. The testbench then has no internal probes and only the
@@ -635,4 +645,6 @@ memory and the completion entry are compared as in every bit-exact test. The
 bench ``tb_gate_reset`` starts each synthesized and routed netlist with no
 initial value anywhere, memories included, and checks that PREADY, PSLVERR,
 every AXI VALID and READY, ``smp_tready`` and ``irq`` are known from the
-second cycle of reset to 200 cycles after its release.
+second cycle of reset to 200 cycles after its release. Neither ``make pnr``
+nor ``make gate`` has been run end to end. Their figures in the README come
+from the targets' steps run one by one.

@@ -111,7 +111,7 @@ module dmn_axi_dma_rd_formal
   assign ar_fire = axi_arvalid && axi_arready;
 
   assign error_now = (r_fire && axi_rresp[1]) || error_other;
-  assign issue_block = error_q || error_now || job_flush;
+  assign issue_block = error_q || job_flush;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -18,6 +18,7 @@ client: smtbmc yices
 last: abc bmc3
 
 [script]
+# Each client task tracks one client; OBSERVED=3 (NUM_RD) tracks them all
 bus: read_slang --top dmn_axi_dma_rd_formal dmn_pkg.sv dmn_formal_start.sv dmn_fifo.sv dmn_dma_request.sv dmn_dma_burst_queue.sv dmn_rr_arbiter.sv dmn_axi_dma_rd.sv dmn_axi_dma_rd_formal.sv
 client0: read_slang --top dmn_axi_dma_rd_formal -G OBSERVED=0 -G BURST_QUEUE_DEPTH=1 -G REQUEST_BEATS_MAX=4 -G PAGE_END=1 dmn_pkg.sv dmn_formal_start.sv dmn_fifo.sv dmn_dma_request.sv dmn_dma_burst_queue.sv dmn_rr_arbiter.sv dmn_axi_dma_rd.sv dmn_axi_dma_rd_formal.sv
 client1: read_slang --top dmn_axi_dma_rd_formal -G OBSERVED=1 -G BURST_QUEUE_DEPTH=1 -G REQUEST_BEATS_MAX=4 -G PAGE_END=1 dmn_pkg.sv dmn_formal_start.sv dmn_fifo.sv dmn_dma_request.sv dmn_dma_burst_queue.sv dmn_rr_arbiter.sv dmn_axi_dma_rd.sv dmn_axi_dma_rd_formal.sv

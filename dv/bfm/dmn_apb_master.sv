@@ -28,6 +28,14 @@ module dmn_apb_master #(
   longint      cycle = 0;
   bit          busy = 0;
 
+  // Options, off by default. With back_to_back set, PSEL stays high from an
+  // access phase straight into the next setup phase whenever the next
+  // transfer is called before the falling edge that follows the completion.
+  // read_pwdata is driven on PWDATA during reads.
+  bit                back_to_back = 0;
+  logic [DATA_W-1:0] read_pwdata = '0;
+  bit                select_held = 0;
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
   end
@@ -47,18 +55,25 @@ module dmn_apb_master #(
   // writes to one signal in every simulator.
   task automatic transfer(input logic write, input logic [ADDR_W-1:0] addr,
                           input logic [DATA_W-1:0] wdata, input logic [DATA_W/8-1:0] strb,
-                          output logic [DATA_W-1:0] rdata, output logic slverr);
+                          output logic [DATA_W-1:0] rdata, output logic slverr,
+                          input logic [2:0] prot = 3'b000);
     int unsigned waited;
     wait (!busy);
     busy = 1;
+    // Called at or after the falling edge that ends a held access phase: the
+    // bus must go idle now, or the slave would see that access twice
+    if (select_held && clk == 1'b0) begin
+      release_select();
+    end
     @(negedge clk);
+    select_held = 0;
     psel = 1'b1;
     penable = 1'b0;
     pwrite = write;
     paddr = addr;
-    pwdata = write ? wdata : '0;
+    pwdata = write ? wdata : read_pwdata;
     pstrb = write ? strb : '0;
-    pprot = 3'b000;
+    pprot = prot;
     @(negedge clk);
     penable = 1'b1;
     waited = 0;
@@ -79,12 +94,31 @@ module dmn_apb_master #(
     last_done_cycle = cycle;
     last_waits = waited;
     transfers++;
+    if (back_to_back) begin
+      select_held = 1;
+      busy = 0;
+      return;
+    end
     @(negedge clk);
     psel = 1'b0;
     penable = 1'b0;
     pwrite = 1'b0;
     busy = 0;
   endtask
+
+  function automatic void release_select();
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    select_held = 0;
+  endfunction
+
+  // Held access phase with no transfer waiting: the bus goes idle
+  always @(negedge clk) begin
+    if (select_held && !busy) begin
+      release_select();
+    end
+  end
 
   function automatic bit check_response(string kind, logic [ADDR_W-1:0] addr, logic slverr,
                                         int expect_err);

@@ -1995,6 +1995,8 @@ module tb_top;
 
 `include "tb_tests_cov.svh"
 
+`include "tb_tests_apb.svh"
+
   initial begin
     test_name = arg_str("TEST", "jobs");
     test_mode = arg_int("TEST_MODE", 0) != 0;
@@ -2038,6 +2040,11 @@ module tb_top;
       "stream_reset":     test_stream_reset();
       "stream_error":     test_stream_error();
       "stream_after_reset": test_stream_after_reset();
+      "apb_back_to_back": test_apb_back_to_back();
+      "apb_strobes":      test_apb_strobes();
+      "apb_reset_edge":   test_apb_reset_edge();
+      "apb_walking":      test_apb_walking();
+      "apb_random":       test_apb_random();
       default:            fail({"unknown test ", test_name});
     endcase
 

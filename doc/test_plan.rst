@@ -209,9 +209,43 @@ signatures             a set that must and must not reload, by counting
 reset and registers    reset in mid-traffic from a random initial state; an
                        APB access in the first cycle after reset; register
                        reset values, access types, PSTRB and PSLVERR
+APB port               transfers with no idle cycle between them, in every
+                       order of read and write over pairs of registers;
+                       every PSTRB value on every read-write register, and
+                       on the write-one-to-clear bits that a parameter
+                       error, an OK job with a flag and a completion-write
+                       halt leave; ABORT with partial strobes naming a
+                       running job; a transfer of each kind set up on every
+                       edge from the assertion of reset to four cycles after
+                       the block leaves it; walking ones and zeros on PADDR,
+                       PWDATA and PSTRB; 20,000 random transfers with random
+                       gaps, PPROT and PSTRB, alone and beside three jobs
 full build             cycles per steady-state update at L = 100; Σ⁻¹ reads
                        and writes per update at L = 128
 =====================  ========================================================
+
+The APB tests (``apb_*`` and ``sample_apb_*``) check every transfer against
+a register model in the testbench. The model knows each register's access
+type, reset value and defined bits, the writes that are refused, and the
+pointer resets of RING_SIZE and CQ_SIZE. It compares PSLVERR on every
+transfer and PRDATA in the defined bits of every register it knows. The
+Registers section does not say what the other bits read, so they are not
+compared. Beside jobs the model knows only the registers that no job
+changes and that the traffic may write, and its writes are bent so that
+they neither start, stop nor clear anything the job thread checks (a full
+ABORT write without REQUEST, a pointer write with no strobe). The bus model
+holds PSEL from an access phase into the next setup phase when the next
+transfer is already waiting, and drives random PWDATA in reads.
+
+A checker at the port (``dmn_apb_port_checker``) asserts that every
+transfer set up out of reset completes with no wait state, with PSLVERR and,
+on a read, PRDATA known. It also counts back-to-back transfers and setup
+phases in reset and in the first cycle after it, and each test fails unless
+its case was reached. The interface chapter gives no completion time for a
+transfer set up while the block is in reset. The release RTL completes it on
+the second edge after the block leaves reset, after one wait state in the
+first cycle out of reset, and ``apb_reset_edge`` accepts completion up to
+that edge.
 
 Sample top, early exit, errors, reset and power
 -----------------------------------------------
@@ -245,6 +279,9 @@ reset                  a reset in every phase of both tops (in the sample top
                        also in mid-frame with the source running), under
                        traffic, then an access on every port in the first
                        cycle after it
+APB port               the APB tests of the covariance top, with the sample
+                       top's jobs and STREAM_ENABLE left clear by the
+                       traffic
 random job streams     fixed-seed streams of random jobs with aborts, bus
                        errors, holds and stalls in ``make test``, in both
                        tops; longer ones in ``make random-long``

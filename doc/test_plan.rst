@@ -640,7 +640,7 @@ point                              covariance top                    sample top
 ``cover_gate_builder_open``        (not in this top)                 gate_wake_sample
 ``cover_gate_builder_close``       (not in this top)                 gate_wake_sample
 =================================  ================================  ================================================
-=======
+
 Netlists
 --------
 

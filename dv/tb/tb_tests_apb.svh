@@ -36,6 +36,8 @@
   bit          model_known[logic [APB_ADDR_W-1:0]];
   // Jobs run beside the traffic: only the host's own registers are known
   bit          model_jobs = 1'b0;
+  // CTRL.ENABLE stays set whatever the traffic writes
+  bit          model_keep_enabled = 1'b0;
   int unsigned apb_checked = 0;
   int unsigned apb_read_checked = 0;
 
@@ -192,6 +194,8 @@
         end else begin
           if (model_value[REG_RING_TAIL][16:0] != model_value[REG_RING_HEAD][16:0]) begin
             data[0] = 1'b0;
+          end else if (model_keep_enabled) begin
+            data[0] = 1'b1;
           end
           if (SAMPLE_TOP) begin
             data[1] = model_value[REG_CTRL][1];
@@ -284,7 +288,7 @@
   // Clean state, then the test's jobs as usual
   task automatic apb_end(int minimum_back_to_back);
     apb.back_to_back = 1'b0;
-    $display("MEASURE apb transfers=%0d checked=%0d reads_compared=%0d back_to_back=%0d refused=%0d",
+    $display("MEASURE apb transfers=%0d checked=%0d reads=%0d back_to_back=%0d refused=%0d",
              apb_port_checker.transfers, apb_checked, apb_read_checked,
              apb_port_checker.back_to_back, apb_port_checker.refused);
     if (apb_port_checker.back_to_back < minimum_back_to_back) begin
@@ -314,6 +318,7 @@
       if (enabled == 1) begin
         apb_check(1'b1, REG_RING_SIZE, 32'h10);
         apb_check(1'b1, REG_CTRL, 32'h1);
+        model_keep_enabled = 1'b1;
       end
       foreach (regs[first]) begin
         foreach (regs[second]) begin
@@ -331,6 +336,7 @@
         end
       end
     end
+    model_keep_enabled = 1'b0;
     apb_check(1'b1, REG_CTRL, 32'h0);
     apb_read_all();
     apb_end(7000);

@@ -491,6 +491,9 @@
             repeat (setup) @(negedge clk);
             apb_check(write[kind], addr[kind], $urandom() | 32'h8000_0040, strb[kind],
                       3'($urandom()), 1'b1);
+            if (kind == 0) begin
+              $display("MEASURE apb_reset_waits setup=%0d waits=%0d", setup, apb.last_waits);
+            end
             if (apb.last_waits > waits_allowed) begin
               fail($sformatf("transfer %0d set up %0d cycles after reset asserted: %0d wait states",
                              kind, setup, apb.last_waits));

@@ -214,8 +214,9 @@ APB port               transfers with no idle cycle between them, in every
                        every PSTRB value on every read-write register, and
                        on the write-one-to-clear bits that a parameter
                        error, an OK job with a flag and a completion-write
-                       halt leave; ABORT with partial strobes naming a
-                       running job; a transfer of each kind set up on every
+                       halt leave; ABORT with every partial strobe naming a
+                       running job, which must go on until a full write
+                       aborts it; a transfer of each kind set up on every
                        edge from the assertion of reset to four cycles after
                        the block leaves it; walking ones and zeros on PADDR,
                        PWDATA and PSTRB; 20,000 random transfers with random

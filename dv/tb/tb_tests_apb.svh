@@ -442,7 +442,7 @@
     end
 
     // Partial writes to ABORT naming the running job are refused and leave it
-    // running
+    // running. The same write with every strobe then aborts it.
     reg_expect(REG_STATUS, 0, 32'h2, "STATUS.HALTED after ERROR.HALT was cleared");
     load_job(3);
     submit(1);
@@ -452,6 +452,9 @@
       apb_check(1'b1, REG_ABORT, abort_request(3), 4'(strb), 3'($urandom()));
     end
     apb.back_to_back = 1'b0;
+    reg_expect(REG_STATUS, 32'(PHASE_SWEEP) << 4, 32'hf0, "STATUS.PHASE after partial aborts");
+    jobs[3].forced_status = 8'(STATUS_ABORTED);
+    apb_check(1'b1, REG_ABORT, abort_request(3));
     collect(3);
     check_job_registers(3);
     apb_end(100);

@@ -220,7 +220,8 @@ APB port               transfers with no idle cycle between them, in every
                        edge from the assertion of reset to four cycles after
                        the block leaves it; walking ones and zeros on PADDR,
                        PWDATA and PSTRB; 20,000 random transfers with random
-                       gaps, PPROT and PSTRB, alone and beside three jobs
+                       gaps, PPROT and PSTRB, and the same traffic beside
+                       three jobs for as long as they run
 full build             cycles per steady-state update at L = 100; Σ⁻¹ reads
                        and writes per update at L = 128
 =====================  ========================================================

@@ -21,6 +21,32 @@ multipliers and divider, or the sequencer. They assert the same of every
 cycle in which the engine's in-flight indication, the sequencer's busy flag
 and its done pulse are all low.
 
+The memory model also checks the master's side of the bus from the ports
+alone. Every VALID must stay high until its READY with the payload unchanged
+(ID, address, length, size and burst, or data, strobes and WLAST), every
+burst is INCR, aligned, at most 16 beats of 16 bytes and inside one 4 KB
+page, and every write burst carries exactly AWLEN + 1 data beats with WLAST
+on the last one. The outstanding transfers must stay within the limits that
+the interface chapter gives in section AXI4 master: 32 read beats for each
+read ID, eight read bursts and eight write bursts, a write counting until
+its response. The testbench adds the ID values, AxCACHE and AxPROT, and
+RREADY and BREADY high from the second cycle after the block leaves reset.
+
+The model also checks what follows an error response (SLVERR or DECERR on R
+or B). One new AR and one new AW address may still appear in the next cycle.
+After that only the job's completion write may appear, and only once every
+transfer the job started has completed. The job ends with the completion's
+write response, which the model knows by its write ID, so the check needs no
+probe of the block. A failed completion write halts the engine, and then no
+address may appear until the host's CTRL write that sets ENABLE again. Every
+top-level test prints how many windows it checked and how many addresses
+came in the cycle after the response (``MEASURE axi_error_windows``). With
+the model edited for one run to allow no address in that cycle, the check
+failed ``bus_error_sigma_y_decerr`` and ``idle_after_bus_error``, in each of
+which a Σ_y read appears in the cycle after the response. No test so far has
+had an AW address in that cycle, so only the AR half of the allowance has
+been exercised.
+
 The sample top adds a stream source that runs from frame files, with random
 gaps, holds, frames of the wrong length and no reset of its own, so it keeps
 running across a reset of the block. Its checker asserts the AXI4-Stream
@@ -75,8 +101,9 @@ tb_datapath (+build)   build and scale passes: Σ_y from random and extreme
                        stream, then a detection job on the built Σ_y
 tb_axi_dma             outstanding reads, interleaved IDs, 4 KB splits at every
                        offset, error responses on each channel, drain, flush,
-                       backpressure, reset in mid-traffic; with RX_BURSTS = 4,
-                       a single client keeping four bursts in flight
+                       backpressure, reset in mid-traffic; with RX_BURSTS = 4
+                       and BURST_QUEUE_DEPTH = 3, a single client keeping
+                       four bursts in flight
 tb_stream              stream front end and builder: every shift, back-to-back
                        beats at L = 8 and 32, early and missing tlast, frames
                        owed, drop-all while STREAM_ENABLE is clear, a fill
@@ -100,7 +127,7 @@ read task starts every request in the last eight beats of a page). An unbounded 
 every reachable state. A bounded one holds for the stated number of cycles
 from reset and says nothing beyond them. Every property of the table is
 also an assertion in the unit's bound checker, so it runs in every
-simulation that holds the unit. The helper invariants that some harnesses
+simulation that holds the unit. The auxiliary invariants that some harnesses
 add to close their proofs, which tie the harness's account to internal
 state, are not.
 
@@ -153,7 +180,7 @@ state, are not.
      - BURST_QUEUE_DEPTH 1, TX_DEPTH 16
      - abc bmc3
      - 12 cycles
-   * - The sticky bus error follows the error responses until cleared, no grant in an error or flush cycle, RREADY and BREADY held high
+   * - The sticky bus error follows the error responses until cleared, no grant after an error response or in a flush cycle, RREADY and BREADY held high
      - dmn_axi_dma
      - default parameters
      - abc pdr
@@ -194,6 +221,10 @@ corner cases           no active user; more active users than L (list
 rings                  descriptor ring wrap; completion queue full
 4 KB pages             Σ_y, list and record transfers that start just below
                        a 4 KB boundary, so the DMA splits their bursts
+bus readies            ARREADY, AWREADY and WREADY high in every cycle with
+                       no memory latency, and high only in every other
+                       cycle, on the same two jobs (``axi_ready_always``,
+                       ``axi_ready_toggle``)
 errors                 AXI error on the descriptor, signature, Σ_y and result
                        transfers, each followed by a clean job, with DECERR
                        on a Σ_y read and a result write; completion
@@ -275,8 +306,10 @@ abort and errors       an abort in every phase of both tops (in the sample
                        and list transfers of the sample top (DECERR on a
                        signature read and a result write), with the frame
                        owed dropped; a parameter error just outside each end of
-                       every field's range on both builds; a completion-write
-                       error with a queued job
+                       every field's range on both builds, and a sample job
+                       with a bad Σ_y pitch and base, fields that only the
+                       covariance top uses; a completion-write error with a
+                       queued job
 reset                  a reset in every phase of both tops (in the sample top
                        also in mid-frame with the source running), under
                        traffic, then an access on every port in the first
@@ -287,6 +320,9 @@ APB port               the APB tests of the covariance top, with the sample
 random job streams     fixed-seed streams of random jobs with aborts, bus
                        errors, holds and stalls in ``make test``, in both
                        tops; longer ones in ``make random-long``
+bus readies            as in the covariance top
+                       (``sample_axi_ready_always``,
+                       ``sample_axi_ready_toggle``)
 power                  no signal outside the register file changes over 10,000
                        idle cycles after reset, a job, a bus error and an
                        abort; every gate opens in the cycle of its unit's
@@ -299,8 +335,9 @@ power                  no signal outside the register file changes over 10,000
                        front-end edge, none of the builder's, when the rest
                        of that frame is dropped (``sample_abort_idle_drop``);
                        the share of the fill in which the engine's clock
-                       runs, with the sample_bitexact_a job at L = 128 on the
-                       full build (``sample_gate_fill_l128``)
+                       runs, in a job of K = 256, L = 128 and M = 32 on the
+                       full build, with the stalls and stream gaps of
+                       sample_bitexact_a (``sample_gate_fill_l128``)
 =====================  ========================================================
 
 Formal proofs of the control units
@@ -310,8 +347,8 @@ The control units are also proved with SymbiYosys at small sizes. Each proof
 has a harness in ``dv/formal`` that instantiates the unit, drives its inputs
 under assumptions that stand for the protocol of its neighbours, and keeps
 the tracking state it needs. Every property proved here is also a concurrent
-assertion in the unit's bound checker, so it is checked at full size on every
-simulation test. All proofs below are unbounded: either k-induction with
+assertion in the unit's bound checker, so it is checked at full size in every
+RTL simulation that holds the unit. All proofs below are unbounded: either k-induction with
 smtbmc, whose harness then also asserts the invariants that make the
 property inductive (depth 3 or 4 is the induction length, not a bound), or
 abc pdr. An undecided proof counts as a failure. Two cover tasks show that
@@ -478,9 +515,9 @@ Lines and branches left unhit are written to
 ``build/coverage/<top>.missed.txt``.
 
 The selection was made by measurement. We ran 43 covariance tests, 21
-sample tests and the 16 small-build unit runs with coverage, then kept the
-runs that add the most lines and branches per second of run time until no
-run added any. Three runs were added after that measurement:
+sample tests, the 14 small-build unit runs and the two DMA unit runs with
+coverage, then kept the runs that add the most lines and branches per
+second of run time until no run added any. Three runs were added after that measurement:
 ``reset_completion`` and ``abort_after_issue``, which time out under
 Verilator before a testbench fix and pass after it, and
 ``sample_completion_error``, which takes the sample top's job controller
@@ -490,9 +527,12 @@ under coverage:
 
 - The idle tests, because their toggle count reads a VCD with arrays, which
   the Verilator build does not write.
-- Every full-build test and unit run, because the small build reaches the
-  target. They were not tried under coverage.
-- ``sample_random_failures``, which is a known issue.
+- Every full-build test and every full-build unit run other than the DMA's,
+  whose RTL does not depend on the build. The small build reaches the
+  target, and these were not tried under coverage.
+- ``sample_random_failures``, which failed when the selection was made,
+  because of a testbench fault since mended. It has not been run under
+  coverage since.
 - The random job streams. ``random_stream_b`` took 14 minutes under
   Verilator and hit no line or branch that the selection misses, and the
   other streams were not run under coverage.
@@ -520,6 +560,7 @@ and we count it as hit when the sum of its hits over those instances,
 within one top, is not zero. The unit runs counted for a top take part in
 that sum. ``make coverage`` prints every point with its count and fails on
 any point with no hit.
+
 Cover points
 ------------
 
@@ -535,10 +576,10 @@ the many tests that hit the gate points.
 The tests named were read from the coverage data of Verilator runs
 (``--coverage-user --assert``, otherwise the flags of the Verilator subset in
 the Makefile) of the small-build tests of both lists. Only
-``sample_random_failures``, a known issue, was not run under Verilator for
-these counts. The four ``idle_after_*_sample`` tests ran, but fail there,
-because the idle toggle count needs the simulator of record, so they are not
-named here. Every test named also passes on the simulator of record.
+``sample_random_failures``, which failed at the time, was not run under
+Verilator for these counts. The four ``idle_after_*_sample`` tests ran, but
+fail there, because the idle toggle count needs the simulator of record, so
+they are not named here. Every test named also passes on the simulator of record.
 
 Points that only the sample top can reach (the stream-error status, the build
 and scale passes and saturation in the Σ_y scale) are compiled only with
@@ -553,6 +594,7 @@ Job controller (``dmn_job_ctrl_checker``). A status point counts completion
 writes with that status, an OK point counts OK completions with that flag,
 and an abort point counts aborts taken while STATUS.PHASE shows that phase.
 
+=================================  ================================  ================================================
 point                              covariance top                    sample top
 =================================  ================================  ================================================
 ``cover_status_ok``                bitexact_k64_l16_a                sample_bitexact_a
@@ -647,8 +689,9 @@ Netlists
 --------
 
 ``make gate`` runs after ``make pnr``, outside CI. The equivalence checker
-proves each routed netlist equal to its RTL, with the RAM macros as black
-boxes on both sides; an undecided proof counts as a failure. The synthesized
+is to prove each routed netlist equal to its RTL, with the RAM macros as
+black boxes on both sides, and an undecided proof counts as a failure. No
+routed netlist has been proved equal so far. The synthesized
 netlist of each top runs one bit-exact test (``bitexact_k64_l16_a`` and
 ``sample_bitexact_d``) on the simulator with the kit's cell models and our
 macro models. The testbench then has no internal probes and only the
@@ -658,4 +701,6 @@ memory and the completion entry are compared as in every bit-exact test. The
 bench ``tb_gate_reset`` starts each synthesized and routed netlist with no
 initial value anywhere, memories included, and checks that PREADY, PSLVERR,
 every AXI VALID and READY, ``smp_tready`` and ``irq`` are known from the
-second cycle of reset to 200 cycles after its release.
+second cycle of reset to 200 cycles after its release. Neither ``make pnr``
+nor ``make gate`` has been run end to end. Their figures in the README come
+from the targets' steps run one by one.

@@ -84,12 +84,14 @@ must not depend on that order.
 Registers
 ---------
 
-All registers are 32 bits wide. APB transfers complete with no wait states.
+All registers are 32 bits wide. APB transfers complete with no wait states,
+but for one set up during reset (see Reset).
 Bytes whose PSTRB bit is low are left unchanged in read-write registers and
 clear nothing in write-one-to-clear registers. PSLVERR is returned for an
 unmapped address, a write to a read-only register, a partial write to ABORT,
 and a write to a configuration register while the engine is enabled or busy;
-such writes have no effect. Reads of unmapped addresses return zero.
+such writes have no effect. Reads of unmapped addresses, and of bits that no
+field defines, return zero.
 
 This document describes release 1.0, whose ID register reads 0x444D4E10 on
 both tops.
@@ -493,7 +495,9 @@ APB PREADY is low and every AXI VALID and READY output is low. Transfers in
 flight on AXI when reset asserts are abandoned. Every register returns to its
 reset value, the signature set becomes invalid and both rings return to
 index 0. An APB access whose setup phase falls in the first cycle after the
-block leaves reset completes normally.
+block leaves reset completes normally. One set up while the block is still in
+reset waits with PREADY low and completes in the second cycle after the
+block leaves reset, which is the only case of APB wait states.
 
 Power
 -----

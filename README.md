@@ -125,8 +125,8 @@ bits from flops. The RTL is formatted with Verible's formatter and the flags in
 | deliberate one-line test bugs (mutants), 57 rows | every scored row killed by its test, proved equivalent by eqy or mcy, or one of at most two waived | 47 scored: 43 killed, 2 proved equivalent by eqy (M04, M47), 2 waived (M08, M57); 7 rows whose line is gone and 3 whose copy does not build are not scored, each replaced by a top-up row | `make mutants` |
 | formal proofs at small sizes | every task proved | 32 tasks pass: unbounded proofs of the FIFO, burst queue, arbiter, DMA request cut, DMA bus rules, stream front end, sequencer, job controller with the register file, power controller and covariance builder; client delivery of the DMA engines to a depth of 12 cycles; two cover tasks | `make formal` |
 | line and branch coverage of the RTL (rtl/ without the macro models), small build under Verilator, and the cover points of the bound checkers | at least 90% of lines and 90% of branches in each top; every cover point hit | covariance top: 99.1% of lines (2,128 of 2,147) and 97.7% of branches (922 of 944); sample top: 99.3% (2,121 of 2,137) and 97.7% (926 of 948); one unit below 90% in branches, dmn_sum_tree (16 of 18), for the reason in the test plan; all 50 cover points of the covariance top and all 60 of the sample top hit | `make coverage` |
-| layout, covariance top, small build | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corner, 360 MHz | met: 657,352 of 657,352 nets routed, no DRC violation; WC setup +27.8 ps, hold +45.5 ps; BC setup +282.4 ps, hold +10.9 ps; 620,737 standard cells and 21 macros, 90,142 µm² of cells, 41.9% of a 217,279 µm² die | `make pnr` |
-| layout, sample top, small build | as above | not met: WC setup −37.2 ps (two endpoints), hold +42.4 ps; BC setup +280.2 ps, hold +9.7 ps; 641,495 of 641,495 nets routed, no DRC violation; 603,088 standard cells and 21 macros, 87,687 µm² of cells, 41.7% of a 212,022 µm² die | `make pnr` |
+| layout, covariance top, small build | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corner, 360 MHz | met: 634,102 of 634,102 nets routed, no DRC violation; WC setup +303.9 ps, hold +48.5 ps; BC setup +448.9 ps, hold +11.0 ps; 593,028 standard cells and 23 macros, 89,597 µm² of cells, 41.9% of a 215,843 µm² die | `make pnr` |
+| layout, sample top, small build | as above | met: 625,896 of 625,896 nets routed, no DRC violation; WC setup +293.4 ps, hold +34.1 ps; BC setup +458.8 ps, hold +10.2 ps; 585,334 standard cells and 23 macros, 88,255 µm² of cells, 41.9% of a 212,780 µm² die | `make pnr` |
 | synthesized netlists, one bit-exact test each | pass | pass: `bitexact_k64_l16_a` (covariance top, 24,727 cycles) and `sample_bitexact_d` | `make gate` |
 | netlists out of reset from unknown state | PREADY, PSLVERR, every AXI VALID and READY, smp_tready and irq known | known in all 1,863 checks of each synthesized and each routed netlist of both tops | `make gate` |
 | routed netlists equal to the RTL | proved | not proved, see the known issues | `make gate` |
@@ -229,18 +229,9 @@ Each item is listed with its reason. None of them fails CI.
   from the engine's in-flight flag, a term that is never set alone. Neither
   is proved by eqy. M04 is proved equivalent by eqy from the reset state,
   with the unreset descriptor register starting at zero in both designs.
-- The layout figures come from the steps of `make pnr` run one by one while
-  the target was being written (the same synthesis script, configuration,
-  constraints and report script), and the netlist figures from the steps of
-  `make gate` run the same way. Neither target has been run end to end.
-- The sample top misses setup at the slow corner by 37.2 ps on two paths
-  from input ports, to `u_core.u_dma.u_wr.aw_valid_q` (from `axi_bvalid`)
-  and to `u_core.u_regs.regs_cq_head_q[12]`. The port delays are set
-  against the clock at the port while the clock tree reaches the flops
-  about 500 ps later, so hold repair adds about 1.5 ns of buffers to each
-  input path. Only one layout of each top was made. The next step is a
-  virtual clock whose source latency is the tree's insertion delay, as the
-  system's balanced tree launches these inputs, or registered inputs.
+- The netlist rows of the results table (bit-exact test and reset from
+  unknown state) are from the netlists of the previous layout, taken step by
+  step; `make gate` has not yet run end to end on the present ones.
 - The equivalence checker has not proved a routed netlist equal to its RTL.
   On the synthesized netlist of the covariance top (555,415 cells, flat) it
   gave no answer in its hour without the reset named, and found no

@@ -3,6 +3,7 @@ order prove
 queue prove
 abort prove
 busy prove
+bound prove
 cover
 
 [options]
@@ -17,6 +18,7 @@ order: smtbmc yices
 queue: smtbmc yices
 abort: abc pdr
 busy: abc pdr
+bound: abc pdr
 cover: smtbmc yices
 
 # The order and queue groups carry their inductive invariants. The cover
@@ -27,6 +29,7 @@ queue: read_slang -D DMN_SMALL -D JOB_CTRL_QUEUE -D JOB_CTRL_INVARIANTS --top dm
 abort: read_slang -D DMN_SMALL -D JOB_CTRL_ABORT --top dmn_job_ctrl_formal dmn_pkg.sv dmn_regs.sv dmn_job_ctrl.sv dmn_job_ctrl_formal.sv
 cover: read_slang -D DMN_SMALL -D JOB_CTRL_COVER --top dmn_job_ctrl_formal dmn_pkg.sv dmn_regs.sv dmn_job_ctrl.sv dmn_job_ctrl_formal.sv
 busy: read_slang -D DMN_SMALL -D JOB_CTRL_BUSY --top dmn_job_ctrl_formal dmn_pkg.sv dmn_regs.sv dmn_job_ctrl.sv dmn_job_ctrl_formal.sv
+bound: read_slang -D DMN_SMALL -D JOB_CTRL_BOUND -G RING_MAX=4 -G CQ_MAX=4 -G WAIT_MAX=4 --top dmn_job_ctrl_formal dmn_pkg.sv dmn_regs.sv dmn_job_ctrl.sv dmn_job_ctrl_formal.sv
 prep -top dmn_job_ctrl_formal
 flatten
 techmap t:$shiftx

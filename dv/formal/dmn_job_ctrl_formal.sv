@@ -3,7 +3,8 @@ module dmn_job_ctrl_formal
   import dmn_pkg::*;
 #(
   parameter int unsigned RING_MAX = 3,
-  parameter int unsigned CQ_MAX = 3
+  parameter int unsigned CQ_MAX = 3,
+  parameter int unsigned WAIT_MAX = 4
 ) (
   input logic                  clk,
 
@@ -207,9 +208,10 @@ module dmn_job_ctrl_formal
       end else if (desc_data_valid) begin
         read_beats_q <= read_beats_q - 1'b1;
       end
+      // A flush drops a completion request whose data never came
       if (cpl_fire) begin
         cpl_req_taken_q <= 1'b1;
-      end else if (cpl_answer) begin
+      end else if (cpl_answer || (job_flush && !cpl_data_taken_q)) begin
         cpl_req_taken_q <= 1'b0;
       end
       if (cpl_beat) begin
@@ -425,6 +427,127 @@ module dmn_job_ctrl_formal
     end
   end
 
+
+`ifdef JOB_CTRL_BOUND
+  // Fair environment. Each wait below is a run of cycles in which the DMA,
+  // a unit or the host owes the controller an answer and has not given it.
+  // No run reaches WAIT_MAX cycles, so every answer comes by the WAIT_MAX-th
+  // cycle of its wait. The host frees queue space by moving CQ_HEAD, and it
+  // enables the engine only once CQ_SIZE is legal, because a queue of size
+  // zero holds the engine in the queue wait for good.
+  localparam int unsigned WAITS = 11;
+  localparam int unsigned WAIT_W = $clog2(WAIT_MAX + 1);
+
+  logic engine_running_q;
+  logic results_running_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || job_flush) begin
+      engine_running_q <= 1'b0;
+      results_running_q <= 1'b0;
+    end else begin
+      if (engine_done) begin
+        engine_running_q <= 1'b0;
+      end else if (engine_start) begin
+        engine_running_q <= 1'b1;
+      end
+      if (results_done) begin
+        results_running_q <= 1'b0;
+      end else if (results_start) begin
+        results_running_q <= 1'b1;
+      end
+    end
+  end
+
+  logic [WAITS-1:0]             wait_owed;
+  logic [WAITS-1:0]             wait_answer;
+  logic [WAITS-1:0][WAIT_W-1:0] wait_run_q;
+
+  assign wait_owed = {
+    desc_req_valid,
+    read_beats_q != '0,
+    sig_loading_q,
+    fill_loading_q,
+    engine_start || engine_running_q,
+    results_start || results_running_q,
+    1'b1,
+    host_status.phase == PHASE_CQ_WAIT,
+    cpl_req_valid,
+    cpl_data_valid,
+    cpl_data_taken_q
+  };
+  assign wait_answer = {
+    desc_req_ready,
+    desc_data_valid,
+    sig_load_done,
+    fill_done,
+    engine_done,
+    results_done,
+    result_wr_idle,
+    1'b0,
+    cpl_req_ready,
+    cpl_data_ready,
+    cpl_response
+  };
+
+  always_ff @(posedge clk) begin
+    for (int unsigned index = 0; index < WAITS; index++) begin
+      if (!rst_n || !wait_owed[index] || wait_answer[index]) begin
+        wait_run_q[index] <= '0;
+      end else begin
+        wait_run_q[index] <= wait_run_q[index] + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      for (int unsigned index = 0; index < WAITS; index++) begin
+        if (wait_owed[index] && !wait_answer[index]) begin
+          assume (wait_run_q[index] < WAIT_W'(WAIT_MAX - 1));
+        end
+      end
+      if (write_access && (apb_paddr_q == REG_CQ_SIZE)) begin
+        assume (apb_pwdata_q != '0);
+      end
+      if (write_access && (apb_paddr_q == REG_CTRL) && apb_pwdata_q[0]) begin
+        assume (host_cfg.cq_size != '0);
+      end
+    end
+  end
+
+  // Age of the fetched descriptor, and the wait of the descriptor queued at
+  // the ring head behind it. The longest path has the job aborted in the
+  // last cycle of its queue wait, and its completion write then failing, so
+  // it ends in a halt after 16 waits and two cycles. The descriptor behind
+  // it waits for the rest of that job after its fetch, and two cycles more.
+  localparam int unsigned JOB_BOUND = 16 * WAIT_MAX + 2;
+  localparam int unsigned QUEUE_BOUND = 11 * WAIT_MAX + 4;
+  localparam int unsigned AGE_W = $clog2(JOB_BOUND + 2);
+
+  logic [AGE_W-1:0] job_age_q;
+  logic [AGE_W-1:0] queue_wait_q;
+  logic             head_queued;
+
+  assign head_queued = host_cfg.enable && !host_status.halted && (host_cfg.ring_size != '0)
+                    && (host_status.ring_head != host_cfg.ring_tail) && !desc_req_valid
+                    && !(owed_q && (owed_ptr_q == host_status.ring_head));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      job_age_q <= '0;
+    end else if (request_new) begin
+      job_age_q <= AGE_W'(1);
+    end else if (job_age_q != '1) begin
+      job_age_q <= job_age_q + 1'b1;
+    end
+    if (!rst_n || !head_queued) begin
+      queue_wait_q <= '0;
+    end else if (queue_wait_q != '1) begin
+      queue_wait_q <= queue_wait_q + 1'b1;
+    end
+  end
+`endif
 
   // Invariants that make the order and queue proofs inductive
 `ifdef JOB_CTRL_INVARIANTS
@@ -646,6 +769,22 @@ module dmn_job_ctrl_formal
       if (engine_start) begin
         assert (sig_seen_q && fill_seen_q);
       end
+`endif
+`ifdef JOB_CTRL_BOUND
+      // Every fetched descriptor ends within JOB_BOUND cycles of its request
+      // in one completion, or in the halt that its failed completion write
+      // causes. A descriptor queued at the head is requested within
+      // QUEUE_BOUND cycles.
+      if (owed_q) begin
+        assert (job_age_q <= AGE_W'(JOB_BOUND));
+      end
+      if (host_events.completion) begin
+        assert (owed_q);
+      end
+      if (host_events.halt) begin
+        assert (owed_q && cpl_issued_q);
+      end
+      assert (queue_wait_q <= AGE_W'(QUEUE_BOUND));
 `endif
     end
   end

@@ -436,6 +436,17 @@ module dmn_job_ctrl_formal
   // enables the engine only once CQ_SIZE is legal, because a queue of size
   // zero holds the engine in the queue wait for good.
   localparam int unsigned WAITS = 11;
+  localparam int unsigned WAIT_DESC_REQ = 0;
+  localparam int unsigned WAIT_DESC_BEAT = 1;
+  localparam int unsigned WAIT_SIG = 2;
+  localparam int unsigned WAIT_FILL = 3;
+  localparam int unsigned WAIT_ENGINE = 4;
+  localparam int unsigned WAIT_RESULTS = 5;
+  localparam int unsigned WAIT_WRITER = 6;
+  localparam int unsigned WAIT_CQ = 7;
+  localparam int unsigned WAIT_CPL_REQ = 8;
+  localparam int unsigned WAIT_CPL_DATA = 9;
+  localparam int unsigned WAIT_CPL_RESP = 10;
   localparam int unsigned WAIT_W = $clog2(WAIT_MAX + 1);
 
   logic engine_running_q;
@@ -463,32 +474,31 @@ module dmn_job_ctrl_formal
   logic [WAITS-1:0]             wait_answer;
   logic [WAITS-1:0][WAIT_W-1:0] wait_run_q;
 
-  assign wait_owed = {
-    desc_req_valid,
-    read_beats_q != '0,
-    sig_loading_q,
-    fill_loading_q,
-    engine_start || engine_running_q,
-    results_start || results_running_q,
-    1'b1,
-    host_status.phase == PHASE_CQ_WAIT,
-    cpl_req_valid,
-    cpl_data_valid,
-    cpl_data_taken_q
-  };
-  assign wait_answer = {
-    desc_req_ready,
-    desc_data_valid,
-    sig_load_done,
-    fill_done,
-    engine_done,
-    results_done,
-    result_wr_idle,
-    1'b0,
-    cpl_req_ready,
-    cpl_data_ready,
-    cpl_response
-  };
+  always_comb begin
+    wait_owed = '0;
+    wait_answer = '0;
+    wait_owed[WAIT_DESC_REQ] = desc_req_valid;
+    wait_answer[WAIT_DESC_REQ] = desc_req_ready;
+    wait_owed[WAIT_DESC_BEAT] = read_beats_q != '0;
+    wait_answer[WAIT_DESC_BEAT] = desc_data_valid;
+    wait_owed[WAIT_SIG] = sig_loading_q;
+    wait_answer[WAIT_SIG] = sig_load_done;
+    wait_owed[WAIT_FILL] = fill_loading_q;
+    wait_answer[WAIT_FILL] = fill_done;
+    wait_owed[WAIT_ENGINE] = engine_start || engine_running_q;
+    wait_answer[WAIT_ENGINE] = engine_done;
+    wait_owed[WAIT_RESULTS] = results_start || results_running_q;
+    wait_answer[WAIT_RESULTS] = results_done;
+    wait_owed[WAIT_WRITER] = 1'b1;
+    wait_answer[WAIT_WRITER] = result_wr_idle;
+    wait_owed[WAIT_CQ] = host_status.phase == PHASE_CQ_WAIT;
+    wait_owed[WAIT_CPL_REQ] = cpl_req_valid;
+    wait_answer[WAIT_CPL_REQ] = cpl_req_ready;
+    wait_owed[WAIT_CPL_DATA] = cpl_data_valid;
+    wait_answer[WAIT_CPL_DATA] = cpl_data_ready;
+    wait_owed[WAIT_CPL_RESP] = cpl_data_taken_q;
+    wait_answer[WAIT_CPL_RESP] = cpl_response;
+  end
 
   always_ff @(posedge clk) begin
     for (int unsigned index = 0; index < WAITS; index++) begin
@@ -705,6 +715,154 @@ module dmn_job_ctrl_formal
       end
     end
   end
+`endif
+
+  // Invariants that make the bound proof inductive. The cycles left until
+  // the descriptor ends, at the latest, fall by at least one in every cycle,
+  // and the age plus what is left never passes the bound.
+`ifdef JOB_CTRL_BOUND
+`ifdef JOB_CTRL_INVARIANTS
+  localparam int unsigned N = WAIT_MAX;
+
+  function automatic int unsigned larger(int unsigned first, int unsigned second);
+    return (first > second) ? first : second;
+  endfunction
+
+  int unsigned beats_left;
+  int unsigned cpl_left;
+  int unsigned writer_left;
+  int unsigned drain_left;
+  int unsigned sig_left;
+  int unsigned fill_left;
+  int unsigned cq_left;
+  int unsigned left;
+  logic        cq_room;
+  logic        job_failed;
+
+  assign cq_room = u_job_ctrl.cq_has_room;
+  assign job_failed = u_job_ctrl.job_failed;
+
+  always_comb begin
+    beats_left = (read_beats_q != '0) ? int'(read_beats_q) * N - wait_run_q[WAIT_DESC_BEAT] : 0;
+    if (!cpl_req_taken_q) begin
+      cpl_left = 0;
+    end else if (cpl_data_taken_q) begin
+      cpl_left = N - wait_run_q[WAIT_CPL_RESP];
+    end else begin
+      cpl_left = 1;
+    end
+    writer_left = result_wr_idle ? 0 : N - 1 - wait_run_q[WAIT_WRITER];
+    if (larger(beats_left, cpl_left) != 0) begin
+      drain_left = larger(beats_left, cpl_left) + N - 1;
+    end else begin
+      drain_left = writer_left;
+    end
+    if (u_job_ctrl.ctrl_sig_seen_q) begin
+      sig_left = 0;
+    end else begin
+      sig_left = load_start ? N + 1 : N - wait_run_q[WAIT_SIG];
+    end
+    if (u_job_ctrl.ctrl_fill_seen_q) begin
+      fill_left = 0;
+    end else begin
+      fill_left = load_start ? N + 1 : N - wait_run_q[WAIT_FILL];
+    end
+    cq_left = cq_room ? 0 : N - 1 - wait_run_q[WAIT_CQ];
+
+    unique case (state)
+      CTRL_CPL_SETTLE: left = 1;
+      CTRL_CPL_WAIT: left = cpl_req_taken_q ? 2 * N - wait_run_q[WAIT_CPL_RESP] : 2;
+      CTRL_HALT_FLUSH: left = drain_left + 1;
+      CTRL_CPL_DATA: left = 3 * N - wait_run_q[WAIT_CPL_DATA];
+      CTRL_CPL_REQ: left = 4 * N - wait_run_q[WAIT_CPL_REQ];
+      CTRL_CPL_READY: begin
+        if (job_failed) begin
+          left = cq_room ? 4 * N + 1 : 5 * N - wait_run_q[WAIT_CQ];
+        end else begin
+          left = cq_room ? 5 * N + 2 : 7 * N - 1 - wait_run_q[WAIT_CQ];
+        end
+      end
+      CTRL_FLUSH: left = drain_left + 1 + (cq_room ? 4 * N + 1 : 5 * N);
+      CTRL_DRAIN: left = result_wr_idle ? 7 * N : 8 * N - 1 - wait_run_q[WAIT_WRITER];
+      CTRL_RESULTS: left = 9 * N - 1 - wait_run_q[WAIT_RESULTS];
+      CTRL_SWEEP: left = 10 * N - 1 - wait_run_q[WAIT_ENGINE];
+      CTRL_LOAD: left = larger(sig_left, fill_left) + 10 * N - 1;
+      CTRL_DECIDE: left = 11 * N + 1;
+      CTRL_CHECK: left = 11 * N + 2;
+      CTRL_FETCH_DATA: left = beats_left + 11 * N + 2;
+      CTRL_FETCH_REQ: left = 16 * N + 2 - wait_run_q[WAIT_DESC_REQ];
+      default: left = 0;
+    endcase
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      for (int unsigned index = 0; index < WAITS; index++) begin
+        assert (wait_run_q[index] <= WAIT_W'(N - 1));
+      end
+
+      // The harness's account of the units and the DMA against the phase
+      if (read_beats_q != '0) begin
+        assert ((state == CTRL_FETCH_DATA) || (state == CTRL_FLUSH));
+      end
+      if (state == CTRL_FETCH_REQ) begin
+        assert (u_job_ctrl.ctrl_beat_q == '0);
+      end
+      if (state == CTRL_FLUSH) begin
+        assert (job_failed);
+      end
+      if (state == CTRL_FETCH_DATA) begin
+        assert (int'(read_beats_q) + int'(u_job_ctrl.ctrl_beat_q) == DESC_BEATS);
+      end
+      if (load_start) begin
+        assert (state == CTRL_LOAD);
+        assert (!u_job_ctrl.ctrl_sig_seen_q && !u_job_ctrl.ctrl_fill_seen_q);
+      end
+      if ((state == CTRL_LOAD) && !load_start) begin
+        assert (u_job_ctrl.ctrl_sig_seen_q || sig_loading_q);
+        assert (u_job_ctrl.ctrl_fill_seen_q || fill_loading_q);
+      end
+      if (state == CTRL_SWEEP) begin
+        assert (engine_start || engine_running_q);
+      end
+      if (state == CTRL_RESULTS) begin
+        assert (results_start || results_running_q);
+      end
+      if ((state == CTRL_HALT_FLUSH) && !job_flush) begin
+        assert (!cpl_req_taken_q || cpl_data_taken_q);
+      end
+      if (state == CTRL_HALT_FLUSH) begin
+        assert (owed_q && cpl_issued_q);
+      end
+      if (host_events.halt) begin
+        assert ((state == CTRL_HALTED) && cpl_issued_q);
+      end
+
+      // The ranking
+      if (owed_q && (state == CTRL_FETCH_REQ)) begin
+        assert (job_age_q == AGE_W'(wait_run_q[WAIT_DESC_REQ]));
+      end
+      if (owed_q) begin
+        assert (int'(job_age_q) + left <= JOB_BOUND);
+      end
+
+      // The queue wait against what is left of the job ahead
+      if ((state == CTRL_FETCH_REQ) || (state == CTRL_FETCH_DATA)) begin
+        if (owed_q) begin
+          assert (queue_wait_q == '0);
+        end
+      end else if (owed_q) begin
+        assert (int'(queue_wait_q) + left <= 11 * N + 2);
+      end
+      if (!owed_q && ((state == CTRL_IDLE) || (state == CTRL_HALTED))) begin
+        assert (queue_wait_q == '0);
+      end
+      if (state == CTRL_START) begin
+        assert (int'(queue_wait_q) <= 11 * N + 3);
+      end
+    end
+  end
+`endif
 `endif
 
   // Each task proves one group, so that each proof sees only its own cone

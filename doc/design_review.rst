@@ -101,8 +101,9 @@ Findings
      - Abort acts only before the completion write is issued, and names
        its job (row 13).
      - ``abort_at_completion``, ``abort_stale_pointer``; the job
-       controller's formal proof that a completion is written once per
-       fetched descriptor and ABORTED only by an abort naming it.
+       controller's formal proofs that every fetched descriptor gets
+       exactly one completion, within 16N + 2 cycles when no wait of its
+       environment exceeds N, and ABORTED only by an abort naming it.
    * - 9
      - The cycle budget left out forming h = g·b_row (2–3 cycles) and
        under-counted the scalar tail (26–34 cycles).

@@ -290,7 +290,15 @@ and ring registers, with rings and queues of up to 3 entries. Software keeps
 the ring tail inside the ring and frees only written queue entries. The DMA
 returns the four descriptor beats and the completion's response after any
 delay and may raise its error flag in any cycle. The units report the end
-of a load only after its start. The power controller's inputs are free, the
+of a load only after its start. For the completion bound the environment
+is also fair, with rings and queues of up to 4 entries: every wait of the
+DMA, the units and the host ends by its N-th cycle (N = 4). These waits
+are the descriptor request and each of its beats, both loads, the engine,
+the result phase, the result writer's busy spell, the completion-queue
+wait, and the completion write's request, data and response. The host
+writes only legal queue sizes and enables the engine only once the queue
+has one, and a flush drops a completion request whose data never came, as
+the DMA does. The power controller's inputs are free, the
 engine's in-flight flag among them, and its clock gates are replaced by a
 model whose output is the enable, so that the proof sees each unit's enable.
 The covariance builder gets any L, 1 to 4 antennas of L samples each, and
@@ -358,6 +366,16 @@ the engine's report of each pass's last write after any delay.
      - abc pdr
      - ``busy_after_answer``, ``fetch_without_delay``,
        ``start_before_loads``
+   * - Every fetched descriptor ends within 16N + 2 cycles of its request
+       (66 at N = 4) in exactly one completion event, or in the halt that an
+       error on its own completion write causes. A descriptor that has
+       reached the ring head while the engine is enabled is requested within
+       11N + 4 cycles (48).
+     - job controller and register file
+     - ring and queue of up to 4 entries, N = 4, 16-lane build
+     - smtbmc, induction
+     - ``job_ends_in_bound``, ``completion_once``, ``halt_after_issue``,
+       ``queued_head_bound``
    * - In every cycle with an event aimed at a unit, or with the unit busy,
        its enable is high, and in the first cycle after reset every enable
        is high. The engine counts as busy while its in-flight flag is high.
@@ -387,6 +405,43 @@ the engine's report of each pass's last write after any delay.
      - abc pdr
      - ``token_order``, ``build_after_scale``, ``scale_after_builds``,
        ``done_after_scale``, ``flags_clear_in_fill``
+
+The completion bound adds the longest stay in each phase along the worst
+path. With every wait at N cycles, the fetch takes N cycles for the request
+and 4N for the beats, the check 2, the loads N + 1, and the sweeps, the
+result phase and the drain N each, 9N + 3 in all. An abort in the last
+cycle of an N − 1 cycle queue wait then costs a flush of N, a second queue
+wait of N, N each for the completion request and data, and, when the data
+is taken together with an error response, 2N more for that write's response
+and the drain before the halt, 7N − 1 in all. For N = 4 that is 66 cycles.
+The queue wait is bounded by what is left of the job ahead once its fetch
+has ended (11N + 2) and the two cycles from idle to the next request. A
+descriptor further back waits for each job ahead of it in turn. That
+sum is derived from the two bounds and is not proved by itself. Neither
+bound has been shown to be reached, so either may be loose.
+
+The induction rests on a ranking. For every phase the harness computes the
+most cycles that can still pass before the descriptor ends, from the phase,
+the waits already run, the beats still owed and whether the job has failed
+and the queue has room. This count falls by at least one in every cycle, and
+the age of the descriptor plus the count never passes 16N + 2, so the
+property holds at an induction length of 4. A descriptor ends in exactly
+one completion, because the count reaches zero only at its completion event
+or its halt, and a completion event with no descriptor owed fails the
+proof.
+
+The simulation copy of the bound runs in ``dmn_job_bound_checker``, bound
+into the core and clocked by the free clock, because the job controller's
+own clock stops while it is idle. It takes N as the longest wait of the
+environment seen since the job's request, so every test checks the same
+formula against its own DMA, units and host. As a deliberate test bug, we
+ran a copy of the job controller by hand that returns to idle after the
+flush of an aborted job and writes no completion. The bound task fails on
+it, with its induction step refuted in 27 s, and a bounded run of the same
+harness finds in 60 s a trace of 18 cycles that ends idle with the aborted
+descriptor owed and no completion. In simulation ``abort_mid_sweep`` stops
+on ``job_ends_in_bound`` with the job open for 11,332 cycles and a longest
+wait of 708.
 
 Ownership of Σ_y in the sample variant is proved in two local parts: the
 builder proof above (the source writes Σ_y only inside its fill and ends the

@@ -298,7 +298,8 @@ the result phase, the result writer's busy spell, the completion-queue
 wait, and the completion write's request, data and response. The host
 writes only legal queue sizes and enables the engine only once the queue
 has one, and a flush drops a completion request whose data never came, as
-the DMA does. The power controller's inputs are free, the
+the DMA does. No cover task shows a job completing in this fair
+environment. The power controller's inputs are free, the
 engine's in-flight flag among them, and its clock gates are replaced by a
 model whose output is the enable, so that the proof sees each unit's enable.
 The covariance builder gets any L, 1 to 4 antennas of L samples each, and
@@ -411,9 +412,9 @@ path. With every wait at N cycles, the fetch takes N cycles for the request
 and 4N for the beats, the check 2, the loads N + 1, and the sweeps, the
 result phase and the drain N each, 9N + 3 in all. An abort in the last
 cycle of an N − 1 cycle queue wait then costs a flush of N, a second queue
-wait of N, N each for the completion request and data, and, when the data
-is taken together with an error response, 2N more for that write's response
-and the drain before the halt, 7N − 1 in all. For N = 4 that is 66 cycles.
+wait of N, N each for the completion request and data, and, when a bus
+error arrives in the cycle the data is taken, 2N more for that write's
+response and the drain before the halt, 7N − 1 in all. For N = 4 that is 66 cycles.
 The queue wait is bounded by what is left of the job ahead once its fetch
 has ended (11N + 2) and the two cycles from idle to the next request. A
 descriptor further back waits for each job ahead of it in turn. That

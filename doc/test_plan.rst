@@ -275,10 +275,11 @@ assertion in the unit's bound checker, so it is checked at full size on every
 simulation test. All proofs below are unbounded: either k-induction with
 smtbmc, whose harness then also asserts the invariants that make the
 property inductive (depth 3 or 4 is the induction length, not a bound), or
-abc pdr. An undecided proof counts as a failure. Two cover tasks show that
+abc pdr. An undecided proof counts as a failure. Three cover tasks show that
 the environments are not too tight: the job controller's reaches a job that
-completes with OK (33 cycles from reset), and the builder's a fill of two
-antennas that ends. The sequencer has no such task, because its first
+completes with OK (33 cycles from reset), in its own environment and in the
+fair one of the completion bound, and the builder's a fill of two antennas
+that ends. The sequencer has no such task, because its first
 record lies some 200 cycles from reset.
 
 The environment of each harness is as follows. The sequencer gets any job
@@ -298,8 +299,7 @@ the result phase, the result writer's busy spell, the completion-queue
 wait, and the completion write's request, data and response. The host
 writes only legal queue sizes and enables the engine only once the queue
 has one, and a flush drops a completion request whose data never came, as
-the DMA does. No cover task shows a job completing in this fair
-environment. The power controller's inputs are free, the
+the DMA does. The power controller's inputs are free, the
 engine's in-flight flag among them, and its clock gates are replaced by a
 model whose output is the enable, so that the proof sees each unit's enable.
 The covariance builder gets any L, 1 to 4 antennas of L samples each, and

@@ -5,11 +5,14 @@ abort prove
 busy prove
 bound prove
 cover
+bound_cover
 
 [options]
 prove: mode prove
 cover: mode cover
 cover: depth 36
+bound_cover: mode cover
+bound_cover: depth 36
 order: depth 3
 queue: depth 3
 bound: depth 4
@@ -21,16 +24,18 @@ abort: abc pdr
 busy: abc pdr
 bound: smtbmc yices
 cover: smtbmc yices
+bound_cover: smtbmc yices
 
 # The order, queue and bound groups carry their inductive invariants. The
 # bound group answers every wait of the environment within 4 cycles
-# (WAIT_MAX). The cover task shows that the environment lets a job complete
-# with OK.
+# (WAIT_MAX). The cover tasks show that the environment, and the bound
+# group's fair one, let a job complete with OK.
 [script]
 order: read_slang -D DMN_SMALL -D JOB_CTRL_ORDER -D JOB_CTRL_INVARIANTS --top dmn_job_ctrl_formal dmn_pkg.sv dmn_regs.sv dmn_job_ctrl.sv dmn_job_ctrl_formal.sv
 queue: read_slang -D DMN_SMALL -D JOB_CTRL_QUEUE -D JOB_CTRL_INVARIANTS --top dmn_job_ctrl_formal dmn_pkg.sv dmn_regs.sv dmn_job_ctrl.sv dmn_job_ctrl_formal.sv
 abort: read_slang -D DMN_SMALL -D JOB_CTRL_ABORT --top dmn_job_ctrl_formal dmn_pkg.sv dmn_regs.sv dmn_job_ctrl.sv dmn_job_ctrl_formal.sv
 cover: read_slang -D DMN_SMALL -D JOB_CTRL_COVER --top dmn_job_ctrl_formal dmn_pkg.sv dmn_regs.sv dmn_job_ctrl.sv dmn_job_ctrl_formal.sv
+bound_cover: read_slang -D DMN_SMALL -D JOB_CTRL_BOUND -D JOB_CTRL_COVER -G RING_MAX=4 -G CQ_MAX=4 -G WAIT_MAX=4 --top dmn_job_ctrl_formal dmn_pkg.sv dmn_regs.sv dmn_job_ctrl.sv dmn_job_ctrl_formal.sv
 busy: read_slang -D DMN_SMALL -D JOB_CTRL_BUSY --top dmn_job_ctrl_formal dmn_pkg.sv dmn_regs.sv dmn_job_ctrl.sv dmn_job_ctrl_formal.sv
 bound: read_slang -D DMN_SMALL -D JOB_CTRL_BOUND -D JOB_CTRL_INVARIANTS -G RING_MAX=4 -G CQ_MAX=4 -G WAIT_MAX=4 --top dmn_job_ctrl_formal dmn_pkg.sv dmn_regs.sv dmn_job_ctrl.sv dmn_job_ctrl_formal.sv
 prep -top dmn_job_ctrl_formal

@@ -440,8 +440,8 @@ ran a copy of the job controller by hand that returns to idle after the
 flush of an aborted job and writes no completion. The bound task fails on
 it, with its induction step refuted in 27 s, and a bounded run of the same
 harness finds in 60 s a trace of 18 cycles that ends idle with the aborted
-descriptor owed and no completion. abc pdr on the bound assertions alone
-took about 20 minutes on a loaded machine to find a trace of 82 cycles in
+descriptor owed and no completion. abc pdr on the bound assertions alone,
+with the descriptor register cut free, took about 20 minutes on a loaded machine to find a trace of 82 cycles in
 which the aborted descriptor passes 66 cycles without a completion, while
 the next one runs. In simulation ``abort_mid_sweep`` stops
 on ``job_ends_in_bound`` with the job open for 11,332 cycles and a longest

@@ -293,7 +293,8 @@ returns the four descriptor beats and the completion's response after any
 delay and may raise its error flag in any cycle. The units report the end
 of a load only after its start. For the completion bound the environment
 is also fair, with rings and queues of up to 4 entries: every wait of the
-DMA, the units and the host ends by its N-th cycle (N = 4). These waits
+DMA, the units and the host ends by its N-th cycle (N = 2, 4 and 6, one
+task each). These waits
 are the descriptor request and each of its beats, both loads, the engine,
 the result phase, the result writer's busy spell, the completion-queue
 wait, and the completion write's request, data and response. The host
@@ -373,7 +374,7 @@ the engine's report of each pass's last write after any delay.
        reached the ring head while the engine is enabled is requested within
        11N + 4 cycles (48).
      - job controller and register file
-     - ring and queue of up to 4 entries, N = 4, 16-lane build
+     - ring and queue of up to 4 entries, N = 2, 4 and 6, 16-lane build
      - smtbmc, induction
      - ``job_ends_in_bound``, ``completion_once``, ``halt_after_issue``,
        ``queued_head_bound``

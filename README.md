@@ -204,8 +204,8 @@ Each item is listed with its reason. None of them fails CI.
   within 16N + 2 cycles in one completion or a halt, and a descriptor at the
   ring head is requested within 11N + 4 while the engine stays enabled) is
   proved only for a fair environment, in which every wait of the DMA, the
-  units and the host ends within N cycles, and only at N = 4 with rings and
-  queues of 4 entries. That the real units, DMA and host wait no longer
+  units and the host ends within N cycles, and only at N = 2, 4 and 6 with
+  rings and queues of 4 entries. That the real units, DMA and host wait no longer
   than some N is not proved: an engine or a stream that never finishes, or
   a host that never frees queue space, holds the controller for good. The
   simulation copy checks the same formulas with N taken as the longest wait

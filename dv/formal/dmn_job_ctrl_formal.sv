@@ -1,4 +1,4 @@
-// Job controller and register file proof harness: completions, queue space, aborts, busy and fetch
+// Job controller and register file proof harness: completions, queue space, aborts, busy, fetch and completion bounds
 module dmn_job_ctrl_formal
   import dmn_pkg::*;
 #(

@@ -203,7 +203,7 @@ module dmn_job_bound_checker
         if (host_events.completion || host_events.halt) begin
           job_open_q <= 1'b0;
         end
-        if (job_age_q != '1) begin
+        if (job_open_q && (job_age_q != '1)) begin
           job_age_q <= job_age_q + 1'b1;
         end
         env_wait_max_q <= env_wait_max;

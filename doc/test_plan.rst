@@ -372,7 +372,7 @@ the engine's report of each pass's last write after any delay.
        (66 at N = 4) in exactly one completion event, or in the halt that an
        error on its own completion write causes. A descriptor that has
        reached the ring head while the engine is enabled is requested within
-       11N + 4 cycles (48).
+       11N + 4 cycles (48 at N = 4).
      - job controller and register file
      - ring and queue of up to 4 entries, N = 2, 4 and 6, 16-lane build
      - smtbmc, induction
@@ -415,8 +415,8 @@ result phase and the drain N each, 9N + 3 in all. An abort in the last
 cycle of an N − 1 cycle queue wait then costs a flush of N, a second queue
 wait of N, N each for the completion request and data, and, when a bus
 error arrives in the cycle the data is taken, 2N more for that write's
-response and the drain before the halt, 7N − 1 in all. For N = 4 that is 66 cycles.
-The queue wait is bounded by what is left of the job ahead once its fetch
+response and the drain before the halt, 7N − 1 in all. For N = 4 that is
+66 cycles. The queue wait is bounded by what is left of the job ahead once its fetch
 has ended (11N + 2) and the two cycles from idle to the next request. A
 descriptor further back waits for each job ahead of it in turn. That
 sum is derived from the two bounds and is not proved by itself. Neither
@@ -436,17 +436,20 @@ The simulation copy of the bound runs in ``dmn_job_bound_checker``, bound
 into the core and clocked by the free clock, because the job controller's
 own clock stops while it is idle. It takes N as the longest wait of the
 environment seen since the job's request, so every test checks the same
-formula against its own DMA, units and host. As a deliberate test bug, we
-ran a copy of the job controller by hand that returns to idle after the
-flush of an aborted job and writes no completion. The bound task fails on
-it, with its induction step refuted in 27 s, and a bounded run of the same
-harness finds in 60 s a trace of 18 cycles that ends idle with the aborted
-descriptor owed and no completion. abc pdr on the bound assertions alone,
-with the descriptor register cut free, took about 20 minutes on a loaded machine to find a trace of 82 cycles in
-which the aborted descriptor passes 66 cycles without a completion, while
-the next one runs. In simulation ``abort_mid_sweep`` stops
-on ``job_ends_in_bound`` with the job open for 11,332 cycles and a longest
-wait of 708.
+formula against its own DMA, units and host.
+
+As a deliberate test bug, we ran by hand a copy of the job controller that
+returns to idle after the flush of an aborted job and writes no completion.
+The bound task fails on it, with its induction step refuted in 27 s, and a
+bounded run of the same harness finds in 60 s a trace of 18 cycles that
+ends idle with the aborted descriptor owed and no completion. A search with
+abc pdr on the bound assertions alone, with the descriptor register cut
+free, took about 20 minutes on a loaded machine to find a trace of 82
+cycles in which the aborted descriptor passes 66 cycles without a
+completion while the next one runs. In simulation ``abort_mid_sweep``
+stops on ``job_ends_in_bound``, with the job open for 11,332 cycles and a
+longest wait of 708 on the simulator of record, and 11,347 and 709 under
+Verilator.
 
 Ownership of Σ_y in the sample variant is proved in two local parts: the
 builder proof above (the source writes Σ_y only inside its fill and ends the

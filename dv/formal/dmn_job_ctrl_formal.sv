@@ -685,6 +685,15 @@ module dmn_job_ctrl_formal
                 || (state == CTRL_HALTED) || (state == CTRL_START));
       end
 
+      // The register file's copy of the request taken in the setup phase
+      assert (apb_psel_q || !apb_penable_q);
+      if (write_access) begin
+        assert (u_regs.apb_request_q.write);
+        assert (u_regs.apb_request_q.word_addr == {apb_paddr_q[APB_ADDR_W-1:2], 2'b00});
+        assert (u_regs.apb_request_q.wdata == apb_pwdata_q);
+        assert (u_regs.apb_request_q.strb == 4'hf);
+      end
+
       // The completion queue
       assert (host_cfg.ring_size <= RING_IDX_W'(RING_MAX));
       assert (host_cfg.cq_size <= RING_IDX_W'(CQ_MAX));

@@ -477,8 +477,8 @@ formula against its own DMA, units and host.
 
 As a deliberate test bug, we ran by hand a copy of the job controller that
 returns to idle after the flush of an aborted job and writes no completion.
-The bound task fails on it, with its induction step refuted in 27 s, and a
-bounded run of the same harness finds in 60 s a trace of 18 cycles that
+The bound task fails on it, with its induction step refuted in 41 s, and a
+bounded run of the same harness finds in 70 s a trace of 18 cycles that
 ends idle with the aborted descriptor owed and no completion. A search with
 abc pdr on the bound assertions alone, with the descriptor register cut
 free, took about 20 minutes on a loaded machine to find a trace of 82

@@ -1,9 +1,10 @@
-// Job controller and register file proof harness: completions, queue space, aborts, busy and fetch
+// Job controller and register file proof harness: completions, queue space, aborts, busy, fetch and completion bounds
 module dmn_job_ctrl_formal
   import dmn_pkg::*;
 #(
   parameter int unsigned RING_MAX = 3,
-  parameter int unsigned CQ_MAX = 3
+  parameter int unsigned CQ_MAX = 3,
+  parameter int unsigned WAIT_MAX = 4
 ) (
   input logic                  clk,
 
@@ -207,9 +208,10 @@ module dmn_job_ctrl_formal
       end else if (desc_data_valid) begin
         read_beats_q <= read_beats_q - 1'b1;
       end
+      // A flush drops a completion request whose data never came
       if (cpl_fire) begin
         cpl_req_taken_q <= 1'b1;
-      end else if (cpl_answer) begin
+      end else if (cpl_answer || (job_flush && !cpl_data_taken_q)) begin
         cpl_req_taken_q <= 1'b0;
       end
       if (cpl_beat) begin
@@ -426,6 +428,137 @@ module dmn_job_ctrl_formal
   end
 
 
+`ifdef JOB_CTRL_BOUND
+  // Fair environment. Each wait below is a run of cycles in which the DMA,
+  // a unit or the host owes the controller an answer and has not given it.
+  // No run reaches WAIT_MAX cycles, so every answer comes by the WAIT_MAX-th
+  // cycle of its wait. The host frees queue space by moving CQ_HEAD, and it
+  // enables the engine only once CQ_SIZE is legal, because a queue of size
+  // zero holds the engine in the queue wait for good.
+  localparam int unsigned WAITS = 11;
+  localparam int unsigned WAIT_DESC_REQ = 0;
+  localparam int unsigned WAIT_DESC_BEAT = 1;
+  localparam int unsigned WAIT_SIG = 2;
+  localparam int unsigned WAIT_FILL = 3;
+  localparam int unsigned WAIT_ENGINE = 4;
+  localparam int unsigned WAIT_RESULTS = 5;
+  localparam int unsigned WAIT_WRITER = 6;
+  localparam int unsigned WAIT_CQ = 7;
+  localparam int unsigned WAIT_CPL_REQ = 8;
+  localparam int unsigned WAIT_CPL_DATA = 9;
+  localparam int unsigned WAIT_CPL_RESP = 10;
+  localparam int unsigned WAIT_W = $clog2(WAIT_MAX + 1);
+
+  logic engine_running_q;
+  logic results_running_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || job_flush) begin
+      engine_running_q <= 1'b0;
+      results_running_q <= 1'b0;
+    end else begin
+      if (engine_done) begin
+        engine_running_q <= 1'b0;
+      end else if (engine_start) begin
+        engine_running_q <= 1'b1;
+      end
+      if (results_done) begin
+        results_running_q <= 1'b0;
+      end else if (results_start) begin
+        results_running_q <= 1'b1;
+      end
+    end
+  end
+
+  logic [WAITS-1:0]             wait_owed;
+  logic [WAITS-1:0]             wait_answer;
+  logic [WAITS-1:0][WAIT_W-1:0] wait_run_q;
+
+  always_comb begin
+    wait_owed = '0;
+    wait_answer = '0;
+    wait_owed[WAIT_DESC_REQ] = desc_req_valid;
+    wait_answer[WAIT_DESC_REQ] = desc_req_ready;
+    wait_owed[WAIT_DESC_BEAT] = read_beats_q != '0;
+    wait_answer[WAIT_DESC_BEAT] = desc_data_valid;
+    wait_owed[WAIT_SIG] = sig_loading_q;
+    wait_answer[WAIT_SIG] = sig_load_done;
+    wait_owed[WAIT_FILL] = fill_loading_q;
+    wait_answer[WAIT_FILL] = fill_done;
+    wait_owed[WAIT_ENGINE] = engine_start || engine_running_q;
+    wait_answer[WAIT_ENGINE] = engine_done;
+    wait_owed[WAIT_RESULTS] = results_start || results_running_q;
+    wait_answer[WAIT_RESULTS] = results_done;
+    wait_owed[WAIT_WRITER] = 1'b1;
+    wait_answer[WAIT_WRITER] = result_wr_idle;
+    wait_owed[WAIT_CQ] = host_status.phase == PHASE_CQ_WAIT;
+    wait_owed[WAIT_CPL_REQ] = cpl_req_valid;
+    wait_answer[WAIT_CPL_REQ] = cpl_req_ready;
+    wait_owed[WAIT_CPL_DATA] = cpl_data_valid;
+    wait_answer[WAIT_CPL_DATA] = cpl_data_ready;
+    wait_owed[WAIT_CPL_RESP] = cpl_data_taken_q;
+    wait_answer[WAIT_CPL_RESP] = cpl_response;
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned index = 0; index < WAITS; index++) begin
+      if (!rst_n || !wait_owed[index] || wait_answer[index]) begin
+        wait_run_q[index] <= '0;
+      end else begin
+        wait_run_q[index] <= wait_run_q[index] + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      for (int unsigned index = 0; index < WAITS; index++) begin
+        if (wait_owed[index] && !wait_answer[index]) begin
+          assume (wait_run_q[index] < WAIT_W'(WAIT_MAX - 1));
+        end
+      end
+      if (write_access && (apb_paddr_q == REG_CQ_SIZE)) begin
+        assume (apb_pwdata_q != '0);
+      end
+      if (write_access && (apb_paddr_q == REG_CTRL) && apb_pwdata_q[0]) begin
+        assume (host_cfg.cq_size != '0);
+      end
+    end
+  end
+
+  // Age of the fetched descriptor, and the wait of the descriptor queued at
+  // the ring head behind it. The longest path has the job aborted in the
+  // last cycle of its queue wait, and its completion write then failing, so
+  // it ends in a halt after 16 waits and two cycles. The descriptor behind
+  // it waits for the rest of that job after its fetch, and two cycles more.
+  localparam int unsigned JOB_BOUND = 16 * WAIT_MAX + 2;
+  localparam int unsigned QUEUE_BOUND = 11 * WAIT_MAX + 4;
+  localparam int unsigned AGE_W = $clog2(JOB_BOUND + 2);
+
+  logic [AGE_W-1:0] job_age_q;
+  logic [AGE_W-1:0] queue_wait_q;
+  logic             head_queued;
+
+  assign head_queued = host_cfg.enable && !host_status.halted && (host_cfg.ring_size != '0)
+                    && (host_status.ring_head != host_cfg.ring_tail) && !desc_req_valid
+                    && !(owed_q && (owed_ptr_q == host_status.ring_head));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      job_age_q <= '0;
+    end else if (request_new) begin
+      job_age_q <= AGE_W'(1);
+    end else if (job_age_q != '1) begin
+      job_age_q <= job_age_q + 1'b1;
+    end
+    if (!rst_n || !head_queued) begin
+      queue_wait_q <= '0;
+    end else if (queue_wait_q != '1) begin
+      queue_wait_q <= queue_wait_q + 1'b1;
+    end
+  end
+`endif
+
   // Invariants that make the order and queue proofs inductive
 `ifdef JOB_CTRL_INVARIANTS
   typedef enum logic [4:0] {
@@ -552,6 +685,15 @@ module dmn_job_ctrl_formal
                 || (state == CTRL_HALTED) || (state == CTRL_START));
       end
 
+      // The register file's copy of the request taken in the setup phase
+      assert (apb_psel_q || !apb_penable_q);
+      if (write_access) begin
+        assert (u_regs.apb_request_q.write);
+        assert (u_regs.apb_request_q.word_addr == {apb_paddr_q[APB_ADDR_W-1:2], 2'b00});
+        assert (u_regs.apb_request_q.wdata == apb_pwdata_q);
+        assert (u_regs.apb_request_q.strb == 4'hf);
+      end
+
       // The completion queue
       assert (host_cfg.ring_size <= RING_IDX_W'(RING_MAX));
       assert (host_cfg.cq_size <= RING_IDX_W'(CQ_MAX));
@@ -582,6 +724,154 @@ module dmn_job_ctrl_formal
       end
     end
   end
+`endif
+
+  // Invariants that make the bound proof inductive. The cycles left until
+  // the descriptor ends, at the latest, fall by at least one in every cycle,
+  // and the age plus what is left never passes the bound.
+`ifdef JOB_CTRL_BOUND
+`ifdef JOB_CTRL_INVARIANTS
+  localparam int unsigned N = WAIT_MAX;
+
+  function automatic int unsigned larger(int unsigned first, int unsigned second);
+    return (first > second) ? first : second;
+  endfunction
+
+  int unsigned beats_left;
+  int unsigned cpl_left;
+  int unsigned writer_left;
+  int unsigned drain_left;
+  int unsigned sig_left;
+  int unsigned fill_left;
+  int unsigned cq_left;
+  int unsigned left;
+  logic        cq_room;
+  logic        job_failed;
+
+  assign cq_room = u_job_ctrl.cq_has_room;
+  assign job_failed = u_job_ctrl.job_failed;
+
+  always_comb begin
+    beats_left = (read_beats_q != '0) ? int'(read_beats_q) * N - wait_run_q[WAIT_DESC_BEAT] : 0;
+    if (!cpl_req_taken_q) begin
+      cpl_left = 0;
+    end else if (cpl_data_taken_q) begin
+      cpl_left = N - wait_run_q[WAIT_CPL_RESP];
+    end else begin
+      cpl_left = 1;
+    end
+    writer_left = result_wr_idle ? 0 : N - 1 - wait_run_q[WAIT_WRITER];
+    if (larger(beats_left, cpl_left) != 0) begin
+      drain_left = larger(beats_left, cpl_left) + N - 1;
+    end else begin
+      drain_left = writer_left;
+    end
+    if (u_job_ctrl.ctrl_sig_seen_q) begin
+      sig_left = 0;
+    end else begin
+      sig_left = load_start ? N + 1 : N - wait_run_q[WAIT_SIG];
+    end
+    if (u_job_ctrl.ctrl_fill_seen_q) begin
+      fill_left = 0;
+    end else begin
+      fill_left = load_start ? N + 1 : N - wait_run_q[WAIT_FILL];
+    end
+    cq_left = cq_room ? 0 : N - 1 - wait_run_q[WAIT_CQ];
+
+    unique case (state)
+      CTRL_CPL_SETTLE: left = 1;
+      CTRL_CPL_WAIT: left = cpl_req_taken_q ? 2 * N - wait_run_q[WAIT_CPL_RESP] : 2;
+      CTRL_HALT_FLUSH: left = drain_left + 1;
+      CTRL_CPL_DATA: left = 3 * N - wait_run_q[WAIT_CPL_DATA];
+      CTRL_CPL_REQ: left = 4 * N - wait_run_q[WAIT_CPL_REQ];
+      CTRL_CPL_READY: begin
+        if (job_failed) begin
+          left = cq_room ? 4 * N + 1 : 5 * N - wait_run_q[WAIT_CQ];
+        end else begin
+          left = cq_room ? 5 * N + 2 : 7 * N - 1 - wait_run_q[WAIT_CQ];
+        end
+      end
+      CTRL_FLUSH: left = drain_left + 1 + (cq_room ? 4 * N + 1 : 5 * N);
+      CTRL_DRAIN: left = result_wr_idle ? 7 * N : 8 * N - 1 - wait_run_q[WAIT_WRITER];
+      CTRL_RESULTS: left = 9 * N - 1 - wait_run_q[WAIT_RESULTS];
+      CTRL_SWEEP: left = 10 * N - 1 - wait_run_q[WAIT_ENGINE];
+      CTRL_LOAD: left = larger(sig_left, fill_left) + 10 * N - 1;
+      CTRL_DECIDE: left = 11 * N + 1;
+      CTRL_CHECK: left = 11 * N + 2;
+      CTRL_FETCH_DATA: left = beats_left + 11 * N + 2;
+      CTRL_FETCH_REQ: left = 16 * N + 2 - wait_run_q[WAIT_DESC_REQ];
+      default: left = 0;
+    endcase
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      for (int unsigned index = 0; index < WAITS; index++) begin
+        assert (wait_run_q[index] <= WAIT_W'(N - 1));
+      end
+
+      // The harness's account of the units and the DMA against the phase
+      if (read_beats_q != '0) begin
+        assert ((state == CTRL_FETCH_DATA) || (state == CTRL_FLUSH));
+      end
+      if (state == CTRL_FETCH_REQ) begin
+        assert (u_job_ctrl.ctrl_beat_q == '0);
+      end
+      if (state == CTRL_FLUSH) begin
+        assert (job_failed);
+      end
+      if (state == CTRL_FETCH_DATA) begin
+        assert (int'(read_beats_q) + int'(u_job_ctrl.ctrl_beat_q) == DESC_BEATS);
+      end
+      if (load_start) begin
+        assert (state == CTRL_LOAD);
+        assert (!u_job_ctrl.ctrl_sig_seen_q && !u_job_ctrl.ctrl_fill_seen_q);
+      end
+      if ((state == CTRL_LOAD) && !load_start) begin
+        assert (u_job_ctrl.ctrl_sig_seen_q || sig_loading_q);
+        assert (u_job_ctrl.ctrl_fill_seen_q || fill_loading_q);
+      end
+      if (state == CTRL_SWEEP) begin
+        assert (engine_start || engine_running_q);
+      end
+      if (state == CTRL_RESULTS) begin
+        assert (results_start || results_running_q);
+      end
+      if ((state == CTRL_HALT_FLUSH) && !job_flush) begin
+        assert (!cpl_req_taken_q || cpl_data_taken_q);
+      end
+      if (state == CTRL_HALT_FLUSH) begin
+        assert (owed_q && cpl_issued_q);
+      end
+      if (host_events.halt) begin
+        assert ((state == CTRL_HALTED) && cpl_issued_q);
+      end
+
+      // The ranking
+      if (owed_q && (state == CTRL_FETCH_REQ)) begin
+        assert (job_age_q == AGE_W'(wait_run_q[WAIT_DESC_REQ]));
+      end
+      if (owed_q) begin
+        assert (int'(job_age_q) + left <= JOB_BOUND);
+      end
+
+      // The queue wait against what is left of the job ahead
+      if ((state == CTRL_FETCH_REQ) || (state == CTRL_FETCH_DATA)) begin
+        if (owed_q) begin
+          assert (queue_wait_q == '0);
+        end
+      end else if (owed_q) begin
+        assert (int'(queue_wait_q) + left <= 11 * N + 2);
+      end
+      if (!owed_q && ((state == CTRL_IDLE) || (state == CTRL_HALTED))) begin
+        assert (queue_wait_q == '0);
+      end
+      if (state == CTRL_START) begin
+        assert (int'(queue_wait_q) <= 11 * N + 3);
+      end
+    end
+  end
+`endif
 `endif
 
   // Each task proves one group, so that each proof sees only its own cone
@@ -646,6 +936,22 @@ module dmn_job_ctrl_formal
       if (engine_start) begin
         assert (sig_seen_q && fill_seen_q);
       end
+`endif
+`ifdef JOB_CTRL_BOUND
+      // Every fetched descriptor ends within JOB_BOUND cycles of its request
+      // in one completion, or in the halt that its failed completion write
+      // causes. A descriptor queued at the head is requested within
+      // QUEUE_BOUND cycles.
+      if (owed_q) begin
+        assert (job_age_q <= AGE_W'(JOB_BOUND));
+      end
+      if (host_events.completion) begin
+        assert (owed_q);
+      end
+      if (host_events.halt) begin
+        assert (owed_q && cpl_issued_q);
+      end
+      assert (queue_wait_q <= AGE_W'(QUEUE_BOUND));
 `endif
     end
   end

@@ -122,7 +122,7 @@ bits from flops. The RTL is formatted with Verible's formatter and the flags in
 | operand isolation, L = 32 (full build) | lanes beyond L hold their operands | no operand register of the 96 absent lanes changes over a whole job | `make test` (isolation_l32) |
 | synthesis, full size, slow corner, covariance top (release RTL and constraints) | 360 MHz | worst slack +281 ps with ideal clocks (the synthesis tool times with ideal clocks only; the six clock gates, all the kit's ICGx1 cell, are in the netlist), period 1,571 ps by its layout estimate with a clock tree; 3,379,097 cells, 330,910 registers, 539,051 µm² | `make synth` |
 | synthesis, full size, slow corner, sample top (release RTL and constraints) | 360 MHz | worst slack +299 ps with ideal clocks, period 1,570 ps by the layout estimate; 3,417,625 cells, 328,289 registers, 547,032 µm²; seven ICGx1 gates | `make synth-sample` |
-| deliberate one-line test bugs (mutants), 57 rows | every scored row killed by its test, proved equivalent by eqy or mcy, or one of at most two waived | 47 scored: 43 killed, 2 proved equivalent by eqy (M04, M47), 2 waived (M08, M57); 7 rows whose line is gone and 3 whose copy does not build are not scored, each replaced by a top-up row | `make mutants` |
+| deliberate one-line test bugs (mutants), 61 rows | every scored row killed by its test, proved equivalent by eqy or mcy, or one of at most two waived | 51 scored: 45 killed, 4 proved equivalent by eqy (M04, M47, M58, M60), 2 waived (M08, M57); 7 rows whose line is gone and 3 whose copy does not build are not scored, each replaced by a top-up row | `make mutants` |
 | formal proofs at small sizes | every task proved | 32 tasks pass: unbounded proofs of the FIFO, burst queue, arbiter, DMA request cut, DMA bus rules, stream front end, sequencer, job controller with the register file, power controller and covariance builder; client delivery of the DMA engines to a depth of 12 cycles; two cover tasks | `make formal` |
 | line and branch coverage of the RTL (rtl/ without the macro models), small build under Verilator, and the cover points of the bound checkers | at least 90% of lines and 90% of branches in each top; every cover point hit | covariance top: 99.1% of lines (2,128 of 2,147) and 97.7% of branches (922 of 944); sample top: 99.3% (2,121 of 2,137) and 97.7% (926 of 948); one unit below 90% in branches, dmn_sum_tree (16 of 18), for the reason in the test plan; all 50 cover points of the covariance top and all 60 of the sample top hit | `make coverage` |
 | layout, covariance top, small build | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corner, 360 MHz | met: 657,352 of 657,352 nets routed, no DRC violation; WC setup +27.8 ps, hold +45.5 ps; BC setup +282.4 ps, hold +10.9 ps; 620,737 standard cells and 21 macros, 90,142 µm² of cells, 41.9% of a 217,279 µm² die | `make pnr` |
@@ -228,7 +228,15 @@ Each item is listed with its reason. None of them fails CI.
   register in cycles where it is never read, and M57 drops the scalar's term
   from the engine's in-flight flag, a term that is never set alone. Neither
   is proved by eqy. M04 is proved equivalent by eqy from the reset state,
-  with the unreset descriptor register starting at zero in both designs.
+  with the unreset descriptor register starting at zero in both designs. M58
+  and M60 are proved with the register file inside a model of its
+  surroundings: an APB master that keeps the bus sequence, holds the request
+  of the setup phase through the access phase (the write data of a read
+  included) and reads PRDATA only as a transfer completes, and halt_clear
+  hidden in the first cycle after reset. That a read's captured write data
+  is never used, and that the job and power controllers ignore halt_clear in
+  that first cycle, is shown by reading. Both rows survive their test
+  (registers), as equivalent rows must.
 - The layout figures come from the steps of `make pnr` run one by one while
   the target was being written (the same synthesis script, configuration,
   constraints and report script), and the netlist figures from the steps of

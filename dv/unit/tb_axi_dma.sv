@@ -744,6 +744,16 @@ module tb_axi_dma #(
     end
   end
 
+  // Error cap. A broken DMA fails every cycle, and its log would otherwise
+  // grow by gigabytes before the run ends.
+  localparam int unsigned ERROR_LIMIT = 1000;
+
+  always @(posedge clk) begin
+    if (tb_errors + checker_failures() > ERROR_LIMIT) begin
+      $fatal(1, "tb_axi_dma: over %0d errors, run stopped", ERROR_LIMIT);
+    end
+  end
+
   // Bus monitor
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -123,7 +123,7 @@ bits from flops. The RTL is formatted with Verible's formatter and the flags in
 | synthesis, full size, slow corner, covariance top (release RTL and constraints) | 360 MHz | worst slack +281 ps with ideal clocks (the synthesis tool times with ideal clocks only; the six clock gates, all the kit's ICGx1 cell, are in the netlist), period 1,571 ps by its layout estimate with a clock tree; 3,379,097 cells, 330,910 registers, 539,051 µm² | `make synth` |
 | synthesis, full size, slow corner, sample top (release RTL and constraints) | 360 MHz | worst slack +299 ps with ideal clocks, period 1,570 ps by the layout estimate; 3,417,625 cells, 328,289 registers, 547,032 µm²; seven ICGx1 gates | `make synth-sample` |
 | deliberate one-line test bugs (mutants), 61 rows | every scored row killed by its test, proved equivalent by eqy or mcy, or one of at most two waived | 51 scored: 45 killed, 4 proved equivalent by eqy (M04, M47, M58, M60), 2 waived (M08, M57); 7 rows whose line is gone and 3 whose copy does not build are not scored, each replaced by a top-up row | `make mutants` |
-| formal proofs at small sizes | every task proved | 32 tasks pass: unbounded proofs of the FIFO, burst queue, arbiter, DMA request cut, DMA bus rules, stream front end, sequencer, job controller with the register file, power controller and covariance builder; client delivery of the DMA engines to a depth of 12 cycles; two cover tasks | `make formal` |
+| formal proofs at small sizes | every task proved | 39 tasks pass in 219 s: unbounded proofs of the FIFO, burst queue, arbiter, DMA request cut, DMA bus rules, the DMA engines' delivery to their clients and to the W channel, stream front end, sequencer, job controller with the register file (order, queue, abort, and exactly one completion or halt for every fetched descriptor within 16N + 2 cycles when every wait of its surroundings ends within N, at N = 2, 4 and 6), power controller and covariance builder; the read engine's last flag to a depth of 12 cycles; three cover tasks | `make formal` |
 | line and branch coverage of the RTL (rtl/ without the macro models), small build under Verilator, and the cover points of the bound checkers | at least 90% of lines and 90% of branches in each top; every cover point hit | covariance top: 99.1% of lines (2,128 of 2,147) and 97.7% of branches (922 of 944); sample top: 99.3% (2,121 of 2,137) and 97.7% (926 of 948); one unit below 90% in branches, dmn_sum_tree (16 of 18), for the reason in the test plan; all 50 cover points of the covariance top and all 60 of the sample top hit | `make coverage` |
 | layout, covariance top, small build | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corner, 360 MHz | met: 634,102 of 634,102 nets routed, no DRC violation; WC setup +303.9 ps, hold +48.5 ps; BC setup +448.9 ps, hold +11.0 ps; 593,028 standard cells and 23 macros, 89,597 µm² of cells, 41.9% of a 215,843 µm² die | `make pnr` |
 | layout, sample top, small build | as above | met: 625,896 of 625,896 nets routed, no DRC violation; WC setup +293.4 ps, hold +34.1 ps; BC setup +458.8 ps, hold +10.2 ps; 585,334 standard cells and 23 macros, 88,255 µm² of cells, 41.9% of a 212,780 µm² die | `make pnr` |

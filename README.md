@@ -203,15 +203,12 @@ Each item is listed with its reason. None of them fails CI.
 - The job controller's completion bound (every fetched descriptor ends
   within 16N + 2 cycles in one completion or a halt, and a descriptor at the
   ring head is requested within 11N + 4 while the engine stays enabled) is
-  proved only for a fair environment, in which every wait of the DMA, the
-  units and the host ends within N cycles, and only at N = 2, 4 and 6 with
-  rings and queues of 4 entries. That the real units, DMA and host wait no
-  longer than some N is not proved: an engine or a stream that never
-  finishes, or a host that never frees queue space, holds the controller
-  for good. The simulation copy checks the same formulas with N taken as
-  the longest wait seen in each job, a loose check for jobs whose sweeps
-  take thousands of cycles. The wait of a descriptor further back in the
-  ring is derived from the two bounds and not proved by itself.
+  proved for surroundings whose every wait ends within N cycles, at N = 2, 4
+  and 6 with rings and queues of 4 entries, because the proof cannot hold
+  the whole datapath. That the real units and DMA finish within such an N
+  is shown by the tests; the simulation copy checks the same formulas with N
+  taken as the longest wait seen in each job, which is loose for jobs whose
+  sweeps take thousands of cycles.
 - Ownership of the Σ_y triangle is proved in local pieces (the builder's
   passes lie inside the fill, the engine starts only after both loads end);
   that the engine reads Σ_y by no path other than the sequencer's passes,

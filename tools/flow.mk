@@ -37,6 +37,6 @@ PNR_FLOW_VARS = OPENROAD_EXE=$(shell command -v laypnr)
 # Gate-level runs: the kit's cell models without their timing
 DMN_GATE_SIM_OPTIONS := -nospecify
 
-# Equivalence of a routed netlist with its RTL
-# $(call EQUIV_CMD,top,file list,netlist,stages folder of its synthesis,result folder,defines)
-EQUIV_CMD = tools/equiv.sh $(1) $(2) $(3) $(4) $(5) $(6)
+# Equivalence of a routed netlist with its RTL, through its synthesized netlist
+# $(call EQUIV_CMD,top,file list,synthesized netlist,stages folder of its synthesis,routed netlist,result folder,defines)
+EQUIV_CMD = tools/equiv.sh $(1) $(2) $(3) $(4) $(5) $(6) $(7)

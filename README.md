@@ -121,7 +121,7 @@ bits from flops. The RTL is formatted with Verible's formatter and the flags in
 | engine clock during the fill, sample top, L = 128 (full build, K = 256, M = 32, 20% stream gaps) | as little power as the algorithm allows (no figure) | runs in 48.5% (2,535) of the 5,226 fill cycles, and the gate closes 14 cycles after a pass's last token; with the former 32-cycle drain count the same test gave 60.4% (3,156) and 33 cycles | `make test` (sample_gate_fill_l128) |
 | operand isolation, L = 32 (full build) | lanes beyond L hold their operands | no operand register of the 96 absent lanes changes over a whole job | `make test` (isolation_l32) |
 | synthesis, full size, slow corner, covariance top (release RTL and constraints) | 360 MHz | worst slack +414 ps with ideal clocks (the synthesis tool times with ideal clocks only; the six clock gates, all the kit's ICGx1 cell, are in the netlist), period 1,713 ps by its layout estimate with a clock tree, set by the path from the captured APB address to PRDATA; 3,233,028 cells, 330,925 registers, 524,487 µm² | `make synth` |
-| synthesis, full size, slow corner, sample top (release RTL and constraints) | 360 MHz | worst slack +299 ps with ideal clocks, period 1,570 ps by the layout estimate; 3,417,625 cells, 328,289 registers, 547,032 µm²; seven ICGx1 gates | `make synth-sample` |
+| synthesis, full size, slow corner, sample top (release RTL and constraints) | 360 MHz | worst slack +403 ps with ideal clocks, period 1,734 ps by the layout estimate, set by the same PRDATA path; 3,285,775 cells, 328,304 registers, 531,802 µm²; seven ICGx1 gates | `make synth-sample` |
 | deliberate one-line test bugs (mutants), 61 rows | every scored row killed by its test, proved equivalent by eqy or mcy, or one of at most two waived | 51 scored: 45 killed, 4 proved equivalent by eqy (M04, M47, M58, M60), 2 waived (M08, M57); 7 rows whose line is gone and 3 whose copy does not build are not scored, each replaced by a top-up row | `make mutants` |
 | formal proofs at small sizes | every task proved | 39 tasks pass in 219 s: unbounded proofs of the FIFO, burst queue, arbiter, DMA request cut, DMA bus rules, the DMA engines' delivery to their clients and to the W channel, stream front end, sequencer, job controller with the register file (order, queue, abort, and exactly one completion or halt for every fetched descriptor within 16N + 2 cycles when every wait of its surroundings ends within N, at N = 2, 4 and 6), power controller and covariance builder; the read engine's last flag to a depth of 12 cycles; three cover tasks | `make formal` |
 | line and branch coverage of the RTL (rtl/ without the macro models), small build under Verilator, and the cover points of the bound checkers | at least 90% of lines and 90% of branches in each top; every cover point hit | covariance top: 99.1% of lines (2,128 of 2,147) and 97.7% of branches (922 of 944); sample top: 99.3% (2,121 of 2,137) and 97.7% (926 of 948); one unit below 90% in branches, dmn_sum_tree (16 of 18), for the reason in the test plan; all 50 cover points of the covariance top and all 60 of the sample top hit | `make coverage` |

@@ -124,7 +124,7 @@ bits from flops. The RTL is formatted with Verible's formatter and the flags in
 | synthesis, full size, slow corner, sample top (release RTL and constraints) | 360 MHz | worst slack +403 ps with ideal clocks, period 1,734 ps by the layout estimate, set by the same PRDATA path; 3,285,775 cells, 328,304 registers, 531,802 µm²; seven ICGx1 gates | `make synth-sample` |
 | deliberate one-line test bugs (mutants), 61 rows | every scored row killed by its test, proved equivalent by eqy or mcy, or one of at most two waived | 51 scored: 45 killed, 4 proved equivalent by eqy (M04, M47, M58, M60), 2 waived (M08, M57); 7 rows whose line is gone and 3 whose copy does not build are not scored, each replaced by a top-up row | `make mutants` |
 | formal proofs at small sizes | every task proved | 39 tasks pass in 219 s: unbounded proofs of the FIFO, burst queue, arbiter, DMA request cut, DMA bus rules, the DMA engines' delivery to their clients and to the W channel, stream front end, sequencer, job controller with the register file (order, queue, abort, and exactly one completion or halt for every fetched descriptor within 16N + 2 cycles when every wait of its surroundings ends within N, at N = 2, 4 and 6), power controller and covariance builder; the read engine's last flag to a depth of 12 cycles; three cover tasks | `make formal` |
-| line and branch coverage of the RTL (rtl/ without the macro models), small build under Verilator, and the cover points of the bound checkers | at least 90% of lines and 90% of branches in each top; every cover point hit | covariance top: 99.1% of lines (2,128 of 2,147) and 97.7% of branches (922 of 944); sample top: 99.3% (2,121 of 2,137) and 97.7% (926 of 948); one unit below 90% in branches, dmn_sum_tree (16 of 18), for the reason in the test plan; all 50 cover points of the covariance top and all 60 of the sample top hit | `make coverage` |
+| line and branch coverage of the RTL (rtl/ without the macro models), small build under Verilator, and the cover points of the bound checkers | at least 90% of lines and 90% of branches in each top; every cover point hit | covariance top: 99.1% of lines (2,126 of 2,145) and 97.7% of branches (918 of 940); sample top: 99.3% (2,119 of 2,135) and 97.7% (922 of 944); one unit below 90% in branches, dmn_sum_tree (16 of 18), for the reason in the test plan; all 50 cover points of the covariance top and all 60 of the sample top hit | `make coverage` |
 | layout, covariance top, small build | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corner, 360 MHz | met: 634,102 of 634,102 nets routed, no DRC violation; WC setup +303.9 ps, hold +48.5 ps; BC setup +448.9 ps, hold +11.0 ps; 593,028 standard cells and 23 macros, 89,597 µm² of cells, 41.9% of a 215,843 µm² die | `make pnr` |
 | layout, sample top, small build | as above | met: 625,896 of 625,896 nets routed, no DRC violation; WC setup +293.4 ps, hold +34.1 ps; BC setup +458.8 ps, hold +10.2 ps; 585,334 standard cells and 23 macros, 88,255 µm² of cells, 41.9% of a 212,780 µm² die | `make pnr` |
 | synthesized netlists, one bit-exact test each | pass | pass: `bitexact_k64_l16_a` (covariance top, 24,727 cycles) and `sample_bitexact_d` | `make gate` |
@@ -171,8 +171,8 @@ an arm of a function that ends in `return`.
 | dmn_pkg.sv | no procedural code |  | no procedural code |  |
 | dmn_power_ctrl.sv | 10/10 (100.0%) | 4/4 (100.0%) | 10/10 (100.0%) | 4/4 (100.0%) |
 | dmn_ram_1r1w.sv | 1/1 (100.0%) | none | 1/1 (100.0%) | none |
-| dmn_ram_1rw.sv | 7/7 (100.0%) | 4/4 (100.0%) | 7/7 (100.0%) | 4/4 (100.0%) |
-| dmn_regs.sv | 196/200 (98.0%) | 90/93 (96.8%) | 199/200 (99.5%) | 92/93 (98.9%) |
+| dmn_ram_1rw.sv | 1/1 (100.0%) | none | 1/1 (100.0%) | none |
+| dmn_regs.sv | 200/204 (98.0%) | 90/93 (96.8%) | 203/204 (99.5%) | 92/93 (98.9%) |
 | dmn_reset_sync.sv | 5/5 (100.0%) | 2/2 (100.0%) | 5/5 (100.0%) | 2/2 (100.0%) |
 | dmn_result_writer.sv | 141/141 (100.0%) | 76/78 (97.4%) | 141/141 (100.0%) | 76/78 (97.4%) |
 | dmn_row_bcast.sv | 26/26 (100.0%) | 12/12 (100.0%) | 26/26 (100.0%) | 12/12 (100.0%) |
@@ -186,7 +186,7 @@ an arm of a function that ends in `return`.
 | dmn_top_covariance.sv | no procedural code |  | not in this top |  |
 | dmn_top_sample.sv | not in this top |  | no procedural code |  |
 | dmn_tri_mem.sv | 40/40 (100.0%) | 24/24 (100.0%) | 40/40 (100.0%) | 24/24 (100.0%) |
-| **total** | 2128/2147 (99.1%) | 922/944 (97.7%) | 2121/2137 (99.3%) | 926/948 (97.7%) |
+| **total** | 2126/2145 (99.1%) | 918/940 (97.7%) | 2119/2135 (99.3%) | 922/944 (97.7%) |
 
 ## Known issues
 

@@ -362,11 +362,13 @@
   // Phase in which the last abort reached the job controller
   job_phase_e abort_seen_phase;
 
+`ifndef DMN_TB_NO_PROBES
   always @(posedge clk) begin
     if (dut.u_core.regs_ctrl_abort_valid) begin
       abort_seen_phase <= dut.u_core.ctrl_regs_status.phase;
     end
   end
+`endif
 
   // A job aborted before its descriptor is complete has a zero tag, and one
   // aborted before it passed its checks leaves the JOB_* registers alone. The

@@ -86,7 +86,7 @@ commands.
 | `make mutants` | deliberate one-line test bugs, each applied to a copy of the RTL and run against its test |
 | `make synth`, `make synth-sample` | full-size synthesis of either top at the ASAP7 slow corner, 360 MHz |
 | `make pnr` | synthesis and layout of both tops on the small build at 360 MHz, slow and fast corner; outside CI (`make -j 2 pnr` runs the two side by side) |
-| `make gate` | after `make pnr`: each routed netlist proved equal to its RTL, one bit-exact test of each synthesized netlist, and both netlists of each top out of reset from unknown state; outside CI |
+| `make gate` | after `make pnr`: the equivalence check of each routed netlist against its RTL, in two steps (the RTL against the synthesized netlist, then that against the routed one), one bit-exact test of each synthesized netlist, and both netlists of each top out of reset from unknown state; outside CI |
 | `make fullsize` | two full-size default jobs on each top, bit-exact, with the whole-job cycle count |
 | `make random-long` | longer random job streams than `make test` runs |
 | `make roc` | 100 default trials, equal-error probability of the bit-accurate and the double model |
@@ -127,9 +127,9 @@ bits from flops. The RTL is formatted with Verible's formatter and the flags in
 | line and branch coverage of the RTL (rtl/ without the macro models), small build under Verilator, and the cover points of the bound checkers | at least 90% of lines and 90% of branches in each top; every cover point hit | covariance top: 99.1% of lines (2,126 of 2,145) and 97.7% of branches (918 of 940); sample top: 99.3% (2,119 of 2,135) and 97.7% (922 of 944); one unit below 90% in branches, dmn_sum_tree (16 of 18), for the reason in the test plan; all 50 cover points of the covariance top and all 60 of the sample top hit | `make coverage` |
 | layout, covariance top, small build | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corner, 360 MHz | met: 634,102 of 634,102 nets routed, no DRC violation; WC setup +303.9 ps, hold +48.5 ps; BC setup +448.9 ps, hold +11.0 ps; 593,028 standard cells and 23 macros, 89,597 µm² of cells, 41.9% of a 215,843 µm² die | `make pnr` |
 | layout, sample top, small build | as above | met: 625,896 of 625,896 nets routed, no DRC violation; WC setup +293.4 ps, hold +34.1 ps; BC setup +458.8 ps, hold +10.2 ps; 585,334 standard cells and 23 macros, 88,255 µm² of cells, 41.9% of a 212,780 µm² die | `make pnr` |
-| synthesized netlists, one bit-exact test each | pass | pass: `bitexact_k64_l16_a` (covariance top, 24,727 cycles) and `sample_bitexact_d` | `make gate` |
+| synthesized netlists, one bit-exact test each | pass | pass: `bitexact_k64_l16_a` (covariance top, 24,727 cycles) and `sample_bitexact_d` (25,002 cycles) | `make gate` |
 | netlists out of reset from unknown state | PREADY, PSLVERR, every AXI VALID and READY, smp_tready and irq known | known in all 1,863 checks of each synthesized and each routed netlist of both tops | `make gate` |
-| routed netlists equal to the RTL | proved | not proved, see the known issues | `make gate` |
+| routed netlists equal to the RTL | proved | not proved: each routed netlist is proved equal to its synthesized netlist (covariance top 16 s, sample top 72 s), but the synthesized netlist against the RTL gave no answer in the 900 s allowed (9.5 GB and 9.1 GB) | `make gate` with a budget of 900 s a job |
 
 The access figure reads the requirement the way the design review settled
 it: a read served from a wordline's written flag counts as its read, and a
@@ -241,15 +241,16 @@ Each item is listed with its reason. None of them fails CI.
   is never used, and that the job and power controllers ignore halt_clear in
   that first cycle, is shown by reading. Both rows survive their test
   (registers), as equivalent rows must.
-- The netlist rows of the results table (bit-exact test and reset from
-  unknown state) are from the netlists of the previous layout, taken step by
-  step; `make gate` has not yet run end to end on the present ones.
-- The equivalence checker has not proved a routed netlist equal to its RTL.
-  On the synthesized netlist of the covariance top (555,415 cells, flat) it
-  gave no answer in its hour without the reset named, and found no
-  difference in the runs it tried. The runs with the reset named were still
-  going when these figures were taken. A check unit by unit, from a
-  synthesis that keeps the hierarchy, is the likely way to a proof.
+- No routed netlist is proved equal to its RTL. The equivalence checker
+  proves each routed netlist equal to its synthesized netlist in about a
+  minute, but gives no answer on the synthesized netlist against the RTL,
+  on either top, within 900 s in `make gate` or within 3,000 s by hand.
+  The scalar element holds it up: synthesis folds the upper bits of its row
+  multipliers' partial products into their sign, which the checker cannot
+  pair, and every other unit proves alone in seconds to a minute. A
+  synthesis for layout that keeps the multipliers provable and the large
+  units as modules, proved unit by unit, is the likely way; it needs a new
+  layout and was not tried. The tools page has the runs.
 - The gate-level tests run without the testbench's internal probes and
   bound checkers, and the sample test without the Σ_y check before the
   sweeps. The cell models run without timing, so a gated clock reaches its

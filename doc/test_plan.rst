@@ -769,8 +769,10 @@ Netlists
 
 ``make gate`` runs after ``make pnr``, outside CI. The equivalence checker
 is to prove each routed netlist equal to its RTL, with the RAM macros as
-black boxes on both sides, and an undecided proof counts as a failure. No
-routed netlist has been proved equal so far. The synthesized
+black boxes on both sides, and an undecided proof counts as a failure. It
+runs in two steps, the RTL against the synthesized netlist and that against
+the routed one. The second step proves on both tops; the first gives no
+answer, so no routed netlist is proved equal to its RTL. The synthesized
 netlist of each top runs one bit-exact test (``bitexact_k64_l16_a`` and
 ``sample_bitexact_d``) on the simulator with the kit's cell models and our
 macro models. The testbench then has no internal probes and only the
@@ -780,6 +782,6 @@ memory and the completion entry are compared as in every bit-exact test. The
 bench ``tb_gate_reset`` starts each synthesized and routed netlist with no
 initial value anywhere, memories included, and checks that PREADY, PSLVERR,
 every AXI VALID and READY, ``smp_tready`` and ``irq`` are known from the
-second cycle of reset to 200 cycles after its release. Neither ``make pnr``
-nor ``make gate`` has been run end to end. Their figures in the README come
-from the targets' steps run one by one.
+second cycle of reset to 200 cycles after its release. Both targets were
+run end to end on the release RTL, ``make gate`` with each equivalence job
+limited to 900 s.

@@ -662,8 +662,6 @@ module dmn_axi_mem #(
   bit          err_halt;
   bit          err_completion_issued;
   longint      err_cycle;
-  bit          ar_offered;
-  bit          aw_offered;
   longint      ar_taken;
   longint      aw_taken;
   longint      r_bursts_done;
@@ -706,8 +704,6 @@ module dmn_axi_mem #(
       err_open = 1'b0;
       err_halt = 1'b0;
       err_completion_issued = 1'b0;
-      ar_offered = 1'b0;
-      aw_offered = 1'b0;
       ar_taken = 0;
       aw_taken = 0;
       r_bursts_done = 0;
@@ -723,8 +719,8 @@ module dmn_axi_mem #(
       bit ar_new;
       bit aw_new;
       bit completion_response;
-      ar_new = arvalid && !ar_offered;
-      aw_new = awvalid && !aw_offered;
+      ar_new = arvalid && !ar_waiting;
+      aw_new = awvalid && !aw_waiting;
       completion_response = bvalid && bready && int'(bid) == completion_id;
 
       // Addresses that appear while the window is open
@@ -814,9 +810,6 @@ module dmn_axi_mem #(
           err_windows++;
         end
       end
-
-      ar_offered = arvalid && !arready;
-      aw_offered = awvalid && !awready;
     end
   end
 

@@ -15,6 +15,16 @@ package dmn_pkg;
 `endif
   localparam int unsigned L_MAX = LANES;
   localparam int unsigned M_MIN = 16;
+
+  // Job contexts interleaved on the datapath; a build with one is the
+  // single-job engine of release 1.0
+`ifdef DMN_ONE_CONTEXT
+  localparam int unsigned CONTEXTS = 1;
+`else
+  localparam int unsigned CONTEXTS = 2;
+`endif
+  localparam int unsigned CONTEXTS_MAX = 2;
+  localparam int unsigned CTX_W = 1;
   localparam int unsigned M_MAX = 256;
 
   // Derived index widths
@@ -267,8 +277,11 @@ package dmn_pkg;
     PASS_SCALE = 3'd5
   } pass_mode_e;
 
+  typedef logic [CTX_W-1:0] ctx_t;
+
   typedef struct packed {
     logic             valid;
+    ctx_t             ctx;
     pass_mode_e       mode;
     logic [WL_W-1:0]  wordline;
     logic [ROW_W-1:0] row_native;
@@ -286,6 +299,7 @@ package dmn_pkg;
                                             logic bank);
     token_t token;
     token.valid = 1'b1;
+    token.ctx = '0;
     token.mode = mode;
     token.wordline = wordline;
     token.row_native = ROW_W'(wordline);

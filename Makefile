@@ -7,6 +7,9 @@ TOP := dmn_top_covariance
 TOP_LIST := rtl/$(TOP).f
 DEFINES_full :=
 DEFINES_small := +define+DMN_SMALL
+# One job context: release 1.0's engine, linted and elaborated beside the shipped two
+DEFINES_full1 := +define+DMN_ONE_CONTEXT
+DEFINES_small1 := +define+DMN_SMALL +define+DMN_ONE_CONTEXT
 BUILD := build
 UNIT_TIMEOUT := 1800
 # Unit runs and top-level tests run side by side, one per core
@@ -29,7 +32,7 @@ VERILATOR_COMPILE := verilator --binary --timing --assert -j $(TEST_JOBS) -Wno-f
   -Mdir {build}/obj
 VERILATOR_RUN := {build}/obj/V{top} +verilator+seed+{seed} {plusargs}
 VERILATOR_RANDOM_INIT := +verilator+rand+reset+2
-BUILDS := full small
+BUILDS := full small full1 small1
 TOPS := dmn_top_covariance dmn_top_sample
 TOP_BUILDS := $(foreach top,$(TOPS),$(addprefix $(top)-,$(BUILDS)))
 LINT_VERILATOR := $(addprefix lint-verilator-,$(TOP_BUILDS))

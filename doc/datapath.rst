@@ -205,3 +205,102 @@ limit, or earlier when the sweep's largest \|d\| is at or below the
 early-exit threshold. EARLY_EXIT is set only when the job stops before the
 sweep limit, so a job whose last allowed sweep also meets the threshold does
 not set it.
+
+Pass schedule
+-------------
+
+The sequencer issues one token per Σ⁻¹ or Σ_y wordline, and every unit
+acts on a token at a fixed number of cycles after its issue. One update of
+one user is four passes, always in this order: the fused pass (W wordline
+tokens and the finalize token), the c token, which also reads the next
+user's chips, and the Σ_y pass (W tokens). A job begins with a lone chip
+load token. Within one context the passes keep the spacing that the
+pipeline needs: the c token issues at least 6 cycles and the Σ_y pass at
+least 10 cycles after the finalize token (b is final one cycle after the
+finalize token's sum stage), and the first fused pass at least 10 cycles
+after the chip load (the chips land one cycle after the load token's
+chip stage). The next fused pass waits for the scalar's g.
+
+With two contexts the engine interleaves whole passes of both jobs on the
+one array, tree and Σ⁻¹ port. Each context has its own sequencer, scalar
+element, Σ_y triangle, column registers (a, b, the mirror accumulators and
+the row sums) and half of the Σ⁻¹ memory. A pass arbiter grants one pass at
+a time, in the cycle it is requested, so a context alone never waits. When
+both contexts wait they take turns. The next pass may issue in the cycle
+after the last token of the previous one, whatever its context, so one
+context's drain, finalize and scalar tail run under the other's passes. At
+L = 100 (W = 64) the steady state is
+
+.. list-table::
+   :header-rows: 1
+
+   * - slot
+     - tokens
+     - under it
+   * - context 0 fused pass and finalize
+     - 65
+     - context 1 scalar tail and h forming
+   * - context 1 fused pass and finalize
+     - 65
+     - context 0 drain and b finalize
+   * - context 0 c token and Σ_y pass
+     - 65
+     -
+   * - context 1 c token and Σ_y pass
+     - 65
+     - context 0 q drain, scalar tail and h forming
+
+so a pair of updates, one of each context, takes 260 cycles. Below about
+L = 56 the scalar tail of one context is longer than a pass of the other,
+and the pair takes longer than 4W + 4 cycles. It stays well inside 2L + 25
+cycles an update.
+
+Back-to-back passes of different contexts and modes are safe because every
+shared resource is used at one stage by every mode that uses it. The table
+counts stages from the token's issue (stage 0); the sum stage is 13 on the
+full build and 12 on the small build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - resource
+     - stage
+     - modes
+   * - lane multipliers
+     - 4
+     - fused, Σ_y, build, scale
+   * - adder tree input
+     - 9
+     - fused, finalize, c, Σ_y, chip load
+   * - Σ⁻¹ write port
+     - 9
+     - fused, build
+   * - Σ⁻¹ read port
+     - 6
+     - fused, build
+   * - Σ⁻¹ read port (scale)
+     - 2
+     - scale
+   * - row broadcast, h select
+     - 0
+     - fused
+   * - row broadcast, b select for q
+     - sum − 1
+     - Σ_y
+   * - scalar input
+     - sum
+     - c, Σ_y
+
+The scale pass reads the accumulator early, so that it reaches the operand
+stage with the other modes. It is the one mode off its resource's stage, so
+the arbiter grants a pass during a frame only if the pass ends at least four
+cycles before the next build or scale pass may issue. Build and scale passes
+come from the covariance builder and are never delayed, because the stream
+must keep one beat a clock. At L = 100 no sweep pass fits between two build
+passes, so a context that sweeps pauses for most of the other's fill.
+
+A pass's first token loads, and never adds to, every mirror accumulator and
+row sum it touches, so no partial sum of an aborted pass of either context
+reaches a later one. An abort removes every token of its context from every
+stage and clears its sequencer and scalar element, and the other context
+runs on as if nothing had happened.

@@ -7,7 +7,8 @@ its budgets were recomputed, and each fault was reported with its failing
 case. A second review of the corrected plan followed, and its cases are
 rows 10 to 13. A third review took the sample variant's covariance build
 through the lanes and the power controller as built, and its cases are rows
-14 to 19. The table keeps every finding, its fix and the test or run
+14 to 19. The second job context was reviewed the same way before its RTL
+was written, and its cases are rows C1 to C5. The table keeps every finding, its fix and the test or run
 that covers it. Test names refer to the top-level test lists
 (``dv/tests/tests.txt`` and ``dv/tests/tests_sample.txt``) unless a unit
 run or a make target is named.
@@ -224,6 +225,86 @@ Findings
      - ``param_error_small`` and ``param_error_full`` (M, and the sample
        shift on the full build, in the covariance top),
        ``sample_param_error_unused`` (Σ_y pitch and base in the sample top).
+   * - C1
+     - Passes of different modes issued back to back meet on a shared unit.
+       In the steady state of two contexts, context 1's last fused token and
+       context 0's c token one cycle later would both drive the adder tree
+       if the c token reached it early, and a build pass right after the
+       other context's Σ_y pass needs the lane multipliers while the last
+       Σ_y tokens still hold them.
+     - critical
+     - Every shared resource is used at one stage by every mode (the stage
+       table of the datapath chapter). The scale pass, which reads Σ⁻¹
+       early, is the one exception, and the pass arbiter leaves a
+       four-cycle gap before it. The row broadcast has a second select port
+       for the q path, so a fused pass at issue never meets the other
+       context's Σ_y tokens.
+     - The engine's resource checker (one token per shared resource a
+       cycle) on every test; unit runs ``engine_16_k64`` and
+       ``engine_128_100_pair`` (two contexts back to back, each bit-exact)
+       and the two-context datapath runs; the pass arbiter's proofs
+       (``make formal``); ``ctx_pair_k64_l16``, ``ctx_pair_l100``,
+       ``ctx_pair_l128``.
+   * - C2
+     - Sample variant, jobs A, B and C queued before frame A arrives. A takes
+       context 0 and B fails its check. With the owed count, frame A was
+       dropped and frame B fed to A, which completed OK on B's samples. If
+       A was in its frame when B failed, A's rest was dropped instead.
+     - critical
+     - A queue of frame owners in job order replaces the owed count. Each
+       entry delivers the next frame to a context or drops it, and a job
+       that ends early turns only its own entry, or the rest of its frame,
+       into a drop.
+     - ``sample_ctx_param_running``, ``sample_ctx_param_waiting``,
+       ``sample_ctx_param_in_frame``, ``sample_ctx_abort_waiting``,
+       ``sample_ctx_abort_in_frame``, ``sample_ctx_random_a`` and
+       ``_b`` (Σ_y of every job checked); the stream front end's proofs
+       (``make formal``); unit runs ``stream_16`` and ``stream_128``.
+   * - C3
+     - Ring A (set S1), B (S2), C (S2). B waits in context 1 for context 0
+       to empty. When A ends, context 0 fetches C, which waits for context
+       1, and both wait for good. With C on S1, C overtakes B. A job on the
+       set being loaded saw no resident set and waited for the whole of the
+       loading job.
+     - critical
+     - No descriptor is fetched while a fetched job waits for a signature
+       load. A set equal to the one being loaded counts as resident: the
+       fill starts and the sweeps wait for the set's valid bit. A job whose
+       awaited load fails loads the set itself.
+     - ``ctx_set_change_ring``, ``sample_ctx_set_change``,
+       ``ctx_from_reset_k256``, ``sample_ctx_two_from_reset``,
+       ``ctx_abort_set_wait_job1`` and ``_job2``,
+       ``ctx_abort_signatures_job0`` and ``_job1``,
+       ``ctx_bus_error_signatures_job0``; unit runs ``job_ctrl_1`` and
+       ``job_ctrl_2``; the job controller's bounded two-context proof
+       (``make formal``); ``make fullsize`` (two default sample jobs from
+       reset).
+   * - C4
+     - Accumulators handed over at a pass boundary. Context 0 is aborted in
+       its fused pass after some wordlines have added their mirror terms,
+       and context 1's next fused pass adds onto context 0's partial sums,
+       so context 1's b, c and γ̂ are wrong.
+     - major
+     - The mirror accumulators, row sums, b and a are kept per context, and
+       the first token of every pass loads each accumulator and row sum it
+       touches instead of adding to it.
+     - ``ctx_abort_sweep_cycles_job0`` and ``_job1``,
+       ``ctx_abort_sweep_spread_job0`` and ``_job1`` (the other job
+       bit-exact); unit run ``engine_16_k64_flush``; the column checker's
+       per-context isolation assertions on every test.
+   * - C5
+     - L = 100, context 0 sweeping, context 1 filling. An antenna lands as
+       context 0's 65-cycle c and Σ_y pass begins, so the build waits and
+       smp_tready drops for about 29 cycles an antenna, and the stream runs
+       at about 78% of one beat a clock for the whole fill.
+     - medium
+     - While a frame flows to a context, the arbiter grants the other
+       context's pass only if it ends before the next build or scale pass
+       may issue. Build and scale passes are never delayed. At L = 100 the
+       sweeping context pauses for most of the fill.
+     - ``sample_ctx_second_frame_l16``, ``_l32``, ``_l100`` and ``_l128``
+       (smp_tready never low while a frame flows to a context with room,
+       both jobs bit-exact); the pass arbiter's proofs (``make formal``).
 
 Budgets rechecked
 -----------------
@@ -233,3 +314,11 @@ The reviews recomputed and confirmed: 64 wordlines a pass at L = 100; the
 the read-to-write latency is below the pass length; the signature and Σ_y
 fetch bandwidth; and Σ⁻¹ storage of 606,208 bits at full size, 50% of the
 full matrix.
+
+The review of the second context recomputed the steady-state pair of
+updates at L = 100 as four passes of 64 or 65 tokens (258 cycles planned, 260
+as built, against 270), with the drain and finalize of one context under the
+other's fused pass and the q drain, scalar and h tail under its Σ_y pass. It
+estimated two default sample jobs queued together at about 3.22 million
+cycles against 3.45 million, and Σ⁻¹ at 50% of the full matrix per context
+in one double-depth register-file set.

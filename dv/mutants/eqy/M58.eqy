@@ -38,6 +38,10 @@ gold-nomatch u_regs.apb_error
 gold-nomatch u_regs.apb_strb_full
 gold-nomatch u_regs.apb_byte_mask
 gold-nomatch u_regs.merge_*
+gold-nomatch u_regs.in_ctx_bank
+gold-nomatch u_regs.ctx_offset
+gold-nomatch u_regs.bank_*
+gold-nomatch u_regs.ctx_read_data
 gold-nomatch u_regs.clear_*
 gold-nomatch u_regs.regs_read_data
 gold-nomatch u_regs.apb_prdata

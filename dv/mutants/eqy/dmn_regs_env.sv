@@ -30,6 +30,8 @@ module dmn_regs_env
   input  host_status_t          host_status,
   input  host_events_t          host_events,
   input  job_params_t           job_params,
+  input  ctx_status_t [CONTEXTS-1:0] ctx_status,
+  input  job_params_t [CONTEXTS-1:0] ctx_params,
   input  sig_set_t              sig_set,
   output logic                  irq
 );
@@ -108,6 +110,8 @@ module dmn_regs_env
     .host_status  (host_status),
     .host_events  (host_events),
     .job_params   (job_params),
+    .ctx_status   (ctx_status),
+    .ctx_params   (ctx_params),
     .sig_set      (sig_set),
     .irq          (irq)
   );

@@ -119,6 +119,10 @@ package dmn_pkg;
   localparam int unsigned SAMPLE_SHIFT_W = 3;  // sample shift 0-7
   localparam int unsigned Y_ACC_W = 2 * SAMPLE_W + 1 + $clog2(M_MAX);
   localparam int unsigned FRAME_BEAT_W = $clog2(M_MAX * LANES) + 1;
+  // Cycles until the next build or scale pass may issue
+  localparam int unsigned FRAME_WINDOW_W = L_W + 1;
+  // Tokens of one pass, up to a fused pass and its finalize token
+  localparam int unsigned PASS_LEN_W = WL_W + 2;
 
   typedef logic signed [SAMPLE_W-1:0] y_part_t;
 

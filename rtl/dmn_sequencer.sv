@@ -4,9 +4,12 @@
 // wordline. The scalar result sets the pending rank-1 term for the next fused
 // pass, writes γ̂ and feeds the sweep statistics, the convergence record and
 // the stop decision. The gaps between passes cover the pipeline hazards on b.
+// Each pass is requested from the pass arbiter with its length and issues from
+// the cycle after its grant, so the other context's passes can fill the gaps.
 module dmn_sequencer
   import dmn_pkg::*;
 #(
+  parameter int unsigned CTX = 0,
   parameter int unsigned LOAD_GAP = 10,
   parameter int unsigned C_GAP = 7,
   parameter int unsigned SY_GAP = 10
@@ -23,6 +26,9 @@ module dmn_sequencer
   output logic                       engine_busy,
   // tokens and pending rank-1 term
   output token_t                     issue_token,
+  output logic                       pass_req,
+  output logic          [PASS_LEN_W-1:0] pass_len,
+  input  logic                       pass_grant,
   output logic                       rank1_active,
   output g_value_t                   rank1_g,
   output logic          [USER_W-1:0] next_user,
@@ -49,16 +55,21 @@ module dmn_sequencer
 );
 
   localparam int unsigned GAP_W = 5;
+
+  // gap_q counts the cycles since the load or finalize token was set up, so
+  // the next pass issues no earlier than its gap after that token
   localparam int unsigned LOAD_WAIT = LOAD_GAP - 2;
-  localparam int unsigned SY_WAIT = SY_GAP - C_GAP - 2;
+  localparam int unsigned C_WAIT = C_GAP - 1;
+  localparam int unsigned SY_WAIT = SY_GAP - 1;
+  localparam int unsigned GAP_MAX = LOAD_WAIT > SY_WAIT ? LOAD_WAIT : SY_WAIT;
 
   typedef enum logic [3:0] {
     SEQ_IDLE,
+    SEQ_START,
     SEQ_LOAD,
     SEQ_FUSED,
     SEQ_FINALIZE,
     SEQ_GAP_C,
-    SEQ_GAP_SY,
     SEQ_SY,
     SEQ_RESULT,
     SEQ_SWEEP_END,
@@ -90,9 +101,17 @@ module dmn_sequencer
     token_t token;
     token = '0;
     token.valid = 1'b1;
+    token.ctx = ctx_t'(CTX);
     token.mode = PASS_FINAL;
     token.first = first;
     token.last = last;
+    return token;
+  endfunction
+
+  function automatic token_t pass_token(pass_mode_e mode, logic [WL_W-1:0] wordline);
+    token_t token;
+    token = wordline_token(mode, wordline, last_wordline, job_params.sig_len, 1'b0);
+    token.ctx = ctx_t'(CTX);
     return token;
   endfunction
 
@@ -133,6 +152,47 @@ module dmn_sequencer
 
   assign saturated_event = (datapath_saturated && state_q != SEQ_IDLE) ||
       (result_saturated && result_valid && state_q == SEQ_RESULT);
+
+  // Pass requests
+  logic [PASS_LEN_W-1:0] fused_len;
+  logic                  fused_wait;
+  logic                  c_ready;
+  logic                  sy_wait;
+  logic                  sy_ready;
+  logic                  gap_done;
+
+  assign fused_len = PASS_LEN_W'(last_wordline) + PASS_LEN_W'(2);
+  assign fused_wait = state_q == SEQ_FUSED && wordline_q == '0;
+  assign c_ready = state_q == SEQ_GAP_C && gap_q >= GAP_W'(C_WAIT);
+  assign sy_wait = state_q == SEQ_SY && wordline_q == '0;
+  assign sy_ready = sy_wait && gap_q >= GAP_W'(SY_WAIT);
+  assign gap_done = gap_q >= GAP_W'(GAP_MAX);
+
+  always_comb begin
+    pass_req = 1'b0;
+    pass_len = PASS_LEN_W'(1);
+    unique case (state_q)
+      SEQ_IDLE:  pass_req = engine_start;
+      SEQ_START: pass_req = 1'b1;
+      SEQ_FUSED: begin
+        pass_req = fused_wait;
+        pass_len = fused_len;
+      end
+      SEQ_GAP_C: pass_req = c_ready;
+      SEQ_SY: begin
+        pass_req = sy_ready;
+        pass_len = PASS_LEN_W'(last_wordline) + PASS_LEN_W'(1);
+      end
+      SEQ_RESULT: begin
+        pass_req = result_valid && !sweep_last_user;
+        pass_len = fused_len;
+      end
+      default: pass_req = 1'b0;
+    endcase
+    if (job_flush) begin
+      pass_req = 1'b0;
+    end
+  end
 
   // Stats
   logic         [       31:0] updates_q;
@@ -207,6 +267,10 @@ module dmn_sequencer
         stat_saturated_q <= 1'b1;
       end
 
+      if (!gap_done) begin
+        gap_q <= gap_q + GAP_W'(1);
+      end
+
       unique case (state_q)
         SEQ_IDLE: begin
           if (engine_start) begin
@@ -223,60 +287,68 @@ module dmn_sequencer
             stat_early_exit_q <= 1'b0;
             stat_sweeps_q <= '0;
             rank1_active_q <= 1'b0;
-            gap_q <= GAP_W'(LOAD_WAIT);
+            gap_q <= '0;
+            if (pass_grant) begin
+              token_q <= final_token(1'b1, 1'b1);
+              state_q <= SEQ_LOAD;
+            end else begin
+              state_q <= SEQ_START;
+            end
+          end
+        end
+
+        SEQ_START: begin
+          gap_q <= '0;
+          if (pass_grant) begin
             token_q <= final_token(1'b1, 1'b1);
             state_q <= SEQ_LOAD;
           end
         end
 
         SEQ_LOAD: begin
-          gap_q <= gap_q - GAP_W'(1);
-          if (gap_q == '0) begin
+          if (gap_q >= GAP_W'(LOAD_WAIT)) begin
             wordline_q <= '0;
             state_q <= SEQ_FUSED;
           end
         end
 
         SEQ_FUSED: begin
-          token_q <= wordline_token(PASS_FUSED, wordline_q, last_wordline, job_params.sig_len, 1'b0);
-          wordline_q <= wordline_q + WL_W'(1);
-          if (wordline_q == '0 && sweep_q == SWEEP_W'(1)) begin
-            gamma_old_q <= '0;
-          end
-          if (wordline_q == last_wordline) begin
-            gamma_rd_q <= sweep_q != SWEEP_W'(1);
-            state_q <= SEQ_FINALIZE;
+          if (!fused_wait || pass_grant) begin
+            token_q <= pass_token(PASS_FUSED, wordline_q);
+            wordline_q <= wordline_q + WL_W'(1);
+            if (wordline_q == '0 && sweep_q == SWEEP_W'(1)) begin
+              gamma_old_q <= '0;
+            end
+            if (wordline_q == last_wordline) begin
+              gamma_rd_q <= sweep_q != SWEEP_W'(1);
+              state_q <= SEQ_FINALIZE;
+            end
           end
         end
 
         SEQ_FINALIZE: begin
           token_q <= final_token(1'b1, 1'b0);
-          gap_q   <= GAP_W'(C_GAP - 1);
+          gap_q   <= '0;
           state_q <= SEQ_GAP_C;
         end
 
+        // When the c token had to wait for the other context, the Σ_y pass
+        // may follow it in the next cycle
         SEQ_GAP_C: begin
-          gap_q <= gap_q - GAP_W'(1);
-          if (gap_q == '0) begin
+          if (c_ready && pass_grant) begin
             token_q <= final_token(1'b0, 1'b1);
-            gap_q   <= GAP_W'(SY_WAIT);
-            state_q <= SEQ_GAP_SY;
-          end
-        end
-
-        SEQ_GAP_SY: begin
-          gap_q <= gap_q - GAP_W'(1);
-          if (gap_q == '0) begin
             wordline_q <= '0;
             state_q <= SEQ_SY;
           end
         end
 
         SEQ_SY: begin
-          token_q <= wordline_token(PASS_SY, wordline_q, last_wordline, job_params.sig_len, 1'b0);
-          wordline_q <= wordline_q + WL_W'(1);
-          if (wordline_q == last_wordline) begin
-            state_q <= SEQ_RESULT;
+          if (!sy_wait || (sy_ready && pass_grant)) begin
+            token_q <= pass_token(PASS_SY, wordline_q);
+            wordline_q <= wordline_q + WL_W'(1);
+            if (wordline_q == last_wordline) begin
+              state_q <= SEQ_RESULT;
+            end
           end
         end
 
@@ -297,9 +369,13 @@ module dmn_sequencer
             end else begin
               user_q <= next_user;
               index_q <= index_q + K_W'(1);
-              token_q <= wordline_token(PASS_FUSED, '0, last_wordline, job_params.sig_len, 1'b0);
-              wordline_q <= WL_W'(1);
               state_q <= SEQ_FUSED;
+              if (pass_grant) begin
+                token_q <= pass_token(PASS_FUSED, '0);
+                wordline_q <= WL_W'(1);
+              end else begin
+                wordline_q <= '0;
+              end
             end
           end
         end

@@ -21,6 +21,7 @@ rtl/dmn_mac_lane.sv
 rtl/dmn_mac_column.sv
 rtl/dmn_mac_array.sv
 rtl/dmn_tri_mem.sv
+rtl/dmn_pass_arbiter.sv
 rtl/dmn_sequencer.sv
 rtl/dmn_divider.sv
 rtl/dmn_scalar.sv

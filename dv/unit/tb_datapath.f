@@ -17,6 +17,7 @@ rtl/dmn_adder_tree.sv
 rtl/dmn_mac_lane.sv
 rtl/dmn_mac_column.sv
 rtl/dmn_mac_array.sv
+rtl/dmn_pass_arbiter.sv
 rtl/dmn_sequencer.sv
 rtl/dmn_engine.sv
 dv/checkers/dmn_engine_checker.sv

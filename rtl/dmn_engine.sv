@@ -1,49 +1,57 @@
-// Detection datapath: sequencer, the Σ⁻¹ and Σ_y triangles, row broadcast,
-// MAC array, adder tree and scalar element. Every token from the sequencer, or
-// from the Σ_y source while the sequencer is idle, moves down one delay line,
-// and each unit takes it at its own stage, so the stage numbers below are the
-// whole schedule of a pass.
+// Detection datapath: one sequencer and one scalar element per job context,
+// the pass arbiter, the Σ⁻¹ and Σ_y triangles, row broadcast, MAC array and
+// adder tree. Every token from a sequencer or from the Σ_y source moves down
+// one delay line with its context bit, and each unit takes it at its own
+// stage, so the stage numbers below are the whole schedule of a pass. Shared
+// units use one stage in every mode; the arbiter keeps the scale pass's early
+// Σ⁻¹ read clear of the other passes.
 module dmn_engine
   import dmn_pkg::*;
-(
-  input  logic                       clk,
-  input  logic                       rst_n,
-  input  job_params_t                job_params,
-  input  logic                       engine_start,
-  input  logic                       job_flush,
+#(
+  parameter int unsigned CONTEXTS = dmn_pkg::CONTEXTS
+) (
+  input  logic                                     clk,
+  input  logic                                     rst_n,
+  input  job_params_t   [      CONTEXTS-1:0]       job_params,
+  input  logic          [      CONTEXTS-1:0]       engine_start,
+  input  logic          [      CONTEXTS-1:0]       job_flush,
   // RAM quiet mode from the power controller
-  input  logic                       si_ram_quiet = 1'b0,
-  input  logic                       sy_ram_quiet = 1'b0,
-  output logic                       engine_done,
-  output engine_stats_t              engine_stats,
-  output logic                       engine_busy,
+  input  logic                                     si_ram_quiet = 1'b0,
+  input  logic          [      CONTEXTS-1:0]       sy_ram_quiet = '0,
+  output logic          [      CONTEXTS-1:0]       engine_done,
+  output engine_stats_t [      CONTEXTS-1:0]       engine_stats,
+  output logic          [      CONTEXTS-1:0]       engine_busy,
   // a token or result anywhere in the datapath, for the clock gate
-  output logic                       engine_inflight,
+  output logic                                     engine_inflight,
   // Σ_y wordline writes
-  input  logic                       sy_wr_valid,
-  input  logic          [  WL_W-1:0] sy_wr_wordline,
-  input  sy_line_t                   sy_wr_line,
+  input  logic                                     sy_wr_valid,
+  input  ctx_t                                     sy_wr_ctx,
+  input  logic          [          WL_W-1:0]       sy_wr_wordline,
+  input  sy_line_t                                 sy_wr_line,
   // Σ_y source passes (sample variant)
-  input  token_t                     src_token,
-  input  y_line_t              [1:0] src_y_bank,
-  input  logic                       src_flags_clear,
-  output logic                       src_write_last,
-  output logic                       src_saturated,
+  input  token_t                                   src_token,
+  input  y_line_t       [               1:0]       src_y_bank,
+  input  logic                                     src_flags_clear,
+  input  ctx_t                                     src_flags_ctx,
+  output logic                                     src_write_last,
+  output logic                                     src_saturated,
+  input  logic                                     src_window_valid,
+  input  logic          [FRAME_WINDOW_W-1:0]       src_window,
   // signature read
-  output logic                       sig_rd_valid,
-  output logic          [USER_W-1:0] sig_rd_user,
-  input  sig_word_t                  sig_rd_data,
-  // γ̂ store
-  output logic                       gamma_rd_valid,
-  output logic          [USER_W-1:0] gamma_rd_user,
-  input  gamma_t                     gamma_rd_data,
-  output logic                       gamma_wr_valid,
-  output logic          [USER_W-1:0] gamma_wr_user,
-  output gamma_t                     gamma_wr_data,
-  // convergence record
-  output logic                       rec_valid,
-  input  logic                       rec_ready,
-  output conv_record_t               rec
+  output logic                                     sig_rd_valid,
+  output logic          [        USER_W-1:0]       sig_rd_user,
+  input  sig_word_t                                sig_rd_data,
+  // γ̂ stores
+  output logic          [      CONTEXTS-1:0]       gamma_rd_valid,
+  output logic          [      CONTEXTS-1:0][USER_W-1:0] gamma_rd_user,
+  input  gamma_t        [      CONTEXTS-1:0]       gamma_rd_data,
+  output logic          [      CONTEXTS-1:0]       gamma_wr_valid,
+  output logic          [      CONTEXTS-1:0][USER_W-1:0] gamma_wr_user,
+  output gamma_t        [      CONTEXTS-1:0]       gamma_wr_data,
+  // convergence records
+  output logic          [      CONTEXTS-1:0]       rec_valid,
+  input  logic          [      CONTEXTS-1:0]       rec_ready,
+  output conv_record_t  [      CONTEXTS-1:0]       rec
 );
 
   localparam int unsigned TERM_W = SY_W + B_W + 2;
@@ -81,17 +89,29 @@ module dmn_engine
   localparam int unsigned C_GAP = ST_SUM + 1 - ST_COMBINE;
   localparam int unsigned SY_GAP = ST_SUM + 1 - ST_OPERAND;
 
-  // Token delay line. Source tokens come only while the sequencer is idle.
-  token_t            seq_token;
-  token_t            engine_token;
-  token_t [ST_SUM:1] stage_token;
-  token_t [ST_SUM:0] tok;
-  logic              token_inflight;
+  // Token delay line. A source token never meets a sequencer token, because
+  // the arbiter grants only passes that end before the next source pass.
+  token_t [CONTEXTS-1:0] seq_token;
+  token_t                issue_token;
+  token_t                engine_token;
+  token_t [  ST_SUM:1]   stage_token;
+  token_t [  ST_SUM:0]   tok;
+  logic                  token_inflight;
 
-  assign engine_token = src_token.valid ? src_token : seq_token;
+  always_comb begin
+    issue_token = seq_token[0];
+    for (int ctx = 1; ctx < CONTEXTS; ctx++) begin
+      if (seq_token[ctx].valid) begin
+        issue_token = seq_token[ctx];
+      end
+    end
+  end
+
+  assign engine_token = src_token.valid ? src_token : issue_token;
 
   dmn_token_pipe #(
-      .DEPTH(ST_SUM)
+      .DEPTH   (ST_SUM),
+      .CONTEXTS(CONTEXTS)
   ) u_token (
     .clk        (clk),
     .rst_n      (rst_n),
@@ -108,89 +128,111 @@ module dmn_engine
     end
   end
 
-  // Sequencer
-  logic                  rank1_active;
-  g_value_t              rank1_g;
-  logic     [USER_W-1:0] next_user;
-  logic     [USER_W-1:0] current_user;
-  gamma_t                gamma_old;
-  logic                  result_valid;
-  e_value_t              result_d;
-  g_value_t              result_g;
-  gamma_t                result_gamma;
-  logic                  result_rejected;
-  logic                  result_saturated;
-  logic                  datapath_saturated;
+  // Sequencers and pass arbiter
+  logic     [CONTEXTS-1:0]                 pass_req;
+  logic     [CONTEXTS-1:0][PASS_LEN_W-1:0] pass_len;
+  logic     [CONTEXTS-1:0]                 pass_grant;
+  logic     [CONTEXTS-1:0]                 rank1_active;
+  g_value_t [CONTEXTS-1:0]                 rank1_g;
+  logic     [CONTEXTS-1:0][    USER_W-1:0] next_user;
+  gamma_t   [CONTEXTS-1:0]                 gamma_old;
+  logic     [CONTEXTS-1:0]                 result_valid;
+  e_value_t [CONTEXTS-1:0]                 result_d;
+  g_value_t [CONTEXTS-1:0]                 result_g;
+  gamma_t   [CONTEXTS-1:0]                 result_gamma;
+  logic     [CONTEXTS-1:0]                 result_rejected;
+  logic     [CONTEXTS-1:0]                 result_saturated;
+  logic     [CONTEXTS-1:0]                 datapath_saturated;
 
-  dmn_sequencer #(
-      .LOAD_GAP(LOAD_GAP),
-      .C_GAP   (C_GAP),
-      .SY_GAP  (SY_GAP)
-  ) u_sequencer (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .job_params        (job_params),
-    .engine_start      (engine_start),
-    .job_flush         (job_flush),
-    .engine_done       (engine_done),
-    .engine_stats      (engine_stats),
-    .engine_busy       (engine_busy),
-    .issue_token       (seq_token),
-    .rank1_active      (rank1_active),
-    .rank1_g           (rank1_g),
-    .next_user         (next_user),
-    .gamma_rd_valid    (gamma_rd_valid),
-    .gamma_rd_user     (gamma_rd_user),
-    .gamma_rd_data     (gamma_rd_data),
-    .gamma_wr_valid    (gamma_wr_valid),
-    .gamma_wr_user     (gamma_wr_user),
-    .gamma_wr_data     (gamma_wr_data),
-    .gamma_old         (gamma_old),
-    .result_valid      (result_valid),
-    .result_d          (result_d),
-    .result_g          (result_g),
-    .result_gamma      (result_gamma),
-    .result_rejected   (result_rejected),
-    .result_saturated  (result_saturated),
-    .datapath_saturated(datapath_saturated),
-    .rec_valid         (rec_valid),
-    .rec_ready         (rec_ready),
-    .rec               (rec)
+  dmn_pass_arbiter #(
+      .CONTEXTS   (CONTEXTS),
+      .SOURCE_LEAD(ST_SI_READ - ST_SY_READ)
+  ) u_arbiter (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .job_flush       (job_flush),
+    .pass_req        (pass_req),
+    .pass_len        (pass_len),
+    .src_window_valid(src_window_valid),
+    .src_window      (src_window),
+    .pass_grant      (pass_grant)
   );
 
-  assign current_user = gamma_rd_user;
+  for (genvar ctx = 0; ctx < CONTEXTS; ctx++) begin : g_sequencer
+    dmn_sequencer #(
+        .CTX     (ctx),
+        .LOAD_GAP(LOAD_GAP),
+        .C_GAP   (C_GAP),
+        .SY_GAP  (SY_GAP)
+    ) u_sequencer (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .job_params        (job_params[ctx]),
+      .engine_start      (engine_start[ctx]),
+      .job_flush         (job_flush[ctx]),
+      .engine_done       (engine_done[ctx]),
+      .engine_stats      (engine_stats[ctx]),
+      .engine_busy       (engine_busy[ctx]),
+      .issue_token       (seq_token[ctx]),
+      .pass_req          (pass_req[ctx]),
+      .pass_len          (pass_len[ctx]),
+      .pass_grant        (pass_grant[ctx]),
+      .rank1_active      (rank1_active[ctx]),
+      .rank1_g           (rank1_g[ctx]),
+      .next_user         (next_user[ctx]),
+      .gamma_rd_valid    (gamma_rd_valid[ctx]),
+      .gamma_rd_user     (gamma_rd_user[ctx]),
+      .gamma_rd_data     (gamma_rd_data[ctx]),
+      .gamma_wr_valid    (gamma_wr_valid[ctx]),
+      .gamma_wr_user     (gamma_wr_user[ctx]),
+      .gamma_wr_data     (gamma_wr_data[ctx]),
+      .gamma_old         (gamma_old[ctx]),
+      .result_valid      (result_valid[ctx]),
+      .result_d          (result_d[ctx]),
+      .result_g          (result_g[ctx]),
+      .result_gamma      (result_gamma[ctx]),
+      .result_rejected   (result_rejected[ctx]),
+      .result_saturated  (result_saturated[ctx]),
+      .datapath_saturated(datapath_saturated[ctx]),
+      .rec_valid         (rec_valid[ctx]),
+      .rec_ready         (rec_ready[ctx]),
+      .rec               (rec[ctx])
+    );
+  end
 
-  // Column registers
-  b_word_t [LANES-1:0]      col_b;
-  logic    [LANES-1:0][1:0] col_code;
+  // Column registers of each context
+  b_word_t [CONTEXTS-1:0][LANES-1:0]      col_b;
+  logic    [CONTEXTS-1:0][LANES-1:0][1:0] col_code;
 
-  // Row broadcast: fused tokens select at issue, Σ_y tokens one cycle
-  // before their row sums. The two never meet, because a fused pass starts
-  // only after the scalar result of the previous Σ_y pass.
+  // Row broadcast: fused tokens select at issue, Σ_y tokens take their b
+  // rows one cycle before the sum stage on a port of their own.
   //
   // A build token reads its row samples one cycle before the operand stage
   // (stage 3) and its column samples at the operand stage (stage 4). The source
   // rewrites sample r of a bank no earlier than L + r cycles after the first
   // token of the pass on it, and token t reads no sample below r = t, so both
   // reads come in time for every L of at least five.
-  token_t                   bcast_token;
-  token_t                   row_y_token;
-  y_line_t                  col_y;
-  b_word_t                  row_b_native;
-  b_word_t                  row_b_reflected;
-  h_word_t                  h_native;
-  h_word_t                  h_reflected;
-  logic    [      1:0]      h_code_native;
-  logic    [      1:0]      h_code_reflected;
-  logic                     h_saturated;
-  logic                     bcast_inflight;
+  token_t                                 bcast_token;
+  token_t                                 q_token;
+  token_t                                 row_y_token;
+  y_line_t                                col_y;
+  b_word_t                                row_b_native;
+  b_word_t                                row_b_reflected;
+  h_word_t                                h_native;
+  h_word_t                                h_reflected;
+  logic    [      1:0]                    h_code_native;
+  logic    [      1:0]                    h_code_reflected;
+  logic    [CONTEXTS-1:0]                 h_saturated;
+  logic                                   bcast_inflight;
 
   always_comb begin
-    bcast_token = seq_token;
-    bcast_token.valid = seq_token.valid && seq_token.mode == PASS_FUSED;
-    if (tok[ST_SUM-1].valid && tok[ST_SUM-1].mode == PASS_SY) begin
-      bcast_token = tok[ST_SUM-1];
-    end
+    bcast_token = issue_token;
+    bcast_token.valid = issue_token.valid && issue_token.mode == PASS_FUSED;
+  end
+
+  always_comb begin
+    q_token = tok[ST_SUM-1];
+    q_token.valid = tok[ST_SUM-1].valid && tok[ST_SUM-1].mode == PASS_SY;
   end
 
   always_comb begin
@@ -200,7 +242,9 @@ module dmn_engine
 
   assign col_y = src_y_bank[tok[ST_OPERAND].bank];
 
-  dmn_row_bcast u_row_bcast (
+  dmn_row_bcast #(
+      .CONTEXTS(CONTEXTS)
+  ) u_row_bcast (
     .clk             (clk),
     .rst_n           (rst_n),
     .flush           (job_flush),
@@ -209,6 +253,7 @@ module dmn_engine
     .rank1_g         (rank1_g),
     .col_b           (col_b),
     .col_code        (col_code),
+    .q_token         (q_token),
     .row_y_token     (row_y_token),
     .y_bank          (src_y_bank),
     .row_b_native    (row_b_native),
@@ -221,22 +266,19 @@ module dmn_engine
     .inflight        (bcast_inflight)
   );
 
-  // Σ_y triangle, written from outside or by the scale pass. The two never
-  // overlap, because the loader fills Σ_y only in the covariance variant.
-  token_t                                      sy_rd_token;
-  logic     [LANES-1:0][1:0][SY_W-1:0]         sy_lane_word;
-  logic                                        scale_wr_valid;
-  logic                                        sy_mem_wr_valid;
-  logic     [ WL_W-1:0]                        sy_mem_wr_wordline;
-  sy_line_t                                    sy_mem_wr_line;
-  sy_line_t                                    scale_wr_line;
-  logic     [LANES-1:0][1:0][SI_W-1:0]         si_wr_line;
-  logic                                        sy_mem_inflight;
-
-  always_comb begin
-    sy_rd_token = tok[ST_SY_READ];
-    sy_rd_token.valid = tok[ST_SY_READ].valid && tok[ST_SY_READ].mode == PASS_SY;
-  end
+  // Σ_y triangles, one per context, written by the loader or by the scale
+  // pass. The two never overlap, because the loader fills Σ_y only in the
+  // covariance variant and the builder only in the sample variant.
+  token_t   [CONTEXTS-1:0]                             sy_rd_token;
+  logic     [CONTEXTS-1:0][LANES-1:0][1:0][SY_W-1:0]   sy_ctx_word;
+  logic     [   LANES-1:0][      1:0][SY_W-1:0]        sy_lane_word;
+  logic                                                scale_wr_valid;
+  logic     [CONTEXTS-1:0]                             sy_mem_wr_valid;
+  logic     [        WL_W-1:0]                         sy_mem_wr_wordline;
+  sy_line_t                                            sy_mem_wr_line;
+  sy_line_t                                            scale_wr_line;
+  logic     [   LANES-1:0][      1:0][SI_W-1:0]        si_wr_line;
+  logic     [CONTEXTS-1:0]                             sy_mem_inflight;
 
   assign scale_wr_valid = tok[ST_TERM].valid && tok[ST_TERM].mode == PASS_SCALE;
 
@@ -247,49 +289,66 @@ module dmn_engine
     end
   end
 
-  assign sy_mem_wr_valid = sy_wr_valid || scale_wr_valid;
   assign sy_mem_wr_wordline = scale_wr_valid ? tok[ST_TERM].wordline : sy_wr_wordline;
   assign sy_mem_wr_line = scale_wr_valid ? scale_wr_line : sy_wr_line;
+  assign sy_lane_word = sy_ctx_word[tok[ST_OPERAND].ctx];
 
-  // verilator lint_off PINCONNECTEMPTY
-  dmn_tri_mem #(
-      .PART_W  (SY_W),
-      .TWO_PORT(1'b0)
-  ) u_sy_mem (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .flush          (job_flush),
-    .flags_clear    (1'b0),
-    .ram_quiet      (sy_ram_quiet),
-    .num_rows       (job_params.sig_len),
-    .inv_sigma2     (job_params.inv_sigma2),
-    .rd_token       (sy_rd_token),
-    .lane_token     (),
-    .lane_word      (sy_lane_word),
-    .lane_mirror_im (),
-    .lane_native    (),
-    .lane_reflected (),
-    .lane_diagonal  (),
-    .lane_present   (),
-    .lane_present_im(),
-    .wr_valid       (sy_mem_wr_valid),
-    .wr_wordline    (sy_mem_wr_wordline),
-    .wr_line        (sy_mem_wr_line),
-    .written        (),
-    .inflight       (sy_mem_inflight)
-  );
-  // verilator lint_on PINCONNECTEMPTY
+  for (genvar ctx = 0; ctx < CONTEXTS; ctx++) begin : g_sy_mem
+    always_comb begin
+      sy_rd_token[ctx] = tok[ST_SY_READ];
+      sy_rd_token[ctx].valid = tok[ST_SY_READ].valid && tok[ST_SY_READ].mode == PASS_SY &&
+          tok[ST_SY_READ].ctx == ctx_t'(ctx);
+    end
 
-  // Σ⁻¹ triangle: read at ST_SI_READ, written back at ST_TERM. In the sample
+    assign sy_mem_wr_valid[ctx] = (sy_wr_valid && sy_wr_ctx == ctx_t'(ctx)) ||
+        (scale_wr_valid && tok[ST_TERM].ctx == ctx_t'(ctx));
+
+    // verilator lint_off PINCONNECTEMPTY
+    dmn_tri_mem #(
+        .PART_W  (SY_W),
+        .TWO_PORT(1'b0),
+        .CONTEXTS(1)
+    ) u_sy_mem (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .flush          (job_flush[ctx]),
+      .flags_clear    (1'b0),
+      .ram_quiet      (sy_ram_quiet[ctx]),
+      .num_rows       (job_params[ctx].sig_len),
+      .inv_sigma2     (job_params[ctx].inv_sigma2),
+      .rd_token       (sy_rd_token[ctx]),
+      .lane_token     (),
+      .lane_word      (sy_ctx_word[ctx]),
+      .lane_mirror_im (),
+      .lane_native    (),
+      .lane_reflected (),
+      .lane_diagonal  (),
+      .lane_present   (),
+      .lane_present_im(),
+      .wr_valid       (sy_mem_wr_valid[ctx]),
+      .wr_ctx         (1'b0),
+      .wr_wordline    (sy_mem_wr_wordline),
+      .wr_line        (sy_mem_wr_line),
+      .written        (),
+      .inflight       (sy_mem_inflight[ctx])
+    );
+    // verilator lint_on PINCONNECTEMPTY
+  end
+
+  // Σ⁻¹ triangles of both contexts in one memory, the context in the top
+  // address bit: read at ST_SI_READ, written back at ST_TERM. In the sample
   // variant it holds the accumulator of the build passes. A scale token reads
   // it at ST_SY_READ instead, so that the accumulator reaches the operand
-  // stage; a scale pass never overlaps another pass.
-  token_t                               si_rd_token;
-  logic   [LANES-1:0][   1:0][SI_W-1:0] si_lane_word;
-  logic   [LANES-1:0][SI_W:0]           si_lane_mirror_im;
-  logic                                 si_wr_valid;
-  logic                                 si_flags_clear;
-  logic                                 si_mem_inflight;
+  // stage; the arbiter keeps the other passes' reads out of its way.
+  token_t                                              si_rd_token;
+  logic     [   LANES-1:0][      1:0][SI_W-1:0]        si_lane_word;
+  logic     [   LANES-1:0][SI_W:0]                     si_lane_mirror_im;
+  logic                                                si_wr_valid;
+  logic     [CONTEXTS-1:0]                             si_flags_clear;
+  logic     [CONTEXTS-1:0][L_W-1:0]                    num_rows;
+  logic     [CONTEXTS-1:0][INV_SIGMA2_W-1:0]           inv_sigma2;
+  logic     [CONTEXTS-1:0][INV_M_W-1:0]                inv_m;
+  logic                                                si_mem_inflight;
 
   always_comb begin
     if (tok[ST_SY_READ].valid && tok[ST_SY_READ].mode == PASS_SCALE) begin
@@ -302,21 +361,30 @@ module dmn_engine
   end
 
   assign si_wr_valid = tok[ST_TERM].valid &&
-      ((tok[ST_TERM].mode == PASS_FUSED && rank1_active) || tok[ST_TERM].mode == PASS_BUILD);
-  assign si_flags_clear = engine_start || src_flags_clear;
+      ((tok[ST_TERM].mode == PASS_FUSED && rank1_active[tok[ST_TERM].ctx]) ||
+       tok[ST_TERM].mode == PASS_BUILD);
+
+  for (genvar ctx = 0; ctx < CONTEXTS; ctx++) begin : g_params
+    assign si_flags_clear[ctx] = engine_start[ctx] ||
+        (src_flags_clear && src_flags_ctx == ctx_t'(ctx));
+    assign num_rows[ctx] = job_params[ctx].sig_len;
+    assign inv_sigma2[ctx] = job_params[ctx].inv_sigma2;
+    assign inv_m[ctx] = job_params[ctx].inv_m;
+  end
 
   // verilator lint_off PINCONNECTEMPTY
   dmn_tri_mem #(
       .PART_W  (SI_W),
-      .TWO_PORT(1'b1)
+      .TWO_PORT(1'b1),
+      .CONTEXTS(CONTEXTS)
   ) u_si_mem (
     .clk            (clk),
     .rst_n          (rst_n),
     .flush          (job_flush),
     .flags_clear    (si_flags_clear),
     .ram_quiet      (si_ram_quiet),
-    .num_rows       (job_params.sig_len),
-    .inv_sigma2     (job_params.inv_sigma2),
+    .num_rows       (num_rows),
+    .inv_sigma2     (inv_sigma2),
     .rd_token       (si_rd_token),
     .lane_token     (),
     .lane_word      (si_lane_word),
@@ -327,6 +395,7 @@ module dmn_engine
     .lane_present   (),
     .lane_present_im(),
     .wr_valid       (si_wr_valid),
+    .wr_ctx         (tok[ST_TERM].ctx),
     .wr_wordline    (tok[ST_TERM].wordline),
     .wr_line        (si_wr_line),
     .written        (),
@@ -334,43 +403,48 @@ module dmn_engine
   );
   // verilator lint_on PINCONNECTEMPTY
 
-  // Chips of the next user: read with the c token, loaded one cycle later
+  // Chips of the context's next user: read with its c token, loaded into its
+  // column registers one cycle later
   logic chips_load;
 
   assign sig_rd_valid = tok[ST_TERM].valid && tok[ST_TERM].mode == PASS_FINAL && tok[ST_TERM].last;
-  assign sig_rd_user = tok[ST_TERM].first ? current_user : next_user;
-  assign chips_load = tok[ST_CHIPS].valid && tok[ST_CHIPS].mode == PASS_FINAL && tok[ST_CHIPS].last;
+  assign sig_rd_user = tok[ST_TERM].first ? gamma_rd_user[tok[ST_TERM].ctx] :
+                                            next_user[tok[ST_TERM].ctx];
+  assign chips_load = tok[ST_CHIPS].valid && tok[ST_CHIPS].mode == PASS_FINAL &&
+      tok[ST_CHIPS].last;
 
   // MAC array and tree. Build and scale tokens stop at the term stage.
-  token_t                                 tree_token;
-  logic    [LANES-1:0][1:0][  TERM_W-1:0] lane_term;
-  logic    [LANES-1:0]                    lane_native;
-  logic    [LANES-1:0]                    lane_diagonal;
-  logic    [LANES-1:0]                    lane_present;
+  token_t                                              tree_token;
+  logic     [   LANES-1:0][1:0][  TERM_W-1:0]          lane_term;
+  logic     [   LANES-1:0]                             lane_native;
+  logic     [   LANES-1:0]                             lane_diagonal;
+  logic     [   LANES-1:0]                             lane_present;
 
   // Lanes at or above LANES/2 are never reflected or diagonal, so the tree
   // takes the lower half of these
   // verilator lint_off UNUSEDSIGNAL
-  logic    [LANES-1:0][1:0][  TERM_W-1:0] lane_term_diag;
-  logic    [LANES-1:0]                    lane_reflected;
-  logic    [LANES-1:0]                    lane_present_im;
+  logic     [   LANES-1:0][1:0][  TERM_W-1:0]          lane_term_diag;
+  logic     [   LANES-1:0]                             lane_reflected;
+  logic     [   LANES-1:0]                             lane_present_im;
   // verilator lint_on UNUSEDSIGNAL
   // Observed by the bound checker only
   // verilator lint_off UNUSEDSIGNAL
-  logic    [LANES-1:0][1:0][MIRROR_W-1:0] mirror_line;
+  logic     [   LANES-1:0][1:0][MIRROR_W-1:0]          mirror_line;
   // verilator lint_on UNUSEDSIGNAL
-  logic                                   array_saturated;
-  logic                                   scale_saturated;
-  token_t                                 sum_token;
-  t_word_t                                native_sum;
-  t_word_t                                reflected_sum;
-  logic                                   array_inflight;
-  logic                                   tree_inflight;
+  logic     [CONTEXTS-1:0]                             array_saturated;
+  logic                                                scale_saturated;
+  token_t                                              sum_token;
+  t_word_t                                             native_sum;
+  t_word_t                                             reflected_sum;
+  logic                                                array_inflight;
+  logic                                                tree_inflight;
 
-  dmn_mac_array u_array (
+  dmn_mac_array #(
+      .CONTEXTS(CONTEXTS)
+  ) u_array (
     .clk             (clk),
     .rst_n           (rst_n),
-    .num_rows        (job_params.sig_len),
+    .num_rows        (num_rows),
     .rank1_active    (rank1_active),
     .op_token        (tok[ST_OPERAND]),
     .h_native        (h_native),
@@ -379,7 +453,7 @@ module dmn_engine
     .h_code_reflected(h_code_reflected),
     .sy_word         (sy_lane_word),
     .col_y           (col_y),
-    .inv_m           (job_params.inv_m),
+    .inv_m           (inv_m),
     .comb_token      (tok[ST_COMBINE]),
     .si_word         (si_lane_word),
     .si_mirror_im    (si_lane_mirror_im),
@@ -398,6 +472,7 @@ module dmn_engine
     .native_sum      (native_sum),
     .reflected_sum   (reflected_sum),
     .a_load          (chips_load),
+    .a_ctx           (tok[ST_CHIPS].ctx),
     .a_chips         (sig_rd_data),
     .col_b           (col_b),
     .col_code        (col_code),
@@ -413,7 +488,8 @@ module dmn_engine
   end
 
   dmn_adder_tree #(
-      .LATENCY(TREE_REGISTERS)
+      .LATENCY (TREE_REGISTERS),
+      .CONTEXTS(CONTEXTS)
   ) u_tree (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -433,53 +509,59 @@ module dmn_engine
     .inflight       (tree_inflight)
   );
 
-  assign datapath_saturated = array_saturated || h_saturated;
+  assign datapath_saturated = array_saturated | h_saturated;
 
   // Source pass results, both in the cycle of the wordline write
   assign src_write_last = tok[ST_TERM].valid && tok[ST_TERM].last &&
       (tok[ST_TERM].mode == PASS_BUILD || tok[ST_TERM].mode == PASS_SCALE);
   assign src_saturated = scale_saturated;
 
-  // Scalar element
-  logic     c_valid;
-  c_value_t c_value;
-  logic     q_valid;
-  logic     scalar_inflight;
+  // Scalar elements, each fed by the sum-stage tokens of its own context
+  logic     [CONTEXTS-1:0] c_valid;
+  logic     [CONTEXTS-1:0] q_valid;
+  c_value_t                c_value;
+  logic     [CONTEXTS-1:0] scalar_inflight;
 
-  assign c_valid = sum_token.valid && sum_token.mode == PASS_FINAL && sum_token.last &&
-      !sum_token.first;
   assign c_value = C_W'(native_sum.re);
-  assign q_valid = sum_token.valid && sum_token.mode == PASS_SY;
 
-  dmn_scalar u_scalar (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .flush              (job_flush),
-    .c_valid            (c_valid),
-    .c_value            (c_value),
-    .gamma_old          (gamma_old),
-    .q_valid            (q_valid),
-    .q_last             (q_valid && sum_token.last),
-    .q_native_present   (sum_token.native_present),
-    .q_b_native         (row_b_native),
-    .q_t_native         (native_sum),
-    .q_reflected_present(sum_token.reflected_present),
-    .q_b_reflected      (row_b_reflected),
-    .q_t_reflected      (reflected_sum),
-    .result_valid       (result_valid),
-    .result_d           (result_d),
-    .result_g           (result_g),
-    .result_gamma       (result_gamma),
-    .result_rejected    (result_rejected),
-    .result_saturated   (result_saturated),
-    .inflight           (scalar_inflight)
-  );
+  for (genvar ctx = 0; ctx < CONTEXTS; ctx++) begin : g_scalar
+    logic own_token;
+
+    assign own_token = sum_token.valid && sum_token.ctx == ctx_t'(ctx);
+    assign c_valid[ctx] = own_token && sum_token.mode == PASS_FINAL && sum_token.last &&
+        !sum_token.first;
+    assign q_valid[ctx] = own_token && sum_token.mode == PASS_SY;
+
+    dmn_scalar u_scalar (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .flush              (job_flush[ctx]),
+      .c_valid            (c_valid[ctx]),
+      .c_value            (c_value),
+      .gamma_old          (gamma_old[ctx]),
+      .q_valid            (q_valid[ctx]),
+      .q_last             (q_valid[ctx] && sum_token.last),
+      .q_native_present   (sum_token.native_present),
+      .q_b_native         (row_b_native),
+      .q_t_native         (native_sum),
+      .q_reflected_present(sum_token.reflected_present),
+      .q_b_reflected      (row_b_reflected),
+      .q_t_reflected      (reflected_sum),
+      .result_valid       (result_valid[ctx]),
+      .result_d           (result_d[ctx]),
+      .result_g           (result_g[ctx]),
+      .result_gamma       (result_gamma[ctx]),
+      .result_rejected    (result_rejected[ctx]),
+      .result_saturated   (result_saturated[ctx]),
+      .inflight           (scalar_inflight[ctx])
+    );
+  end
 
   // In-flight indication. Each unit registers the occupancy of its own
   // stages, including the token or flag that enters in the cycle it is
-  // formed, so this is a small OR of flops. The sequencer's state and γ̂ and
+  // formed, so this is a small OR of flops. The sequencers' state and γ̂ and
   // record writes are covered by engine_busy and engine_done.
-  assign engine_inflight = token_inflight || sy_mem_inflight || si_mem_inflight || bcast_inflight
-                        || array_inflight || tree_inflight || scalar_inflight;
+  assign engine_inflight = token_inflight || (|sy_mem_inflight) || si_mem_inflight ||
+      bcast_inflight || array_inflight || tree_inflight || (|scalar_inflight);
 
 endmodule

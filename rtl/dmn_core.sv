@@ -342,38 +342,90 @@ module dmn_core
     .engine_sig_rd_data  (sig_engine_rd_data)
   );
 
-  dmn_engine u_engine (
-    .clk            (engine_clk),
-    .rst_n          (rst_n),
-    .si_ram_quiet   (si_ram_quiet),
-    .sy_ram_quiet   (sy_ram_quiet),
-    .job_params     (job_params),
-    .engine_start   (ctrl_engine_start),
-    .job_flush      (ctrl_all_job_flush),
-    .engine_done    (engine_ctrl_done),
-    .engine_stats   (engine_ctrl_stats),
-    .engine_busy    (engine_busy),
-    .engine_inflight(engine_inflight),
-    .sy_wr_valid    (source_sy_wr_valid),
-    .sy_wr_wordline (source_sy_wr_wordline),
-    .sy_wr_line     (source_sy_wr_line),
-    .src_token      (source_token),
-    .src_y_bank     (source_y_bank),
-    .src_flags_clear(source_flags_clear),
-    .src_write_last (source_write_last),
-    .src_saturated  (source_saturated),
-    .sig_rd_valid   (engine_sig_rd_valid),
-    .sig_rd_user    (engine_sig_rd_user),
-    .sig_rd_data    (sig_engine_rd_data),
-    .gamma_rd_valid (engine_gamma_rd_valid),
-    .gamma_rd_user  (engine_gamma_rd_user),
-    .gamma_rd_data  (writer_engine_gamma_rd_data),
-    .gamma_wr_valid (engine_gamma_wr_valid),
-    .gamma_wr_user  (engine_gamma_wr_user),
-    .gamma_wr_data  (engine_gamma_wr_data),
-    .rec_valid      (engine_writer_rec_valid),
-    .rec_ready      (writer_engine_rec_ready),
-    .rec            (engine_writer_rec)
+  // Engine: context 0 runs the job, the other contexts are held idle
+  job_params_t   [CONTEXTS-1:0]             engine_job_params;
+  logic          [CONTEXTS-1:0]             engine_ctx_start;
+  logic          [CONTEXTS-1:0]             engine_ctx_flush;
+  logic          [CONTEXTS-1:0]             engine_ctx_sy_quiet;
+  gamma_t        [CONTEXTS-1:0]             engine_ctx_gamma_rd_data;
+  logic          [CONTEXTS-1:0]             engine_ctx_rec_ready;
+  // verilator lint_off UNUSEDSIGNAL
+  logic          [CONTEXTS-1:0]             engine_ctx_done;
+  engine_stats_t [CONTEXTS-1:0]             engine_ctx_stats;
+  logic          [CONTEXTS-1:0]             engine_ctx_busy;
+  logic          [CONTEXTS-1:0]             engine_ctx_gamma_rd_valid;
+  logic          [CONTEXTS-1:0][USER_W-1:0] engine_ctx_gamma_rd_user;
+  logic          [CONTEXTS-1:0]             engine_ctx_gamma_wr_valid;
+  logic          [CONTEXTS-1:0][USER_W-1:0] engine_ctx_gamma_wr_user;
+  gamma_t        [CONTEXTS-1:0]             engine_ctx_gamma_wr_data;
+  logic          [CONTEXTS-1:0]             engine_ctx_rec_valid;
+  conv_record_t  [CONTEXTS-1:0]             engine_ctx_rec;
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_comb begin
+    engine_job_params = '0;
+    engine_ctx_start = '0;
+    engine_ctx_flush = '0;
+    engine_ctx_sy_quiet = '1;
+    engine_ctx_gamma_rd_data = '0;
+    engine_ctx_rec_ready = '1;
+    engine_job_params[0] = job_params;
+    engine_ctx_start[0] = ctrl_engine_start;
+    engine_ctx_flush[0] = ctrl_all_job_flush;
+    engine_ctx_sy_quiet[0] = sy_ram_quiet;
+    engine_ctx_gamma_rd_data[0] = writer_engine_gamma_rd_data;
+    engine_ctx_rec_ready[0] = writer_engine_rec_ready;
+  end
+
+  assign engine_ctrl_done = engine_ctx_done[0];
+  assign engine_ctrl_stats = engine_ctx_stats[0];
+  assign engine_busy = engine_ctx_busy[0];
+  assign engine_gamma_rd_valid = engine_ctx_gamma_rd_valid[0];
+  assign engine_gamma_rd_user = engine_ctx_gamma_rd_user[0];
+  assign engine_gamma_wr_valid = engine_ctx_gamma_wr_valid[0];
+  assign engine_gamma_wr_user = engine_ctx_gamma_wr_user[0];
+  assign engine_gamma_wr_data = engine_ctx_gamma_wr_data[0];
+  assign engine_writer_rec_valid = engine_ctx_rec_valid[0];
+  assign engine_writer_rec = engine_ctx_rec[0];
+
+  dmn_engine #(
+      .CONTEXTS(CONTEXTS)
+  ) u_engine (
+    .clk             (engine_clk),
+    .rst_n           (rst_n),
+    .si_ram_quiet    (si_ram_quiet),
+    .sy_ram_quiet    (engine_ctx_sy_quiet),
+    .job_params      (engine_job_params),
+    .engine_start    (engine_ctx_start),
+    .job_flush       (engine_ctx_flush),
+    .engine_done     (engine_ctx_done),
+    .engine_stats    (engine_ctx_stats),
+    .engine_busy     (engine_ctx_busy),
+    .engine_inflight (engine_inflight),
+    .sy_wr_valid     (source_sy_wr_valid),
+    .sy_wr_ctx       ('0),
+    .sy_wr_wordline  (source_sy_wr_wordline),
+    .sy_wr_line      (source_sy_wr_line),
+    .src_token       (source_token),
+    .src_y_bank      (source_y_bank),
+    .src_flags_clear (source_flags_clear),
+    .src_flags_ctx   ('0),
+    .src_write_last  (source_write_last),
+    .src_saturated   (source_saturated),
+    .src_window_valid(1'b0),
+    .src_window      ('0),
+    .sig_rd_valid    (engine_sig_rd_valid),
+    .sig_rd_user     (engine_sig_rd_user),
+    .sig_rd_data     (sig_engine_rd_data),
+    .gamma_rd_valid  (engine_ctx_gamma_rd_valid),
+    .gamma_rd_user   (engine_ctx_gamma_rd_user),
+    .gamma_rd_data   (engine_ctx_gamma_rd_data),
+    .gamma_wr_valid  (engine_ctx_gamma_wr_valid),
+    .gamma_wr_user   (engine_ctx_gamma_wr_user),
+    .gamma_wr_data   (engine_ctx_gamma_wr_data),
+    .rec_valid       (engine_ctx_rec_valid),
+    .rec_ready       (engine_ctx_rec_ready),
+    .rec             (engine_ctx_rec)
   );
 
   dmn_result_writer u_result_writer (

@@ -69,6 +69,7 @@ bind dmn_regs dmn_apb_checker u_apb_checker (
 );
 
 bind dmn_sequencer dmn_sequencer_checker #(
+  .CTX     (CTX),
   .LOAD_GAP(LOAD_GAP),
   .SY_GAP  (SY_GAP)
 ) u_sequencer_checker (
@@ -80,6 +81,8 @@ bind dmn_sequencer dmn_sequencer_checker #(
   .engine_done   (engine_done),
   .engine_stats  (engine_stats),
   .issue_token   (issue_token),
+  .pass_req      (pass_req),
+  .pass_grant    (pass_grant),
   .gamma_wr_valid(gamma_wr_valid),
   .gamma_wr_user (gamma_wr_user),
   .result_valid  (result_valid),

@@ -1,9 +1,15 @@
 // Checker binds for the detection datapath
 
-bind dmn_engine dmn_engine_checker #(
-    .ST_SUM    (ST_SUM),
+bind dmn_engine dmn_engine_context_checker #(
+    .CONTEXTS  (CONTEXTS),
+    .ST_SY_READ(ST_SY_READ),
+    .ST_OPERAND(ST_OPERAND),
     .ST_SI_READ(ST_SI_READ),
-    .ST_TERM   (ST_TERM)
+    .ST_COMBINE(ST_COMBINE),
+    .ST_TERM   (ST_TERM),
+    .ST_ACC    (ST_ACC),
+    .ST_CHIPS  (ST_CHIPS),
+    .ST_SUM    (ST_SUM)
 ) u_engine_checker (
     .clk               (clk),
     .rst_n             (rst_n),
@@ -14,11 +20,17 @@ bind dmn_engine dmn_engine_checker #(
     .engine_done       (engine_done),
     .tok               (tok),
     .seq_token         (seq_token),
+    .pass_req          (pass_req),
+    .pass_grant        (pass_grant),
     .src_token         (src_token),
     .src_flags_clear   (src_flags_clear),
+    .src_flags_ctx     (src_flags_ctx),
     .src_write_last    (src_write_last),
+    .src_window_valid  (src_window_valid),
+    .src_window        (src_window),
     .scale_wr_valid    (scale_wr_valid),
     .bcast_token       (bcast_token),
+    .q_token           (q_token),
     .si_rd_token       (si_rd_token),
     .sy_rd_token       (sy_rd_token),
     .si_wr_valid       (si_wr_valid),
@@ -31,7 +43,9 @@ bind dmn_engine dmn_engine_checker #(
     .lane_present_im   (lane_present_im),
     .rank1_active      (rank1_active),
     .sy_wr_valid       (sy_wr_valid),
+    .sy_wr_ctx         (sy_wr_ctx),
     .c_valid           (c_valid),
+    .q_valid           (q_valid),
     .gamma_old         (gamma_old),
     .result_valid      (result_valid),
     .result_d          (result_d),
@@ -51,7 +65,8 @@ bind dmn_engine dmn_engine_checker #(
     .result_saturated  (result_saturated),
     .engine_stats      (engine_stats),
     .c_value           (c_value),
-    .scalar_q_saturated(u_scalar.q_saturated),
+    .q_saturated_first (g_scalar[0].u_scalar.q_saturated),
+    .q_saturated_last  (g_scalar[CONTEXTS-1].u_scalar.q_saturated),
     .src_saturated     (src_saturated)
 );
 

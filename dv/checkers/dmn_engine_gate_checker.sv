@@ -87,26 +87,52 @@ bind dmn_core dmn_engine_gate_checker u_engine_gate_checker (
   .engine_busy    (engine_busy),
   .engine_done    (engine_ctrl_done),
   .engine_inflight(engine_inflight),
-  .sequencer_valid(u_engine.u_sequencer.token_q.valid || u_engine.u_sequencer.done_q
-                   || u_engine.u_sequencer.gamma_rd_q || u_engine.u_sequencer.gamma_wait_q
-                   || u_engine.u_sequencer.gamma_wr_valid_q || u_engine.u_sequencer.rec_valid_q),
+  .sequencer_valid(u_engine.g_sequencer[0].u_sequencer.token_q.valid
+                   || u_engine.g_sequencer[0].u_sequencer.done_q
+                   || u_engine.g_sequencer[0].u_sequencer.gamma_rd_q
+                   || u_engine.g_sequencer[0].u_sequencer.gamma_wait_q
+                   || u_engine.g_sequencer[0].u_sequencer.gamma_wr_valid_q
+                   || u_engine.g_sequencer[0].u_sequencer.rec_valid_q
+                   || u_engine.g_sequencer[CONTEXTS-1].u_sequencer.token_q.valid
+                   || u_engine.g_sequencer[CONTEXTS-1].u_sequencer.done_q
+                   || u_engine.g_sequencer[CONTEXTS-1].u_sequencer.gamma_rd_q
+                   || u_engine.g_sequencer[CONTEXTS-1].u_sequencer.gamma_wait_q
+                   || u_engine.g_sequencer[CONTEXTS-1].u_sequencer.gamma_wr_valid_q
+                   || u_engine.g_sequencer[CONTEXTS-1].u_sequencer.rec_valid_q),
   .token_valid    (u_engine.u_token.valid_q != '0),
-  .sy_mem_valid   (u_engine.u_sy_mem.u_token.valid_q != '0),
+  .sy_mem_valid   ((u_engine.g_sy_mem[0].u_sy_mem.u_token.valid_q != '0)
+                   || (u_engine.g_sy_mem[CONTEXTS-1].u_sy_mem.u_token.valid_q != '0)),
   .si_mem_valid   (u_engine.u_si_mem.u_token.valid_q != '0),
   .bcast_valid    ((u_engine.u_row_bcast.u_token.valid_q != '0)
                    || u_engine.u_row_bcast.saturated_q),
   .array_valid    ((u_engine.u_array.code_valid_q != '0) || u_engine.u_array.saturated_q),
   .tree_valid     (u_engine.u_tree.u_token.valid_q != '0),
-  .scalar_valid   (u_engine.u_scalar.busy || u_engine.u_scalar.prep_valid
-                   || u_engine.u_scalar.d_valid || u_engine.u_scalar.result_valid
-                   || u_engine.u_scalar.u_native_mul.stage1_valid
-                   || u_engine.u_scalar.u_native_mul.stage2_valid
-                   || u_engine.u_scalar.u_native_mul.out_valid
-                   || u_engine.u_scalar.u_reflected_mul.stage1_valid
-                   || u_engine.u_scalar.u_reflected_mul.stage2_valid
-                   || u_engine.u_scalar.u_reflected_mul.out_valid
-                   || u_engine.u_scalar.u_shared_mul.stage1_valid
-                   || u_engine.u_scalar.u_shared_mul.stage2_valid
-                   || u_engine.u_scalar.u_shared_mul.out_valid
-                   || (u_engine.u_scalar.u_divider.stage_valid != '0))
+  .scalar_valid   (u_engine.g_scalar[0].u_scalar.busy
+                   || u_engine.g_scalar[0].u_scalar.prep_valid
+                   || u_engine.g_scalar[0].u_scalar.d_valid
+                   || u_engine.g_scalar[0].u_scalar.result_valid
+                   || u_engine.g_scalar[0].u_scalar.u_native_mul.stage1_valid
+                   || u_engine.g_scalar[0].u_scalar.u_native_mul.stage2_valid
+                   || u_engine.g_scalar[0].u_scalar.u_native_mul.out_valid
+                   || u_engine.g_scalar[0].u_scalar.u_reflected_mul.stage1_valid
+                   || u_engine.g_scalar[0].u_scalar.u_reflected_mul.stage2_valid
+                   || u_engine.g_scalar[0].u_scalar.u_reflected_mul.out_valid
+                   || u_engine.g_scalar[0].u_scalar.u_shared_mul.stage1_valid
+                   || u_engine.g_scalar[0].u_scalar.u_shared_mul.stage2_valid
+                   || u_engine.g_scalar[0].u_scalar.u_shared_mul.out_valid
+                   || (u_engine.g_scalar[0].u_scalar.u_divider.stage_valid != '0)
+                   || u_engine.g_scalar[CONTEXTS-1].u_scalar.busy
+                   || u_engine.g_scalar[CONTEXTS-1].u_scalar.prep_valid
+                   || u_engine.g_scalar[CONTEXTS-1].u_scalar.d_valid
+                   || u_engine.g_scalar[CONTEXTS-1].u_scalar.result_valid
+                   || u_engine.g_scalar[CONTEXTS-1].u_scalar.u_native_mul.stage1_valid
+                   || u_engine.g_scalar[CONTEXTS-1].u_scalar.u_native_mul.stage2_valid
+                   || u_engine.g_scalar[CONTEXTS-1].u_scalar.u_native_mul.out_valid
+                   || u_engine.g_scalar[CONTEXTS-1].u_scalar.u_reflected_mul.stage1_valid
+                   || u_engine.g_scalar[CONTEXTS-1].u_scalar.u_reflected_mul.stage2_valid
+                   || u_engine.g_scalar[CONTEXTS-1].u_scalar.u_reflected_mul.out_valid
+                   || u_engine.g_scalar[CONTEXTS-1].u_scalar.u_shared_mul.stage1_valid
+                   || u_engine.g_scalar[CONTEXTS-1].u_scalar.u_shared_mul.stage2_valid
+                   || u_engine.g_scalar[CONTEXTS-1].u_scalar.u_shared_mul.out_valid
+                   || (u_engine.g_scalar[CONTEXTS-1].u_scalar.u_divider.stage_valid != '0))
 );

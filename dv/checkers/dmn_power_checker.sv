@@ -309,8 +309,8 @@ bind dmn_core dmn_power_checker #(
                          u_engine.u_si_mem.g_ram_1r1w.u_ram.wr_addr,
                          u_engine.u_si_mem.g_ram_1r1w.u_ram.wr_data}),
   .sy_quiet            (u_power.sy_ram_quiet),
-  .sy_request          (u_engine.u_sy_mem.g_ram_1rw.u_ram.ram_en),
-  .sy_pins             ({u_engine.u_sy_mem.g_ram_1rw.u_ram.ram_addr,
-                         u_engine.u_sy_mem.g_ram_1rw.u_ram.ram_we,
-                         u_engine.u_sy_mem.g_ram_1rw.u_ram.ram_wdata})
+  .sy_request          (u_engine.g_sy_mem[0].u_sy_mem.g_ram_1rw.u_ram.ram_en),
+  .sy_pins             ({u_engine.g_sy_mem[0].u_sy_mem.g_ram_1rw.u_ram.ram_addr,
+                         u_engine.g_sy_mem[0].u_sy_mem.g_ram_1rw.u_ram.ram_we,
+                         u_engine.g_sy_mem[0].u_sy_mem.g_ram_1rw.u_ram.ram_wdata})
 );

@@ -2,6 +2,7 @@
 module dmn_sequencer_checker
   import dmn_pkg::*;
 #(
+  parameter int unsigned CTX = 0,
   parameter int unsigned LOAD_GAP = 10,
   parameter int unsigned SY_GAP = 10
 ) (
@@ -13,6 +14,8 @@ module dmn_sequencer_checker
   input logic                engine_done,
   input engine_stats_t       engine_stats,
   input token_t              issue_token,
+  input logic                pass_req,
+  input logic                pass_grant,
   input logic                gamma_wr_valid,
   input logic [USER_W-1:0]   gamma_wr_user,
   input logic                result_valid,
@@ -34,11 +37,13 @@ module dmn_sequencer_checker
                                                          CYCLE_W'(job_params.sig_len);
   assign update_bound = CYCLE_W'(2) * wordlines + CYCLE_W'(LOAD_GAP + SY_GAP);
 
-  // Scalar answer owed, and the cycles spent waiting for it or for a record
+  // Scalar answer owed, and the cycles spent waiting for it, for a record or
+  // for the other context's passes
   logic result_owed_q;
   logic waiting;
 
-  assign waiting = (result_owed_q && !result_valid) || (rec_valid && !rec_ready);
+  assign waiting = (result_owed_q && !result_valid) || (rec_valid && !rec_ready) ||
+      (pass_req && !pass_grant);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -178,6 +183,17 @@ module dmn_sequencer_checker
                     && (engine_stats.early_exit == early_exit_q))
   else $error("dmn_sequencer_checker: job ended after sweep %0d with early exit %0d",
               engine_stats.sweeps, engine_stats.early_exit);
+
+  // Tokens carry the sequencer's context, and a grant answers a request
+  seq_token_context :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    issue_token.valid |-> issue_token.ctx == ctx_t'(CTX))
+  else $error("dmn_sequencer_checker: token of context %0d from sequencer %0d", issue_token.ctx,
+              CTX);
+
+  seq_grant_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) pass_grant |-> pass_req)
+  else $error("dmn_sequencer_checker: grant without a request");
 
   seq_sweep_limit :
   assert property (@(posedge clk) disable iff (!rst_n)

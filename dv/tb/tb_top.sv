@@ -1265,10 +1265,10 @@ module tb_top;
 
 `ifndef DMN_TB_NO_PROBES
   localparam bit SY_PROBES = 1'b1;
-  wire                            probe_sy_write = dut.u_core.u_engine.u_sy_mem.wr_valid;
-  wire [WL_W-1:0]                 probe_sy_wordline = dut.u_core.u_engine.u_sy_mem.wr_wordline;
-  wire [LANES-1:0][1:0][SY_W-1:0] probe_sy_line = dut.u_core.u_engine.u_sy_mem.wr_line;
-  wire                            probe_sy_sweeping = dut.u_core.u_engine.gamma_wr_valid;
+  wire                            probe_sy_write = dut.u_core.u_engine.g_sy_mem[0].u_sy_mem.wr_valid;
+  wire [WL_W-1:0]                 probe_sy_wordline = dut.u_core.u_engine.g_sy_mem[0].u_sy_mem.wr_wordline;
+  wire [LANES-1:0][1:0][SY_W-1:0] probe_sy_line = dut.u_core.u_engine.g_sy_mem[0].u_sy_mem.wr_line;
+  wire                            probe_sy_sweeping = dut.u_core.u_engine.gamma_wr_valid[0];
 `else
   localparam bit SY_PROBES = 1'b0;
   wire                            probe_sy_write = 1'b0;
@@ -1844,7 +1844,7 @@ module tb_top;
   // A read token counts whether the macro or the written flag serves it.
   localparam int W_MAX = HALF;
 
-  wire             probe_gamma_write = dut.u_core.u_engine.gamma_wr_valid;
+  wire             probe_gamma_write = dut.u_core.u_engine.gamma_wr_valid[0];
   wire             probe_si_read = dut.u_core.u_engine.u_si_mem.rd_token.valid;
   wire [WL_W-1:0]  probe_si_read_wordline = dut.u_core.u_engine.u_si_mem.rd_token.wordline;
   wire             probe_si_write = dut.u_core.u_engine.u_si_mem.wr_valid;

@@ -1,0 +1,308 @@
+// Shared-resource, arbiter and per-context invariants of the two-context engine, bound to dmn_engine
+module dmn_engine_context_checker
+  import dmn_pkg::*;
+#(
+    parameter int unsigned CONTEXTS = dmn_pkg::CONTEXTS,
+    parameter int unsigned ST_SY_READ = 2,
+    parameter int unsigned ST_OPERAND = 4,
+    parameter int unsigned ST_SI_READ = 6,
+    parameter int unsigned ST_COMBINE = 8,
+    parameter int unsigned ST_TERM = 9,
+    parameter int unsigned ST_ACC = 10,
+    parameter int unsigned ST_CHIPS = 10,
+    parameter int unsigned ST_SUM = 13,
+    localparam int unsigned MIRROR_W = SI_W + 1
+) (
+    input logic                                                  clk,
+    input logic                                                  rst_n,
+    input job_params_t   [ CONTEXTS-1:0]                         job_params,
+    input logic          [ CONTEXTS-1:0]                         engine_start,
+    input logic          [ CONTEXTS-1:0]                         job_flush,
+    input logic          [ CONTEXTS-1:0]                         engine_busy,
+    input logic          [ CONTEXTS-1:0]                         engine_done,
+    input token_t        [   ST_SUM:0]                           tok,
+    input token_t        [ CONTEXTS-1:0]                         seq_token,
+    input logic          [ CONTEXTS-1:0]                         pass_req,
+    input logic          [ CONTEXTS-1:0]                         pass_grant,
+    input token_t                                                src_token,
+    input logic                                                  src_flags_clear,
+    input ctx_t                                                  src_flags_ctx,
+    input logic                                                  src_write_last,
+    input logic                                                  src_window_valid,
+    input logic          [FRAME_WINDOW_W-1:0]                    src_window,
+    input logic                                                  scale_wr_valid,
+    input token_t                                                bcast_token,
+    input token_t                                                q_token,
+    input token_t                                                si_rd_token,
+    input token_t        [ CONTEXTS-1:0]                         sy_rd_token,
+    input logic                                                  si_wr_valid,
+    input logic          [    LANES-1:0][1:0][    SI_W-1:0]      si_wr_line,
+    input logic          [    LANES-1:0][1:0][MIRROR_W-1:0]      mirror_line,
+    input logic          [    LANES-1:0]                         lane_native,
+    input logic          [    LANES-1:0]                         lane_reflected,
+    input logic          [    LANES-1:0]                         lane_present,
+    input logic          [    LANES-1:0]                         lane_diagonal,
+    input logic          [    LANES-1:0]                         lane_present_im,
+    input logic          [ CONTEXTS-1:0]                         rank1_active,
+    input logic                                                  sy_wr_valid,
+    input ctx_t                                                  sy_wr_ctx,
+    input logic          [ CONTEXTS-1:0]                         c_valid,
+    input logic          [ CONTEXTS-1:0]                         q_valid,
+    input gamma_t        [ CONTEXTS-1:0]                         gamma_old,
+    input logic          [ CONTEXTS-1:0]                         result_valid,
+    input e_value_t      [ CONTEXTS-1:0]                         result_d,
+    input g_value_t      [ CONTEXTS-1:0]                         result_g,
+    input gamma_t        [ CONTEXTS-1:0]                         result_gamma,
+    input logic          [ CONTEXTS-1:0]                         result_rejected,
+    input logic          [ CONTEXTS-1:0]                         gamma_wr_valid,
+    input logic          [ CONTEXTS-1:0][USER_W-1:0]             gamma_wr_user,
+    input gamma_t        [ CONTEXTS-1:0]                         gamma_wr_data,
+    input logic          [ CONTEXTS-1:0]                         rec_valid,
+    input logic          [ CONTEXTS-1:0]                         rec_ready,
+    input conv_record_t  [ CONTEXTS-1:0]                         rec,
+    input logic                                                  chips_load,
+    input sig_word_t                                             sig_rd_data,
+    input logic          [ CONTEXTS-1:0][LANES-1:0][1:0]         col_code,
+    input logic          [ CONTEXTS-1:0]                         datapath_saturated,
+    input logic          [ CONTEXTS-1:0]                         result_saturated,
+    input engine_stats_t [ CONTEXTS-1:0]                         engine_stats,
+    input c_value_t                                              c_value,
+    input logic                                                  q_saturated_first,
+    input logic                                                  q_saturated_last,
+    input logic                                                  src_saturated
+);
+
+  // Failures seen here and in the per-context checkers, for testbenches that
+  // count them
+  int unsigned failures;
+  int unsigned own_failures = 0;
+  int unsigned context_failures[CONTEXTS];
+
+  always_comb begin
+    failures = own_failures;
+    for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
+      failures += context_failures[ctx];
+    end
+  end
+
+  // Stage at which each mode uses each shared resource; NONE where it does not
+  localparam int NONE = -1;
+
+  typedef enum int {
+    RES_MULTIPLIER,
+    RES_TREE,
+    RES_SCALAR,
+    RES_SI_READ,
+    RES_SI_WRITE,
+    RES_SELECT,
+    RES_Q_SELECT,
+    RES_ROW_Y,
+    RES_SIG_READ,
+    RES_CHIPS,
+    RES_COUNT
+  } resource_e;
+
+  function automatic int use_stage(resource_e resource, pass_mode_e mode, logic first,
+                                   logic last);
+    logic c_token;
+    c_token = mode == PASS_FINAL && last && !first;
+    unique case (resource)
+      RES_MULTIPLIER: return (mode inside {PASS_FUSED, PASS_SY, PASS_BUILD, PASS_SCALE}) ?
+          int'(ST_OPERAND) : NONE;
+      RES_TREE: return (mode inside {PASS_FUSED, PASS_SY, PASS_FINAL}) ? int'(ST_TERM) : NONE;
+      RES_SCALAR: return (mode == PASS_SY || c_token) ? int'(ST_SUM) : NONE;
+      RES_SI_READ: begin
+        if (mode == PASS_SCALE) return int'(ST_SY_READ);
+        return (mode inside {PASS_FUSED, PASS_BUILD}) ? int'(ST_SI_READ) : NONE;
+      end
+      RES_SI_WRITE: return (mode inside {PASS_FUSED, PASS_BUILD}) ? int'(ST_TERM) : NONE;
+      RES_SELECT: return (mode == PASS_FUSED) ? 0 : NONE;
+      RES_Q_SELECT: return (mode == PASS_SY) ? int'(ST_SUM) - 1 : NONE;
+      RES_ROW_Y: return (mode == PASS_BUILD) ? int'(ST_OPERAND) - 1 : NONE;
+      RES_SIG_READ: return (mode == PASS_FINAL && last) ? int'(ST_TERM) : NONE;
+      RES_CHIPS: return (mode == PASS_FINAL && last) ? int'(ST_CHIPS) : NONE;
+      default: return NONE;
+    endcase
+  endfunction
+
+  // One token on every shared resource a cycle, whatever the modes and
+  // contexts of the tokens in flight
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int resource = 0; resource < int'(RES_COUNT); resource++) begin
+        int users;
+        users = 0;
+        for (int stage = 0; stage <= int'(ST_SUM); stage++) begin
+          if (tok[stage].valid && use_stage(resource_e'(resource), tok[stage].mode,
+                                            tok[stage].first, tok[stage].last) == stage) begin
+            users++;
+          end
+        end
+        if (users > 1) begin
+          own_failures++;
+          $error("dmn_engine_context_checker: %0d tokens on resource %0d in one cycle", users,
+                 resource);
+        end
+      end
+    end
+  end
+
+  // The engine's own selects agree with the table
+  si_read_one_token :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(tok[ST_SY_READ].valid && tok[ST_SY_READ].mode == PASS_SCALE && tok[ST_SI_READ].valid &&
+      tok[ST_SI_READ].mode inside {PASS_FUSED, PASS_BUILD}))
+  else begin
+    own_failures++;
+    $error("dmn_engine_context_checker: scale and fused or build tokens meet at the Σ⁻¹ read");
+  end
+
+  scalar_input_own_context :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $onehot0(c_valid | q_valid))
+  else begin
+    own_failures++;
+    $error("dmn_engine_context_checker: two scalar elements take inputs in one cycle");
+  end
+
+  // Passes: a source token never meets a sequencer token, one sequencer issues
+  // at a time, and a grant goes to one requesting context
+  logic [CONTEXTS-1:0] seq_valid;
+
+  always_comb begin
+    for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
+      seq_valid[ctx] = seq_token[ctx].valid;
+    end
+  end
+
+  source_never_delayed :
+  assert property (@(posedge clk) disable iff (!rst_n) src_token.valid |-> seq_valid == '0)
+  else begin
+    own_failures++;
+    $error("dmn_engine_context_checker: source and sequencer tokens in one cycle");
+  end
+
+  passes_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(seq_valid))
+  else begin
+    own_failures++;
+    $error("dmn_engine_context_checker: two sequencers issue in one cycle");
+  end
+
+  grant_single :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $onehot0(pass_grant) && ((pass_grant & ~pass_req) == '0))
+  else begin
+    own_failures++;
+    $error("dmn_engine_context_checker: grant %b for requests %b", pass_grant, pass_req);
+  end
+
+  // Turns: while two contexts wait, a context waiting behind a pass of the
+  // other is granted before the other is granted again
+  logic [CONTEXTS-1:0] passed_over_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      passed_over_q <= '0;
+    end else begin
+      for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
+        if (pass_grant[ctx] || !pass_req[ctx] || job_flush[ctx]) begin
+          passed_over_q[ctx] <= 1'b0;
+        end else if (pass_grant != '0) begin
+          if (passed_over_q[ctx] && !src_window_valid) begin
+            own_failures++;
+            $error("dmn_engine_context_checker: context %0d passed over twice", ctx);
+          end
+          passed_over_q[ctx] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Per-context views: the tokens, writes and results of one context only
+  for (genvar ctx = 0; ctx < CONTEXTS; ctx++) begin : g_context
+    function automatic token_t own(token_t token);
+      token_t view;
+      view = token;
+      view.valid = token.valid && token.ctx == ctx_t'(ctx);
+      return view;
+    endfunction
+
+    token_t [ST_SUM:0] view_tok;
+    logic              term_own;
+
+    always_comb begin
+      for (int stage = 0; stage <= int'(ST_SUM); stage++) begin
+        view_tok[stage] = own(tok[stage]);
+      end
+    end
+
+    assign term_own = tok[ST_TERM].valid && tok[ST_TERM].ctx == ctx_t'(ctx);
+    assign context_failures[ctx] = u_checker.failures;
+
+    // Written Σ_y, Σ⁻¹ and γ̂ belong to the token's own context
+    own_sy_read :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      sy_rd_token[ctx].valid |-> sy_rd_token[ctx].ctx == ctx_t'(ctx))
+    else begin
+      own_failures++;
+      $error("dmn_engine_context_checker: Σ_y of context %0d read by another context", ctx);
+    end
+
+    dmn_engine_checker #(
+        .ST_SUM    (ST_SUM),
+        .ST_SI_READ(ST_SI_READ),
+        .ST_TERM   (ST_TERM)
+    ) u_checker (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .job_params        (job_params[ctx]),
+      .engine_start      (engine_start[ctx]),
+      .job_flush         (job_flush[ctx]),
+      .engine_busy       (engine_busy[ctx]),
+      .engine_done       (engine_done[ctx]),
+      .tok               (view_tok),
+      .seq_token         (seq_token[ctx]),
+      .src_token         (own(src_token)),
+      .src_flags_clear   (src_flags_clear && src_flags_ctx == ctx_t'(ctx)),
+      .src_write_last    (src_write_last && term_own),
+      .scale_wr_valid    (scale_wr_valid && term_own),
+      .bcast_token       (own(bcast_token)),
+      .si_rd_token       (own(si_rd_token)),
+      .sy_rd_token       (sy_rd_token[ctx]),
+      .si_wr_valid       (si_wr_valid && term_own),
+      .si_wr_line        (si_wr_line),
+      .mirror_line       (mirror_line),
+      .lane_native       (lane_native),
+      .lane_reflected    (lane_reflected),
+      .lane_present      (lane_present),
+      .lane_diagonal     (lane_diagonal),
+      .lane_present_im   (lane_present_im),
+      .rank1_active      (rank1_active[ctx]),
+      .sy_wr_valid       (sy_wr_valid && sy_wr_ctx == ctx_t'(ctx)),
+      .c_valid           (c_valid[ctx]),
+      .gamma_old         (gamma_old[ctx]),
+      .result_valid      (result_valid[ctx]),
+      .result_d          (result_d[ctx]),
+      .result_g          (result_g[ctx]),
+      .result_gamma      (result_gamma[ctx]),
+      .result_rejected   (result_rejected[ctx]),
+      .gamma_wr_valid    (gamma_wr_valid[ctx]),
+      .gamma_wr_user     (gamma_wr_user[ctx]),
+      .gamma_wr_data     (gamma_wr_data[ctx]),
+      .rec_valid         (rec_valid[ctx]),
+      .rec_ready         (rec_ready[ctx]),
+      .rec               (rec[ctx]),
+      .chips_load        (chips_load && tok[ST_CHIPS].ctx == ctx_t'(ctx)),
+      .sig_rd_data       (sig_rd_data),
+      .col_code          (col_code[ctx]),
+      .datapath_saturated(datapath_saturated[ctx]),
+      .result_saturated  (result_saturated[ctx]),
+      .engine_stats      (engine_stats[ctx]),
+      .c_value           (c_value),
+      .scalar_q_saturated(ctx == 0 ? q_saturated_first : q_saturated_last),
+      .src_saturated     (src_saturated)
+    );
+  end
+
+endmodule

@@ -293,11 +293,13 @@ module dmn_engine
   assign sy_mem_wr_line = scale_wr_valid ? scale_wr_line : sy_wr_line;
   assign sy_lane_word = sy_ctx_word[tok[ST_OPERAND].ctx];
 
+  // Each Σ_y instance holds one context, so its tokens read as context 0
   for (genvar ctx = 0; ctx < CONTEXTS; ctx++) begin : g_sy_mem
     always_comb begin
       sy_rd_token[ctx] = tok[ST_SY_READ];
       sy_rd_token[ctx].valid = tok[ST_SY_READ].valid && tok[ST_SY_READ].mode == PASS_SY &&
           tok[ST_SY_READ].ctx == ctx_t'(ctx);
+      sy_rd_token[ctx].ctx = '0;
     end
 
     assign sy_mem_wr_valid[ctx] = (sy_wr_valid && sy_wr_ctx == ctx_t'(ctx)) ||

@@ -240,13 +240,13 @@ module dmn_engine_context_checker
     assign term_own = tok[ST_TERM].valid && tok[ST_TERM].ctx == ctx_t'(ctx);
     assign context_failures[ctx] = u_checker.failures;
 
-    // Written Σ_y, Σ⁻¹ and γ̂ belong to the token's own context
+    // A Σ_y instance reads only for the Σ_y tokens of its own context
     own_sy_read :
     assert property (@(posedge clk) disable iff (!rst_n)
-      sy_rd_token[ctx].valid |-> sy_rd_token[ctx].ctx == ctx_t'(ctx))
+      sy_rd_token[ctx].valid |-> tok[ST_SY_READ].valid && tok[ST_SY_READ].ctx == ctx_t'(ctx))
     else begin
       own_failures++;
-      $error("dmn_engine_context_checker: Σ_y of context %0d read by another context", ctx);
+      $error("dmn_engine_context_checker: Σ_y of context %0d read for another context", ctx);
     end
 
     dmn_engine_checker #(

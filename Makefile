@@ -65,6 +65,9 @@ datapath_build_128_32_m256       | tb_datapath | full  | dv/unit/datapath_vector
 datapath_build_128_65_m16_sat    | tb_datapath | full  | dv/unit/datapath_vectors.py --lanes 128 --rows 65 --antennas 16 --coherent 220 --extremes 0.05 --seed 16 --out {out} | +vectors={out} +build
 datapath_build_128_100_m16       | tb_datapath | full  | dv/unit/datapath_vectors.py --lanes 128 --rows 100 --antennas 16 --amplitude 64 --inv-m 3000 --seed 17 --out {out} | +vectors={out} +build
 datapath_build_128_128_m256_sat  | tb_datapath | full  | dv/unit/datapath_vectors.py --lanes 128 --rows 128 --antennas 256 --coherent 200 --extremes 0.02 --seed 18 --out {out} | +vectors={out} +build
+engine_16_k64           | tb_engine | small | dv/unit/engine_vectors.py --build small --K 64 --L 16 --sweeps 3 --out {out} | +vectors={out}
+engine_16_k64_alone     | tb_engine | small | dv/unit/engine_vectors.py --build small --K 64 --L 16 --sweeps 3 --out {out} | +vectors={out} +contexts=1
+engine_128_100_pair     | tb_engine | full  | dv/unit/engine_vectors.py --build full --K 64 --L 100 --sweeps 2 --out {out} | +vectors={out} +pair_limit=270
 stream_16       | tb_stream   | small | dv/unit/stream_vectors.py --lanes 16 --out {out}   | +vectors={out}
 stream_16_gaps  | tb_stream   | small | dv/unit/stream_vectors.py --lanes 16 --seed 2 --out {out} | +vectors={out} +gaps=30
 stream_128      | tb_stream   | full  | dv/unit/stream_vectors.py --lanes 128 --out {out}  | +vectors={out}

@@ -19,7 +19,8 @@ module dmn_sequencer_formal
   input logic          result_rejected,
   input logic          result_saturated,
   input logic          datapath_saturated,
-  input logic          rec_ready
+  input logic          rec_ready,
+  input logic          pass_grant
 );
 
 
@@ -34,6 +35,8 @@ module dmn_sequencer_formal
   engine_stats_t engine_stats;
   logic          engine_busy;
   token_t        issue_token;
+  logic          pass_req;
+  logic [PASS_LEN_W-1:0] pass_len;
   logic          rank1_active;
   g_value_t      rank1_g;
   logic [USER_W-1:0] next_user;
@@ -60,6 +63,9 @@ module dmn_sequencer_formal
     .engine_stats      (engine_stats),
     .engine_busy       (engine_busy),
     .issue_token       (issue_token),
+    .pass_req          (pass_req),
+    .pass_len          (pass_len),
+    .pass_grant        (pass_grant),
     .rank1_active      (rank1_active),
     .rank1_g           (rank1_g),
     .next_user         (next_user),
@@ -94,14 +100,34 @@ module dmn_sequencer_formal
     params_q <= job_params;
   end
 
-  // Job controller and scalar element as the sequencer sees them. The
-  // scalar's answer and the record's acceptance may take any time.
+  // Sequencer state
+  typedef enum logic [3:0] {
+    SEQ_IDLE,
+    SEQ_START,
+    SEQ_LOAD,
+    SEQ_FUSED,
+    SEQ_FINALIZE,
+    SEQ_GAP_C,
+    SEQ_SY,
+    SEQ_RESULT,
+    SEQ_SWEEP_END,
+    SEQ_DONE
+  } seq_state_e;
+
+  seq_state_e state;
+
+  assign state = seq_state_e'(u_sequencer.state_q);
+
+  // Job controller, scalar element and pass arbiter as the sequencer sees
+  // them. The scalar's answer, the record's acceptance and a grant may take
+  // any time.
   logic result_owed_q;
   logic sy_last;
   logic waiting;
 
   assign sy_last = issue_token.valid && (issue_token.mode == PASS_SY) && issue_token.last;
-  assign waiting = (result_owed_q && !result_valid) || (rec_valid && !rec_ready);
+  assign waiting = (result_owed_q && !result_valid) || (rec_valid && !rec_ready) ||
+      (pass_req && !pass_grant) || (state == SEQ_START);
 
   always_ff @(posedge clk) begin
     if (!rst_n || job_flush || result_valid) begin
@@ -126,6 +152,9 @@ module dmn_sequencer_formal
     if (result_valid) begin
       assume (result_owed_q);
     end
+    if (pass_grant) begin
+      assume (pass_req);
+    end
   end
 
   // Sweep tracking. The expected user is kept as the running sum j·(2i - 1).
@@ -133,20 +162,6 @@ module dmn_sequencer_formal
   localparam int unsigned INDEX_W = $clog2(USERS);
   localparam int unsigned UPDATE_W = 8;
 
-  typedef enum logic [3:0] {
-    SEQ_IDLE,
-    SEQ_LOAD,
-    SEQ_FUSED,
-    SEQ_FINALIZE,
-    SEQ_GAP_C,
-    SEQ_GAP_SY,
-    SEQ_SY,
-    SEQ_RESULT,
-    SEQ_SWEEP_END,
-    SEQ_DONE
-  } seq_state_e;
-
-  seq_state_e           state;
   logic                 running_q;
   logic [SWEEP_W-1:0]   sweep_q;
   logic [INDEX_W:0]     visits_q;
@@ -166,7 +181,6 @@ module dmn_sequencer_formal
   logic                 stop_limit;
   logic                 stop_exit;
 
-  assign state = seq_state_e'(u_sequencer.state_q);
   assign record_issue = (state == SEQ_SWEEP_END) && (!rec_valid || rec_ready) && !job_flush;
   assign abs_d = result_d[E_W-1] ? E_W'(-result_d) : E_W'(result_d);
   assign stop_limit = sweep_q >= job_params.sweep_limit;
@@ -262,17 +276,36 @@ module dmn_sequencer_formal
   assign sequencer_gap = UPDATE_W'(u_sequencer.gap_q);
   assign sequencer_wordline = UPDATE_W'(u_sequencer.wordline_q);
 
-  // Counted cycles left in the update from each state
+  // Counted cycles left in the update from each state. gap_q counts up from
+  // the load or finalize token, and may pass a gap while a grant is awaited.
+  localparam int unsigned LOAD_WAIT = LOAD_GAP - 2;
+  localparam int unsigned SY_WAIT = SY_GAP - 1;
+  localparam int unsigned GAP_MAX = LOAD_WAIT > SY_WAIT ? LOAD_WAIT : SY_WAIT;
+
+  logic [UPDATE_W-1:0] sy_rest;
+  logic [UPDATE_W-1:0] c_rest;
+
+  assign sy_rest = (sequencer_gap >= UPDATE_W'(SY_WAIT)) ? '0 :
+                                                            UPDATE_W'(SY_WAIT) - sequencer_gap;
+  assign c_rest = (sequencer_gap + UPDATE_W'(2) >= UPDATE_W'(SY_GAP)) ? UPDATE_W'(2) :
+                                                                       UPDATE_W'(SY_GAP) - sequencer_gap;
+
   always_comb begin
     unique case (state)
-      SEQ_LOAD: update_left = sequencer_gap + UPDATE_W'(2) * UPDATE_W'(wordlines)
-                            + UPDATE_W'(C_GAP + SY_GAP - C_GAP + 2);
+      SEQ_START: update_left = UPDATE_W'(2) * UPDATE_W'(wordlines) + UPDATE_W'(LOAD_WAIT + SY_GAP + 2);
+      SEQ_LOAD: update_left = UPDATE_W'(LOAD_WAIT) - sequencer_gap
+                            + UPDATE_W'(2) * UPDATE_W'(wordlines) + UPDATE_W'(SY_GAP + 2);
       SEQ_FUSED: update_left = UPDATE_W'(2) * UPDATE_W'(wordlines) - sequencer_wordline
-                             + UPDATE_W'(C_GAP + SY_GAP - C_GAP + 1);
+                             + UPDATE_W'(SY_GAP + 1);
       SEQ_FINALIZE: update_left = UPDATE_W'(wordlines) + UPDATE_W'(SY_GAP + 1);
-      SEQ_GAP_C: update_left = sequencer_gap + UPDATE_W'(wordlines) + UPDATE_W'(SY_GAP - C_GAP + 1);
-      SEQ_GAP_SY: update_left = sequencer_gap + UPDATE_W'(wordlines) + UPDATE_W'(2);
-      SEQ_SY: update_left = UPDATE_W'(wordlines) - sequencer_wordline + UPDATE_W'(1);
+      SEQ_GAP_C: update_left = UPDATE_W'(wordlines) + c_rest;
+      SEQ_SY: begin
+        if (sequencer_wordline == '0) begin
+          update_left = UPDATE_W'(wordlines) + UPDATE_W'(1) + sy_rest;
+        end else begin
+          update_left = UPDATE_W'(wordlines) - sequencer_wordline + UPDATE_W'(1);
+        end
+      end
       SEQ_RESULT: update_left = UPDATE_W'(sy_last);
       default: update_left = '0;
     endcase
@@ -330,14 +363,12 @@ module dmn_sequencer_formal
                 <= (UPDATE_W + 1)'(update_bound));
       end
 `endif
+      assert (u_sequencer.gap_q <= 5'(GAP_MAX));
       if (state == SEQ_LOAD) begin
-        assert (u_sequencer.gap_q <= 5'(LOAD_GAP - 2));
+        assert (u_sequencer.gap_q <= 5'(LOAD_WAIT));
       end
-      if (state == SEQ_GAP_C) begin
-        assert (u_sequencer.gap_q <= 5'(C_GAP - 1));
-      end
-      if (state == SEQ_GAP_SY) begin
-        assert (u_sequencer.gap_q <= 5'(SY_GAP - C_GAP - 2));
+      if (state == SEQ_SY && u_sequencer.wordline_q == '0) begin
+        assert (u_sequencer.gap_q >= 5'(C_GAP));
       end
       if ((state == SEQ_FUSED) || (state == SEQ_SY)) begin
         assert (UPDATE_W'(u_sequencer.wordline_q) < UPDATE_W'(wordlines));

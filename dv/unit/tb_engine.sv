@@ -211,13 +211,42 @@ module tb_engine;
   logic   [CONTEXTS-1:0] started;
   logic   [CONTEXTS-1:0] done_seen;
 
-  // Updates of one context between two of its γ̂ writes, inside a sweep
-  longint last_write[CONTEXTS];
+  // Steady state: cycles between the fused passes of one context while every
+  // started context sweeps, taken only where no context began a sweep
   longint updates_seen[CONTEXTS];
+  longint fused_seen[CONTEXTS];
+  longint last_fused[CONTEXTS];
+  logic   [CONTEXTS-1:0] disturbed;
   longint pair_min = 0;
   longint pair_max = 0;
   longint pair_total = 0;
   longint pair_count = 0;
+
+  token_t issue;
+
+  assign issue = u_dut.tok[0];
+
+  always @(posedge clk) begin
+    if (checking && issue.valid && issue.mode == PASS_FUSED && issue.first) begin
+      if (fused_seen[issue.ctx] % num_users[issue.ctx] == 0) begin
+        disturbed = '1;
+      end
+      if (!disturbed[issue.ctx] && running == started && last_fused[issue.ctx] >= 0) begin
+        longint gap;
+        gap = cycle - last_fused[issue.ctx];
+        if (pair_count == 0 || gap < pair_min) pair_min = gap;
+        if (gap > pair_max) pair_max = gap;
+        pair_total += gap;
+        pair_count++;
+      end
+      disturbed[issue.ctx] = 1'b0;
+      last_fused[issue.ctx] = cycle;
+      fused_seen[issue.ctx]++;
+    end
+    if (running != started) begin
+      disturbed = '1;
+    end
+  end
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -235,18 +264,6 @@ module tb_engine;
             check($sformatf("context %0d update %0d γ̂", ctx, updates_seen[ctx]),
                   longint'(gamma_wr_data[ctx]), gamma_queue[ctx].pop_front());
           end
-          // Steady state: every started context sweeping, none at a sweep's first
-          // update
-          if (running == started && updates_seen[ctx] % num_users[ctx] != 0 &&
-              last_write[ctx] >= 0) begin
-            longint gap;
-            gap = cycle - last_write[ctx];
-            if (pair_count == 0 || gap < pair_min) pair_min = gap;
-            if (gap > pair_max) pair_max = gap;
-            pair_total += gap;
-            pair_count++;
-          end
-          last_write[ctx] = cycle;
           updates_seen[ctx]++;
         end
         if (rec_valid[ctx] && rec_ready[ctx]) begin
@@ -328,8 +345,10 @@ module tb_engine;
     running = '0;
     started = '0;
     done_seen = '0;
+    disturbed = '1;
     for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
-      last_write[ctx] = -1;
+      last_fused[ctx] = -1;
+      fused_seen[ctx] = 0;
       updates_seen[ctx] = 0;
     end
     rst_n = 1'b0;
@@ -381,7 +400,7 @@ module tb_engine;
     $display("L = %0d, %0d context(s): %0d cycles from start to the last done", num_rows[0],
              contexts, last_progress - start_cycle);
     if (pair_count > 0) begin
-      $display("L = %0d: cycles between two updates of one context min %0d max %0d mean %0.1f over %0d",
+      $display("L = %0d: cycles between two fused passes of one context min %0d max %0d mean %0.1f over %0d",
                num_rows[0], pair_min, pair_max, real'(pair_total) / pair_count, pair_count);
       if (pair_limit > 0) begin
         check("largest steady-state interval within its target", longint'(pair_max <= pair_limit),

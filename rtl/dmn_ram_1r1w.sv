@@ -1,8 +1,8 @@
 // Two-port RAM wrapper, one read port and one write port
 //
 // Arrays of up to FLOP_MAX_BITS bits are built from flops. Larger ones are
-// tiled from 64x64 register-file macros, rows of tiles by address and columns
-// by data bits. A read of the address written in the same cycle returns
+// tiled from register-file macros, 64x64 up to 64 words and 128x64 above,
+// rows of tiles by address and columns by data bits. A read of the address written in the same cycle returns
 // undefined data; the users never do this. While ram_quiet is high both
 // enables are held low; the owning unit holds the address and data pins.
 module dmn_ram_1r1w #(
@@ -50,7 +50,7 @@ module dmn_ram_1r1w #(
 
   end else begin : g_macros
 
-    localparam int unsigned MACRO_DEPTH = 64;
+    localparam int unsigned MACRO_DEPTH = (DEPTH > 64) ? 128 : 64;
     localparam int unsigned MACRO_WIDTH = 64;
     localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
     localparam int unsigned ROWS = ceil_div(DEPTH, MACRO_DEPTH);
@@ -91,17 +91,31 @@ module dmn_ram_1r1w #(
       assign macro_wr_en[row] = write_en && (ROWS == 1 || wr_addr_row == ROW_W'(row));
 
       for (genvar col = 0; col < COLS; col++) begin : g_col
-        fakeregfile_64x64 u_macro (
-          .rclk     (clk),
-          .ren_in   (macro_rd_en[row]),
-          .raddr_in (macro_rd_addr),
-          .rdata_out(macro_rd_data[row][col*MACRO_WIDTH+:MACRO_WIDTH]),
-          .wclk     (clk),
-          .wen_in   (macro_wr_en[row]),
-          .waddr_in (macro_wr_addr),
-          .wdata_in (macro_wr_data[col*MACRO_WIDTH+:MACRO_WIDTH]),
-          .wmask_in ('1)
-        );
+        if (MACRO_DEPTH == 128) begin : g_128
+          fakeregfile_128x64 u_macro (
+            .rclk     (clk),
+            .ren_in   (macro_rd_en[row]),
+            .raddr_in (macro_rd_addr),
+            .rdata_out(macro_rd_data[row][col*MACRO_WIDTH+:MACRO_WIDTH]),
+            .wclk     (clk),
+            .wen_in   (macro_wr_en[row]),
+            .waddr_in (macro_wr_addr),
+            .wdata_in (macro_wr_data[col*MACRO_WIDTH+:MACRO_WIDTH]),
+            .wmask_in ('1)
+          );
+        end else begin : g_64
+          fakeregfile_64x64 u_macro (
+            .rclk     (clk),
+            .ren_in   (macro_rd_en[row]),
+            .raddr_in (macro_rd_addr),
+            .rdata_out(macro_rd_data[row][col*MACRO_WIDTH+:MACRO_WIDTH]),
+            .wclk     (clk),
+            .wen_in   (macro_wr_en[row]),
+            .waddr_in (macro_wr_addr),
+            .wdata_in (macro_wr_data[col*MACRO_WIDTH+:MACRO_WIDTH]),
+            .wmask_in ('1)
+          );
+        end
       end
     end
 

@@ -3,6 +3,7 @@ rtl/macros/fakeram7_64x256.sv
 rtl/macros/fakeram7_256x256.sv
 rtl/macros/fakeram7_2048x39.sv
 rtl/macros/fakeregfile_64x64.sv
+rtl/macros/fakeregfile_128x64.sv
 rtl/dmn_ram_1rw.sv
 rtl/dmn_ram_1r1w.sv
 rtl/dmn_fifo.sv

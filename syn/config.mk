@@ -14,7 +14,7 @@ export VERILOG_FILES = $(addprefix $(DMN_ROOT)/,$(DMN_SOURCES))
 export SDC_FILE = $(DMN_ROOT)/syn/constraints.sdc
 
 # RAM macros
-DMN_MACROS = fakeram7_64x256 fakeram7_256x256 fakeram7_2048x39 fakeregfile_64x64
+DMN_MACROS = fakeram7_64x256 fakeram7_256x256 fakeram7_2048x39 fakeregfile_64x64 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach macro,$(DMN_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(DMN_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*

@@ -1,5 +1,6 @@
 rtl/dmn_pkg.sv
 rtl/macros/fakeregfile_64x64.sv
+rtl/macros/fakeregfile_128x64.sv
 rtl/macros/fakeram7_64x256.sv
 rtl/dmn_ram_1rw.sv
 rtl/dmn_ram_1r1w.sv

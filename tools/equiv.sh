@@ -15,7 +15,7 @@ shift 6
 defines=("$@")
 
 lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
-macros=(fakeram7_64x256 fakeram7_256x256 fakeram7_2048x39 fakeregfile_64x64)
+macros=(fakeram7_64x256 fakeram7_256x256 fakeram7_2048x39 fakeregfile_64x64 fakeregfile_128x64)
 threads=${DMN_EQUIV_THREADS:-4}
 budget_s=${DMN_EQUIV_BUDGET_S:-3600}
 

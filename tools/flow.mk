@@ -16,7 +16,7 @@ DMN_SIM = poppy sim --cache $(5) -f $(1) --top $(2) --seed $(3) $(4)
 # Elaboration as synthesis reads the design; refuses latches, combinational
 # loops, undriven and multiply driven nets. The clock gate is a black box,
 # because its simulation model holds the one intended latch.
-DMN_MACROS := fakeram7_64x256 fakeram7_256x256 fakeram7_2048x39 fakeregfile_64x64
+DMN_MACROS := fakeram7_64x256 fakeram7_256x256 fakeram7_2048x39 fakeregfile_64x64 fakeregfile_128x64
 DMN_BLACKBOXES := $(DMN_MACROS) dmn_clock_gate
 
 # $(call ELAB_CMD,top,file list,defines)

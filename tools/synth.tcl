@@ -7,7 +7,7 @@ file mkdir $out_dir
 # Libraries: standard cells first, since the first sets the time unit
 set platform $::env(FLOW_HOME)/platforms/asap7
 set lib_dir $platform/lib/NLDM
-set macros {fakeram7_64x256 fakeram7_256x256 fakeram7_2048x39 fakeregfile_64x64}
+set macros {fakeram7_64x256 fakeram7_256x256 fakeram7_2048x39 fakeregfile_64x64 fakeregfile_128x64}
 foreach group {AO INVBUF OA SIMPLE} {
   read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} \
     [glob $lib_dir/asap7sc7p5t_${group}_RVT_SS_nldm_*.lib.gz]

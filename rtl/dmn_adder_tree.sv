@@ -3,16 +3,21 @@
 // (lanes below LANES/2 in reflected role, and the diagonal lane's imaginary
 // half). Fused terms are rotated by the chip of their column on the way in; the
 // c token sums Re(conj(a_r)·b_r) over every present column. LATENCY counts
-// the sum stages after the input stage.
+// the sum stages after the input stage. The chips are those of the input
+// token's context.
 module dmn_adder_tree
   import dmn_pkg::*;
 #(
-  parameter  int unsigned LATENCY = 3,
-  localparam int unsigned TERM_W  = SY_W + B_W + 2
+  parameter  int unsigned LATENCY  = 3,
+  // Shadows the package value on purpose, so that a unit can be built for one context
+  // verilator lint_off VARHIDDEN
+  parameter  int unsigned CONTEXTS = dmn_pkg::CONTEXTS,
+  // verilator lint_on VARHIDDEN
+  localparam int unsigned TERM_W   = SY_W + B_W + 2
 ) (
   input  logic                                 clk,
   input  logic                                 rst_n,
-  input  logic                                 flush,
+  input  logic    [ CONTEXTS-1:0]              flush,
   input  token_t                               in_token,
   input  logic    [LANES-1:0][1:0][TERM_W-1:0] lane_term,
   input  logic    [ HALF-1:0][1:0][TERM_W-1:0] lane_term_diag,
@@ -21,7 +26,7 @@ module dmn_adder_tree
   input  logic    [LANES-1:0]                  lane_diagonal,
   input  logic    [LANES-1:0]                  lane_present,
   input  logic    [ HALF-1:0]                  lane_present_im,
-  input  logic    [LANES-1:0][1:0]             col_code,
+  input  logic    [ CONTEXTS-1:0][LANES-1:0][1:0] col_code,
   output token_t                               out_token,
   output t_word_t                              native_sum,
   output t_word_t                              reflected_sum,
@@ -83,7 +88,8 @@ module dmn_adder_tree
   token_t [LATENCY:0] token_q;
 
   dmn_token_pipe #(
-      .DEPTH(LATENCY + 1)
+      .DEPTH   (LATENCY + 1),
+      .CONTEXTS(CONTEXTS)
   ) u_token (
     .clk        (clk),
     .rst_n      (rst_n),
@@ -94,6 +100,7 @@ module dmn_adder_tree
   );
 
   // Input stage: route and rotate
+  logic    [LANES-1:0][1:0] token_code;
   logic                     fused;
   logic                     quadratic;
   logic                     c_sum;
@@ -102,6 +109,7 @@ module dmn_adder_tree
   logic    [LANES-1:0][1:0] native_negate_q;
   logic    [ HALF-1:0][1:0] reflected_negate_q;
 
+  assign token_code = col_code[(CONTEXTS > 1) ? int'(in_token.ctx) : 0];
   assign fused = in_token.mode == PASS_FUSED;
   assign quadratic = in_token.mode == PASS_SY;
   assign c_sum = in_token.mode == PASS_FINAL && in_token.last && !in_token.first;
@@ -120,16 +128,16 @@ module dmn_adder_tree
       native_negate = 2'b00;
       if (lane_present[lane]) begin
         if (fused && lane_native[lane]) begin
-          native_in = rotate(term_word, col_code[lane]);
-          native_negate = rotate_negate(col_code[lane]);
+          native_in = rotate(term_word, token_code[lane]);
+          native_negate = rotate_negate(token_code[lane]);
         end else if (fused && lane_diagonal[lane]) begin
-          native_in = rotate(real_word, col_code[lane]);
-          native_negate = rotate_negate(col_code[lane]);
+          native_in = rotate(real_word, token_code[lane]);
+          native_negate = rotate_negate(token_code[lane]);
         end else if (quadratic && (lane_native[lane] || lane_diagonal[lane])) begin
           native_in = term_word;
         end else if (c_sum) begin
-          native_in = conj_real(term_word, col_code[lane]);
-          native_negate = {1'b0, col_code[lane][1]};
+          native_in = conj_real(term_word, token_code[lane]);
+          native_negate = {1'b0, token_code[lane][1]};
         end
       end
     end
@@ -151,7 +159,7 @@ module dmn_adder_tree
 
     assign term_word = widen(lane_term[lane]);
     assign imag_word = '{re: term_word.im, im: '0};
-    assign code = col_code[LANES-1-lane];
+    assign code = token_code[LANES-1-lane];
 
     always_comb begin
       reflected_in = '0;

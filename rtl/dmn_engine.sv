@@ -84,6 +84,20 @@ module dmn_engine
   // Token delay line. Source tokens come only while the sequencer is idle.
   token_t            seq_token;
   token_t            engine_token;
+
+  // One job: every per-context input of the datapath units takes its value
+  logic     [CONTEXTS-1:0]                   unit_flush;
+  logic     [CONTEXTS-1:0]                   unit_rank1_active;
+  g_value_t [CONTEXTS-1:0]                   unit_rank1_g;
+  logic     [CONTEXTS-1:0][         L_W-1:0] unit_num_rows;
+  logic     [CONTEXTS-1:0][INV_SIGMA2_W-1:0] unit_inv_sigma2;
+  logic     [CONTEXTS-1:0][     INV_M_W-1:0] unit_inv_m;
+  logic     [CONTEXTS-1:0]                   unit_si_flags_clear;
+
+  assign unit_flush = {CONTEXTS{job_flush}};
+  assign unit_num_rows = {CONTEXTS{job_params.sig_len}};
+  assign unit_inv_sigma2 = {CONTEXTS{job_params.inv_sigma2}};
+  assign unit_inv_m = {CONTEXTS{job_params.inv_m}};
   token_t [ST_SUM:1] stage_token;
   token_t [ST_SUM:0] tok;
   logic              token_inflight;
@@ -95,7 +109,7 @@ module dmn_engine
   ) u_token (
     .clk        (clk),
     .rst_n      (rst_n),
-    .flush      (job_flush),
+    .flush      (unit_flush),
     .in_token   (engine_token),
     .stage_token(stage_token),
     .inflight   (token_inflight)
@@ -159,14 +173,22 @@ module dmn_engine
   );
 
   assign current_user = gamma_rd_user;
+  assign unit_rank1_active = {CONTEXTS{rank1_active}};
+  assign unit_rank1_g = {CONTEXTS{rank1_g}};
 
-  // Column registers
-  b_word_t [LANES-1:0]      col_b;
-  logic    [LANES-1:0][1:0] col_code;
+  // Column registers. Context 0 is observed by the testbench and the checker.
+  b_word_t [CONTEXTS-1:0][LANES-1:0]      ctx_col_b;
+  logic    [CONTEXTS-1:0][LANES-1:0][1:0] ctx_col_code;
+  // verilator lint_off UNUSEDSIGNAL
+  b_word_t [   LANES-1:0]                 col_b;
+  logic    [   LANES-1:0][     1:0]       col_code;
+  // verilator lint_on UNUSEDSIGNAL
 
-  // Row broadcast: fused tokens select at issue, Σ_y tokens one cycle
-  // before their row sums. The two never meet, because a fused pass starts
-  // only after the scalar result of the previous Σ_y pass.
+  assign col_b = ctx_col_b[0];
+  assign col_code = ctx_col_code[0];
+
+  // Row broadcast: fused tokens select at issue, Σ_y tokens take their q
+  // operands on a select of their own one cycle before their row sums.
   //
   // A build token reads its row samples one cycle before the operand stage
   // (stage 3) and its column samples at the operand stage (stage 4). The source
@@ -174,6 +196,7 @@ module dmn_engine
   // token of the pass on it, and token t reads no sample below r = t, so both
   // reads come in time for every L of at least five.
   token_t                   bcast_token;
+  token_t                   q_token;
   token_t                   row_y_token;
   y_line_t                  col_y;
   b_word_t                  row_b_native;
@@ -182,15 +205,14 @@ module dmn_engine
   h_word_t                  h_reflected;
   logic    [      1:0]      h_code_native;
   logic    [      1:0]      h_code_reflected;
-  logic                     h_saturated;
+  logic    [CONTEXTS-1:0]   h_saturated;
   logic                     bcast_inflight;
 
   always_comb begin
     bcast_token = seq_token;
     bcast_token.valid = seq_token.valid && seq_token.mode == PASS_FUSED;
-    if (tok[ST_SUM-1].valid && tok[ST_SUM-1].mode == PASS_SY) begin
-      bcast_token = tok[ST_SUM-1];
-    end
+    q_token = tok[ST_SUM-1];
+    q_token.valid = tok[ST_SUM-1].valid && tok[ST_SUM-1].mode == PASS_SY;
   end
 
   always_comb begin
@@ -203,12 +225,13 @@ module dmn_engine
   dmn_row_bcast u_row_bcast (
     .clk             (clk),
     .rst_n           (rst_n),
-    .flush           (job_flush),
+    .flush           (unit_flush),
     .sel_token       (bcast_token),
-    .rank1_active    (rank1_active),
-    .rank1_g         (rank1_g),
-    .col_b           (col_b),
-    .col_code        (col_code),
+    .rank1_active    (unit_rank1_active),
+    .rank1_g         (unit_rank1_g),
+    .col_b           (ctx_col_b),
+    .col_code        (ctx_col_code),
+    .q_token         (q_token),
     .row_y_token     (row_y_token),
     .y_bank          (src_y_bank),
     .row_b_native    (row_b_native),
@@ -254,7 +277,8 @@ module dmn_engine
   // verilator lint_off PINCONNECTEMPTY
   dmn_tri_mem #(
       .PART_W  (SY_W),
-      .TWO_PORT(1'b0)
+      .TWO_PORT(1'b0),
+      .CONTEXTS(1)
   ) u_sy_mem (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -273,6 +297,7 @@ module dmn_engine
     .lane_present   (),
     .lane_present_im(),
     .wr_valid       (sy_mem_wr_valid),
+    .wr_ctx         ('0),
     .wr_wordline    (sy_mem_wr_wordline),
     .wr_line        (sy_mem_wr_line),
     .written        (),
@@ -304,6 +329,7 @@ module dmn_engine
   assign si_wr_valid = tok[ST_TERM].valid &&
       ((tok[ST_TERM].mode == PASS_FUSED && rank1_active) || tok[ST_TERM].mode == PASS_BUILD);
   assign si_flags_clear = engine_start || src_flags_clear;
+  assign unit_si_flags_clear = {CONTEXTS{si_flags_clear}};
 
   // verilator lint_off PINCONNECTEMPTY
   dmn_tri_mem #(
@@ -312,11 +338,11 @@ module dmn_engine
   ) u_si_mem (
     .clk            (clk),
     .rst_n          (rst_n),
-    .flush          (job_flush),
-    .flags_clear    (si_flags_clear),
+    .flush          (unit_flush),
+    .flags_clear    (unit_si_flags_clear),
     .ram_quiet      (si_ram_quiet),
-    .num_rows       (job_params.sig_len),
-    .inv_sigma2     (job_params.inv_sigma2),
+    .num_rows       (unit_num_rows),
+    .inv_sigma2     (unit_inv_sigma2),
     .rd_token       (si_rd_token),
     .lane_token     (),
     .lane_word      (si_lane_word),
@@ -327,6 +353,7 @@ module dmn_engine
     .lane_present   (),
     .lane_present_im(),
     .wr_valid       (si_wr_valid),
+    .wr_ctx         (tok[ST_TERM].ctx),
     .wr_wordline    (tok[ST_TERM].wordline),
     .wr_line        (si_wr_line),
     .written        (),
@@ -359,7 +386,7 @@ module dmn_engine
   // verilator lint_off UNUSEDSIGNAL
   logic    [LANES-1:0][1:0][MIRROR_W-1:0] mirror_line;
   // verilator lint_on UNUSEDSIGNAL
-  logic                                   array_saturated;
+  logic    [CONTEXTS-1:0]                 array_saturated;
   logic                                   scale_saturated;
   token_t                                 sum_token;
   t_word_t                                native_sum;
@@ -370,8 +397,8 @@ module dmn_engine
   dmn_mac_array u_array (
     .clk             (clk),
     .rst_n           (rst_n),
-    .num_rows        (job_params.sig_len),
-    .rank1_active    (rank1_active),
+    .num_rows        (unit_num_rows),
+    .rank1_active    (unit_rank1_active),
     .op_token        (tok[ST_OPERAND]),
     .h_native        (h_native),
     .h_reflected     (h_reflected),
@@ -379,7 +406,7 @@ module dmn_engine
     .h_code_reflected(h_code_reflected),
     .sy_word         (sy_lane_word),
     .col_y           (col_y),
-    .inv_m           (job_params.inv_m),
+    .inv_m           (unit_inv_m),
     .comb_token      (tok[ST_COMBINE]),
     .si_word         (si_lane_word),
     .si_mirror_im    (si_lane_mirror_im),
@@ -398,9 +425,10 @@ module dmn_engine
     .native_sum      (native_sum),
     .reflected_sum   (reflected_sum),
     .a_load          (chips_load),
+    .a_ctx           (tok[ST_CHIPS].ctx),
     .a_chips         (sig_rd_data),
-    .col_b           (col_b),
-    .col_code        (col_code),
+    .col_b           (ctx_col_b),
+    .col_code        (ctx_col_code),
     .saturated       (array_saturated),
     .scale_saturated (scale_saturated),
     .inflight        (array_inflight)
@@ -417,7 +445,7 @@ module dmn_engine
   ) u_tree (
     .clk            (clk),
     .rst_n          (rst_n),
-    .flush          (job_flush),
+    .flush          (unit_flush),
     .in_token       (tree_token),
     .lane_term      (lane_term),
     .lane_term_diag (lane_term_diag[HALF-1:0]),
@@ -426,14 +454,14 @@ module dmn_engine
     .lane_diagonal  (lane_diagonal),
     .lane_present   (lane_present),
     .lane_present_im(lane_present_im[HALF-1:0]),
-    .col_code       (col_code),
+    .col_code       (ctx_col_code),
     .out_token      (sum_token),
     .native_sum     (native_sum),
     .reflected_sum  (reflected_sum),
     .inflight       (tree_inflight)
   );
 
-  assign datapath_saturated = array_saturated || h_saturated;
+  assign datapath_saturated = (|array_saturated) || (|h_saturated);
 
   // Source pass results, both in the cycle of the wordline write
   assign src_write_last = tok[ST_TERM].valid && tok[ST_TERM].last &&

@@ -3,17 +3,21 @@
 // row sums of the tree return to the column registers of the two rows of the
 // wordline. Per-lane operands and the write-back word come out here. In the
 // build and scale passes of the sample variant the column samples col_y take
-// the place of b.
+// the place of b. The column registers are kept per context.
 module dmn_mac_array
   import dmn_pkg::*;
 #(
+  // Shadows the package value on purpose, so that a unit can be built for one context
+  // verilator lint_off VARHIDDEN
+  parameter  int unsigned CONTEXTS = dmn_pkg::CONTEXTS,
+  // verilator lint_on VARHIDDEN
   localparam int unsigned TERM_W   = SY_W + B_W + 2,
   localparam int unsigned MIRROR_W = SI_W + 1
 ) (
   input  logic                                        clk,
   input  logic                                        rst_n,
-  input  logic      [  L_W-1:0]                       num_rows,
-  input  logic                                        rank1_active,
+  input  logic      [CONTEXTS-1:0][L_W-1:0]           num_rows,
+  input  logic      [CONTEXTS-1:0]                    rank1_active,
   // operand stage
   input  token_t                                      op_token,
   input  h_word_t                                     h_native,
@@ -22,7 +26,7 @@ module dmn_mac_array
   input  logic      [      1:0]                       h_code_reflected,
   input  logic      [LANES-1:0][   1:0][    SY_W-1:0] sy_word,
   input  y_line_t                                     col_y,
-  input  logic      [INV_M_W-1:0]                     inv_m,
+  input  logic      [CONTEXTS-1:0][INV_M_W-1:0]       inv_m,
   // combine stage
   input  token_t                                      comb_token,
   input  logic      [LANES-1:0][   1:0][    SI_W-1:0] si_word,
@@ -46,11 +50,12 @@ module dmn_mac_array
   input  t_word_t                                     reflected_sum,
   // next user's chips
   input  logic                                        a_load,
+  input  ctx_t                                        a_ctx,
   input  sig_word_t                                   a_chips,
   // column registers
-  output b_word_t   [LANES-1:0]                       col_b,
-  output logic      [LANES-1:0][   1:0]               col_code,
-  output logic                                        saturated,
+  output b_word_t   [CONTEXTS-1:0][LANES-1:0]         col_b,
+  output logic      [CONTEXTS-1:0][LANES-1:0][1:0]    col_code,
+  output logic      [CONTEXTS-1:0]                    saturated,
   // Σ_y clamp of a scale token, in the cycle of its write
   output logic                                        scale_saturated,
   // a token at any stage of the lanes or columns, or a flag still to clear
@@ -90,13 +95,27 @@ module dmn_mac_array
   logic [LANES-1:0]                    mirror_to_partner;
   logic [LANES-1:0]                    term_saturated;
   logic [LANES-1:0]                    lane_scale_saturated;
-  logic [LANES-1:0]                    b_saturated;
+  logic [LANES-1:0][CONTEXTS-1:0]      b_saturated;
+
+  // Column registers by column, every context side by side
+  b_word_t [LANES-1:0][CONTEXTS-1:0]      column_b;
+  logic    [LANES-1:0][CONTEXTS-1:0][1:0] column_code;
+
+  always_comb begin
+    for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        col_b[ctx][lane] = column_b[lane][ctx];
+        col_code[ctx][lane] = column_code[lane][ctx];
+      end
+    end
+  end
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     localparam int unsigned PARTNER = LANES - 1 - lane;
 
     dmn_mac_lane #(
-        .LANE(lane)
+        .LANE    (lane),
+        .CONTEXTS(CONTEXTS)
     ) u_lane (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -106,8 +125,8 @@ module dmn_mac_array
       .h_native          (h_native),
       .h_reflected       (h_reflected),
       .sy_word           (sy_word[lane]),
-      .own_b             (col_b[lane]),
-      .partner_b         (col_b[PARTNER]),
+      .own_b             (column_b[lane]),
+      .partner_b         (column_b[PARTNER]),
       .own_y             (col_y[lane]),
       .partner_y         (col_y[PARTNER]),
       .inv_m             (inv_m),
@@ -134,7 +153,8 @@ module dmn_mac_array
     );
 
     dmn_mac_column #(
-        .LANE(lane)
+        .LANE    (lane),
+        .CONTEXTS(CONTEXTS)
     ) u_column (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -148,21 +168,36 @@ module dmn_mac_array
       .row_sum             ((lane < HALF) ? native_sum : reflected_sum),
       .b_saturated         (b_saturated[lane]),
       .a_load              (a_load),
+      .a_ctx               (a_ctx),
       .a_code              (a_chips[2*lane+:2]),
-      .col_b               (col_b[lane]),
-      .col_code            (col_code[lane])
+      .col_b               (column_b[lane]),
+      .col_code            (column_code[lane])
     );
   end
 
-  // Saturation of S' or b in any present lane
-  logic saturated_next;
-  logic saturated_q;
+  // Saturation of S' or b in any present lane. A lane flags S' while its
+  // token is at the term stage, a column flags b in the cycle after the
+  // finalize token's row-sum stage, each for its own context.
+  function automatic int unsigned ctx_index(ctx_t ctx);
+    return (CONTEXTS > 1) ? int'(ctx) : 0;
+  endfunction
 
-  assign saturated_next = (|term_saturated) || (|b_saturated);
+  logic [CONTEXTS-1:0] saturated_next;
+  logic [CONTEXTS-1:0] saturated_q;
+
+  always_comb begin
+    saturated_next = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      saturated_next = saturated_next | b_saturated[lane];
+    end
+    if (|term_saturated) begin
+      saturated_next[ctx_index(term_token.ctx)] = 1'b1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      saturated_q <= 1'b0;
+      saturated_q <= '0;
     end else begin
       saturated_q <= saturated_next;
     end
@@ -182,7 +217,7 @@ module dmn_mac_array
       inflight_q <= 1'b0;
     end else begin
       inflight_q <= op_token.valid || (code_valid_q != '0) || comb_token.valid
-          || term_token.valid || acc_token.valid || sum_token.valid || a_load || saturated_next;
+          || term_token.valid || acc_token.valid || sum_token.valid || a_load || (|saturated_next);
     end
   end
 

@@ -1,16 +1,21 @@
 // Registers of one column of the MAC array: the chip a, b, the accumulator
 // of the mirror terms that the fused pass sends to this column and the row
 // sum of this column's row from the tree. The finalize token turns the two
-// sums into b.
+// sums into b. Every register is kept per context, and each stage uses the set
+// of its own token's context.
 module dmn_mac_column
   import dmn_pkg::*;
 #(
   parameter int unsigned LANE = 0,
+  // Shadows the package value on purpose, so that a unit can be built for one context
+  // verilator lint_off VARHIDDEN
+  parameter int unsigned CONTEXTS = dmn_pkg::CONTEXTS,
+  // verilator lint_on VARHIDDEN
   localparam int unsigned MIRROR_W = SI_W + 1
 ) (
-  input  logic                            clk,
-  input  logic                            rst_n,
-  input  logic    [L_W-1:0]               num_rows,
+  input  logic                                         clk,
+  input  logic                                         rst_n,
+  input  logic    [CONTEXTS-1:0][L_W-1:0]              num_rows,
   // Tokens carry the fields of every unit, and a column reads a few of them
   // verilator lint_off UNUSEDSIGNAL
   input  token_t                          acc_token,
@@ -22,13 +27,14 @@ module dmn_mac_column
   input  logic    [    1:0][MIRROR_W-1:0] partner_mirror,
   input  logic                            partner_mirror_valid,
   // row sum from the tree
-  input  t_word_t                         row_sum,
-  output logic                            b_saturated,
+  input  t_word_t                                      row_sum,
+  output logic    [CONTEXTS-1:0]                       b_saturated,
   // next user's chip
-  input  logic                            a_load,
-  input  logic    [    1:0]               a_code,
-  output b_word_t                         col_b,
-  output logic    [    1:0]               col_code
+  input  logic                                         a_load,
+  input  ctx_t                                         a_ctx,
+  input  logic    [         1:0]                       a_code,
+  output b_word_t [CONTEXTS-1:0]                       col_b,
+  output logic    [CONTEXTS-1:0][    1:0]              col_code
 );
 
   localparam int unsigned PARTNER = LANES - 1 - LANE;
@@ -38,16 +44,22 @@ module dmn_mac_column
   localparam int unsigned B_SHIFT = SI_F - B_F;
   localparam int unsigned FINAL_W = ROWSUM_W + 1 - B_SHIFT;
 
-  logic    [1:0]               a_code_q;
-  b_word_t                     b_q;
-  logic    [1:0][   ACC_W-1:0] acc_q;
-  logic    [1:0][ROWSUM_W-1:0] rowsum_q;
+  function automatic int unsigned ctx_index(ctx_t ctx);
+    return (CONTEXTS > 1) ? int'(ctx) : 0;
+  endfunction
 
-  // Mirror accumulator, cleared by the first token of the pass
+  logic    [CONTEXTS-1:0][1:0]               a_code_q;
+  b_word_t [CONTEXTS-1:0]                    b_q;
+  logic    [CONTEXTS-1:0][1:0][   ACC_W-1:0] acc_q;
+  logic    [CONTEXTS-1:0][1:0][ROWSUM_W-1:0] rowsum_q;
+
+  // Mirror accumulator, loaded by the first token of the pass
+  int unsigned                 acc_ctx;
   logic                        acc_fused;
   logic                        acc_load;
   logic    [1:0][   ACC_W-1:0] acc_next;
 
+  assign acc_ctx = ctx_index(acc_token.ctx);
   assign acc_fused = acc_token.valid && acc_token.mode == PASS_FUSED;
   assign acc_load  = acc_fused && (acc_token.first || own_mirror_valid || partner_mirror_valid);
 
@@ -58,7 +70,7 @@ module dmn_mac_column
     logic [ACC_W-1:0] acc_sum;
     logic [ACC_W-1:0] acc_carry;
 
-    assign acc_base = acc_token.first ? '0 : acc_q[part];
+    assign acc_base = acc_token.first ? '0 : acc_q[acc_ctx][part];
     assign own_term = own_mirror_valid ? ACC_W'($signed(own_mirror[part])) : '0;
     assign partner_term = partner_mirror_valid ? ACC_W'($signed(partner_mirror[part])) : '0;
     assign acc_sum = acc_base ^ own_term ^ partner_term;
@@ -79,12 +91,15 @@ module dmn_mac_column
     if (!rst_n) begin
       acc_q <= '0;
     end else if (acc_load) begin
-      acc_q <= acc_next;
+      acc_q[acc_ctx] <= acc_next;
     end
   end
 
   // Row sum of this column's row from the tree
-  logic rowsum_load;
+  int unsigned sum_ctx;
+  logic        rowsum_load;
+
+  assign sum_ctx = ctx_index(sum_token.ctx);
 
   if (LOW_LANE) begin : g_rowsum_native
     assign rowsum_load = sum_token.valid && sum_token.mode == PASS_FUSED &&
@@ -93,7 +108,7 @@ module dmn_mac_column
       if (!rst_n) begin
         rowsum_q <= '0;
       end else if (rowsum_load) begin
-        rowsum_q <= {ROWSUM_W'(row_sum.im), ROWSUM_W'(row_sum.re)};
+        rowsum_q[sum_ctx] <= {ROWSUM_W'(row_sum.im), ROWSUM_W'(row_sum.re)};
       end
     end
   end else begin : g_rowsum_reflected
@@ -103,20 +118,24 @@ module dmn_mac_column
       if (!rst_n) begin
         rowsum_q <= '0;
       end else if (rowsum_load) begin
-        rowsum_q <= {ROWSUM_W'(row_sum.im), ROWSUM_W'(row_sum.re)};
+        rowsum_q[sum_ctx] <= {ROWSUM_W'(row_sum.im), ROWSUM_W'(row_sum.re)};
       end
     end
   end
 
   // b = sat(rnd(row sum + mirror sum, 11))
-  logic                      finalize;
-  logic signed [FINAL_W-1:0] final_part    [2];
-  logic        [        1:0] final_sat;
-  b_word_t                   b_next;
-  logic                      b_saturated_q;
+  logic                                     finalize;
+  logic        [1:0][ROWSUM_W-1:0]          final_rowsum;
+  logic        [1:0][   ACC_W-1:0]          final_acc;
+  logic signed      [ FINAL_W-1:0]          final_part    [2];
+  logic        [1:0]                        final_sat;
+  b_word_t                                  b_next;
+  logic        [CONTEXTS-1:0]               b_saturated_q;
 
   assign finalize = sum_token.valid && sum_token.mode == PASS_FINAL && sum_token.first &&
-      !sum_token.last && (L_W'(LANE) < num_rows);
+      !sum_token.last && (L_W'(LANE) < num_rows[sum_ctx]);
+  assign final_rowsum = rowsum_q[sum_ctx];
+  assign final_acc = acc_q[sum_ctx];
 
   for (genvar part = 0; part < 2; part++) begin : g_final
     logic [ROWSUM_W:0] total_sum;
@@ -126,18 +145,18 @@ module dmn_mac_column
 
     // Row sum, mirror sum and the rounding half in one carry-select sum
     assign total_sum = (ROWSUM_W + 1)'($signed(
-        rowsum_q[part]
+        final_rowsum[part]
     )) ^ (ROWSUM_W + 1)'($signed(
-        acc_q[part]
+        final_acc[part]
     )) ^ (ROWSUM_W + 1)'(2 ** (B_SHIFT - 1));
     assign total_carry = (((ROWSUM_W + 1)'($signed(
-        rowsum_q[part]
+        final_rowsum[part]
     )) & (ROWSUM_W + 1)'($signed(
-        acc_q[part]
+        final_acc[part]
     ))) | ((ROWSUM_W + 1)'($signed(
-        rowsum_q[part]
+        final_rowsum[part]
     )) & (ROWSUM_W + 1)'(2 ** (B_SHIFT - 1))) | ((ROWSUM_W + 1)'($signed(
-        acc_q[part]
+        final_acc[part]
     )) & (ROWSUM_W + 1)'(2 ** (B_SHIFT - 1)))) << 1;
 
     dmn_add_select #(
@@ -170,18 +189,20 @@ module dmn_mac_column
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      b_q <= '0;
-      b_saturated_q <= 1'b0;
-      a_code_q <= '0;
-    end else begin
-      b_saturated_q <= finalize && (final_sat != 2'b00);
-      if (finalize) begin
-        b_q <= b_next;
-      end
-      if (a_load && (L_W'(LANE) < num_rows)) begin
-        a_code_q <= a_code;
+  for (genvar ctx = 0; ctx < CONTEXTS; ctx++) begin : g_ctx
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        b_q[ctx] <= '0;
+        b_saturated_q[ctx] <= 1'b0;
+        a_code_q[ctx] <= '0;
+      end else begin
+        b_saturated_q[ctx] <= finalize && sum_ctx == ctx && (final_sat != 2'b00);
+        if (finalize && sum_ctx == ctx) begin
+          b_q[ctx] <= b_next;
+        end
+        if (a_load && ctx_index(a_ctx) == ctx && (L_W'(LANE) < num_rows[ctx])) begin
+          a_code_q[ctx] <= a_code;
+        end
       end
     end
   end

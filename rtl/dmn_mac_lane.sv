@@ -4,18 +4,23 @@
 // stored accumulator, and a scale pass turns the accumulator into Σ_y with
 // inv_m. A lane below LANES/2 works on its partner's column while its wordline
 // is reflected, and on the diagonal it uses its four real multipliers for the
-// two real diagonal elements.
+// two real diagonal elements. The column registers and job values of every
+// context come in, and each stage takes those of its own token's context.
 module dmn_mac_lane
   import dmn_pkg::*;
 #(
   parameter int unsigned LANE = 0,
+  // Shadows the package value on purpose, so that a unit can be built for one context
+  // verilator lint_off VARHIDDEN
+  parameter int unsigned CONTEXTS = dmn_pkg::CONTEXTS,
+  // verilator lint_on VARHIDDEN
   localparam int unsigned TERM_W = SY_W + B_W + 2,
   localparam int unsigned MIRROR_W = SI_W + 1
 ) (
-  input  logic                            clk,
-  input  logic                            rst_n,
-  input  logic    [L_W-1:0]               num_rows,
-  input  logic                            rank1_active,
+  input  logic                                           clk,
+  input  logic                                           rst_n,
+  input  logic    [CONTEXTS-1:0][    L_W-1:0]            num_rows,
+  input  logic    [CONTEXTS-1:0]                         rank1_active,
   // Tokens carry the fields of every unit, and a lane reads a few of them
   // verilator lint_off UNUSEDSIGNAL
   // operand stage
@@ -23,11 +28,11 @@ module dmn_mac_lane
   input  h_word_t                         h_native,
   input  h_word_t                         h_reflected,
   input  logic    [    1:0][    SY_W-1:0] sy_word,
-  input  b_word_t                         own_b,
-  input  b_word_t                         partner_b,
-  input  y_word_t                         own_y,
-  input  y_word_t                         partner_y,
-  input  logic    [INV_M_W-1:0]           inv_m,
+  input  b_word_t [CONTEXTS-1:0]                         own_b,
+  input  b_word_t [CONTEXTS-1:0]                         partner_b,
+  input  y_word_t                                        own_y,
+  input  y_word_t                                        partner_y,
+  input  logic    [CONTEXTS-1:0][INV_M_W-1:0]            inv_m,
   // combine stage
   input  token_t                          comb_token,
   input  logic    [    1:0][    SI_W-1:0] si_word,
@@ -71,6 +76,27 @@ module dmn_mac_lane
   localparam logic signed [SY_W-1:0] SY_MAX = {1'b0, {(SY_W - 1) {1'b1}}};
   localparam logic signed [SY_W-1:0] SY_MIN = {1'b1, {(SY_W - 1) {1'b0}}};
 
+  function automatic int unsigned ctx_index(ctx_t ctx);
+    return (CONTEXTS > 1) ? int'(ctx) : 0;
+  endfunction
+
+  // Values of the operand token's context and of the combine token's
+  logic    [    L_W-1:0] op_rows;
+  logic                  op_rank1_active;
+  logic    [INV_M_W-1:0] op_inv_m;
+  b_word_t               op_own_b;
+  b_word_t               op_partner_b;
+  logic                  comb_rank1_active;
+  b_word_t               comb_own_b;
+
+  assign op_rows = num_rows[ctx_index(op_token.ctx)];
+  assign op_rank1_active = rank1_active[ctx_index(op_token.ctx)];
+  assign op_inv_m = inv_m[ctx_index(op_token.ctx)];
+  assign op_own_b = own_b[ctx_index(op_token.ctx)];
+  assign op_partner_b = partner_b[ctx_index(op_token.ctx)];
+  assign comb_rank1_active = rank1_active[ctx_index(comb_token.ctx)];
+  assign comb_own_b = own_b[ctx_index(comb_token.ctx)];
+
   // Role at the operand stage, carried to the term stage; role_q[k] belongs
   // to the token k + 1 stages behind the operand stage
   logic [            4:0] role_op;
@@ -81,7 +107,7 @@ module dmn_mac_lane
       .LANE(LANE)
   ) u_role (
     .token          (op_token),
-    .num_rows       (num_rows),
+    .num_rows       (op_rows),
     .role_native    (role_op[0]),
     .role_reflected (role_op[1]),
     .role_diagonal  (role_op[2]),
@@ -148,13 +174,13 @@ module dmn_mac_lane
   assign op_build = op_token.mode == PASS_BUILD;
   assign op_scale = op_token.mode == PASS_SCALE;
   assign op_load = op_token.valid && role_op[3] &&
-      ((op_fused && rank1_active) || op_sy || op_build || op_scale);
+      ((op_fused && op_rank1_active) || op_sy || op_build || op_scale);
 
-  assign b_select = role_op[1] ? partner_b : own_b;
-  assign b_second = role_op[2] ? partner_b : b_select;
+  assign b_select = role_op[1] ? op_partner_b : op_own_b;
+  assign b_second = role_op[2] ? op_partner_b : b_select;
   assign y_select = role_op[1] ? partner_y : own_y;
   assign y_second = role_op[2] ? partner_y : y_select;
-  assign inv_m_operand = B_W'({1'b0, inv_m});
+  assign inv_m_operand = B_W'({1'b0, op_inv_m});
 
   // A scale token brings the accumulator here, read early from the Σ⁻¹
   // memory. Its parts fit Y_ACC_W bits, so the truncation is exact.
@@ -556,8 +582,8 @@ module dmn_mac_lane
       term_next[0] = TERM_W'(pre_q[0]);
       term_next[1] = TERM_W'(pre_q[1]);
     end else begin
-      term_next[0] = TERM_W'(own_b.re);
-      term_next[1] = TERM_W'(own_b.im);
+      term_next[0] = TERM_W'(comb_own_b.re);
+      term_next[1] = TERM_W'(comb_own_b.im);
     end
   end
 
@@ -568,7 +594,7 @@ module dmn_mac_lane
       term_saturated_q <= 1'b0;
       scale_saturated_q <= 1'b0;
     end else begin
-      term_saturated_q <= term_load && comb_fused && rank1_active &&
+      term_saturated_q <= term_load && comb_fused && comb_rank1_active &&
           (sat_re || (sat_im && (!comb_diagonal || comb_present_im)));
       scale_saturated_q <= term_load && comb_scale &&
           (sy_sat_re || (sy_sat_im && (!comb_diagonal || comb_present_im)));

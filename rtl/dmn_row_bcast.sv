@@ -1,26 +1,36 @@
 // Row broadcast of the two rows of a wordline to every lane.
-// A token selects b and the chip code of row w and of row LANES-1-w from the
-// column registers. In a fused pass with a pending rank-1 term the selected b
-// is scaled to h = sat(rnd(g·b_row)) over three more pipelined stages. A build
-// token loads the h registers with the samples of its two rows instead.
+// A fused token selects b and the chip code of row w and of row LANES-1-w from
+// the column registers of its context. With a pending rank-1 term the selected
+// b is scaled to h = sat(rnd(g·b_row)) over three more pipelined stages. A
+// build token loads the h registers with the samples of its two rows instead.
+// The Σ_y pass takes b of its two rows for q through a select of its own.
 module dmn_row_bcast
   import dmn_pkg::*;
-(
-  input  logic                      clk,
-  input  logic                      rst_n,
-  input  logic                      flush,
-  input  token_t                    sel_token,
-  input  logic                      rank1_active,
-  input  g_value_t                  rank1_g,
-  input  b_word_t  [LANES-1:0]      col_b,
-  input  logic     [LANES-1:0][1:0] col_code,
+#(
+  // Shadows the package value on purpose, so that a unit can be built for one context
+  // verilator lint_off VARHIDDEN
+  parameter int unsigned CONTEXTS = dmn_pkg::CONTEXTS
+  // verilator lint_on VARHIDDEN
+) (
+  input  logic                                    clk,
+  input  logic                                    rst_n,
+  input  logic     [CONTEXTS-1:0]                 flush,
+  input  token_t                                  sel_token,
+  input  logic     [CONTEXTS-1:0]                 rank1_active,
+  input  g_value_t [CONTEXTS-1:0]                 rank1_g,
+  input  b_word_t  [CONTEXTS-1:0][LANES-1:0]      col_b,
+  input  logic     [CONTEXTS-1:0][LANES-1:0][1:0] col_code,
+  // Σ_y token one stage before the row sums reach the scalar element
+  // verilator lint_off UNUSEDSIGNAL
+  input  token_t                                  q_token,
+  // verilator lint_on UNUSEDSIGNAL
   // build token one cycle before the operand stage, and both y banks; the
   // token's wordline and bank are all that is read of it
   // verilator lint_off UNUSEDSIGNAL
   input  token_t                    row_y_token,
   // verilator lint_on UNUSEDSIGNAL
   input  y_line_t  [      1:0]      y_bank,
-  // one cycle after the select
+  // one cycle after the q token
   output b_word_t                   row_b_native,
   output b_word_t                   row_b_reflected,
   // four cycles after the select
@@ -28,7 +38,7 @@ module dmn_row_bcast
   output h_word_t                   h_reflected,
   output logic     [      1:0]      h_code_native,
   output logic     [      1:0]      h_code_reflected,
-  output logic                      h_saturated,
+  output logic     [CONTEXTS-1:0]   h_saturated,
   // a token in the select, product or rounding stages
   output logic                      inflight
 );
@@ -37,6 +47,10 @@ module dmn_row_bcast
   localparam int unsigned SHIFT = G_F + B_F - H_F;
   localparam int unsigned RND_W = PROD_W - SHIFT + 1;
   localparam int unsigned ROUND_HALF = 2 ** (SHIFT - 1);
+
+  function automatic int unsigned ctx_index(ctx_t ctx);
+    return (CONTEXTS > 1) ? int'(ctx) : 0;
+  endfunction
 
   // Select stage
   token_t  [   3:0] token_q;
@@ -49,7 +63,8 @@ module dmn_row_bcast
   assign sel_reflected = (WL_W + 1)'(LANES - 1) - (WL_W + 1)'(sel_token.wordline);
 
   dmn_token_pipe #(
-      .DEPTH(4)
+      .DEPTH   (4),
+      .CONTEXTS(CONTEXTS)
   ) u_token (
     .clk        (clk),
     .rst_n      (rst_n),
@@ -61,10 +76,10 @@ module dmn_row_bcast
 
   always_ff @(posedge clk) begin
     if (sel_token.valid) begin
-      b_native_q <= col_b[sel_token.wordline];
-      b_reflected_q <= col_b[sel_reflected];
-      code_native_q[0] <= col_code[sel_token.wordline];
-      code_reflected_q[0] <= col_code[sel_reflected];
+      b_native_q <= col_b[ctx_index(sel_token.ctx)][sel_token.wordline];
+      b_reflected_q <= col_b[ctx_index(sel_token.ctx)][sel_reflected];
+      code_native_q[0] <= col_code[ctx_index(sel_token.ctx)][sel_token.wordline];
+      code_reflected_q[0] <= col_code[ctx_index(sel_token.ctx)][sel_reflected];
     end
     for (int stage = 1; stage < 4; stage++) begin
       if (token_q[stage-1].valid) begin
@@ -74,8 +89,22 @@ module dmn_row_bcast
     end
   end
 
-  assign row_b_native = b_native_q;
-  assign row_b_reflected = b_reflected_q;
+  // q select of the Σ_y pass
+  logic    [WL_W:0] q_reflected;
+  b_word_t          q_b_native_q;
+  b_word_t          q_b_reflected_q;
+
+  assign q_reflected = (WL_W + 1)'(LANES - 1) - (WL_W + 1)'(q_token.wordline);
+
+  always_ff @(posedge clk) begin
+    if (q_token.valid) begin
+      q_b_native_q <= col_b[ctx_index(q_token.ctx)][q_token.wordline];
+      q_b_reflected_q <= col_b[ctx_index(q_token.ctx)][q_reflected];
+    end
+  end
+
+  assign row_b_native = q_b_native_q;
+  assign row_b_reflected = q_b_reflected_q;
 
   // Row samples of a build token, selected in each bank first
   logic    [WL_W:0] y_reflected_row;
@@ -104,17 +133,23 @@ module dmn_row_bcast
   // carry-select sum.
   localparam int unsigned SAVE_W = PROD_W + 2;
 
-  logic                mult_load;
-  logic                save_load;
-  logic                round_load;
-  logic [3:0][B_W-1:0] mult_b;
-  logic [3:0][H_W-1:0] h_part_q;
-  logic [3:0]          part_saturated;
-  logic                saturated_q;
+  logic                               mult_load;
+  logic                               save_load;
+  logic                               round_load;
+  g_value_t                           mult_g;
+  logic     [         3:0][B_W-1:0] mult_b;
+  logic     [         3:0][H_W-1:0] h_part_q;
+  logic     [         3:0]          part_saturated;
+  logic                               round_saturated;
+  logic     [CONTEXTS-1:0]          saturated_q;
 
-  assign mult_load = token_q[0].valid && token_q[0].mode == PASS_FUSED && rank1_active;
-  assign save_load = token_q[1].valid && token_q[1].mode == PASS_FUSED && rank1_active;
-  assign round_load = token_q[2].valid && token_q[2].mode == PASS_FUSED && rank1_active;
+  assign mult_load = token_q[0].valid && token_q[0].mode == PASS_FUSED &&
+      rank1_active[ctx_index(token_q[0].ctx)];
+  assign save_load = token_q[1].valid && token_q[1].mode == PASS_FUSED &&
+      rank1_active[ctx_index(token_q[1].ctx)];
+  assign round_load = token_q[2].valid && token_q[2].mode == PASS_FUSED &&
+      rank1_active[ctx_index(token_q[2].ctx)];
+  assign mult_g = rank1_g[ctx_index(token_q[0].ctx)];
   assign mult_b = {b_reflected_q.im, b_reflected_q.re, b_native_q.im, b_native_q.re};
 
   for (genvar part = 0; part < 4; part++) begin : g_part
@@ -136,7 +171,7 @@ module dmn_row_bcast
     ) u_mult (
       .clk      (clk),
       .in_load  (mult_load),
-      .in_a     (rank1_g),
+      .in_a     (mult_g),
       .in_b     (mult_b[part]),
       .save_load(save_load),
       .out_sum  (pair_sum),
@@ -177,14 +212,18 @@ module dmn_row_bcast
     end
   end
 
-  // Saturation counts only for present rows
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      saturated_q <= 1'b0;
-    end else begin
-      saturated_q <= round_load && (
-          (token_q[2].native_present && (part_saturated[0] || part_saturated[1])) ||
-          (token_q[2].reflected_present && (part_saturated[2] || part_saturated[3])));
+  // Saturation counts only for present rows, in the token's own context
+  assign round_saturated = round_load && (
+      (token_q[2].native_present && (part_saturated[0] || part_saturated[1])) ||
+      (token_q[2].reflected_present && (part_saturated[2] || part_saturated[3])));
+
+  for (genvar ctx = 0; ctx < CONTEXTS; ctx++) begin : g_saturated
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        saturated_q[ctx] <= 1'b0;
+      end else begin
+        saturated_q[ctx] <= round_saturated && ctx_index(token_q[2].ctx) == ctx;
+      end
     end
   end
 

@@ -1,12 +1,17 @@
-// Delay line for pass tokens; a payload is held while no token passes
+// Delay line for pass tokens; a payload is held while no token passes. A flush
+// removes the tokens of its own context only.
 module dmn_token_pipe
   import dmn_pkg::*;
 #(
-  parameter int unsigned DEPTH = 1
+  parameter int unsigned DEPTH    = 1,
+  // Shadows the package value on purpose, so that a unit can be built for one context
+  // verilator lint_off VARHIDDEN
+  parameter int unsigned CONTEXTS = dmn_pkg::CONTEXTS
+  // verilator lint_on VARHIDDEN
 ) (
-  input  logic               clk,
-  input  logic               rst_n,
-  input  logic               flush,
+  input  logic                              clk,
+  input  logic                              rst_n,
+  input  logic               [CONTEXTS-1:0] flush,
   input  token_t             in_token,
   output token_t [DEPTH-1:0] stage_token,
   output logic               inflight
@@ -15,15 +20,17 @@ module dmn_token_pipe
   logic   [DEPTH-1:0] valid_q;
   token_t [DEPTH-1:0] payload_q;
 
+  function automatic logic flushed(ctx_t ctx);
+    return (CONTEXTS > 1) ? flush[ctx] : flush[0];
+  endfunction
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q <= '0;
-    end else if (flush) begin
-      valid_q <= '0;
     end else begin
-      valid_q[0] <= in_token.valid;
+      valid_q[0] <= in_token.valid && !flushed(in_token.ctx);
       for (int stage = 1; stage < DEPTH; stage++) begin
-        valid_q[stage] <= valid_q[stage-1];
+        valid_q[stage] <= valid_q[stage-1] && !flushed(payload_q[stage-1].ctx);
       end
     end
   end

@@ -3,57 +3,80 @@
 // into lanes below w, with both real diagonals sharing lane w. A read token gives
 // every lane its stored word, the conjugate mirror and its role two cycles later.
 // The Σ⁻¹ instance keeps a written flag per wordline and serves a wordline that
-// was not written since the last clear from the flag instead of the RAM.
+// was not written since the last clear from the flag instead of the RAM. With
+// several contexts each one has its own triangle in one deeper RAM, addressed
+// by the token's context in the top address bit.
 module dmn_tri_mem
   import dmn_pkg::*;
 #(
   parameter int unsigned PART_W   = SI_W,
-  parameter bit          TWO_PORT = 1'b1
+  parameter bit          TWO_PORT = 1'b1,
+  // Shadows the package value on purpose, so that a unit can be built for one context
+  // verilator lint_off VARHIDDEN
+  parameter int unsigned CONTEXTS = dmn_pkg::CONTEXTS
+  // verilator lint_on VARHIDDEN
 ) (
-  input  logic                                            clk,
-  input  logic                                            rst_n,
-  input  logic                                            flush,
-  input  logic                                            flags_clear,
-  input  logic                                            ram_quiet = 1'b0,
-  input  logic   [         L_W-1:0]                       num_rows,
-  input  logic   [INV_SIGMA2_W-1:0]                       inv_sigma2,
+  input  logic                                                clk,
+  input  logic                                                rst_n,
+  input  logic   [    CONTEXTS-1:0]                           flush,
+  input  logic   [    CONTEXTS-1:0]                           flags_clear,
+  input  logic                                                ram_quiet = 1'b0,
+  input  logic   [    CONTEXTS-1:0][         L_W-1:0]         num_rows,
+  input  logic   [    CONTEXTS-1:0][INV_SIGMA2_W-1:0]         inv_sigma2,
   // read token and lane operands
-  input  token_t                                          rd_token,
-  output token_t                                          lane_token,
-  output logic   [       LANES-1:0][     1:0][PART_W-1:0] lane_word,
-  output logic   [       LANES-1:0][PART_W:0]             lane_mirror_im,
-  output logic   [       LANES-1:0]                       lane_native,
-  output logic   [       LANES-1:0]                       lane_reflected,
-  output logic   [       LANES-1:0]                       lane_diagonal,
-  output logic   [       LANES-1:0]                       lane_present,
-  output logic   [       LANES-1:0]                       lane_present_im,
+  input  token_t                                              rd_token,
+  output token_t                                              lane_token,
+  output logic   [       LANES-1:0][           1:0][PART_W-1:0] lane_word,
+  output logic   [       LANES-1:0][      PART_W:0]             lane_mirror_im,
+  output logic   [       LANES-1:0]                             lane_native,
+  output logic   [       LANES-1:0]                             lane_reflected,
+  output logic   [       LANES-1:0]                             lane_diagonal,
+  output logic   [       LANES-1:0]                             lane_present,
+  output logic   [       LANES-1:0]                             lane_present_im,
   // whole-wordline write
-  input  logic                                            wr_valid,
-  input  logic   [        WL_W-1:0]                       wr_wordline,
-  input  logic   [       LANES-1:0][     1:0][PART_W-1:0] wr_line,
-  output logic   [        HALF-1:0]                       written,
+  input  logic                                                wr_valid,
+  input  ctx_t                                                wr_ctx,
+  input  logic   [        WL_W-1:0]                           wr_wordline,
+  input  logic   [       LANES-1:0][           1:0][PART_W-1:0] wr_line,
+  output logic   [    CONTEXTS-1:0][        HALF-1:0]         written,
   // a read token in the read or output stage
-  output logic                                            inflight
+  output logic                                                inflight
 );
 
   localparam int unsigned LINE_W = LANES * 2 * PART_W;
+  localparam int unsigned DEPTH = HALF * CONTEXTS;
+  localparam int unsigned RAM_ADDR_W = $clog2(DEPTH);
+
+  // RAM address: the context above the wordline
+  function automatic logic [RAM_ADDR_W-1:0] ram_address(ctx_t ctx, logic [WL_W-1:0] wordline);
+    if (CONTEXTS > 1) begin
+      return RAM_ADDR_W'({ctx, wordline});
+    end
+    return RAM_ADDR_W'(wordline);
+  endfunction
+
+  function automatic int unsigned ctx_index(ctx_t ctx);
+    return (CONTEXTS > 1) ? int'(ctx) : 0;
+  endfunction
 
   logic   [LINE_W-1:0] ram_rd_data;
   logic                rd_from_ram;
   logic                served_q;
   token_t              token_q;
 
-  // Written flags
-  logic   [  HALF-1:0] written_q;
+  // Written flags, one set per context
+  logic [CONTEXTS-1:0][HALF-1:0] written_q;
 
   if (TWO_PORT) begin : g_flags
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        written_q <= '0;
-      end else if (flags_clear) begin
-        written_q <= '0;
-      end else if (wr_valid) begin
-        written_q[wr_wordline] <= 1'b1;
+    for (genvar ctx = 0; ctx < CONTEXTS; ctx++) begin : g_ctx
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          written_q[ctx] <= '0;
+        end else if (flags_clear[ctx]) begin
+          written_q[ctx] <= '0;
+        end else if (wr_valid && ctx_index(wr_ctx) == ctx) begin
+          written_q[ctx][wr_wordline] <= 1'b1;
+        end
       end
     end
   end else begin : g_no_flags
@@ -62,37 +85,43 @@ module dmn_tri_mem
     logic unused_flags;
     // verilator lint_on UNUSEDSIGNAL
 
-    assign unused_flags = flags_clear;
+    assign unused_flags = |flags_clear;
     assign written_q = '1;
   end
 
   assign written = written_q;
-  assign rd_from_ram = rd_token.valid && written_q[rd_token.wordline];
+  assign rd_from_ram = rd_token.valid && written_q[ctx_index(rd_token.ctx)][rd_token.wordline];
+
+  logic [RAM_ADDR_W-1:0] rd_address;
+  logic [RAM_ADDR_W-1:0] wr_address;
+
+  assign rd_address = ram_address(rd_token.ctx, rd_token.wordline);
+  assign wr_address = ram_address(wr_ctx, wr_wordline);
 
   // RAM
   if (TWO_PORT) begin : g_ram_1r1w
     dmn_ram_1r1w #(
-        .DEPTH(HALF),
+        .DEPTH(DEPTH),
         .WIDTH(LINE_W)
     ) u_ram (
       .clk      (clk),
       .ram_quiet(ram_quiet),
       .rd_en    (rd_from_ram),
-      .rd_addr  (rd_token.wordline),
+      .rd_addr  (rd_address),
       .rd_data  (ram_rd_data),
       .wr_en    (wr_valid),
-      .wr_addr  (wr_wordline),
+      .wr_addr  (wr_address),
       .wr_data  (wr_line)
     );
   end else begin : g_ram_1rw
-    logic            ram_en;
-    logic [WL_W-1:0] ram_addr;
+    logic              ram_en;
+    logic [RAM_ADDR_W-1:0] ram_addr;
 
     assign ram_en   = wr_valid || rd_from_ram;
-    assign ram_addr = wr_valid ? wr_wordline : rd_token.wordline;
+    assign ram_addr = wr_valid ? wr_address : rd_address;
 
     dmn_ram_1rw #(
-        .DEPTH(HALF),
+        .DEPTH(DEPTH),
         .WIDTH(LINE_W)
     ) u_ram (
       .clk      (clk),
@@ -109,7 +138,8 @@ module dmn_tri_mem
   token_t [1:0] token_stage;
 
   dmn_token_pipe #(
-      .DEPTH(2)
+      .DEPTH   (2),
+      .CONTEXTS(CONTEXTS)
   ) u_token (
     .clk        (clk),
     .rst_n      (rst_n),
@@ -129,11 +159,15 @@ module dmn_tri_mem
     end
   end
 
-  // Value of an unwritten wordline: I/σ² in fused passes, zero otherwise
+  // Value of an unwritten wordline: I/σ² in fused passes, zero otherwise.
+  // The role and the identity follow the context of the token being served.
   logic [PART_W-1:0] identity_part;
+  logic [   L_W-1:0] token_rows;
+
+  assign token_rows = num_rows[ctx_index(token_q.ctx)];
 
   if (TWO_PORT) begin : g_identity
-    assign identity_part = PART_W'({inv_sigma2, 4'b0000});
+    assign identity_part = PART_W'({inv_sigma2[ctx_index(token_q.ctx)], 4'b0000});
   end else begin : g_no_identity
     // verilator lint_off UNUSEDSIGNAL
     logic unused_identity;
@@ -165,7 +199,7 @@ module dmn_tri_mem
         .LANE(lane)
     ) u_role (
       .token          (token_q),
-      .num_rows       (num_rows),
+      .num_rows       (token_rows),
       .role_native    (read_native),
       .role_reflected (read_reflected),
       .role_diagonal  (read_diagonal),

@@ -60,7 +60,7 @@ bind dmn_mac_lane dmn_mac_lane_checker #(
 ) u_lane_checker (
     .clk         (clk),
     .rst_n       (rst_n),
-    .rank1_active(rank1_active),
+    .rank1_active(op_rank1_active),
     .op_token    (op_token),
     .role_op     (role_op),
     .op_x_q      (op_x_q),

@@ -11,6 +11,13 @@ each update.
 With --antennas, Σ_y is built from antenna samples as section "Sample
 variant" defines it, and build.txt holds the samples, the accumulator after
 the last antenna and the wordlines whose scaling clamps a part.
+
+With --contexts 2, two jobs go to the subfolders context0 and context1, for
+the two-context mode of the testbench. They share K and L. The second is drawn
+from the next seed and, unless --inv-sigma2 is given, has twice the noise
+power. Its chips differ from the first job's on purpose: two jobs of one
+signature set that run in step would hide a unit that takes the other
+context's chips.
 """
 
 import argparse
@@ -180,13 +187,14 @@ def build_sigma_y(samples, num_rows, inv_m):
     return accumulator, sigma_y, clamped
 
 
-def run_job(args, seed):
+def run_job(args, seed, context=0):
     """Input and expected lines of one job drawn from seed."""
     SATURATIONS.clear()
     rng = random.Random(seed)
     lanes, num_rows, users = args.lanes, args.rows, args.users
     half = lanes // 2
     wordlines = min(num_rows, half)
+    sigma2 = args.sigma2 * (1 + context)
 
     codes = [[rng.randrange(4) for _ in range(lanes)] for _ in range(users)]
     active = {}
@@ -214,8 +222,8 @@ def run_job(args, seed):
     elif args.random_sigma_y:
         sigma_y = make_random_sigma_y(rng, num_rows, args.random_sigma_y)
     else:
-        sigma_y = make_sigma_y(rng, lanes, num_rows, users, codes, active, args.sigma2)
-    inv_sigma2 = args.inv_sigma2 if args.inv_sigma2 else (1 << 29) // args.sigma2
+        sigma_y = make_sigma_y(rng, lanes, num_rows, users, codes, active, sigma2)
+    inv_sigma2 = args.inv_sigma2 if args.inv_sigma2 else (1 << 29) // sigma2
     exit_threshold = 1 << 10
     decision_threshold = 50 << 22
 
@@ -378,8 +386,12 @@ def main():
                         help="share of sample parts set to -256 or 255")
     parser.add_argument("--stall-percent", type=int, default=0,
                         help="share of stream cycles without a beat in the testbench")
+    parser.add_argument("--contexts", type=int, choices=(1, 2), default=1,
+                        help="jobs of two contexts in subfolders context0 and context1")
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
+    if args.contexts == 2 and args.antennas:
+        parser.error("--contexts 2 covers the coordinate update only, not the Σ_y build")
 
     seed = args.seed
     for tries in range(1, max(1, args.im_saturation) + 1):
@@ -394,13 +406,24 @@ def main():
           (", ".join(f"{node} {count}" for node, count in sorted(saturations.items())) or "none") +
           "; first clamped update: " + (", ".join(sorted(first_clamps)) or "none"))
 
-    os.makedirs(args.out, exist_ok=True)
-    with open(os.path.join(args.out, "input.txt"), "w") as out:
+    if args.contexts == 1:
+        write_job(args.out, inputs, lines, build)
+        return
+    write_job(os.path.join(args.out, "context0"), inputs, lines, build)
+    inputs, lines, build, saturations, _ = run_job(args, seed + 1, context=1)
+    print("context 1: clamps by node: " +
+          (", ".join(f"{node} {count}" for node, count in sorted(saturations.items())) or "none"))
+    write_job(os.path.join(args.out, "context1"), inputs, lines, build)
+
+
+def write_job(folder, inputs, lines, build):
+    os.makedirs(folder, exist_ok=True)
+    with open(os.path.join(folder, "input.txt"), "w") as out:
         out.write("\n".join(inputs) + "\n")
-    with open(os.path.join(args.out, "expect.txt"), "w") as out:
+    with open(os.path.join(folder, "expect.txt"), "w") as out:
         out.write("\n".join(lines) + "\n")
     if build:
-        with open(os.path.join(args.out, "build.txt"), "w") as out:
+        with open(os.path.join(folder, "build.txt"), "w") as out:
             out.write("\n".join(build) + "\n")
 
 

@@ -23,4 +23,9 @@ rtl/dmn_engine.sv
 dv/checkers/dmn_engine_checker.sv
 dv/checkers/dmn_mac_lane_checker.sv
 dv/checkers/dmn_engine_bind.sv
+dv/checkers/dmn_token_pipe_checker.sv
+dv/checkers/dmn_tri_mem_checker.sv
+dv/checkers/dmn_mac_column_checker.sv
+dv/checkers/dmn_datapath_binds.sv
+dv/unit/datapath_contexts.sv
 dv/unit/tb_datapath.sv

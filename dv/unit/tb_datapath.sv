@@ -1,5 +1,5 @@
 // Datapath unit testbench: one short job through dmn_engine against the full-matrix vectors,
-// optionally after building Σ_y from antenna samples
+// optionally after building Σ_y from antenna samples, or two jobs interleaved on the datapath units
 module tb_datapath;
   import dmn_pkg::*;
 
@@ -115,6 +115,7 @@ module tb_datapath;
   longint d_queue[$];
   longint gamma_queue[$];
   longint u_queue[$];
+  longint user_queue[$];
   longint k_queue[$];
   longint z_queue[$];
 
@@ -190,6 +191,7 @@ module tb_datapath;
     d_queue.delete();
     gamma_queue.delete();
     u_queue.delete();
+    user_queue.delete();
     k_queue.delete();
     z_queue.delete();
     fd = $fopen({folder, "/expect.txt"}, "r");
@@ -203,6 +205,7 @@ module tb_datapath;
       end
       if (tag == "U") begin
         count = $fscanf(fd, "%d %d", value[0], value[1]);
+        user_queue.push_back(value[0]);
         u_queue.push_back(value[1]);
       end else if (tag == "K") begin
         count = $fscanf(fd, "%d", value[0]);
@@ -292,7 +295,7 @@ module tb_datapath;
     logic [HALF-1:0] written;
     logic signed [SI_W-1:0] part_re;
     logic signed [SI_W-1:0] part_im;
-    written = u_dut.u_si_mem.written;
+    written = u_dut.u_si_mem.written[0];
     w = (r < HALF) ? r : LANES - 1 - r;
     lane = (r < HALF) ? j : LANES - 1 - j;
     if (!written[w]) begin
@@ -678,7 +681,7 @@ module tb_datapath;
     end
     src_token <= '0;
     wait_write_last(1, "stale build");
-    check("stale pass wrote every wordline", longint'(u_dut.u_si_mem.written),
+    check("stale pass wrote every wordline", longint'(u_dut.u_si_mem.written[0]),
           longint'((longint'(1) << wordlines) - 1));
   endtask
 
@@ -765,11 +768,506 @@ module tb_datapath;
     repeat (4) @(posedge clk);
   endtask
 
+  // Two-context mode: the datapath units alone, with both contexts' passes
+  // interleaved back to back. The testbench issues the tokens as the
+  // sequencers would and takes each update's g from the vectors, so the
+  // row sums, b, c and Σ⁻¹ of each context are checked against its own job.
+  localparam int unsigned PAIR = 2;
+  localparam int unsigned PAIR_WATCHDOG_CYCLES = 200000;
+
+  logic     [PAIR-1:0]                   pair_flush;
+  logic     [PAIR-1:0]                   pair_flags_clear;
+  logic     [PAIR-1:0][         L_W-1:0] pair_rows;
+  logic     [PAIR-1:0][INV_SIGMA2_W-1:0] pair_inv_sigma2;
+  logic     [PAIR-1:0]                   pair_rank1_active;
+  g_value_t [PAIR-1:0]                   pair_rank1_g;
+  token_t                                pair_token;
+  logic                                  pair_sy_wr_valid;
+  ctx_t                                  pair_sy_wr_ctx;
+  logic     [WL_W-1:0]                   pair_sy_wr_wordline;
+  sy_line_t                              pair_sy_wr_line;
+  sig_word_t                             pair_chips;
+  token_t                                pair_chips_token;
+  b_word_t  [PAIR-1:0][LANES-1:0]        pair_col_b;
+  token_t                                pair_sum_token;
+  t_word_t                               pair_native_sum;
+  t_word_t                               pair_reflected_sum;
+  b_word_t                               pair_row_b_native;
+  b_word_t                               pair_row_b_reflected;
+  token_t                                pair_si_rd_token;
+  logic                                  pair_si_wr_valid;
+  ctx_t                                  pair_si_wr_ctx;
+  logic     [WL_W-1:0]                   pair_si_wr_wordline;
+  logic     [LANES-1:0][1:0][SI_W-1:0]   pair_si_wr_line;
+  logic     [PAIR-1:0][HALF-1:0]         pair_written;
+  logic     [PAIR-1:0]                   pair_saturated;
+
+  datapath_contexts #(
+      .CONTEXTS(PAIR)
+  ) u_pair (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .flush          (pair_flush),
+      .flags_clear    (pair_flags_clear),
+      .num_rows       (pair_rows),
+      .inv_sigma2     (pair_inv_sigma2),
+      .rank1_active   (pair_rank1_active),
+      .rank1_g        (pair_rank1_g),
+      .in_token       (pair_token),
+      .sy_wr_valid    (pair_sy_wr_valid),
+      .sy_wr_ctx      (pair_sy_wr_ctx),
+      .sy_wr_wordline (pair_sy_wr_wordline),
+      .sy_wr_line     (pair_sy_wr_line),
+      .a_chips        (pair_chips),
+      .chips_token    (pair_chips_token),
+      .col_b          (pair_col_b),
+      .sum_token      (pair_sum_token),
+      .native_sum     (pair_native_sum),
+      .reflected_sum  (pair_reflected_sum),
+      .row_b_native   (pair_row_b_native),
+      .row_b_reflected(pair_row_b_reflected),
+      .si_rd_token    (pair_si_rd_token),
+      .si_wr_valid    (pair_si_wr_valid),
+      .si_wr_ctx      (pair_si_wr_ctx),
+      .si_wr_wordline (pair_si_wr_wordline),
+      .si_wr_line     (pair_si_wr_line),
+      .written        (pair_written),
+      .saturated      (pair_saturated)
+  );
+
+  // Each context's job, kept whole so that a flushed context can start again
+  sig_word_t pair_sig              [PAIR][K_MAX];
+  longint    pair_inv_sigma2_value [PAIR];
+  longint    pair_user_all         [PAIR][$];
+  longint    pair_pending_all      [PAIR][$];
+  longint    pair_b_all            [PAIR][$];
+  longint    pair_c_all            [PAIR][$];
+  longint    pair_s_all            [PAIR][$];
+  longint    pair_t_all            [PAIR][$];
+  longint    pair_r_all            [PAIR][$];
+  longint    pair_k_all            [PAIR][$];
+  longint    pair_z_all            [PAIR][$];
+
+  // Expected values still to come, per context
+  longint    pair_b_queue          [PAIR][$];
+  longint    pair_c_queue          [PAIR][$];
+  longint    pair_s_queue          [PAIR][$];
+  longint    pair_t_queue          [PAIR][$];
+  longint    pair_k_queue          [PAIR][$];
+  longint    pair_z_queue          [PAIR][$];
+
+  // Monitors of each context
+  logic      [PAIR-1:0]             pair_checking = '0;
+  int        pair_reads            [PAIR];
+  int        pair_writes           [PAIR];
+  int        pair_updates_seen     [PAIR];
+  int        pair_wordline_seen    [PAIR];
+  int        pair_chips_user       [PAIR];
+  logic [LANES-1:0][1:0][SI_W-1:0] pair_shadow[PAIR][HALF];
+  logic [HALF-1:0][LANES-1:0]      pair_clamp_seen[PAIR];
+
+  task automatic pair_load_job(int ctx, string folder);
+    read_vectors(folder);
+    read_expected(folder);
+    for (int user = 0; user < K_MAX; user++) begin
+      pair_sig[ctx][user] = sig_mem[user];
+    end
+    pair_inv_sigma2_value[ctx] = inv_sigma2;
+    pair_user_all[ctx] = user_queue;
+    pair_pending_all[ctx] = u_queue;
+    pair_b_all[ctx] = b_queue;
+    pair_c_all[ctx] = c_queue;
+    pair_s_all[ctx] = s_queue;
+    pair_t_all[ctx] = t_queue;
+    pair_r_all[ctx] = r_queue;
+    pair_k_all[ctx] = k_queue;
+    pair_z_all[ctx] = z_queue;
+  endtask
+
+  task automatic pair_restart_checks(int ctx);
+    pair_b_queue[ctx] = pair_b_all[ctx];
+    pair_c_queue[ctx] = pair_c_all[ctx];
+    pair_s_queue[ctx] = pair_s_all[ctx];
+    pair_t_queue[ctx] = pair_t_all[ctx];
+    pair_k_queue[ctx] = pair_k_all[ctx];
+    pair_z_queue[ctx] = pair_z_all[ctx];
+    pair_reads[ctx] = 0;
+    pair_writes[ctx] = 0;
+    pair_updates_seen[ctx] = 0;
+    pair_wordline_seen[ctx] = 0;
+  endtask
+
+  // Chips of the next user, read by the chip-load stage of a c or load token
+  always_comb begin
+    pair_chips = pair_sig[pair_chips_token.ctx][pair_chips_user[pair_chips_token.ctx]];
+  end
+
+  // Σ⁻¹ accesses and written-back words of each context
+  always @(posedge clk) begin
+    if (rst_n && pair_si_rd_token.valid) begin
+      pair_reads[pair_si_rd_token.ctx]++;
+    end
+    if (rst_n && pair_si_wr_valid) begin
+      pair_writes[pair_si_wr_ctx]++;
+      pair_shadow[pair_si_wr_ctx][pair_si_wr_wordline] <= pair_si_wr_line;
+      pair_clamp_seen[pair_si_wr_ctx][pair_si_wr_wordline] <= u_pair.u_array.term_saturated;
+    end
+  end
+
+  function automatic void pair_element(int ctx, int r, int j, output longint re,
+                                       output longint im);
+    int w;
+    int lane;
+    logic signed [SI_W-1:0] part_re;
+    logic signed [SI_W-1:0] part_im;
+    w = (r < HALF) ? r : LANES - 1 - r;
+    lane = (r < HALF) ? j : LANES - 1 - j;
+    im = 0;
+    if (!pair_written[ctx][w]) begin
+      re = (r == j) ? (pair_inv_sigma2_value[ctx] << 4) : 0;
+    end else if (r == j) begin
+      part_re = pair_shadow[ctx][w][lane][(r < HALF) ? 0 : 1];
+      re = longint'(part_re);
+    end else begin
+      part_re = pair_shadow[ctx][w][lane][0];
+      part_im = pair_shadow[ctx][w][lane][1];
+      re = longint'(part_re);
+      im = longint'(part_im);
+    end
+  endfunction
+
+  // c token of a context: its b, c, Σ⁻¹ accesses, clamps and Σ⁻¹
+  always @(posedge clk) begin
+    if (rst_n && pair_sum_token.valid && pair_checking[pair_sum_token.ctx] &&
+        pair_sum_token.mode == PASS_FINAL && pair_sum_token.last && !pair_sum_token.first) begin
+      int                           ctx;
+      int                           update;
+      longint                       re;
+      longint                       im;
+      longint                       count;
+      b_word_t                      b;
+      logic [HALF-1:0][LANES-1:0]   clamps;
+      ctx = int'(pair_sum_token.ctx);
+      update = pair_updates_seen[ctx];
+      last_progress = cycle;
+      check($sformatf("context %0d update %0d Σ⁻¹ reads", ctx, update), pair_reads[ctx],
+            wordlines);
+      check($sformatf("context %0d update %0d Σ⁻¹ writes", ctx, update), pair_writes[ctx],
+            (pair_pending_all[ctx][update] != 0) ? wordlines : 0);
+      pair_reads[ctx] = 0;
+      pair_writes[ctx] = 0;
+      clamps = '0;
+      count = pair_k_queue[ctx].pop_front();
+      for (longint element = 0; element < count; element++) begin
+        int r;
+        int j;
+        r = int'(pair_z_queue[ctx].pop_front());
+        j = int'(pair_z_queue[ctx].pop_front());
+        if (r < HALF) begin
+          clamps[r][j] = 1'b1;
+        end else begin
+          clamps[LANES-1-r][LANES-1-j] = 1'b1;
+        end
+      end
+      for (int w = 0; w < wordlines; w++) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          if (pair_pending_all[ctx][update] != 0 &&
+              (clamps[w][lane] || pair_clamp_seen[ctx][w][lane])) begin
+            check($sformatf("context %0d update %0d clamp of wordline %0d lane %0d", ctx, update,
+                            w, lane), pair_clamp_seen[ctx][w][lane], clamps[w][lane]);
+            clamp_checks++;
+          end
+        end
+      end
+      for (int r = 0; r < num_rows; r++) begin
+        b = pair_col_b[ctx][r];
+        check($sformatf("context %0d update %0d b[%0d].re", ctx, update, r), longint'(b.re),
+              pair_b_queue[ctx].pop_front());
+        check($sformatf("context %0d update %0d b[%0d].im", ctx, update, r), longint'(b.im),
+              pair_b_queue[ctx].pop_front());
+      end
+      check($sformatf("context %0d update %0d c", ctx, update),
+            longint'(C_W'(pair_native_sum.re)), pair_c_queue[ctx].pop_front());
+      for (int r = 0; r < num_rows; r++) begin
+        for (int j = r; j < num_rows; j++) begin
+          pair_element(ctx, r, j, re, im);
+          check($sformatf("context %0d update %0d S(%0d,%0d).re", ctx, update, r, j), re,
+                pair_s_queue[ctx].pop_front());
+          check($sformatf("context %0d update %0d S(%0d,%0d).im", ctx, update, r, j), im,
+                pair_s_queue[ctx].pop_front());
+        end
+      end
+      pair_updates_seen[ctx]++;
+    end
+  end
+
+  // Σ_y tokens of a context: row sums and the q select of b
+  always @(posedge clk) begin
+    if (rst_n && pair_sum_token.valid && pair_checking[pair_sum_token.ctx] &&
+        pair_sum_token.mode == PASS_SY) begin
+      int      ctx;
+      int      w;
+      longint  reflected_present;
+      t_part_t part;
+      ctx = int'(pair_sum_token.ctx);
+      w = pair_wordline_seen[ctx];
+      last_progress = cycle;
+      reflected_present = pair_t_queue[ctx].pop_front();
+      part = pair_native_sum.re;
+      check($sformatf("context %0d t[%0d].re", ctx, w), longint'(part),
+            pair_t_queue[ctx].pop_front());
+      part = pair_native_sum.im;
+      check($sformatf("context %0d t[%0d].im", ctx, w), longint'(part),
+            pair_t_queue[ctx].pop_front());
+      part = pair_reflected_sum.re;
+      check($sformatf("context %0d t[%0d].re", ctx, LANES - 1 - w), longint'(part),
+            pair_t_queue[ctx].pop_front());
+      part = pair_reflected_sum.im;
+      check($sformatf("context %0d t[%0d].im", ctx, LANES - 1 - w), longint'(part),
+            pair_t_queue[ctx].pop_front());
+      check($sformatf("context %0d wordline of the row sums", ctx),
+            longint'(pair_sum_token.wordline), w);
+      check($sformatf("context %0d row broadcast b native", ctx), longint'(pair_row_b_native),
+            longint'(pair_col_b[ctx][w]));
+      if (reflected_present != 0) begin
+        check($sformatf("context %0d row broadcast b reflected", ctx),
+              longint'(pair_row_b_reflected), longint'(pair_col_b[ctx][LANES-1-w]));
+      end
+      pair_wordline_seen[ctx] = pair_sum_token.last ? 0 : w + 1;
+    end
+  end
+
+  // Tokens of a pass
+  function automatic token_t pair_wordline_token(pass_mode_e mode, int ctx, int w);
+    token_t token;
+    token = wordline_token(mode, WL_W'(w), WL_W'(wordlines - 1), L_W'(num_rows), 1'b0);
+    token.ctx = ctx_t'(ctx);
+    return token;
+  endfunction
+
+  function automatic token_t pair_final_token(int ctx, logic first, logic last);
+    token_t token;
+    token = '0;
+    token.valid = 1'b1;
+    token.ctx = ctx_t'(ctx);
+    token.mode = PASS_FINAL;
+    token.first = first;
+    token.last = last;
+    return token;
+  endfunction
+
+  // Passes of each context, in the order of one context's sequencer
+  typedef enum int {
+    PAIR_LOAD,
+    PAIR_FUSED,
+    PAIR_C_SY,
+    PAIR_DONE
+  } pair_pass_e;
+
+  // Passes of different contexts issued back to back, by the kind of the
+  // first and of the second (fused, or c and Σ_y)
+  int pair_back_to_back[2][2];
+
+  task automatic run_pair(int flush_at);
+    pair_pass_e pass          [PAIR];
+    int         ready         [PAIR];
+    int         update        [PAIR];
+    longint     g_next        [PAIR];
+    int         load_gap;
+    int         c_gap;
+    int         sy_gap;
+    int         tick;
+    int         last_ctx;
+    int         last_end;
+    pair_pass_e last_kind;
+    pair_pass_e kind;
+    token_t     next;
+    int         ctx;
+    int         restart_at;
+    logic       flushed;
+    token_t     tokens      [$];
+    pair_pass_e issued;
+
+    load_gap = u_pair.ST_CHIPS + 1;
+    c_gap = u_pair.ST_SUM + 1 - u_pair.ST_COMBINE;
+    sy_gap = u_pair.ST_SUM + 1 - u_pair.ST_OPERAND;
+    for (int index = 0; index < PAIR; index++) begin
+      pass[index] = PAIR_LOAD;
+      ready[index] = 0;
+      update[index] = 0;
+      g_next[index] = 0;
+      pair_restart_checks(index);
+    end
+    pair_back_to_back = '{default: 0};
+    pair_rank1_active <= '0;
+    pair_checking = '1;
+    tick = 0;
+    last_ctx = -1;
+    last_end = -2;
+    last_kind = PAIR_LOAD;
+    kind = PAIR_LOAD;
+    flushed = 1'b0;
+    restart_at = -1;
+
+    while ((pass[0] != PAIR_DONE || pass[1] != PAIR_DONE || tokens.size() > 0) &&
+           tick < PAIR_WATCHDOG_CYCLES) begin
+      // Flush context 1 in mid-job; its job starts again from the top, with
+      // its written flags cleared as at a job start
+      if (flush_at > 0 && tick == flush_at && !flushed) begin
+        flushed = 1'b1;
+        pair_checking[1] = 1'b0;
+        pair_flush[1] <= 1'b1;
+        pair_flags_clear[1] <= 1'b1;
+        pass[1] = PAIR_DONE;
+        restart_at = tick + 3;
+        if (tokens.size() > 0 && tokens[0].ctx == ctx_t'(1)) begin
+          tokens.delete();
+        end
+      end else begin
+        pair_flush <= '0;
+        pair_flags_clear <= '0;
+      end
+      if (tick == restart_at) begin
+        pair_restart_checks(1);
+        pair_checking[1] = 1'b1;
+        pass[1] = PAIR_LOAD;
+        ready[1] = tick;
+        update[1] = 0;
+        pair_rank1_active[1] <= 1'b0;
+      end
+
+      // Next pass: a ready context, either one at random when both are
+      // ready, the moment the previous pass has issued its last token
+      if (tokens.size() == 0) begin
+        ctx = -1;
+        for (int index = 0; index < PAIR; index++) begin
+          if (pass[index] != PAIR_DONE && tick >= ready[index] &&
+              (ctx < 0 || $urandom_range(1) == 1)) begin
+            ctx = index;
+          end
+        end
+        if (ctx >= 0) begin
+          issued = pass[ctx];
+          if (last_end == tick - 1 && last_ctx != ctx && last_kind != PAIR_LOAD &&
+              issued != PAIR_LOAD) begin
+            pair_back_to_back[int'(last_kind == PAIR_C_SY)][int'(issued == PAIR_C_SY)]++;
+          end
+          kind = issued;
+          unique case (pass[ctx])
+            PAIR_LOAD: begin
+              tokens.push_back(pair_final_token(ctx, 1'b1, 1'b1));
+              pair_chips_user[ctx] = int'(pair_user_all[ctx][0]);
+              pass[ctx] = PAIR_FUSED;
+              ready[ctx] = tick + load_gap;
+            end
+            PAIR_FUSED: begin
+              pair_rank1_active[ctx] <= pair_pending_all[ctx][update[ctx]] != 0;
+              pair_rank1_g[ctx] <= G_W'(g_next[ctx]);
+              for (int w = 0; w < wordlines; w++) begin
+                tokens.push_back(pair_wordline_token(PASS_FUSED, ctx, w));
+              end
+              tokens.push_back(pair_final_token(ctx, 1'b1, 1'b0));
+              pass[ctx] = PAIR_C_SY;
+              ready[ctx] = tick + wordlines + ((c_gap > sy_gap - 1) ? c_gap : sy_gap - 1);
+            end
+            default: begin
+              tokens.push_back(pair_final_token(ctx, 1'b0, 1'b1));
+              for (int w = 0; w < wordlines; w++) begin
+                tokens.push_back(pair_wordline_token(PASS_SY, ctx, w));
+              end
+              g_next[ctx] = pair_r_all[ctx][6*update[ctx]+2];
+              update[ctx]++;
+              if (update[ctx] < pair_user_all[ctx].size()) begin
+                pair_chips_user[ctx] = int'(pair_user_all[ctx][update[ctx]]);
+                pass[ctx] = PAIR_FUSED;
+                ready[ctx] = tick + load_gap;
+              end else begin
+                pass[ctx] = PAIR_DONE;
+              end
+            end
+          endcase
+        end
+      end
+
+      if (tokens.size() > 0) begin
+        next = tokens.pop_front();
+        pair_token <= next;
+        if (tokens.size() == 0) begin
+          last_ctx = int'(next.ctx);
+          last_kind = kind;
+          last_end = tick;
+        end
+      end else begin
+        pair_token <= '0;
+      end
+      @(posedge clk);
+      tick++;
+    end
+    pair_token <= '0;
+    pair_flush <= '0;
+    pair_flags_clear <= '0;
+    repeat (u_pair.ST_SUM + 4) @(posedge clk);
+    if (tick >= PAIR_WATCHDOG_CYCLES) begin
+      failed++;
+      $error("watchdog: two-context run not done in %0d cycles", PAIR_WATCHDOG_CYCLES);
+    end
+    pair_checking = '0;
+  endtask
+
+  // Both jobs from their Σ_y fill to the last update, then the closing checks
+  task automatic run_pair_mode(string folder, int flush_at);
+    string names[2] = '{"fused", "c and Σ_y"};
+
+    for (int ctx = 0; ctx < PAIR; ctx++) begin
+      read_vectors($sformatf("%s/context%0d", folder, ctx));
+      pair_inv_sigma2[ctx] <= INV_SIGMA2_W'(inv_sigma2);
+      for (int w = 0; w < wordlines; w++) begin
+        pair_sy_wr_valid <= 1'b1;
+        pair_sy_wr_ctx <= ctx_t'(ctx);
+        pair_sy_wr_wordline <= WL_W'(w);
+        pair_sy_wr_line <= fold_sigma_y(w);
+        @(posedge clk);
+      end
+    end
+    pair_sy_wr_valid <= 1'b0;
+    for (int ctx = 0; ctx < PAIR; ctx++) begin
+      pair_load_job(ctx, $sformatf("%s/context%0d", folder, ctx));
+    end
+    pair_flags_clear <= '1;
+    @(posedge clk);
+    pair_flags_clear <= '0;
+    @(posedge clk);
+
+    run_pair(flush_at);
+
+    for (int ctx = 0; ctx < PAIR; ctx++) begin
+      check($sformatf("context %0d updates checked", ctx), pair_updates_seen[ctx],
+            pair_user_all[ctx].size());
+      check($sformatf("context %0d no expected b left", ctx), pair_b_queue[ctx].size(), 0);
+      check($sformatf("context %0d no expected row sums left", ctx), pair_t_queue[ctx].size(), 0);
+      check($sformatf("context %0d no expected Σ⁻¹ left", ctx), pair_s_queue[ctx].size(), 0);
+      check($sformatf("context %0d no expected clamps left", ctx),
+            pair_k_queue[ctx].size() + pair_z_queue[ctx].size(), 0);
+    end
+    for (int first = 0; first < 2; first++) begin
+      for (int second = 0; second < 2; second++) begin
+        $display("%s pass, then the other context's %s pass, back to back: %0d times",
+                 names[first], names[second], pair_back_to_back[first][second]);
+        check($sformatf("%s then %s back to back seen", names[first], names[second]),
+              longint'(pair_back_to_back[first][second] > 0), 1);
+      end
+    end
+    $display("%0d clamped Σ⁻¹ words checked", clamp_checks);
+    check("engine checker failures", longint'(u_dut.u_engine_checker.failures), 0);
+  endtask
+
   // Stimulus
   initial begin
     string folder;
     int    flush_cycle;
     int    runs;
+    int    pair_flush_cycle;
+    logic  pair_mode;
 
     if (!$value$plusargs("flush_cycle=%d", flush_cycle)) begin
       flush_cycle = 0;
@@ -777,13 +1275,17 @@ module tb_datapath;
     if (!$value$plusargs("runs=%d", runs)) begin
       runs = 1;
     end
+    if (!$value$plusargs("pair_flush=%d", pair_flush_cycle)) begin
+      pair_flush_cycle = 0;
+    end
+    pair_mode = $test$plusargs("contexts");
     if (!$value$plusargs("vectors=%s", folder)) begin
       $fatal(1, "no +vectors=FOLDER given");
     end
     for (int user = 0; user < K_MAX; user++) begin
       gamma_mem[user] = GAMMA_W'({$urandom(), $urandom()});
     end
-    read_vectors(folder);
+    read_vectors(pair_mode ? {folder, "/context0"} : folder);
     wordlines = (num_rows < HALF) ? num_rows : HALF;
     if ($test$plusargs("build")) begin
       read_build(folder);
@@ -806,6 +1308,18 @@ module tb_datapath;
     sy_wr_line = '0;
     src_token = '0;
     src_flags_clear = 1'b0;
+    pair_flush = '0;
+    pair_flags_clear = '0;
+    pair_rows = {PAIR{L_W'(num_rows)}};
+    pair_inv_sigma2 = '0;
+    pair_rank1_active = '0;
+    pair_rank1_g = '0;
+    pair_token = '0;
+    pair_sy_wr_valid = 1'b0;
+    pair_sy_wr_ctx = '0;
+    pair_sy_wr_wordline = '0;
+    pair_sy_wr_line = '0;
+    pair_chips_user = '{default: 0};
     // Rows beyond L keep whatever the banks held, here random
     for (int bank = 0; bank < 2; bank++) begin
       for (int lane = 0; lane < LANES; lane++) begin
@@ -816,6 +1330,12 @@ module tb_datapath;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
+
+    if (pair_mode) begin
+      run_pair_mode(folder, pair_flush_cycle);
+      $display("%0d passed, %0d failed", passed, failed);
+      $finish;
+    end
 
     // Σ_y from the samples, or a fill of one wordline a cycle
     if (num_antennas > 0) begin

@@ -98,6 +98,7 @@ module dmn_engine
   assign unit_num_rows = {CONTEXTS{job_params.sig_len}};
   assign unit_inv_sigma2 = {CONTEXTS{job_params.inv_sigma2}};
   assign unit_inv_m = {CONTEXTS{job_params.inv_m}};
+
   token_t [ST_SUM:1] stage_token;
   token_t [ST_SUM:0] tok;
   logic              token_inflight;

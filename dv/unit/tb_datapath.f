@@ -1,5 +1,6 @@
 rtl/dmn_pkg.sv
 rtl/macros/fakeregfile_64x64.sv
+rtl/macros/fakeregfile_128x64.sv
 rtl/macros/fakeram7_64x256.sv
 rtl/dmn_ram_1rw.sv
 rtl/dmn_ram_1r1w.sv
@@ -21,6 +22,12 @@ rtl/dmn_pass_arbiter.sv
 rtl/dmn_sequencer.sv
 rtl/dmn_engine.sv
 dv/checkers/dmn_engine_checker.sv
+dv/checkers/dmn_engine_context_checker.sv
 dv/checkers/dmn_mac_lane_checker.sv
 dv/checkers/dmn_engine_bind.sv
+dv/checkers/dmn_token_pipe_checker.sv
+dv/checkers/dmn_tri_mem_checker.sv
+dv/checkers/dmn_mac_column_checker.sv
+dv/checkers/dmn_datapath_binds.sv
+dv/unit/datapath_contexts.sv
 dv/unit/tb_datapath.sv

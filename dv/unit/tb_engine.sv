@@ -210,6 +210,7 @@ module tb_engine;
   logic   [CONTEXTS-1:0] running;
   logic   [CONTEXTS-1:0] started;
   logic   [CONTEXTS-1:0] done_seen;
+  logic   [CONTEXTS-1:0] flushed;
 
   // Steady state: cycles between the fused passes of one context while every
   // started context sweeps, taken only where no context began a sweep
@@ -252,7 +253,10 @@ module tb_engine;
     cycle <= cycle + 1;
     if (checking) begin
       for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
-        if (gamma_wr_valid[ctx]) begin
+        if (gamma_wr_valid[ctx] && flushed[ctx]) begin
+          failed++;
+          $error("context %0d: γ̂ write after its flush", ctx);
+        end else if (gamma_wr_valid[ctx]) begin
           last_progress = cycle;
           if (gamma_queue[ctx].size() < 2) begin
             failed++;
@@ -266,7 +270,10 @@ module tb_engine;
           end
           updates_seen[ctx]++;
         end
-        if (rec_valid[ctx] && rec_ready[ctx]) begin
+        if (rec_valid[ctx] && rec_ready[ctx] && flushed[ctx]) begin
+          failed++;
+          $error("context %0d: record after its flush", ctx);
+        end else if (rec_valid[ctx] && rec_ready[ctx]) begin
           if (record_queue[ctx].size() < 4) begin
             failed++;
             $error("context %0d: record beyond the model's sweeps", ctx);
@@ -303,6 +310,8 @@ module tb_engine;
     string  folder;
     int     contexts;
     int     pair_limit;
+    int     flush_ctx;
+    int     flush_cycle;
     longint start_cycle;
 
     if (!$value$plusargs("vectors=%s", folder)) begin
@@ -313,6 +322,12 @@ module tb_engine;
     end
     if (!$value$plusargs("pair_limit=%d", pair_limit)) begin
       pair_limit = 0;
+    end
+    if (!$value$plusargs("flush_ctx=%d", flush_ctx)) begin
+      flush_ctx = -1;
+    end
+    if (!$value$plusargs("flush_cycle=%d", flush_cycle)) begin
+      flush_cycle = 0;
     end
     for (int ctx = 0; ctx < contexts; ctx++) begin
       read_vectors(folder, ctx);
@@ -345,6 +360,7 @@ module tb_engine;
     running = '0;
     started = '0;
     done_seen = '0;
+    flushed = '0;
     disturbed = '1;
     for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
       last_fused[ctx] = -1;
@@ -380,6 +396,23 @@ module tb_engine;
     last_progress = cycle;
     @(posedge clk);
     engine_start <= '0;
+
+    // Abort of one context in mid-job: it must go quiet at once, and the
+    // other context must finish exactly as without the abort
+    if (flush_ctx >= 0 && flush_ctx < contexts) begin
+      repeat (flush_cycle) @(posedge clk);
+      job_flush[flush_ctx] <= 1'b1;
+      @(posedge clk);
+      job_flush[flush_ctx] <= 1'b0;
+      flushed[flush_ctx] = 1'b1;
+      running[flush_ctx] = 1'b0;
+      done_seen[flush_ctx] = 1'b1;
+      gamma_queue[flush_ctx].delete();
+      record_queue[flush_ctx].delete();
+      @(posedge clk);
+      check($sformatf("context %0d idle after its flush", flush_ctx),
+            longint'(engine_busy[flush_ctx]), 0);
+    end
 
     while (done_seen != CONTEXTS'((1 << contexts) - 1) &&
            cycle - last_progress < WATCHDOG_CYCLES) begin

@@ -72,6 +72,7 @@ datapath_build_128_100_m16       | tb_datapath | full  | dv/unit/datapath_vector
 datapath_build_128_128_m256_sat  | tb_datapath | full  | dv/unit/datapath_vectors.py --lanes 128 --rows 128 --antennas 256 --coherent 200 --extremes 0.02 --seed 18 --out {out} | +vectors={out} +build
 engine_16_k64           | tb_engine | small | dv/unit/engine_vectors.py --build small --K 64 --L 16 --sweeps 3 --out {out} | +vectors={out}
 engine_16_k64_alone     | tb_engine | small | dv/unit/engine_vectors.py --build small --K 64 --L 16 --sweeps 3 --out {out} | +vectors={out} +contexts=1
+engine_16_k64_flush     | tb_engine | small | dv/unit/engine_vectors.py --build small --K 64 --L 16 --sweeps 3 --out {out} | +vectors={out} +flush_ctx=1 +flush_cycle=1530
 engine_128_100_pair     | tb_engine | full  | dv/unit/engine_vectors.py --build full --K 64 --L 100 --sweeps 2 --out {out} | +vectors={out} +pair_limit=270
 stream_16       | tb_stream   | small | dv/unit/stream_vectors.py --lanes 16 --out {out}   | +vectors={out}
 stream_16_gaps  | tb_stream   | small | dv/unit/stream_vectors.py --lanes 16 --seed 2 --out {out} | +vectors={out} +gaps=30

@@ -93,8 +93,7 @@ and a write to a configuration register while the engine is enabled or busy;
 such writes have no effect. Reads of unmapped addresses, and of bits that no
 field defines, return zero.
 
-This document describes release 1.0, whose ID register reads 0x444D4E10 on
-both tops.
+The ID register reads 0x444D4E10 on both tops.
 
 =======  ================  ======  ===========  =====================================
 offset   name              access  reset        fields
@@ -102,7 +101,7 @@ offset   name              access  reset        fields
 0x000    ID                RO      0x444D4E10   7:0 revision (7:4 major, 3:0 minor),
                                                 31:8 product code 0x444D4E ("DMN")
 0x004    BUILD             RO      build        7:0 LANES, 8 sample variant,
-                                                31:16 K_MAX
+                                                10:9 CONTEXTS, 31:16 K_MAX
 0x008    CTRL              RW      0            0 ENABLE, 1 STREAM_ENABLE
 0x00C    ABORT             WO      0            15:0 ring index, 16 wrap, 31 REQUEST
 0x010    STATUS            RO      0            0 BUSY, 1 HALTED, 7:4 PHASE,
@@ -136,6 +135,9 @@ offset   name              access  reset        fields
 0x080    LAST_CYCLES       RO      0            cycles of the last completed job
 0x084    LAST_UPDATES      RO      0            coordinate updates of that job
 0x088    LAST_SWEEPS       RO      0            7:0 sweeps of that job
+0x100    CTX0_*            RO      0            context 0 bank (section Two job
+                                                contexts)
+0x140    CTX1_*            RO      0            context 1 bank
 =======  ================  ======  ===========  =====================================
 
 RW* registers are configuration: they can only be written while CTRL.ENABLE
@@ -159,7 +161,9 @@ LAST_CYCLES stops within two cycles of the completion's write response.
 
 PHASE reads 0 idle, 1 descriptor fetch, 2 field check, 3 signature and Σ_y
 load, 4 sweeps, 5 result writes, 6 draining outstanding transfers,
-7 completion write, 8 waiting for completion-queue space, 9 halted.
+7 completion write, 8 waiting for completion-queue space, 9 halted. A
+context's own status (section Two job contexts) can also read 10, a checked
+job waiting for the other context before its signature load.
 
 Rings
 -----
@@ -329,6 +333,137 @@ before its AWVALID. The ABORT write acts one cycle after its APB access
 phase. Naming the job removes a race: a
 host that decides to abort job A while A finishes and B starts cannot abort
 B by mistake.
+
+Two job contexts
+----------------
+
+The block runs up to two jobs at once, one in each of its two job contexts,
+and interleaves their passes on the one datapath. BUILD.CONTEXTS reads the
+number of contexts, 2 in both shipped tops and 1 in a build made with
+``DMN_ONE_CONTEXT``. A context holds a job from the cycle the job's
+descriptor read is requested until the response to its completion write
+arrives. A job that runs alone behaves, and takes the same number of cycles,
+as in a build with one context, and with one context everything below
+reduces to the one-job order of the previous sections.
+
+Fetch
+~~~~~
+
+A context is free when it holds no job. The engine starts a descriptor
+fetch when CTRL.ENABLE is 1, the engine is not halted, the ring is not
+empty, a context is free, no other descriptor is being fetched or checked,
+and no checked job waits for its signature set (phase 10, below). The free
+context takes the descriptor, and context 0 takes it when both are free.
+Descriptors are therefore taken one at a time and in ring order. With two
+descriptors queued, the second is fetched as soon as the first job has
+passed its check, while the first job is still loading.
+
+Signature set
+~~~~~~~~~~~~~
+
+Both contexts share the one signature store, so the two running jobs always
+use the same signature set, and with it the same K and L. The set of a job is
+its signature tag, base, K and L. When a job passes its check, what happens
+next depends on the job in the other context:
+
+* The other context holds no job. The job loads its set as in release 1.0:
+  the set is reloaded unless it is resident and valid.
+* The other context holds a job with the same set. The job starts at once,
+  whether that set is resident or still being loaded by the other job. Its
+  Σ_y fill starts, and its sweeps wait until the set is valid.
+* The other context holds a job with another set, or a job that failed its
+  check. The job waits in its context, in phase 10, until the other job's
+  completion has been written, and then loads its set. While it waits, no
+  further descriptor is fetched, so no later job can overtake it.
+
+If the load that a job relies on ends without making the set valid (an
+abort, a bus error or a stream error of the loading job), the waiting job
+loads the set itself. For example, take a ring of jobs A (set S1), B (S2)
+and C (S2). A runs in context 0, and B waits in context 1 in phase 10. C is
+not fetched. When A's completion has been written, B loads S2, and context 0
+then fetches C, which starts at once and sweeps as soon as S2 is valid.
+
+Only one Σ_y fill runs at a time. A job whose fill cannot start yet, because
+the other job is filling, waits in phase 3, and its fill starts in the cycle
+after the other fill has ended.
+
+Completion order
+~~~~~~~~~~~~~~~~
+
+A job ends when its last result write has its response, or, for a failed
+job, when its transfers have drained. Completion entries are written one at
+a time, in the order the jobs end. When both jobs end in the same cycle, the
+older descriptor, the one fetched first, is written first. Entries can
+therefore leave the ring order, and software must match them to descriptors
+by ring index and wrap bit. When the completion queue is full, only the job
+that waits to write its entry is held (phase 8). The other context runs on,
+and its job may end and wait in turn.
+
+Abort
+~~~~~
+
+ABORT names a job by its ring pointer, as before, and acts on whichever
+context holds that job, also on a checked job that waits in phase 10. The
+job in the other context is not affected. An abort naming a job that no
+context holds, or one whose completion write has been issued, has no
+effect.
+
+Errors
+~~~~~~
+
+Every transfer is attributed to the context of its job. A parameter error,
+a bus error or a stream error fails only the job that raised it: its
+transfers drain and its completion is written with the failed status, while
+the job in the other context runs on. The failed job's results are
+undefined, and the other job's results are those it would have had alone.
+
+An error response on a completion write halts both contexts. The job in the
+other context is stopped with it and writes no completion entry, but its
+descriptor counts as consumed. The engine halts once the transfers of both
+jobs have drained, sets ERROR.HALT and INT_STATUS.ERROR and clears
+CTRL.ENABLE. After software has cleared ERROR.HALT and set CTRL.ENABLE
+again, the engine fetches from RING_HEAD. Software can find a stopped job as
+a descriptor before RING_HEAD that has no completion entry. Reset clears
+both contexts.
+
+Registers
+~~~~~~~~~
+
+STATUS.BUSY is 1 while either context holds a job. STATUS.PHASE shows the
+phase of the context that holds the older job, or 0 when neither holds one,
+and 9 while the engine is halted. The JOB_* registers show the shadow
+parameters of the job that most recently passed its check, in whichever
+context. LAST_CYCLES, LAST_UPDATES and LAST_SWEEPS belong to the last
+completion entry written, and LAST_CYCLES counts that job's own cycles as in
+release 1.0, including any time spent in phase 10.
+
+Each context has a bank of read-only registers, context 0 at 0x100 and
+context 1 at 0x140. A build with one context reads zero in the second bank.
+The offsets below are within a bank.
+
+======  ==================  =====  ================================================
+offset  name                reset  fields
+======  ==================  =====  ================================================
+0x00    CTX_STATUS          0      0 BUSY (the context holds a job), 7:4 PHASE
+0x04    CTX_JOB_INDEX       0      15:0 ring index, 16 wrap of the job it holds
+0x08    CTX_JOB_TAG         0      job tag
+0x0C    CTX_JOB_SHAPE       0      15:0 K, 23:16 L, 31:24 sweep limit
+0x10    CTX_JOB_ANTENNAS    0      15:0 M, 31:16 1/M
+0x14    CTX_JOB_INV_SIGMA2  0      1/σ²
+0x18    CTX_JOB_EXIT_LO     0      early-exit threshold, bits 31:0
+0x1C    CTX_JOB_EXIT_HI     0      bits 38:32
+0x20    CTX_JOB_DECIDE_LO   0      decision threshold, bits 31:0
+0x24    CTX_JOB_DECIDE_HI   0      bits 38:32
+======  ==================  =====  ================================================
+
+CTX_STATUS.PHASE uses the values of STATUS.PHASE and adds 10, a checked job
+waiting for the other context before its signature load. A context that
+waits while the other context writes its completion entry reads 7. The
+halted phase 9 shows in both banks. CTX_JOB_INDEX is set when the context
+starts its descriptor fetch. The CTX_JOB_* parameter registers are set when
+the job passes its check, so for a job that failed its check or its fetch
+they still hold the previous job of that context. All of them keep their
+values after the job has ended, and the unused offsets of a bank read zero.
 
 Concurrent requests
 -------------------

@@ -346,6 +346,20 @@ package dmn_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_LAST_UPDATES = 12'h084;
   localparam logic [APB_ADDR_W-1:0] REG_LAST_SWEEPS = 12'h088;
 
+  // Context banks, one per context, CTX_BANK_STRIDE apart
+  localparam logic [APB_ADDR_W-1:0] REG_CTX_BANK = 12'h100;
+  localparam int unsigned CTX_BANK_STRIDE = 'h40;
+  localparam logic [5:0] REG_CTX_STATUS = 6'h00;
+  localparam logic [5:0] REG_CTX_JOB_INDEX = 6'h04;
+  localparam logic [5:0] REG_CTX_JOB_TAG = 6'h08;
+  localparam logic [5:0] REG_CTX_JOB_SHAPE = 6'h0c;
+  localparam logic [5:0] REG_CTX_JOB_ANTENNAS = 6'h10;
+  localparam logic [5:0] REG_CTX_JOB_INV_SIGMA2 = 6'h14;
+  localparam logic [5:0] REG_CTX_JOB_EXIT_LO = 6'h18;
+  localparam logic [5:0] REG_CTX_JOB_EXIT_HI = 6'h1c;
+  localparam logic [5:0] REG_CTX_JOB_DECIDE_LO = 6'h20;
+  localparam logic [5:0] REG_CTX_JOB_DECIDE_HI = 6'h24;
+
   // ID: product code "DMN" and the release, major and minor
   localparam logic [23:0] ID_PRODUCT = 24'h44_4d4e;
   localparam logic [3:0] ID_MAJOR = 4'd1;
@@ -363,7 +377,8 @@ package dmn_pkg;
     PHASE_DRAIN      = 4'd6,
     PHASE_COMPLETE   = 4'd7,
     PHASE_CQ_WAIT    = 4'd8,
-    PHASE_HALTED     = 4'd9
+    PHASE_HALTED     = 4'd9,
+    PHASE_SET_WAIT   = 4'd10
   } job_phase_e;
 
   // Register file to job controller
@@ -389,6 +404,13 @@ package dmn_pkg;
     logic [31:0] last_updates;
     logic [SWEEP_W-1:0] last_sweeps;
   } host_status_t;
+
+  // Job controller to register file, one per context
+  typedef struct packed {
+    logic       busy;
+    job_phase_e phase;
+    ring_ptr_t  job_ptr;
+  } ctx_status_t;
 
   // Sticky events raised by the job controller, one cycle each
   typedef struct packed {

@@ -38,6 +38,19 @@
 #define DMN_LAST_UPDATES      0x084u
 #define DMN_LAST_SWEEPS       0x088u
 
+/* Context banks: context c at DMN_CTX_BANK(c), offsets within a bank */
+#define DMN_CTX_BANK(c)       (0x100u + 0x40u * (c))
+#define DMN_CTX_STATUS        0x00u
+#define DMN_CTX_JOB_INDEX     0x04u
+#define DMN_CTX_JOB_TAG       0x08u
+#define DMN_CTX_JOB_SHAPE     0x0Cu
+#define DMN_CTX_JOB_ANTENNAS  0x10u
+#define DMN_CTX_JOB_INV_SIGMA2 0x14u
+#define DMN_CTX_JOB_EXIT_LO   0x18u
+#define DMN_CTX_JOB_EXIT_HI   0x1Cu
+#define DMN_CTX_JOB_DECIDE_LO 0x20u
+#define DMN_CTX_JOB_DECIDE_HI 0x24u
+
 #define DMN_ID_VALUE          0x444D4E10u
 
 /* ID */
@@ -48,6 +61,7 @@
 /* BUILD */
 #define DMN_BUILD_LANES(v)    ((v) & 0xFFu)
 #define DMN_BUILD_SAMPLE      (1u << 8)
+#define DMN_BUILD_CONTEXTS(v) (((v) >> 9) & 0x3u)
 #define DMN_BUILD_K_MAX(v)    (((v) >> 16) & 0xFFFFu)
 
 /* CTRL */
@@ -64,6 +78,24 @@
 #define DMN_STATUS_PHASE(v)   (((v) >> 4) & 0xFu)
 #define DMN_STATUS_RING_EMPTY (1u << 16)
 #define DMN_STATUS_CQ_FULL    (1u << 17)
+
+/* CTX_STATUS, and the phases shown in STATUS and CTX_STATUS */
+#define DMN_CTX_STATUS_BUSY   (1u << 0)
+#define DMN_CTX_STATUS_PHASE(v) (((v) >> 4) & 0xFu)
+
+enum dmn_phase {
+  DMN_PHASE_IDLE     = 0,
+  DMN_PHASE_FETCH    = 1,
+  DMN_PHASE_CHECK    = 2,
+  DMN_PHASE_LOAD     = 3,
+  DMN_PHASE_SWEEP    = 4,
+  DMN_PHASE_RESULTS  = 5,
+  DMN_PHASE_DRAIN    = 6,
+  DMN_PHASE_COMPLETE = 7,
+  DMN_PHASE_CQ_WAIT  = 8,
+  DMN_PHASE_HALTED   = 9,
+  DMN_PHASE_SET_WAIT = 10
+};
 
 /* ERROR (write one to clear) */
 #define DMN_ERROR_HALT        (1u << 0)

@@ -189,6 +189,19 @@ package dmn_pkg;
     logic [RING_IDX_W-1:0] index;
   } ring_ptr_t;
 
+  // Next pointer of a ring of the given size
+  function automatic ring_ptr_t ring_next(input ring_ptr_t ptr, input logic [RING_IDX_W-1:0] size);
+    ring_ptr_t next;
+    if (ptr.index == size - 1'b1) begin
+      next.index = '0;
+      next.wrap  = !ptr.wrap;
+    end else begin
+      next.index = ptr.index + 1'b1;
+      next.wrap  = ptr.wrap;
+    end
+    return next;
+  endfunction
+
   // Shadow parameters of the running job, decoded and checked
   typedef struct packed {
     logic [31:0]           job_tag;

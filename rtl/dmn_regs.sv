@@ -8,7 +8,9 @@
 // completes.
 module dmn_regs
   import dmn_pkg::*;
-(
+#(
+  parameter int unsigned CONTEXTS = dmn_pkg::CONTEXTS
+) (
   input  logic                  clk,
   input  logic                  rst_n,
   input  logic                  apb_psel,
@@ -32,6 +34,8 @@ module dmn_regs
   input  host_status_t          host_status,
   input  host_events_t          host_events,
   input  job_params_t           job_params,
+  input  ctx_status_t [CONTEXTS-1:0] ctx_status,
+  input  job_params_t [CONTEXTS-1:0] ctx_params,
   input  sig_set_t              sig_set,
   output logic                  irq
 );
@@ -120,6 +124,20 @@ module dmn_regs
     end
   end
 
+  // Context banks: every word of a bank is mapped, also in a build with
+  // fewer contexts
+  localparam logic [APB_ADDR_W-1:6] CTX_BANK_FIRST = REG_CTX_BANK[APB_ADDR_W-1:6];
+  localparam int unsigned CTX_BANKS = CONTEXTS_MAX;
+
+  logic       in_ctx_bank;
+  logic [5:0] ctx_offset;
+  int unsigned bank_index;
+
+  assign in_ctx_bank = (apb_word_addr[APB_ADDR_W-1:6] >= CTX_BANK_FIRST)
+                    && (apb_word_addr[APB_ADDR_W-1:6] < CTX_BANK_FIRST + (APB_ADDR_W-6)'(CTX_BANKS));
+  assign ctx_offset  = apb_word_addr[5:0];
+  assign bank_index   = 32'(apb_word_addr[APB_ADDR_W-1:6] - CTX_BANK_FIRST);
+
   // Address decode
   always_comb begin
     unique case (apb_word_addr)
@@ -132,7 +150,7 @@ module dmn_regs
       REG_JOB_INV_SIGMA2, REG_JOB_EXIT_LO, REG_JOB_EXIT_HI, REG_JOB_DECIDE_LO,
       REG_JOB_DECIDE_HI, REG_LAST_CYCLES, REG_LAST_UPDATES, REG_LAST_SWEEPS:
       apb_access_kind = ACCESS_RO;
-      default: apb_access_kind = ACCESS_NONE;
+      default: apb_access_kind = in_ctx_bank ? ACCESS_RO : ACCESS_NONE;
     endcase
   end
 
@@ -418,6 +436,50 @@ module dmn_regs
   assign cq_full = (host_status.cq_tail.index == regs_cq_head_q.index)
                 && (host_status.cq_tail.wrap != regs_cq_head_q.wrap);
 
+  // Context bank read data
+  logic [31:0] ctx_read_data;
+  ctx_status_t bank_status;
+  job_params_t bank_params;
+
+  always_comb begin
+    bank_status = '0;
+    bank_params = '0;
+    for (int unsigned index = 0; index < CONTEXTS; index++) begin
+      if (bank_index == index) begin
+        bank_status = ctx_status[index];
+        bank_params = ctx_params[index];
+      end
+    end
+  end
+
+  always_comb begin
+    ctx_read_data = '0;
+    unique case (ctx_offset)
+      REG_CTX_STATUS: begin
+        ctx_read_data[0]   = bank_status.busy;
+        ctx_read_data[7:4] = bank_status.phase;
+      end
+      REG_CTX_JOB_INDEX: ctx_read_data[RING_IDX_W:0] = bank_status.job_ptr;
+      REG_CTX_JOB_TAG: ctx_read_data = bank_params.job_tag;
+      REG_CTX_JOB_SHAPE: begin
+        ctx_read_data[15:0]  = 16'(bank_params.num_users);
+        ctx_read_data[23:16] = 8'(bank_params.sig_len);
+        ctx_read_data[31:24] = bank_params.sweep_limit;
+      end
+      REG_CTX_JOB_ANTENNAS: begin
+        ctx_read_data[15:0]  = 16'(bank_params.num_antennas);
+        ctx_read_data[31:16] = bank_params.inv_m;
+      end
+      REG_CTX_JOB_INV_SIGMA2: ctx_read_data = bank_params.inv_sigma2;
+      REG_CTX_JOB_EXIT_LO: ctx_read_data = bank_params.exit_threshold[31:0];
+      REG_CTX_JOB_EXIT_HI: ctx_read_data[GAMMA_W-33:0] = bank_params.exit_threshold[GAMMA_W-1:32];
+      REG_CTX_JOB_DECIDE_LO: ctx_read_data = bank_params.decision_threshold[31:0];
+      REG_CTX_JOB_DECIDE_HI:
+      ctx_read_data[GAMMA_W-33:0] = bank_params.decision_threshold[GAMMA_W-1:32];
+      default: ctx_read_data = '0;
+    endcase
+  end
+
   // Read data
   always_comb begin
     regs_read_data = '0;
@@ -426,6 +488,7 @@ module dmn_regs
       REG_BUILD: begin
         regs_read_data[7:0]   = 8'(LANES);
         regs_read_data[8]     = build_sample;
+        regs_read_data[10:9]  = 2'(CONTEXTS);
         regs_read_data[31:16] = 16'(K_MAX);
       end
       REG_CTRL: begin
@@ -478,7 +541,7 @@ module dmn_regs
       REG_LAST_CYCLES: regs_read_data = host_status.last_cycles;
       REG_LAST_UPDATES: regs_read_data = host_status.last_updates;
       REG_LAST_SWEEPS: regs_read_data[SWEEP_W-1:0] = host_status.last_sweeps;
-      default: regs_read_data = '0;
+      default: regs_read_data = in_ctx_bank ? ctx_read_data : '0;
     endcase
   end
 
@@ -496,7 +559,8 @@ module dmn_regs
     job_params.sy_pitch,
     job_params.list_base,
     job_params.list_capacity,
-    job_params.conv_base
+    job_params.conv_base,
+    bank_params
   };
 
 endmodule

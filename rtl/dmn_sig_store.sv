@@ -1,35 +1,42 @@
 // Signature store
 //
 // One RAM word per user holds the user's LANES chips, and a small register
-// set records the tag, base, K and L of the signatures held. At load_start we
-// compare the job's set with the resident one and either answer at once or
-// fetch all K users in a single read request, two beats a user. The set is
-// marked invalid when the reload is decided, before any RAM write, and valid
-// again only once the last beat is in the RAM, so a flush or a bus error in
-// mid-load always forces the next job to reload.
+// set records the tag, base, K and L of the signatures held. At a load start
+// we compare the context's set with the resident one and either answer at
+// once or fetch all K users in a single read request, two beats a user. A
+// context whose set is the one being loaded joins that load and is answered
+// with it. The set is marked invalid when a reload is decided, before any RAM
+// write, and valid again only once the last beat is in the RAM, so a flush or
+// a bus error in mid-load always forces the next job to reload. If the
+// loading context is flushed while another context waits on its load, we
+// start the load again for the waiting context.
 module dmn_sig_store
   import dmn_pkg::*;
-(
-  input  logic                      clk,
-  input  logic                      rst_n,
-  input  job_params_t               job_params,
-  input  logic                      load_start,
-  input  logic                      job_flush,
-  output logic                      sig_load_done,
-  output logic                      sig_busy,
-  input  logic                      sig_ram_quiet,
-  output sig_set_t                  sig_set,
-  output logic                      sig_req_valid,
-  input  logic                      sig_req_ready,
-  output logic        [ ADDR_W-1:0] sig_req_addr,
-  output logic        [BEATS_W-1:0] sig_req_beats,
-  input  logic                      sig_data_valid,
-  output logic                      sig_data_ready,
-  input  logic        [ DATA_W-1:0] sig_data,
-  input  logic                      sig_data_last,
-  input  logic                      engine_sig_rd_valid,
-  input  logic        [ USER_W-1:0] engine_sig_rd_user,
-  output sig_word_t                 engine_sig_rd_data
+#(
+  parameter int unsigned CONTEXTS = dmn_pkg::CONTEXTS
+) (
+  input  logic                                clk,
+  input  logic                                rst_n,
+  input  job_params_t [CONTEXTS-1:0]          ctx_params,
+  input  logic                                load_start,
+  input  ctx_t                                load_ctx,
+  input  logic        [CONTEXTS-1:0]          job_flush,
+  output logic        [CONTEXTS-1:0]          sig_load_done,
+  output logic                                sig_busy,
+  input  logic                                sig_ram_quiet,
+  output sig_set_t                            sig_set,
+  output logic                                sig_req_valid,
+  output ctx_t                                sig_req_ctx,
+  input  logic                                sig_req_ready,
+  output logic        [ ADDR_W-1:0]           sig_req_addr,
+  output logic        [BEATS_W-1:0]           sig_req_beats,
+  input  logic                                sig_data_valid,
+  output logic                                sig_data_ready,
+  input  logic        [ DATA_W-1:0]           sig_data,
+  input  logic                                sig_data_last,
+  input  logic                                engine_sig_rd_valid,
+  input  logic        [ USER_W-1:0]           engine_sig_rd_user,
+  output sig_word_t                           engine_sig_rd_data
 );
 
   localparam int unsigned WORD_W = 2 * LANES;
@@ -42,12 +49,23 @@ module dmn_sig_store
   } load_state_e;
 
   load_state_e              load_state_q;
-  logic                     job_params_unused;
 
   sig_set_t                 resident_q;
-  logic                     load_done_q;
+  logic  [CONTEXTS-1:0]     load_done_q;
+  logic  [CONTEXTS-1:0]     waiting_q;
+  ctx_t                     loading_ctx_q;
+  job_params_t              start_params;
+  job_params_t              loading_params;
+  logic                     start_flushed;
+  logic                     loading_flushed;
   logic                     set_matches;
+  logic                     new_load;
+  logic                     join_load;
+  logic                     restart_load;
+  ctx_t                     restart_ctx;
   logic                     reload_start;
+  ctx_t                     reload_ctx;
+  logic                     load_ends_well;
 
   logic                     beat_accept;
   logic                     beat_odd_q;
@@ -66,27 +84,54 @@ module dmn_sig_store
   logic                     ram_we_hold_q;
   logic        [USER_W-1:0] ram_addr_hold_q;
 
-  assign job_params_unused = ^job_params;
+  logic                     params_unused;
+
+  assign params_unused   = ^{start_params, loading_params};
+  assign start_params    = ctx_params[load_ctx];
+  assign loading_params  = ctx_params[loading_ctx_q];
+  assign start_flushed   = job_flush[load_ctx];
+  assign loading_flushed = job_flush[loading_ctx_q];
 
   // Reload decision
   assign set_matches = resident_q.valid
-                    && (resident_q.tag == job_params.sig_tag)
-                    && (resident_q.base == job_params.sig_base)
-                    && (resident_q.num_users == job_params.num_users)
-                    && (resident_q.sig_len == job_params.sig_len);
+                    && (resident_q.tag == start_params.sig_tag)
+                    && (resident_q.base == start_params.sig_base)
+                    && (resident_q.num_users == start_params.num_users)
+                    && (resident_q.sig_len == start_params.sig_len);
 
-  assign reload_start = load_start && !job_flush && (load_state_q == LOAD_IDLE) && !set_matches;
+  assign new_load  = load_start && !start_flushed && (load_state_q == LOAD_IDLE) && !set_matches;
+  assign join_load = load_start && !start_flushed && (load_state_q != LOAD_IDLE);
+
+  // A load whose context is flushed starts again for a context still waiting
+  // on it, which needs the same set
+  always_comb begin
+    restart_load = 1'b0;
+    restart_ctx  = '0;
+    for (int unsigned index = 0; index < CONTEXTS; index++) begin
+      if ((load_state_q != LOAD_IDLE) && loading_flushed && waiting_q[index]
+          && !job_flush[index] && !restart_load) begin
+        restart_load = 1'b1;
+        restart_ctx  = ctx_t'(index);
+      end
+    end
+  end
+
+  assign reload_start   = new_load || restart_load;
+  assign reload_ctx     = restart_load ? restart_ctx : load_ctx;
+  assign load_ends_well = !loading_flushed && store_last_q;
 
   // Load sequence
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       load_state_q <= LOAD_IDLE;
-    end else if (job_flush) begin
+    end else if (restart_load) begin
+      load_state_q <= LOAD_REQUEST;
+    end else if (loading_flushed && (load_state_q != LOAD_IDLE)) begin
       load_state_q <= LOAD_IDLE;
     end else begin
       unique case (load_state_q)
         LOAD_IDLE: begin
-          if (reload_start) begin
+          if (new_load) begin
             load_state_q <= LOAD_REQUEST;
           end
         end
@@ -107,16 +152,40 @@ module dmn_sig_store
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loading_ctx_q <= '0;
+    end else if (reload_start) begin
+      loading_ctx_q <= reload_ctx;
+    end
+  end
+
+  // Contexts waiting on the load in progress
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waiting_q <= '0;
+    end else begin
+      for (int unsigned index = 0; index < CONTEXTS; index++) begin
+        if (job_flush[index] || load_ends_well) begin
+          waiting_q[index] <= 1'b0;
+        end else if ((new_load || join_load) && (load_ctx == ctx_t'(index))) begin
+          waiting_q[index] <= 1'b1;
+        end
+      end
+    end
+  end
+
   // Request to the DMA
   assign sig_req_valid = (load_state_q == LOAD_REQUEST);
+  assign sig_req_ctx   = loading_ctx_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sig_req_addr  <= '0;
       sig_req_beats <= '0;
     end else if (reload_start) begin
-      sig_req_addr  <= job_params.sig_base;
-      sig_req_beats <= BEATS_W'({job_params.num_users, 1'b0});
+      sig_req_addr  <= ctx_params[reload_ctx].sig_base;
+      sig_req_beats <= BEATS_W'({ctx_params[reload_ctx].num_users, 1'b0});
     end
   end
 
@@ -126,31 +195,39 @@ module dmn_sig_store
       resident_q <= '0;
     end else if (reload_start) begin
       resident_q.valid <= 1'b0;
-    end else if (!job_flush && store_last_q) begin
+    end else if (load_ends_well) begin
       resident_q.valid     <= 1'b1;
-      resident_q.tag       <= job_params.sig_tag;
-      resident_q.base      <= job_params.sig_base;
-      resident_q.num_users <= job_params.num_users;
-      resident_q.sig_len   <= job_params.sig_len;
+      resident_q.tag       <= loading_params.sig_tag;
+      resident_q.base      <= loading_params.sig_base;
+      resident_q.num_users <= loading_params.num_users;
+      resident_q.sig_len   <= loading_params.sig_len;
     end
   end
 
   assign sig_set = resident_q;
 
+  // A context is answered at once when its set is resident, or with the
+  // load it waits on
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      load_done_q <= 1'b0;
+      load_done_q <= '0;
     end else begin
-      load_done_q <= !job_flush
-                  && ((load_start && (load_state_q == LOAD_IDLE) && set_matches)
-                   || store_last_q);
+      for (int unsigned index = 0; index < CONTEXTS; index++) begin
+        load_done_q[index] <= !job_flush[index]
+                             && ((load_start && (load_ctx == ctx_t'(index))
+                                  && (load_state_q == LOAD_IDLE) && set_matches)
+                              || (load_ends_well
+                                  && (waiting_q[index]
+                                   || (join_load && (load_ctx == ctx_t'(index))))));
+      end
     end
   end
 
   assign sig_load_done = load_done_q;
 
   // Busy until the last pulse and store write of a load are out
-  assign sig_busy = (load_state_q != LOAD_IDLE) || load_done_q || store_write_q || store_last_q;
+  assign sig_busy = (load_state_q != LOAD_IDLE) || (load_done_q != '0) || store_write_q
+                 || store_last_q;
 
   // Beat to word
   assign sig_data_ready = (load_state_q == LOAD_RECEIVE);
@@ -200,13 +277,13 @@ module dmn_sig_store
       store_write_q <= 1'b0;
       store_last_q  <= 1'b0;
     end else begin
-      store_write_q <= !job_flush && beat_accept && beat_writes;
-      store_last_q  <= !job_flush && beat_accept && sig_data_last;
+      store_write_q <= !loading_flushed && beat_accept && beat_writes;
+      store_last_q  <= !loading_flushed && beat_accept && sig_data_last;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (beat_accept && beat_writes && !job_flush) begin
+    if (beat_accept && beat_writes && !loading_flushed) begin
       store_user_q <= beat_user_q;
       store_word_q <= beat_word;
     end

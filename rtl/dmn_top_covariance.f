@@ -26,6 +26,9 @@ rtl/dmn_divider.sv
 rtl/dmn_scalar.sv
 rtl/dmn_engine.sv
 rtl/dmn_regs.sv
+rtl/dmn_job_fetch.sv
+rtl/dmn_job_seq.sv
+rtl/dmn_job_cpl.sv
 rtl/dmn_job_ctrl.sv
 rtl/dmn_dma_request.sv
 rtl/dmn_dma_burst_queue.sv

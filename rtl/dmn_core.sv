@@ -3,12 +3,14 @@
 // The core holds everything except the Σ_y source: registers and job
 // control, the AXI4 master, the signature store, the coordinate-update
 // engine and the result writer. A top adds its own Σ_y source, which gets a
-// DMA read client, the job's start and flush, and the engine's Σ_y write port.
-// The sample source gets a second gated clock, for its covariance builder.
+// DMA read client, each context's fill start and flush, and the engine's Σ_y
+// write port. The sample source gets a second gated clock, for its
+// covariance builder, and the frame owners in job order.
 module dmn_core
   import dmn_pkg::*;
 #(
   parameter  bit          SAMPLE_VARIANT = 1'b0,
+  parameter  int unsigned CONTEXTS       = dmn_pkg::CONTEXTS,
   localparam int unsigned SOURCE_GATES   = SAMPLE_VARIANT ? 2 : 1
 ) (
   input  logic                 clk,
@@ -66,12 +68,13 @@ module dmn_core
   // Σ_y source, on its own gated clocks
   output logic [SOURCE_GATES-1:0] source_clk,
   input  logic [SOURCE_GATES-1:0] source_busy,
-  output job_params_t          job_params,
-  output logic                 source_fill_start,
-  output logic                 source_job_flush,
-  input  logic                 source_fill_done,
-  input  logic                 source_fill_saturated,
+  output job_params_t [CONTEXTS-1:0] ctx_params,
+  output logic [CONTEXTS-1:0]  source_fill_start,
+  output logic [CONTEXTS-1:0]  source_job_flush,
+  input  logic [CONTEXTS-1:0]  source_fill_done,
+  input  logic [CONTEXTS-1:0]  source_fill_saturated,
   input  logic                 source_req_valid,
+  input  ctx_t                 source_req_ctx,
   output logic                 source_req_ready,
   input  logic [ADDR_W-1:0]    source_req_addr,
   input  logic [BEATS_W-1:0]   source_req_beats,
@@ -80,14 +83,19 @@ module dmn_core
   output logic [DATA_W-1:0]    source_data,
   output logic                 source_data_last,
   input  logic                 source_sy_wr_valid,
+  input  ctx_t                 source_sy_wr_ctx,
   input  logic [WL_W-1:0]      source_sy_wr_wordline,
   input  sy_line_t             source_sy_wr_line,
   output logic                 source_stream_enable,
-  output logic                 source_job_end,
-  input  logic                 source_fill_error,
+  output logic [CONTEXTS-1:0]  source_job_end,
+  output logic                 source_frame_push,
+  output logic                 source_frame_push_drop,
+  output ctx_t                 source_frame_push_ctx,
+  input  logic [CONTEXTS-1:0]  source_fill_error,
   input  token_t               source_token,
   input  y_line_t [1:0]        source_y_bank,
   input  logic                 source_flags_clear,
+  input  ctx_t                 source_flags_ctx,
   output logic                 source_write_last,
   output logic                 source_saturated
 );
@@ -113,24 +121,35 @@ module dmn_core
   logic         ctrl_regs_enable_clear;
   host_status_t ctrl_regs_status;
   host_events_t ctrl_regs_events;
-  sig_set_t     sig_regs_set;
+  ctx_status_t [CONTEXTS-1:0] ctrl_regs_ctx_status;
+  job_params_t  ctrl_regs_job_params;
+  sig_set_t     sig_set;
 
-  logic         ctrl_all_load_start;
-  logic         ctrl_all_job_flush;
-  logic         ctrl_engine_start;
-  logic         ctrl_writer_results_start;
-  logic         ctrl_dma_error_clear;
-  logic         sig_ctrl_load_done;
-  logic         engine_ctrl_done;
-  engine_stats_t engine_ctrl_stats;
+  // Job controller to the units, per context
+  logic          [CONTEXTS-1:0] ctx_flush;
+  logic          [CONTEXTS-1:0] engine_start;
+  logic          [CONTEXTS-1:0] results_start;
+  logic          [CONTEXTS-1:0] dma_error_clear;
+  logic                         sig_load_start;
+  ctx_t                         sig_load_ctx;
+  logic          [CONTEXTS-1:0] sig_load_done;
+  logic          [CONTEXTS-1:0] engine_done;
+  engine_stats_t [CONTEXTS-1:0] engine_stats;
+  logic          [CONTEXTS-1:0] results_done;
+  logic [CONTEXTS-1:0][COUNT_W-1:0] results_active_count;
+  logic [CONTEXTS-1:0][COUNT_W-1:0] results_list_count;
+  logic          [CONTEXTS-1:0] results_overflow;
+  logic          [CONTEXTS-1:0] dma_error;
+  logic          [CONTEXTS-1:0] dma_idle;
+  logic          [CONTEXTS-1:0] ctx_wr_idle;
+  ctx_t                         desc_req_ctx;
+  ctx_t                         cpl_req_ctx;
+  ctx_t                         sig_req_ctx;
+
   logic         engine_busy;
   logic         engine_inflight;
   logic         sig_busy;
   logic         writer_busy;
-  logic         writer_ctrl_results_done;
-  logic [COUNT_W-1:0] writer_ctrl_active_count;
-  logic [COUNT_W-1:0] writer_ctrl_list_count;
-  logic         writer_ctrl_overflow;
 
   // DMA client bundles
   logic [NUM_RD-1:0]              rd_req_valid;
@@ -150,8 +169,8 @@ module dmn_core
   logic [NUM_WR-1:0][DATA_W-1:0]  wr_data;
   logic [NUM_WR-1:0][STRB_W-1:0]  wr_strb;
   logic [NUM_WR-1:0]              wr_idle;
-  logic                           dma_error;
-  logic                           dma_idle;
+  logic                           dma_unit_error;
+  logic                           dma_unit_idle;
 
   // Engine ports to the stores
   logic                 engine_sig_rd_valid;
@@ -167,7 +186,9 @@ module dmn_core
   logic                 writer_engine_rec_ready;
   conv_record_t         engine_writer_rec;
 
-  dmn_regs u_regs (
+  dmn_regs #(
+      .CONTEXTS(CONTEXTS)
+  ) u_regs (
     .clk          (clk),
     .rst_n        (rst_n),
     .apb_psel     (apb_psel),
@@ -190,12 +211,16 @@ module dmn_core
     .enable_clear (ctrl_regs_enable_clear),
     .host_status  (ctrl_regs_status),
     .host_events  (ctrl_regs_events),
-    .job_params   (job_params),
-    .sig_set      (sig_regs_set),
+    .job_params   (ctrl_regs_job_params),
+    .ctx_status   (ctrl_regs_ctx_status),
+    .ctx_params   (ctx_params),
+    .sig_set      (sig_set),
     .irq          (irq)
   );
 
-  dmn_job_ctrl u_job_ctrl (
+  dmn_job_ctrl #(
+      .CONTEXTS(CONTEXTS)
+  ) u_job_ctrl (
     .clk                  (ctrl_clk),
     .rst_n                (rst_n),
     .host_cfg             (regs_ctrl_cfg),
@@ -207,23 +232,31 @@ module dmn_core
     .enable_clear         (ctrl_regs_enable_clear),
     .host_status          (ctrl_regs_status),
     .host_events          (ctrl_regs_events),
-    .job_params           (job_params),
-    .load_start           (ctrl_all_load_start),
-    .sig_load_done        (sig_ctrl_load_done),
+    .ctx_status           (ctrl_regs_ctx_status),
+    .ctx_params           (ctx_params),
+    .job_params           (ctrl_regs_job_params),
+    .sig_load_start       (sig_load_start),
+    .sig_load_ctx         (sig_load_ctx),
+    .sig_load_done        (sig_load_done),
+    .fill_start           (source_fill_start),
     .fill_done            (source_fill_done),
     .fill_saturated       (source_fill_saturated),
     .fill_error           (source_fill_error),
     .job_end              (source_job_end),
-    .engine_start         (ctrl_engine_start),
-    .engine_done          (engine_ctrl_done),
-    .engine_stats         (engine_ctrl_stats),
-    .results_start        (ctrl_writer_results_start),
-    .results_done         (writer_ctrl_results_done),
-    .results_active_count (writer_ctrl_active_count),
-    .results_list_count   (writer_ctrl_list_count),
-    .results_overflow     (writer_ctrl_overflow),
-    .job_flush            (ctrl_all_job_flush),
+    .frame_push           (source_frame_push),
+    .frame_push_drop      (source_frame_push_drop),
+    .frame_push_ctx       (source_frame_push_ctx),
+    .engine_start         (engine_start),
+    .engine_done          (engine_done),
+    .engine_stats         (engine_stats),
+    .results_start        (results_start),
+    .results_done         (results_done),
+    .results_active_count (results_active_count),
+    .results_list_count   (results_list_count),
+    .results_overflow     (results_overflow),
+    .ctx_flush            (ctx_flush),
     .desc_req_valid       (rd_req_valid[RD_DESC]),
+    .desc_req_ctx         (desc_req_ctx),
     .desc_req_ready       (rd_req_ready[RD_DESC]),
     .desc_req_addr        (rd_req_addr[RD_DESC]),
     .desc_req_beats       (rd_req_beats[RD_DESC]),
@@ -232,6 +265,7 @@ module dmn_core
     .desc_data            (rd_data[RD_DESC]),
     .desc_data_last       (rd_data_last[RD_DESC]),
     .cpl_req_valid        (wr_req_valid[WR_COMPLETION]),
+    .cpl_req_ctx          (cpl_req_ctx),
     .cpl_req_ready        (wr_req_ready[WR_COMPLETION]),
     .cpl_req_addr         (wr_req_addr[WR_COMPLETION]),
     .cpl_req_beats        (wr_req_beats[WR_COMPLETION]),
@@ -240,14 +274,13 @@ module dmn_core
     .cpl_data             (wr_data[WR_COMPLETION]),
     .cpl_strb             (wr_strb[WR_COMPLETION]),
     .cpl_wr_idle          (wr_idle[WR_COMPLETION]),
-    .result_wr_idle       (wr_idle[WR_RESULT]),
+    .ctx_wr_idle          (ctx_wr_idle),
     .dma_error            (dma_error),
     .dma_idle             (dma_idle),
-    .dma_error_clear      (ctrl_dma_error_clear)
+    .dma_error_clear      (dma_error_clear)
   );
 
-  assign source_fill_start = ctrl_all_load_start;
-  assign source_job_flush  = ctrl_all_job_flush;
+  assign source_job_flush     = ctx_flush;
   assign source_stream_enable = regs_ctrl_cfg.stream_enable;
 
   // Σ_y source read client
@@ -259,6 +292,59 @@ module dmn_core
   assign rd_data_ready[RD_SY] = source_data_ready;
   assign source_data          = rd_data[RD_SY];
   assign source_data_last     = rd_data_last[RD_SY];
+
+  // Single-context units. Until the DMA, the engine, the result writer and
+  // the power controller take a context on their ports, they serve one job
+  // at a time: their starts and flushes are the OR of the contexts', their
+  // answers go to the context whose signature load started last, and the
+  // DMA's error and idle flags go to every context.
+  logic          ctrl_all_load_start;
+  logic          ctrl_all_job_flush;
+  logic          ctrl_engine_start;
+  logic          ctrl_writer_results_start;
+  logic          ctrl_dma_error_clear;
+  logic          sig_ctrl_load_done;
+  logic          engine_ctrl_done;
+  engine_stats_t engine_ctrl_stats;
+  logic          writer_ctrl_results_done;
+  logic [COUNT_W-1:0] writer_ctrl_active_count;
+  logic [COUNT_W-1:0] writer_ctrl_list_count;
+  logic          writer_ctrl_overflow;
+  ctx_t          unit_ctx_q;
+  job_params_t   unit_params;
+  logic          unit_ctx_unused;
+
+  always_ff @(posedge ctrl_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unit_ctx_q <= '0;
+    end else if (sig_load_start) begin
+      unit_ctx_q <= sig_load_ctx;
+    end
+  end
+
+  assign unit_params               = ctx_params[unit_ctx_q];
+  assign ctrl_all_load_start       = sig_load_start || (source_fill_start != '0);
+  assign ctrl_all_job_flush        = (ctx_flush != '0);
+  assign ctrl_engine_start         = (engine_start != '0);
+  assign ctrl_writer_results_start = (results_start != '0);
+  assign ctrl_dma_error_clear      = (dma_error_clear != '0);
+  assign sig_ctrl_load_done        = (sig_load_done != '0);
+
+  for (genvar index = 0; index < CONTEXTS; index++) begin : g_unit_context
+    assign engine_done[index]          = engine_ctrl_done && (unit_ctx_q == ctx_t'(index));
+    assign engine_stats[index]         = engine_ctrl_stats;
+    assign results_done[index]         = writer_ctrl_results_done
+                                        && (unit_ctx_q == ctx_t'(index));
+    assign results_active_count[index] = writer_ctrl_active_count;
+    assign results_list_count[index]   = writer_ctrl_list_count;
+    assign results_overflow[index]     = writer_ctrl_overflow;
+    assign dma_error[index]            = dma_unit_error;
+    assign dma_idle[index]             = dma_unit_idle;
+    assign ctx_wr_idle[index]          = wr_idle[WR_RESULT];
+  end
+
+  assign unit_ctx_unused = ^{desc_req_ctx, cpl_req_ctx, sig_req_ctx, source_req_ctx, sig_ctrl_load_done,
+                             source_sy_wr_ctx, source_flags_ctx};
 
   dmn_axi_dma u_dma (
     .clk             (dma_clk),
@@ -282,8 +368,8 @@ module dmn_core
     .wr_idle         (wr_idle),
     .job_flush       (ctrl_all_job_flush),
     .dma_error_clear (ctrl_dma_error_clear),
-    .dma_error       (dma_error),
-    .dma_idle        (dma_idle),
+    .dma_error       (dma_unit_error),
+    .dma_idle        (dma_unit_idle),
     .axi_awid        (axi_awid),
     .axi_awaddr      (axi_awaddr),
     .axi_awlen       (axi_awlen),
@@ -319,17 +405,21 @@ module dmn_core
     .axi_rready      (axi_rready)
   );
 
-  dmn_sig_store u_sig_store (
+  dmn_sig_store #(
+      .CONTEXTS(CONTEXTS)
+  ) u_sig_store (
     .clk                 (sig_clk),
     .rst_n               (rst_n),
-    .job_params          (job_params),
-    .load_start          (ctrl_all_load_start),
-    .job_flush           (ctrl_all_job_flush),
-    .sig_load_done       (sig_ctrl_load_done),
+    .ctx_params          (ctx_params),
+    .load_start          (sig_load_start),
+    .load_ctx            (sig_load_ctx),
+    .job_flush           (ctx_flush),
+    .sig_load_done       (sig_load_done),
     .sig_busy            (sig_busy),
     .sig_ram_quiet       (sig_ram_quiet),
-    .sig_set             (sig_regs_set),
+    .sig_set             (sig_set),
     .sig_req_valid       (rd_req_valid[RD_SIG]),
+    .sig_req_ctx         (sig_req_ctx),
     .sig_req_ready       (rd_req_ready[RD_SIG]),
     .sig_req_addr        (rd_req_addr[RD_SIG]),
     .sig_req_beats       (rd_req_beats[RD_SIG]),
@@ -347,7 +437,7 @@ module dmn_core
     .rst_n          (rst_n),
     .si_ram_quiet   (si_ram_quiet),
     .sy_ram_quiet   (sy_ram_quiet),
-    .job_params     (job_params),
+    .job_params     (unit_params),
     .engine_start   (ctrl_engine_start),
     .job_flush      (ctrl_all_job_flush),
     .engine_done    (engine_ctrl_done),
@@ -379,7 +469,7 @@ module dmn_core
   dmn_result_writer u_result_writer (
     .clk                   (writer_clk),
     .rst_n                 (rst_n),
-    .job_params            (job_params),
+    .job_params            (unit_params),
     .job_flush             (ctrl_all_job_flush),
     .writer_busy           (writer_busy),
     .gamma_ram_quiet       (writer_ram_quiet),
@@ -423,10 +513,11 @@ module dmn_core
   assign ctrl_pulse = (ctrl_regs_events != '0) || ctrl_regs_enable_clear || ctrl_all_load_start
                    || ctrl_engine_start || ctrl_writer_results_start || ctrl_all_job_flush
                    || ctrl_dma_error_clear || rd_req_valid[RD_DESC] || wr_req_valid[WR_COMPLETION]
-                   || wr_data_valid[WR_COMPLETION] || source_job_end;
+                   || wr_data_valid[WR_COMPLETION] || (source_job_end != '0) || source_frame_push;
 
   // Events aimed at the source, the engine and the result writer
-  assign source_event = source_data_valid || source_job_end;
+  assign source_event = source_data_valid || (source_job_end != '0)
+                     || (SAMPLE_VARIANT && source_frame_push);
   assign builder_event = source_write_last || source_saturated;
   assign engine_event = source_sy_wr_valid || source_token.valid || source_flags_clear;
   assign writer_engine_access = engine_gamma_rd_valid || engine_gamma_wr_valid
@@ -462,7 +553,7 @@ module dmn_core
     .results_start        (ctrl_writer_results_start),
     .job_flush            (ctrl_all_job_flush),
     .dma_error_clear      (ctrl_dma_error_clear),
-    .dma_idle             (dma_idle),
+    .dma_idle             (dma_unit_idle),
     .dma_request          ((rd_req_valid != '0) || (wr_req_valid != '0)),
     .dma_read_pending     (rd_data_valid != '0),
     .axi_response         (axi_rvalid || axi_bvalid),

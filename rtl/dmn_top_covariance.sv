@@ -1,7 +1,9 @@
 // Covariance variant: the core with a Σ_y loader that fetches the triangle
 module dmn_top_covariance
   import dmn_pkg::*;
-(
+#(
+  parameter int unsigned CONTEXTS = dmn_pkg::CONTEXTS
+) (
   input  logic                 clk,
   input  logic                 rst_n,
   input  logic                 test_mode,
@@ -59,7 +61,12 @@ module dmn_top_covariance
   logic source_clk;
   logic loader_busy;
 
-  job_params_t job_params;
+  job_params_t [CONTEXTS-1:0] ctx_params;
+  logic [CONTEXTS-1:0] ctx_fill_start;
+  logic [CONTEXTS-1:0] ctx_job_flush;
+  logic [CONTEXTS-1:0] ctx_fill_done;
+  logic [CONTEXTS-1:0] ctx_fill_saturated;
+  job_params_t loader_params;
   logic        loader_fill_start;
   logic        loader_job_flush;
   logic        loader_fill_done;
@@ -75,11 +82,16 @@ module dmn_top_covariance
   logic        loader_sy_wr_valid;
   logic [WL_W-1:0]    loader_sy_wr_wordline;
   sy_line_t    loader_sy_wr_line;
+  ctx_t        loader_ctx;
+  ctx_t        loader_ctx_q;
 
   // No stream in this variant
   /* verilator lint_off UNUSEDSIGNAL */
   logic        stream_enable_unused;
-  logic        job_end_unused;
+  logic [CONTEXTS-1:0] job_end_unused;
+  logic        frame_push_unused;
+  logic        frame_push_drop_unused;
+  ctx_t        frame_push_ctx_unused;
   logic        write_last_unused;
   logic        saturated_unused;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -91,7 +103,8 @@ module dmn_top_covariance
   );
 
   dmn_core #(
-      .SAMPLE_VARIANT(1'b0)
+      .SAMPLE_VARIANT(1'b0),
+      .CONTEXTS      (CONTEXTS)
   ) u_core (
     .clk                   (clk),
     .rst_n                 (rst_n_sync),
@@ -142,12 +155,13 @@ module dmn_top_covariance
     .axi_rready            (axi_rready),
     .source_clk            (source_clk),
     .source_busy           (loader_busy),
-    .job_params            (job_params),
-    .source_fill_start     (loader_fill_start),
-    .source_job_flush      (loader_job_flush),
-    .source_fill_done      (loader_fill_done),
-    .source_fill_saturated (loader_fill_saturated),
+    .ctx_params            (ctx_params),
+    .source_fill_start     (ctx_fill_start),
+    .source_job_flush      (ctx_job_flush),
+    .source_fill_done      (ctx_fill_done),
+    .source_fill_saturated (ctx_fill_saturated),
     .source_req_valid      (loader_req_valid),
+    .source_req_ctx        (loader_ctx),
     .source_req_ready      (loader_req_ready),
     .source_req_addr       (loader_req_addr),
     .source_req_beats      (loader_req_beats),
@@ -156,22 +170,56 @@ module dmn_top_covariance
     .source_data           (loader_data),
     .source_data_last      (loader_data_last),
     .source_sy_wr_valid    (loader_sy_wr_valid),
+    .source_sy_wr_ctx      (loader_ctx),
     .source_sy_wr_wordline (loader_sy_wr_wordline),
     .source_sy_wr_line     (loader_sy_wr_line),
     .source_stream_enable  (stream_enable_unused),
     .source_job_end        (job_end_unused),
-    .source_fill_error     (1'b0),
+    .source_frame_push     (frame_push_unused),
+    .source_frame_push_drop(frame_push_drop_unused),
+    .source_frame_push_ctx (frame_push_ctx_unused),
+    .source_fill_error     ('0),
     .source_token          ('0),
     .source_y_bank         ('0),
     .source_flags_clear    (1'b0),
+    .source_flags_ctx      ('0),
     .source_write_last     (write_last_unused),
     .source_saturated      (saturated_unused)
   );
 
+  // The loader fills one context at a time, so until it takes a context per
+  // port it follows the context whose fill started last. Its parameters are
+  // those of the starting context in the cycle of the start.
+  always_comb begin
+    loader_ctx = loader_ctx_q;
+    for (int unsigned index = 0; index < CONTEXTS; index++) begin
+      if (ctx_fill_start[index]) begin
+        loader_ctx = ctx_t'(index);
+      end
+    end
+  end
+
+  always_ff @(posedge source_clk or negedge rst_n_sync) begin
+    if (!rst_n_sync) begin
+      loader_ctx_q <= '0;
+    end else begin
+      loader_ctx_q <= loader_ctx;
+    end
+  end
+
+  assign loader_params     = ctx_params[loader_ctx];
+  assign loader_fill_start = (ctx_fill_start != '0);
+  assign loader_job_flush  = ctx_job_flush[loader_ctx_q];
+
+  for (genvar index = 0; index < CONTEXTS; index++) begin : g_loader_context
+    assign ctx_fill_done[index]      = loader_fill_done && (loader_ctx_q == ctx_t'(index));
+    assign ctx_fill_saturated[index] = loader_fill_saturated;
+  end
+
   dmn_cov_loader u_cov_loader (
     .clk            (source_clk),
     .rst_n          (rst_n_sync),
-    .job_params     (job_params),
+    .job_params     (loader_params),
     .fill_start     (loader_fill_start),
     .job_flush      (loader_job_flush),
     .fill_done      (loader_fill_done),

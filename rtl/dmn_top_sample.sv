@@ -1,7 +1,9 @@
 // Sample variant: the core with the stream front end and the covariance builder
 module dmn_top_sample
   import dmn_pkg::*;
-(
+#(
+  parameter int unsigned CONTEXTS = dmn_pkg::CONTEXTS
+) (
   input  logic                 clk,
   input  logic                 rst_n,
   input  logic                 test_mode,
@@ -67,6 +69,13 @@ module dmn_top_sample
   logic       front_clk;
   logic       builder_clk;
 
+  job_params_t [CONTEXTS-1:0] ctx_params;
+  logic [CONTEXTS-1:0] ctx_fill_start;
+  logic [CONTEXTS-1:0] ctx_job_flush;
+  logic [CONTEXTS-1:0] ctx_fill_done;
+  logic [CONTEXTS-1:0] ctx_fill_saturated;
+  logic [CONTEXTS-1:0] ctx_fill_error;
+  logic [CONTEXTS-1:0] ctx_job_end;
   job_params_t job_params;
   logic        source_fill_start;
   logic        source_job_flush;
@@ -75,6 +84,13 @@ module dmn_top_sample
   logic        stream_enable;
   logic        job_end;
   logic        fill_error;
+  ctx_t        fill_ctx;
+  ctx_t        fill_ctx_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        frame_push_unused;
+  logic        frame_push_drop_unused;
+  ctx_t        frame_push_ctx_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // The Σ_y read client and the Σ_y write port stay idle in this variant
   logic        source_req_valid;
@@ -124,7 +140,8 @@ module dmn_top_sample
   );
 
   dmn_core #(
-      .SAMPLE_VARIANT(1'b1)
+      .SAMPLE_VARIANT(1'b1),
+      .CONTEXTS      (CONTEXTS)
   ) u_core (
     .clk                   (clk),
     .rst_n                 (rst_n_sync),
@@ -175,12 +192,13 @@ module dmn_top_sample
     .axi_rready            (axi_rready),
     .source_clk            (source_clk),
     .source_busy           (source_busy),
-    .job_params            (job_params),
-    .source_fill_start     (source_fill_start),
-    .source_job_flush      (source_job_flush),
-    .source_fill_done      (source_fill_done),
-    .source_fill_saturated (source_fill_saturated),
+    .ctx_params            (ctx_params),
+    .source_fill_start     (ctx_fill_start),
+    .source_job_flush      (ctx_job_flush),
+    .source_fill_done      (ctx_fill_done),
+    .source_fill_saturated (ctx_fill_saturated),
     .source_req_valid      (source_req_valid),
+    .source_req_ctx        ('0),
     .source_req_ready      (source_req_ready),
     .source_req_addr       (source_req_addr),
     .source_req_beats      (source_req_beats),
@@ -189,17 +207,52 @@ module dmn_top_sample
     .source_data           (source_data),
     .source_data_last      (source_data_last),
     .source_sy_wr_valid    (source_sy_wr_valid),
+    .source_sy_wr_ctx      ('0),
     .source_sy_wr_wordline (source_sy_wr_wordline),
     .source_sy_wr_line     (source_sy_wr_line),
     .source_stream_enable  (stream_enable),
-    .source_job_end        (job_end),
-    .source_fill_error     (fill_error),
+    .source_job_end        (ctx_job_end),
+    .source_frame_push     (frame_push_unused),
+    .source_frame_push_drop(frame_push_drop_unused),
+    .source_frame_push_ctx (frame_push_ctx_unused),
+    .source_fill_error     (ctx_fill_error),
     .source_token          (builder_token),
     .source_y_bank         (builder_y_bank),
     .source_flags_clear    (builder_flags_clear),
+    .source_flags_ctx      (fill_ctx_q),
     .source_write_last     (engine_write_last),
     .source_saturated      (engine_saturated)
   );
+
+  // The front end and the builder serve one context at a time, the one whose
+  // fill started last, until they take a context per port
+  always_comb begin
+    fill_ctx = fill_ctx_q;
+    for (int unsigned index = 0; index < CONTEXTS; index++) begin
+      if (ctx_fill_start[index]) begin
+        fill_ctx = ctx_t'(index);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n_sync) begin
+    if (!rst_n_sync) begin
+      fill_ctx_q <= '0;
+    end else begin
+      fill_ctx_q <= fill_ctx;
+    end
+  end
+
+  assign job_params        = ctx_params[fill_ctx];
+  assign source_fill_start = (ctx_fill_start != '0);
+  assign source_job_flush  = ctx_job_flush[fill_ctx_q];
+  assign job_end           = (ctx_job_end != '0);
+
+  for (genvar index = 0; index < CONTEXTS; index++) begin : g_fill_context
+    assign ctx_fill_done[index]      = source_fill_done && (fill_ctx_q == ctx_t'(index));
+    assign ctx_fill_saturated[index] = source_fill_saturated;
+    assign ctx_fill_error[index]     = fill_error && (fill_ctx_q == ctx_t'(index));
+  end
 
   // Two gates: the front end's frame position and owed count, and the
   // builder with the front end's job shape and beat data

@@ -2,44 +2,44 @@
 
 module dmn_sig_store_checker
   import dmn_pkg::*;
-(
-  input logic                      clk,
-  input logic                      rst_n,
-  input job_params_t               job_params,
-  input logic                      load_start,
-  input logic                      job_flush,
-  input logic                      sig_load_done,
-  input sig_set_t                  sig_set,
-  input logic                      sig_req_valid,
-  input logic                      sig_req_ready,
-  input logic        [ ADDR_W-1:0] sig_req_addr,
-  input logic        [BEATS_W-1:0] sig_req_beats,
-  input logic                      sig_data_valid,
-  input logic                      sig_data_ready,
-  input logic                      sig_data_last,
-  input logic                      engine_sig_rd_valid,
-  input logic                      loading,
-  input logic                      store_write,
-  input logic        [ USER_W-1:0] beat_user,
-  input logic                      beat_odd,
-  input logic                      ram_en,
-  input logic                      ram_we,
-  input logic        [ USER_W-1:0] ram_addr,
-  input sig_word_t                 ram_wdata
+#(
+  parameter int unsigned CONTEXTS = dmn_pkg::CONTEXTS
+) (
+  input logic                                clk,
+  input logic                                rst_n,
+  input job_params_t [CONTEXTS-1:0]          ctx_params,
+  input logic                                load_start,
+  input ctx_t                                load_ctx,
+  input logic        [CONTEXTS-1:0]          job_flush,
+  input logic        [CONTEXTS-1:0]          sig_load_done,
+  input sig_set_t                            sig_set,
+  input logic                                sig_req_valid,
+  input logic                                sig_req_ready,
+  input logic        [ ADDR_W-1:0]           sig_req_addr,
+  input logic        [BEATS_W-1:0]           sig_req_beats,
+  input logic                                sig_data_valid,
+  input logic                                sig_data_ready,
+  input logic                                sig_data_last,
+  input logic                                engine_sig_rd_valid,
+  input logic                                loading,
+  input ctx_t                                loading_ctx,
+  input logic                                store_write,
+  input logic        [ USER_W-1:0]           beat_user,
+  input logic                                beat_odd,
+  input logic                                ram_en,
+  input logic                                ram_we,
+  input logic        [ USER_W-1:0]           ram_addr,
+  input sig_word_t                           ram_wdata
 );
 
-  logic busy_q;
+  function automatic logic same_set(input job_params_t first, input job_params_t second);
+    return (first.sig_tag == second.sig_tag) && (first.sig_base == second.sig_base)
+        && (first.num_users == second.num_users) && (first.sig_len == second.sig_len);
+  endfunction
 
-  // Outstanding start, answered by a done or dropped by a flush
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      busy_q <= 1'b0;
-    end else if (job_flush || sig_load_done) begin
-      busy_q <= 1'b0;
-    end else if (load_start) begin
-      busy_q <= 1'b1;
-    end
-  end
+  job_params_t loading_params;
+
+  assign loading_params = ctx_params[loading_ctx];
 
   // Set validity
   invalid_while_loading :
@@ -47,31 +47,17 @@ module dmn_sig_store_checker
     (loading || store_write || (sig_data_valid && sig_data_ready)) |-> !sig_set.valid)
   else $error("dmn_sig_store_checker: signature set valid during a load");
 
-  done_leaves_job_set :
+  // A context joins only a load of its own set
+  join_same_set :
   assert property (@(posedge clk) disable iff (!rst_n)
-    sig_load_done |-> sig_set.valid && (sig_set.tag == job_params.sig_tag)
-                      && (sig_set.base == job_params.sig_base)
-                      && (sig_set.num_users == job_params.num_users)
-                      && (sig_set.sig_len == job_params.sig_len))
-  else $error("dmn_sig_store_checker: load done without the job's set resident");
-
-  // Start and done
-  start_when_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) load_start |-> !busy_q && !loading)
-  else $error("dmn_sig_store_checker: load_start while a load is running");
-
-  done_answers_start :
-  assert property (@(posedge clk) disable iff (!rst_n) sig_load_done |-> busy_q)
-  else $error("dmn_sig_store_checker: sig_load_done without load_start");
-
-  done_is_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) sig_load_done |=> !sig_load_done)
-  else $error("dmn_sig_store_checker: sig_load_done longer than one cycle");
+    load_start && loading && !job_flush[loading_ctx]
+    |-> same_set(ctx_params[load_ctx], loading_params))
+  else $error("dmn_sig_store_checker: context %0d joins a load of another set", load_ctx);
 
   // DMA request
   request_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    sig_req_valid && !sig_req_ready && !job_flush
+    sig_req_valid && !sig_req_ready && !job_flush[loading_ctx]
     |=> sig_req_valid && $stable(
       sig_req_addr
   ) && $stable(
@@ -81,8 +67,8 @@ module dmn_sig_store_checker
 
   request_covers_set :
   assert property (@(posedge clk) disable iff (!rst_n)
-    sig_req_valid |-> (sig_req_addr == job_params.sig_base)
-                      && (sig_req_beats == BEATS_W'({job_params.num_users, 1'b0})))
+    sig_req_valid |-> (sig_req_addr == loading_params.sig_base)
+                      && (sig_req_beats == BEATS_W'({loading_params.num_users, 1'b0})))
   else
     $error(
         "dmn_sig_store_checker: request %h/%0d does not cover the set", sig_req_addr, sig_req_beats
@@ -91,8 +77,49 @@ module dmn_sig_store_checker
   last_beat_counted :
   assert property (@(posedge clk) disable iff (!rst_n)
     sig_data_valid && sig_data_ready && sig_data_last
-    |-> beat_odd && (K_W'(beat_user) == job_params.num_users - K_W'(1)))
+    |-> beat_odd && (K_W'(beat_user) == loading_params.num_users - K_W'(1)))
   else $error("dmn_sig_store_checker: last beat at user %0d", beat_user);
+
+  // Start and done, per context
+  for (genvar index = 0; index < CONTEXTS; index++) begin : g_context
+    logic busy_q;
+    logic start;
+
+    assign start = load_start && (load_ctx == ctx_t'(index));
+
+    // Outstanding start, answered by a done or dropped by a flush
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        busy_q <= 1'b0;
+      end else if (job_flush[index] || sig_load_done[index]) begin
+        busy_q <= 1'b0;
+      end else if (start) begin
+        busy_q <= 1'b1;
+      end
+    end
+
+    done_leaves_job_set :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      sig_load_done[index] |-> sig_set.valid
+                            && (sig_set.tag == ctx_params[index].sig_tag)
+                            && (sig_set.base == ctx_params[index].sig_base)
+                            && (sig_set.num_users == ctx_params[index].num_users)
+                            && (sig_set.sig_len == ctx_params[index].sig_len))
+    else $error("dmn_sig_store_checker: load done without context %0d's set resident", index);
+
+    start_when_idle :
+    assert property (@(posedge clk) disable iff (!rst_n) start |-> !busy_q)
+    else $error("dmn_sig_store_checker: load_start of context %0d while its load runs", index);
+
+    done_answers_start :
+    assert property (@(posedge clk) disable iff (!rst_n) sig_load_done[index] |-> busy_q)
+    else $error("dmn_sig_store_checker: sig_load_done of context %0d without load_start", index);
+
+    done_is_pulse :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      sig_load_done[index] |=> !sig_load_done[index])
+    else $error("dmn_sig_store_checker: sig_load_done longer than one cycle");
+  end
 
   // RAM port
   engine_reads_resident_set :
@@ -441,11 +468,14 @@ module dmn_result_writer_checker
 
 endmodule
 
-bind dmn_sig_store dmn_sig_store_checker u_sig_store_checker (
+bind dmn_sig_store dmn_sig_store_checker #(
+  .CONTEXTS(CONTEXTS)
+) u_sig_store_checker (
   .clk                (clk),
   .rst_n              (rst_n),
-  .job_params         (job_params),
+  .ctx_params         (ctx_params),
   .load_start         (load_start),
+  .load_ctx           (load_ctx),
   .job_flush          (job_flush),
   .sig_load_done      (sig_load_done),
   .sig_set            (sig_set),
@@ -458,6 +488,7 @@ bind dmn_sig_store dmn_sig_store_checker u_sig_store_checker (
   .sig_data_last      (sig_data_last),
   .engine_sig_rd_valid(engine_sig_rd_valid),
   .loading            (load_state_q != LOAD_IDLE),
+  .loading_ctx        (loading_ctx_q),
   .store_write        (store_write_q),
   .beat_user          (beat_user_q),
   .beat_odd           (beat_odd_q),

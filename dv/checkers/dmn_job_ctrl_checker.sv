@@ -1,116 +1,109 @@
-// Job controller invariants: completions, queue space, load order, shadow parameters
+// Job controller invariants per context: completions, queue space, load order, shadow parameters
 module dmn_job_ctrl_checker
   import dmn_pkg::*;
-(
-  input logic              clk,
-  input logic              rst_n,
-  input host_cfg_t         host_cfg,
-  input logic              ring_reset,
-  input logic              cq_reset,
-  input logic              abort_valid,
-  input ring_ptr_t         abort_ptr,
-  input host_status_t      host_status,
-  input host_events_t      host_events,
-  input job_params_t       job_params,
-  input logic              load_start,
-  input logic              sig_load_done,
-  input logic              fill_done,
-  input logic              fill_error,
-  input logic              job_end,
-  input logic              engine_start,
-  input logic              job_flush,
-  input logic              desc_req_valid,
-  input logic              desc_req_ready,
-  input logic [ADDR_W-1:0] desc_req_addr,
-  input logic              cpl_req_valid,
-  input logic              cpl_req_ready,
-  input logic [ADDR_W-1:0] cpl_req_addr,
-  input logic              cpl_data_valid,
-  input logic              cpl_data_ready,
-  input logic [DATA_W-1:0] cpl_data,
-  input logic              cpl_wr_idle,
-  input logic              dma_error,
-  input logic              abort_take,
-  input logic              abort_hit
+#(
+  parameter int unsigned CONTEXTS = dmn_pkg::CONTEXTS
+) (
+  input logic                          clk,
+  input logic                          rst_n,
+  input host_cfg_t                     host_cfg,
+  input logic                          ring_reset,
+  input logic                          cq_reset,
+  input logic                          abort_valid,
+  input ring_ptr_t                     abort_ptr,
+  input host_status_t                  host_status,
+  input host_events_t                  host_events,
+  input ctx_status_t [CONTEXTS-1:0]    ctx_status,
+  input job_params_t [CONTEXTS-1:0]    ctx_params,
+  input job_params_t                   job_params,
+  input logic                          sig_load_start,
+  input ctx_t                          sig_load_ctx,
+  input logic [CONTEXTS-1:0]           sig_load_done,
+  input logic [CONTEXTS-1:0]           fill_start,
+  input logic [CONTEXTS-1:0]           fill_done,
+  input logic [CONTEXTS-1:0]           fill_error,
+  input logic [CONTEXTS-1:0]           job_end,
+  input logic [CONTEXTS-1:0]           engine_start,
+  input logic [CONTEXTS-1:0]           ctx_flush,
+  input logic                          desc_req_valid,
+  input ctx_t                          desc_req_ctx,
+  input logic                          desc_req_ready,
+  input logic [ADDR_W-1:0]             desc_req_addr,
+  input logic                          cpl_req_valid,
+  input ctx_t                          cpl_req_ctx,
+  input logic                          cpl_req_ready,
+  input logic [ADDR_W-1:0]             cpl_req_addr,
+  input logic                          cpl_data_valid,
+  input logic                          cpl_data_ready,
+  input logic [DATA_W-1:0]             cpl_data,
+  input logic                          cpl_wr_idle,
+  input logic [CONTEXTS-1:0]           dma_error,
+  input logic [CONTEXTS-1:0]           owns_fetch,
+  input logic [CONTEXTS-1:0]           set_waiting,
+  input logic [CONTEXTS-1:0]           params_take,
+  input logic [CONTEXTS-1:0]           cpl_ready,
+  input logic [CONTEXTS-1:0]           cpl_grant,
+  input ctx_t                          older_ctx,
+  input logic [CONTEXTS-1:0]           holds_job,
+  input logic [CONTEXTS-1:0]           halt_start
 );
 
   logic        cpl_fire;
   logic        cq_full;
   completion_t entry;
+  logic        any_flush;
+  logic        fetch_new;
+  logic        halting_q;
 
   assign cpl_fire  = cpl_req_valid && cpl_req_ready;
   assign cq_full = (host_status.cq_tail.index == host_cfg.cq_head.index)
                 && (host_status.cq_tail.wrap != host_cfg.cq_head.wrap);
   assign entry = completion_t'(cpl_data);
+  assign any_flush = (ctx_flush != '0);
 
   logic unused_fields;
-  assign unused_fields = ^{host_cfg, host_status, entry.job_tag, entry.reserved_0e};
+  assign unused_fields = ^{host_cfg, host_status, entry.job_tag, entry.reserved_0e, ctx_status};
 
-  // Bookkeeping
-  logic      owed_q;
-  ring_ptr_t owed_ptr_q;
+  // Global bookkeeping: the one completion writer and the fetch order
   logic      cpl_issued_q;
-  logic      sig_seen_q;
-  logic      fill_seen_q;
-  logic      fill_error_seen_q;
+  logic      cpl_beat_q;
+  logic      answered_q;
+  logic      busy_q;
+  logic      work_waiting_q;
+  ring_ptr_t fetch_next_q;
+  logic      desc_open_q;
+
+  assign fetch_new = desc_req_valid && !desc_open_q;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      owed_q       <= 1'b0;
-      owed_ptr_q   <= '0;
       cpl_issued_q <= 1'b0;
-      sig_seen_q   <= 1'b0;
-      fill_seen_q  <= 1'b0;
-      fill_error_seen_q <= 1'b0;
+      desc_open_q  <= 1'b0;
+      halting_q    <= 1'b0;
     end else begin
-      if (desc_req_valid && !owed_q) begin
-        owed_q     <= 1'b1;
-        owed_ptr_q <= host_status.ring_head;
-      end else if (cpl_fire || host_events.halt) begin
-        owed_q <= 1'b0;
-      end
-
       if (cpl_req_valid) begin
         cpl_issued_q <= 1'b1;
       end else if (host_events.completion || host_events.halt) begin
         cpl_issued_q <= 1'b0;
       end
 
-      if (desc_req_valid && !owed_q) begin
-        fill_error_seen_q <= 1'b0;
-      end else if (fill_error) begin
-        fill_error_seen_q <= 1'b1;
+      if (desc_req_valid) begin
+        desc_open_q <= 1'b1;
+      end else if (owns_fetch == '0) begin
+        desc_open_q <= 1'b0;
       end
 
-      if (load_start) begin
-        sig_seen_q  <= 1'b0;
-        fill_seen_q <= 1'b0;
-      end else begin
-        sig_seen_q  <= sig_seen_q || sig_load_done;
-        fill_seen_q <= fill_seen_q || fill_done;
+      if (halt_start != '0) begin
+        halting_q <= 1'b1;
+      end else if (host_events.halt) begin
+        halting_q <= 1'b0;
       end
     end
   end
 
-  // Proved on the job controller with the register file in dv/formal
-  ring_ptr_t fetch_next_q;
-  logic      named_q;
-  logic      failed_q;
-  logic      cpl_beat_q;
-  logic      answered_q;
-  logic      busy_q;
-  logic      work_waiting_q;
-  logic      fetch_new;
-  ring_ptr_t job_ptr;
-
-  assign fetch_new = desc_req_valid && !owed_q;
-  assign job_ptr = fetch_new ? host_status.ring_head : owed_ptr_q;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fetch_next_q <= '0;
-      named_q <= 1'b0;
-      failed_q <= 1'b0;
       cpl_beat_q <= 1'b0;
       answered_q <= 1'b0;
       busy_q <= 1'b0;
@@ -127,17 +120,9 @@ module dmn_job_ctrl_checker
         end
       end
 
-      if (fetch_new) begin
-        named_q <= 1'b0;
-        failed_q <= 1'b0;
+      if (cpl_req_valid && !cpl_issued_q) begin
         cpl_beat_q <= 1'b0;
         answered_q <= 1'b0;
-      end
-      if (abort_valid && (abort_ptr == job_ptr)) begin
-        named_q <= 1'b1;
-      end
-      if (dma_error || fill_error) begin
-        failed_q <= 1'b1;
       end
       if (cpl_data_valid && cpl_data_ready) begin
         cpl_beat_q <= 1'b1;
@@ -152,20 +137,12 @@ module dmn_job_ctrl_checker
     end
   end
 
+  // Proved on the job controller with the register file in dv/formal
   fetch_in_ring_order: assert property (@(posedge clk) disable iff (!rst_n)
     fetch_new |-> host_status.ring_head == fetch_next_q)
     else $error("dmn_job_ctrl_checker: fetch of %0d/%0d, next in the ring is %0d/%0d",
                 host_status.ring_head.index, host_status.ring_head.wrap, fetch_next_q.index,
                 fetch_next_q.wrap);
-
-  abort_names_job: assert property (@(posedge clk) disable iff (!rst_n)
-    cpl_fire && (entry.status == STATUS_ABORTED) |-> named_q)
-    else $error("dmn_job_ctrl_checker: job %0d aborted without an abort naming it",
-                owed_ptr_q.index);
-
-  flush_has_cause: assert property (@(posedge clk) disable iff (!rst_n)
-    job_flush && !host_status.halted |-> named_q || failed_q)
-    else $error("dmn_job_ctrl_checker: flush without an abort naming the job or an error");
 
   busy_after_answer: assert property (@(posedge clk) disable iff (!rst_n)
     busy_q && !host_status.busy |-> answered_q || host_status.halted)
@@ -175,20 +152,13 @@ module dmn_job_ctrl_checker
     work_waiting_q |-> host_status.busy ##1 desc_req_valid)
     else $error("dmn_job_ctrl_checker: descriptor queued with the engine enabled and idle");
 
-  // One completion for every fetched descriptor
-  fetch_while_owed: assert property (@(posedge clk) disable iff (!rst_n)
-    desc_req_valid && !$past(desc_req_valid) |-> !owed_q)
-    else $error("dmn_job_ctrl_checker: descriptor fetched before the previous one completed");
+  one_fetch_at_a_time: assert property (@(posedge clk) disable iff (!rst_n)
+    $onehot0(owns_fetch))
+    else $error("dmn_job_ctrl_checker: two contexts own the fetch unit");
 
-  completion_unowed: assert property (@(posedge clk) disable iff (!rst_n)
-    cpl_fire |-> owed_q)
-    else $error("dmn_job_ctrl_checker: completion write without a fetched descriptor");
-
-  completion_pointer: assert property (@(posedge clk) disable iff (!rst_n)
-    cpl_fire |-> (entry.desc_index == owed_ptr_q.index)
-              && (entry.desc_wrap == 8'(owed_ptr_q.wrap)))
-    else $error("dmn_job_ctrl_checker: completion names %0d/%0d, descriptor was %0d/%0d",
-                entry.desc_index, entry.desc_wrap, owed_ptr_q.index, owed_ptr_q.wrap);
+  no_fetch_while_set_wait: assert property (@(posedge clk) disable iff (!rst_n)
+    fetch_new |-> (set_waiting == '0))
+    else $error("dmn_job_ctrl_checker: descriptor fetched while a job waits for its set");
 
   done_without_write: assert property (@(posedge clk) disable iff (!rst_n)
     host_events.completion |-> cpl_issued_q && !cpl_req_valid && !cpl_data_valid)
@@ -211,15 +181,6 @@ module dmn_job_ctrl_checker
                             && !host_events.halt)
     else $error("dmn_job_ctrl_checker: completion events disagree with the entry");
 
-  // The stream front end counts the frames owed from this pulse
-  job_end_with_request: assert property (@(posedge clk) disable iff (!rst_n)
-    job_end == (cpl_req_valid && !cpl_issued_q))
-    else $error("dmn_job_ctrl_checker: job end %0d without its completion request", job_end);
-
-  stream_error_cause: assert property (@(posedge clk) disable iff (!rst_n)
-    cpl_fire && (entry.status == STATUS_STREAM_ERROR) |-> fill_error_seen_q)
-    else $error("dmn_job_ctrl_checker: stream error status without a stream error");
-
   // Completion queue space
   write_into_full_queue: assert property (@(posedge clk) disable iff (!rst_n)
     cpl_req_valid && !cpl_issued_q |-> !cq_full && (host_cfg.cq_size != '0))
@@ -234,38 +195,150 @@ module dmn_job_ctrl_checker
     host_events.completion |-> !$past(cq_full))
     else $error("dmn_job_ctrl_checker: CQ tail advanced past the head");
 
-  // Load order
-  start_before_loads: assert property (@(posedge clk) disable iff (!rst_n)
-    engine_start |-> sig_seen_q && fill_seen_q)
-    else $error("dmn_job_ctrl_checker: engine_start with sig %0d fill %0d done",
-                sig_seen_q, fill_seen_q);
+  // Completions of jobs that end in one cycle go in descriptor order
+  if (CONTEXTS > 1) begin : g_order
+    tie_goes_to_older: assert property (@(posedge clk) disable iff (!rst_n)
+      (cpl_ready == '1) && $past(cpl_ready == '0) && (cpl_grant != '0) |-> cpl_grant[older_ctx])
+      else $error("dmn_job_ctrl_checker: completion tie granted to the younger job");
 
-  // Shadow parameters change only as a job's load starts
-  params_stable: assert property (@(posedge clk) disable iff (!rst_n)
-    !load_start |-> $stable(job_params))
-    else $error("dmn_job_ctrl_checker: job_params changed outside load_start");
+    shared_set: assert property (@(posedge clk) disable iff (!rst_n)
+      (ctx_status[0].phase inside {PHASE_LOAD, PHASE_SWEEP})
+      && (ctx_status[1].phase inside {PHASE_LOAD, PHASE_SWEEP})
+      |-> (ctx_params[0].sig_tag == ctx_params[1].sig_tag)
+       && (ctx_params[0].sig_base == ctx_params[1].sig_base)
+       && (ctx_params[0].num_users == ctx_params[1].num_users)
+       && (ctx_params[0].sig_len == ctx_params[1].sig_len))
+      else $error("dmn_job_ctrl_checker: two jobs load or sweep with different sets");
+  end
+
+  // Per context: one completion or halt for every fetched descriptor, an
+  // abort acts only on the job it names
+  for (genvar index = 0; index < CONTEXTS; index++) begin : g_context
+    logic      owed_q;
+    ring_ptr_t owed_ptr_q;
+    logic      named_q;
+    logic      failed_q;
+    logic      sig_seen_q;
+    logic      fill_seen_q;
+    logic      fill_error_seen_q;
+    logic      ctx_fetch_new;
+    logic      ctx_cpl_fire;
+    logic      ctx_cpl_new;
+    ring_ptr_t job_ptr;
+
+    assign ctx_fetch_new = fetch_new && (desc_req_ctx == ctx_t'(index));
+    assign ctx_cpl_fire  = cpl_fire && (cpl_req_ctx == ctx_t'(index));
+    assign ctx_cpl_new   = cpl_req_valid && !cpl_issued_q && (cpl_req_ctx == ctx_t'(index));
+    assign job_ptr       = ctx_fetch_new ? host_status.ring_head : owed_ptr_q;
+
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        owed_q            <= 1'b0;
+        owed_ptr_q        <= '0;
+        named_q           <= 1'b0;
+        failed_q          <= 1'b0;
+        sig_seen_q        <= 1'b0;
+        fill_seen_q       <= 1'b0;
+        fill_error_seen_q <= 1'b0;
+      end else begin
+        if (ctx_fetch_new) begin
+          owed_q     <= 1'b1;
+          owed_ptr_q <= host_status.ring_head;
+        end else if (ctx_cpl_fire || host_events.halt) begin
+          owed_q <= 1'b0;
+        end
+
+        if (ctx_fetch_new) begin
+          named_q           <= 1'b0;
+          failed_q          <= 1'b0;
+          fill_error_seen_q <= 1'b0;
+        end
+        if (abort_valid && (abort_ptr == job_ptr)) begin
+          named_q <= 1'b1;
+        end
+        if (dma_error[index] || fill_error[index]) begin
+          failed_q <= 1'b1;
+        end
+        if (fill_error[index]) begin
+          fill_error_seen_q <= 1'b1;
+        end
+
+        if (sig_load_start && (sig_load_ctx == ctx_t'(index))) begin
+          sig_seen_q  <= 1'b0;
+          fill_seen_q <= 1'b0;
+        end else begin
+          sig_seen_q  <= sig_seen_q || sig_load_done[index];
+          fill_seen_q <= fill_seen_q || fill_done[index];
+        end
+      end
+    end
+
+    abort_names_job: assert property (@(posedge clk) disable iff (!rst_n)
+      ctx_cpl_fire && (entry.status == STATUS_ABORTED) |-> named_q)
+      else $error("dmn_job_ctrl_checker: context %0d job %0d aborted without an abort naming it",
+                  index, owed_ptr_q.index);
+
+    flush_has_cause: assert property (@(posedge clk) disable iff (!rst_n)
+      ctx_flush[index] && !host_status.halted && !halting_q |-> named_q || failed_q)
+      else $error("dmn_job_ctrl_checker: context %0d flushed without an abort naming its job or an error",
+                  index);
+
+    fetch_while_owed: assert property (@(posedge clk) disable iff (!rst_n)
+      ctx_fetch_new |-> !owed_q)
+      else $error("dmn_job_ctrl_checker: context %0d fetched before its job completed", index);
+
+    completion_unowed: assert property (@(posedge clk) disable iff (!rst_n)
+      ctx_cpl_fire |-> owed_q)
+      else $error("dmn_job_ctrl_checker: completion write of context %0d without a job", index);
+
+    completion_pointer: assert property (@(posedge clk) disable iff (!rst_n)
+      ctx_cpl_fire |-> (entry.desc_index == owed_ptr_q.index)
+                    && (entry.desc_wrap == 8'(owed_ptr_q.wrap)))
+      else $error("dmn_job_ctrl_checker: completion names %0d/%0d, context %0d holds %0d/%0d",
+                  entry.desc_index, entry.desc_wrap, index, owed_ptr_q.index, owed_ptr_q.wrap);
+
+    // The stream front end learns from this pulse that the job ended
+    job_end_with_request: assert property (@(posedge clk) disable iff (!rst_n)
+      !halting_q && !host_events.halt |-> job_end[index] == ctx_cpl_new)
+      else $error("dmn_job_ctrl_checker: context %0d job end %0d without its completion request",
+                  index, job_end[index]);
+
+    stream_error_cause: assert property (@(posedge clk) disable iff (!rst_n)
+      ctx_cpl_fire && (entry.status == STATUS_STREAM_ERROR) |-> fill_error_seen_q)
+      else $error("dmn_job_ctrl_checker: stream error status without a stream error");
+
+    start_before_loads: assert property (@(posedge clk) disable iff (!rst_n)
+      engine_start[index] |-> sig_seen_q && fill_seen_q)
+      else $error("dmn_job_ctrl_checker: context %0d engine_start with sig %0d fill %0d done",
+                  index, sig_seen_q, fill_seen_q);
+
+    // Shadow parameters change only as the job passes its check
+    params_stable: assert property (@(posedge clk) disable iff (!rst_n)
+      !$past(params_take[index]) |-> $stable(ctx_params[index]))
+      else $error("dmn_job_ctrl_checker: context %0d parameters changed outside its check", index);
+
+    flush_after_issue: assert property (@(posedge clk) disable iff (!rst_n)
+      cpl_issued_q && (cpl_req_ctx == ctx_t'(index)) && ctx_flush[index] |-> $past(dma_error[index]))
+      else $error("dmn_job_ctrl_checker: flush after the completion request (abort %0d)",
+                  $past(abort_valid));
+  end
 
   // Once the completion request is out, only the write's own error acts
   status_after_issue: assert property (@(posedge clk) disable iff (!rst_n)
     cpl_issued_q && !host_events.completion && !host_events.halt |-> $stable(cpl_data))
     else $error("dmn_job_ctrl_checker: completion entry changed after its request");
 
-  flush_after_issue: assert property (@(posedge clk) disable iff (!rst_n)
-    cpl_issued_q && job_flush |-> $past(dma_error))
-    else $error("dmn_job_ctrl_checker: flush after the completion request (abort %0d)",
-                $past(abort_valid));
-
   // Request handshakes
   desc_req_held: assert property (@(posedge clk) disable iff (!rst_n)
-    desc_req_valid && !desc_req_ready |=> (desc_req_valid && $stable(desc_req_addr)) || job_flush)
+    desc_req_valid && !desc_req_ready |=> (desc_req_valid && $stable(desc_req_addr)) || any_flush)
     else $error("dmn_job_ctrl_checker: descriptor request dropped or changed");
 
   cpl_req_held: assert property (@(posedge clk) disable iff (!rst_n)
-    cpl_req_valid && !cpl_req_ready |=> (cpl_req_valid && $stable(cpl_req_addr)) || job_flush)
+    cpl_req_valid && !cpl_req_ready |=> (cpl_req_valid && $stable(cpl_req_addr)) || any_flush)
     else $error("dmn_job_ctrl_checker: completion request dropped or changed");
 
   cpl_data_held: assert property (@(posedge clk) disable iff (!rst_n)
-    cpl_data_valid && !cpl_data_ready |=> cpl_data_valid || job_flush)
+    cpl_data_valid && !cpl_data_ready |=> cpl_data_valid || any_flush)
     else $error("dmn_job_ctrl_checker: completion data dropped");
 
   // Pointers stay inside their rings
@@ -301,11 +374,11 @@ module dmn_job_ctrl_checker
         since_completion_q <= since_completion_q + 1'b1;
       end
 
-      if (desc_req_valid && !owed_q) begin
+      if (fetch_new) begin
         back_to_back_q <= since_completion_q <= 3'(BACK_TO_BACK_GAP);
       end
 
-      if (engine_start) begin
+      if (engine_start != '0) begin
         last_length_q <= job_params.sig_len;
         length_seen_q <= 1'b1;
       end
@@ -344,13 +417,29 @@ module dmn_job_ctrl_checker
   cover_ok_early_exit : cover property (@(posedge clk) disable iff (!rst_n)
     job_status_ok && entry.flags[FLAG_EARLY_EXIT]);
 
-  // Abort taken in each phase, and one that comes after the request
+  // Abort acting in each phase of the job it names, and one that comes after
+  // the request
+  logic [CONTEXTS-1:0] abort_hit;
+  job_phase_e          abort_phase;
+
+  always_comb begin
+    abort_hit   = '0;
+    abort_phase = PHASE_IDLE;
+    for (int unsigned index = 0; index < CONTEXTS; index++) begin
+      if (abort_valid && ctx_status[index].busy && (abort_ptr == ctx_status[index].job_ptr)) begin
+        abort_hit[index] = 1'b1;
+        abort_phase      = ctx_status[index].phase;
+      end
+    end
+  end
+
 `define DMN_ABORT_COVER(phase_name, phase_value) \
   cover_abort_``phase_name : cover property (@(posedge clk) disable iff (!rst_n) \
-    abort_take && (host_status.phase == phase_value));
+    (abort_hit != '0) && (abort_phase == phase_value));
 
   `DMN_ABORT_COVER(fetch, PHASE_FETCH)
   `DMN_ABORT_COVER(check, PHASE_CHECK)
+  `DMN_ABORT_COVER(set_wait, PHASE_SET_WAIT)
   `DMN_ABORT_COVER(load, PHASE_LOAD)
   `DMN_ABORT_COVER(sweep, PHASE_SWEEP)
   `DMN_ABORT_COVER(results, PHASE_RESULTS)
@@ -361,14 +450,21 @@ module dmn_job_ctrl_checker
 `undef DMN_ABORT_COVER
 
   cover_abort_after_issue : cover property (@(posedge clk) disable iff (!rst_n)
-    abort_hit && cpl_issued_q);
+    abort_valid && cpl_issued_q && (abort_ptr.index == entry.desc_index)
+    && (abort_ptr.wrap == entry.desc_wrap[0]));
+
+  // Two jobs at once
+  cover_two_jobs : cover property (@(posedge clk) disable iff (!rst_n) holds_job == '1);
+
+  cover_set_wait : cover property (@(posedge clk) disable iff (!rst_n) set_waiting != '0);
 
   // Results and queues
   cover_active_above_length : cover property (@(posedge clk) disable iff (!rst_n)
     job_status_ok && (entry.active_count > 16'(job_params.sig_len)));
 
   cover_back_to_back_length : cover property (@(posedge clk) disable iff (!rst_n)
-    engine_start && back_to_back_q && length_seen_q && (job_params.sig_len != last_length_q));
+    (engine_start != '0) && back_to_back_q && length_seen_q
+    && (job_params.sig_len != last_length_q));
 
   cover_cq_full : cover property (@(posedge clk) disable iff (!rst_n)
     host_status.phase == PHASE_CQ_WAIT);
@@ -380,4 +476,6 @@ module dmn_job_ctrl_checker
 
 endmodule
 
-bind dmn_job_ctrl dmn_job_ctrl_checker u_job_ctrl_checker (.*);
+bind dmn_job_ctrl dmn_job_ctrl_checker #(
+  .CONTEXTS(CONTEXTS)
+) u_job_ctrl_checker (.*);

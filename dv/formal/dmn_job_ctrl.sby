@@ -34,15 +34,15 @@ bound_cover: smtbmc yices
 # (WAIT_MAX). The cover tasks show that the environment, and the bound
 # group's fair one at 4 cycles, let a job complete with OK.
 [script]
-order: read_slang -D DMN_SMALL -D JOB_CTRL_ORDER -D JOB_CTRL_INVARIANTS --top dmn_job_ctrl_formal dmn_pkg.sv dmn_regs.sv dmn_job_ctrl.sv dmn_job_ctrl_formal.sv
-queue: read_slang -D DMN_SMALL -D JOB_CTRL_QUEUE -D JOB_CTRL_INVARIANTS --top dmn_job_ctrl_formal dmn_pkg.sv dmn_regs.sv dmn_job_ctrl.sv dmn_job_ctrl_formal.sv
-abort: read_slang -D DMN_SMALL -D JOB_CTRL_ABORT --top dmn_job_ctrl_formal dmn_pkg.sv dmn_regs.sv dmn_job_ctrl.sv dmn_job_ctrl_formal.sv
-cover: read_slang -D DMN_SMALL -D JOB_CTRL_COVER --top dmn_job_ctrl_formal dmn_pkg.sv dmn_regs.sv dmn_job_ctrl.sv dmn_job_ctrl_formal.sv
-bound_cover: read_slang -D DMN_SMALL -D JOB_CTRL_BOUND -D JOB_CTRL_COVER -G RING_MAX=4 -G CQ_MAX=4 -G WAIT_MAX=4 --top dmn_job_ctrl_formal dmn_pkg.sv dmn_regs.sv dmn_job_ctrl.sv dmn_job_ctrl_formal.sv
-busy: read_slang -D DMN_SMALL -D JOB_CTRL_BUSY --top dmn_job_ctrl_formal dmn_pkg.sv dmn_regs.sv dmn_job_ctrl.sv dmn_job_ctrl_formal.sv
-bound_n2: read_slang -D DMN_SMALL -D JOB_CTRL_BOUND -D JOB_CTRL_INVARIANTS -G RING_MAX=4 -G CQ_MAX=4 -G WAIT_MAX=2 --top dmn_job_ctrl_formal dmn_pkg.sv dmn_regs.sv dmn_job_ctrl.sv dmn_job_ctrl_formal.sv
-bound_n4: read_slang -D DMN_SMALL -D JOB_CTRL_BOUND -D JOB_CTRL_INVARIANTS -G RING_MAX=4 -G CQ_MAX=4 -G WAIT_MAX=4 --top dmn_job_ctrl_formal dmn_pkg.sv dmn_regs.sv dmn_job_ctrl.sv dmn_job_ctrl_formal.sv
-bound_n6: read_slang -D DMN_SMALL -D JOB_CTRL_BOUND -D JOB_CTRL_INVARIANTS -G RING_MAX=4 -G CQ_MAX=4 -G WAIT_MAX=6 --top dmn_job_ctrl_formal dmn_pkg.sv dmn_regs.sv dmn_job_ctrl.sv dmn_job_ctrl_formal.sv
+order: read_slang -D DMN_SMALL -D JOB_CTRL_ORDER -D JOB_CTRL_INVARIANTS --top dmn_job_ctrl_formal dmn_pkg.sv dmn_regs.sv dmn_job_fetch.sv dmn_job_seq.sv dmn_job_cpl.sv dmn_job_ctrl.sv dmn_job_ctrl_formal.sv
+queue: read_slang -D DMN_SMALL -D JOB_CTRL_QUEUE -D JOB_CTRL_INVARIANTS --top dmn_job_ctrl_formal dmn_pkg.sv dmn_regs.sv dmn_job_fetch.sv dmn_job_seq.sv dmn_job_cpl.sv dmn_job_ctrl.sv dmn_job_ctrl_formal.sv
+abort: read_slang -D DMN_SMALL -D JOB_CTRL_ABORT --top dmn_job_ctrl_formal dmn_pkg.sv dmn_regs.sv dmn_job_fetch.sv dmn_job_seq.sv dmn_job_cpl.sv dmn_job_ctrl.sv dmn_job_ctrl_formal.sv
+cover: read_slang -D DMN_SMALL -D JOB_CTRL_COVER --top dmn_job_ctrl_formal dmn_pkg.sv dmn_regs.sv dmn_job_fetch.sv dmn_job_seq.sv dmn_job_cpl.sv dmn_job_ctrl.sv dmn_job_ctrl_formal.sv
+bound_cover: read_slang -D DMN_SMALL -D JOB_CTRL_BOUND -D JOB_CTRL_COVER -G RING_MAX=4 -G CQ_MAX=4 -G WAIT_MAX=4 --top dmn_job_ctrl_formal dmn_pkg.sv dmn_regs.sv dmn_job_fetch.sv dmn_job_seq.sv dmn_job_cpl.sv dmn_job_ctrl.sv dmn_job_ctrl_formal.sv
+busy: read_slang -D DMN_SMALL -D JOB_CTRL_BUSY --top dmn_job_ctrl_formal dmn_pkg.sv dmn_regs.sv dmn_job_fetch.sv dmn_job_seq.sv dmn_job_cpl.sv dmn_job_ctrl.sv dmn_job_ctrl_formal.sv
+bound_n2: read_slang -D DMN_SMALL -D JOB_CTRL_BOUND -D JOB_CTRL_INVARIANTS -G RING_MAX=4 -G CQ_MAX=4 -G WAIT_MAX=2 --top dmn_job_ctrl_formal dmn_pkg.sv dmn_regs.sv dmn_job_fetch.sv dmn_job_seq.sv dmn_job_cpl.sv dmn_job_ctrl.sv dmn_job_ctrl_formal.sv
+bound_n4: read_slang -D DMN_SMALL -D JOB_CTRL_BOUND -D JOB_CTRL_INVARIANTS -G RING_MAX=4 -G CQ_MAX=4 -G WAIT_MAX=4 --top dmn_job_ctrl_formal dmn_pkg.sv dmn_regs.sv dmn_job_fetch.sv dmn_job_seq.sv dmn_job_cpl.sv dmn_job_ctrl.sv dmn_job_ctrl_formal.sv
+bound_n6: read_slang -D DMN_SMALL -D JOB_CTRL_BOUND -D JOB_CTRL_INVARIANTS -G RING_MAX=4 -G CQ_MAX=4 -G WAIT_MAX=6 --top dmn_job_ctrl_formal dmn_pkg.sv dmn_regs.sv dmn_job_fetch.sv dmn_job_seq.sv dmn_job_cpl.sv dmn_job_ctrl.sv dmn_job_ctrl_formal.sv
 prep -top dmn_job_ctrl_formal
 flatten
 techmap t:$shiftx
@@ -53,5 +53,8 @@ setundef -anyseq
 [files]
 ../../rtl/dmn_pkg.sv
 ../../rtl/dmn_regs.sv
+../../rtl/dmn_job_fetch.sv
+../../rtl/dmn_job_seq.sv
+../../rtl/dmn_job_cpl.sv
 ../../rtl/dmn_job_ctrl.sv
 dmn_job_ctrl_formal.sv

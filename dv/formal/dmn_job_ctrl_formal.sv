@@ -82,9 +82,13 @@ module dmn_job_ctrl_formal
   host_status_t host_status;
   host_events_t host_events;
   job_params_t  job_params;
+  ctx_status_t  ctx_status;
+  job_params_t  ctx_params;
   logic         irq;
 
-  dmn_regs u_regs (
+  dmn_regs #(
+      .CONTEXTS(1)
+  ) u_regs (
     .clk         (clk),
     .rst_n       (rst_n),
     .apb_psel    (apb_psel_q),
@@ -108,6 +112,8 @@ module dmn_job_ctrl_formal
     .host_status (host_status),
     .host_events (host_events),
     .job_params  (job_params),
+    .ctx_status  (ctx_status),
+    .ctx_params  (ctx_params),
     .sig_set     ('0),
     .irq         (irq)
   );
@@ -132,7 +138,17 @@ module dmn_job_ctrl_formal
   logic              dma_idle;
   logic              dma_error_clear;
 
-  dmn_job_ctrl u_job_ctrl (
+  logic              fill_start;
+  logic              sig_load_ctx_unused;
+  logic              frame_push_unused;
+  logic              frame_drop_unused;
+  logic              frame_ctx_unused;
+  logic              desc_ctx_unused;
+  logic              cpl_ctx_unused;
+
+  dmn_job_ctrl #(
+      .CONTEXTS(1)
+  ) u_job_ctrl (
     .clk                 (clk),
     .rst_n               (rst_n),
     .host_cfg            (host_cfg),
@@ -144,13 +160,20 @@ module dmn_job_ctrl_formal
     .enable_clear        (enable_clear),
     .host_status         (host_status),
     .host_events         (host_events),
+    .ctx_status          (ctx_status),
+    .ctx_params          (ctx_params),
     .job_params          (job_params),
-    .load_start          (load_start),
+    .sig_load_start      (load_start),
+    .sig_load_ctx        (sig_load_ctx_unused),
     .sig_load_done       (sig_load_done),
+    .fill_start          (fill_start),
     .fill_done           (fill_done),
     .fill_saturated      (fill_saturated),
     .fill_error          (fill_error),
     .job_end             (job_end),
+    .frame_push          (frame_push_unused),
+    .frame_push_drop     (frame_drop_unused),
+    .frame_push_ctx      (frame_ctx_unused),
     .engine_start        (engine_start),
     .engine_done         (engine_done),
     .engine_stats        (engine_stats),
@@ -159,8 +182,9 @@ module dmn_job_ctrl_formal
     .results_active_count(results_active_count),
     .results_list_count  (results_list_count),
     .results_overflow    (results_overflow),
-    .job_flush           (job_flush),
+    .ctx_flush           (job_flush),
     .desc_req_valid      (desc_req_valid),
+    .desc_req_ctx        (desc_ctx_unused),
     .desc_req_ready      (desc_req_ready),
     .desc_req_addr       (desc_req_addr),
     .desc_req_beats      (desc_req_beats),
@@ -169,6 +193,7 @@ module dmn_job_ctrl_formal
     .desc_data           (desc_data),
     .desc_data_last      (desc_data_last),
     .cpl_req_valid       (cpl_req_valid),
+    .cpl_req_ctx         (cpl_ctx_unused),
     .cpl_req_ready       (cpl_req_ready),
     .cpl_req_addr        (cpl_req_addr),
     .cpl_req_beats       (cpl_req_beats),
@@ -177,11 +202,19 @@ module dmn_job_ctrl_formal
     .cpl_data            (cpl_data),
     .cpl_strb            (cpl_strb),
     .cpl_wr_idle         (cpl_wr_idle),
-    .result_wr_idle      (result_wr_idle),
+    .ctx_wr_idle         (result_wr_idle),
     .dma_error           (dma_error),
     .dma_idle            (dma_idle),
     .dma_error_clear     (dma_error_clear)
   );
+
+  // With one context the Σ_y fill starts with the signature load, as in a
+  // controller without contexts
+  always_comb begin
+    if (rst_n) begin
+      assert (fill_start == load_start);
+    end
+  end
 
   // DMA: the descriptor read's beats, one completion write and the error flag
   logic [2:0] read_beats_q;
@@ -568,6 +601,7 @@ module dmn_job_ctrl_formal
     CTRL_FETCH_DATA,
     CTRL_CHECK,
     CTRL_DECIDE,
+    CTRL_SET_WAIT,
     CTRL_LOAD,
     CTRL_SWEEP,
     CTRL_RESULTS,
@@ -588,7 +622,7 @@ module dmn_job_ctrl_formal
   logic        ring_reset_owed;
   logic        cq_reset_owed;
 
-  assign state = ctrl_state_e'(u_job_ctrl.ctrl_state_q);
+  assign state = ctrl_state_e'(u_job_ctrl.g_context[0].u_seq.seq_state_q);
   assign in_job = (state != CTRL_IDLE) && (state != CTRL_START) && (state != CTRL_FETCH_REQ)
                && (state != CTRL_HALTED);
   assign cpl_open = (state == CTRL_CPL_REQ) || (state == CTRL_CPL_DATA)
@@ -598,7 +632,7 @@ module dmn_job_ctrl_formal
 
   always_comb begin
     if (rst_n) begin
-      assert (u_job_ctrl.ctrl_state_q <= 5'(CTRL_HALTED));
+      assert (u_job_ctrl.g_context[0].u_seq.seq_state_q <= 5'(CTRL_HALTED));
       assert (desc_req_valid == (state == CTRL_FETCH_REQ));
       assert (cpl_req_valid == (state == CTRL_CPL_REQ));
       assert (cpl_data_valid == (state == CTRL_CPL_DATA));
@@ -617,10 +651,10 @@ module dmn_job_ctrl_formal
         assert (owed_q == host_events.halt);
       end
       if (owed_q) begin
-        assert (owed_ptr_q == u_job_ctrl.ctrl_job_ptr_q);
+        assert (owed_ptr_q == u_job_ctrl.g_context[0].u_seq.seq_job_ptr_q);
       end
       if ((state == CTRL_START) || (state == CTRL_FETCH_REQ)) begin
-        assert (host_status.ring_head == u_job_ctrl.ctrl_job_ptr_q);
+        assert (host_status.ring_head == u_job_ctrl.g_context[0].u_seq.seq_job_ptr_q);
       end
       if (((state == CTRL_FETCH_REQ) || (state == CTRL_FETCH_DATA)) && owed_q) begin
         assert (host_status.ring_head == owed_ptr_q);
@@ -637,7 +671,7 @@ module dmn_job_ctrl_formal
       end
 
       // The completion write
-      assert (host_events.completion == (u_job_ctrl.ctrl_events_q.completion));
+      assert (host_events.completion == (u_job_ctrl.u_cpl.cpl_events_q.completion));
       if ((state == CTRL_CPL_DATA) || (state == CTRL_CPL_WAIT) || (state == CTRL_CPL_SETTLE)) begin
         assert (cpl_issued_q);
       end
@@ -676,8 +710,8 @@ module dmn_job_ctrl_formal
         assert (cpl_req_taken_q);
       end
       if (cpl_open) begin
-        assert (u_job_ctrl.ctrl_cpl_q.desc_index == owed_ptr_q.index);
-        assert (u_job_ctrl.ctrl_cpl_q.desc_wrap == 8'(owed_ptr_q.wrap));
+        assert (u_job_ctrl.u_cpl.cpl_entry_q.desc_index == owed_ptr_q.index);
+        assert (u_job_ctrl.u_cpl.cpl_entry_q.desc_wrap == 8'(owed_ptr_q.wrap));
         assert (owed_q);
       end
       if (!owed_q && (state != CTRL_FETCH_REQ)) begin
@@ -716,11 +750,11 @@ module dmn_job_ctrl_formal
         assert (ring_used(cq_tail_q, host_cfg.cq_head, host_cfg.cq_size)
                 < POS_W'(host_cfg.cq_size));
         assert (host_status.cq_tail == cq_tail_q);
-        assert (u_job_ctrl.ctrl_cpl_addr_q
+        assert (u_job_ctrl.u_cpl.cpl_addr_q
                 == host_cfg.cq_base + (ADDR_W'(cq_tail_q.index) << 4));
       end
       if (state != CTRL_IDLE) begin
-        assert (!u_job_ctrl.ctrl_events_q.completion || (state == CTRL_START));
+        assert (!u_job_ctrl.u_cpl.cpl_events_q.completion || (state == CTRL_START));
       end
     end
   end
@@ -749,7 +783,7 @@ module dmn_job_ctrl_formal
   logic        job_failed;
 
   assign cq_room = u_job_ctrl.cq_has_room;
-  assign job_failed = u_job_ctrl.job_failed;
+  assign job_failed = u_job_ctrl.g_context[0].u_seq.job_failed;
 
   always_comb begin
     beats_left = (read_beats_q != '0) ? int'(read_beats_q) * N - wait_run_q[WAIT_DESC_BEAT] : 0;
@@ -766,12 +800,12 @@ module dmn_job_ctrl_formal
     end else begin
       drain_left = writer_left;
     end
-    if (u_job_ctrl.ctrl_sig_seen_q) begin
+    if (u_job_ctrl.g_context[0].u_seq.seq_sig_seen_q) begin
       sig_left = 0;
     end else begin
       sig_left = load_start ? N + 1 : N - wait_run_q[WAIT_SIG];
     end
-    if (u_job_ctrl.ctrl_fill_seen_q) begin
+    if (u_job_ctrl.g_context[0].u_seq.seq_fill_seen_q) begin
       fill_left = 0;
     end else begin
       fill_left = load_start ? N + 1 : N - wait_run_q[WAIT_FILL];
@@ -815,21 +849,21 @@ module dmn_job_ctrl_formal
         assert ((state == CTRL_FETCH_DATA) || (state == CTRL_FLUSH));
       end
       if (state == CTRL_FETCH_REQ) begin
-        assert (u_job_ctrl.ctrl_beat_q == '0);
+        assert (u_job_ctrl.u_fetch.fetch_beat_q == '0);
       end
       if (state == CTRL_FLUSH) begin
         assert (job_failed);
       end
       if (state == CTRL_FETCH_DATA) begin
-        assert (int'(read_beats_q) + int'(u_job_ctrl.ctrl_beat_q) == DESC_BEATS);
+        assert (int'(read_beats_q) + int'(u_job_ctrl.u_fetch.fetch_beat_q) == DESC_BEATS);
       end
       if (load_start) begin
         assert (state == CTRL_LOAD);
-        assert (!u_job_ctrl.ctrl_sig_seen_q && !u_job_ctrl.ctrl_fill_seen_q);
+        assert (!u_job_ctrl.g_context[0].u_seq.seq_sig_seen_q && !u_job_ctrl.g_context[0].u_seq.seq_fill_seen_q);
       end
       if ((state == CTRL_LOAD) && !load_start) begin
-        assert (u_job_ctrl.ctrl_sig_seen_q || sig_loading_q);
-        assert (u_job_ctrl.ctrl_fill_seen_q || fill_loading_q);
+        assert (u_job_ctrl.g_context[0].u_seq.seq_sig_seen_q || sig_loading_q);
+        assert (u_job_ctrl.g_context[0].u_seq.seq_fill_seen_q || fill_loading_q);
       end
       if (state == CTRL_SWEEP) begin
         assert (engine_start || engine_running_q);

@@ -70,6 +70,8 @@ stream_16_gaps  | tb_stream   | small | dv/unit/stream_vectors.py --lanes 16 --s
 stream_128      | tb_stream   | full  | dv/unit/stream_vectors.py --lanes 128 --out {out}  | +vectors={out}
 stream_128_gaps | tb_stream   | full  | dv/unit/stream_vectors.py --lanes 128 --seed 2 --out {out} | +vectors={out} +gaps=30
 axi_dma         | tb_axi_dma  | full  |                                                    |
+job_ctrl_1      | tb_job_ctrl | small |                                                    | +seed=1 +jobs=400
+job_ctrl_2      | tb_job_ctrl | small |                                                    | +seed=2 +jobs=400 +abort_per_10000=5 +same_set_percent=90
 axi_dma_deep    | tb_axi_dma  | full  |                                                    | +deep
 endef
 export UNIT_RUNS

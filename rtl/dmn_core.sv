@@ -516,8 +516,7 @@ module dmn_core
                    || wr_data_valid[WR_COMPLETION] || (source_job_end != '0) || source_frame_push;
 
   // Events aimed at the source, the engine and the result writer
-  assign source_event = source_data_valid || (source_job_end != '0)
-                     || (SAMPLE_VARIANT && source_frame_push);
+  assign source_event = source_data_valid || (source_job_end != '0);
   assign builder_event = source_write_last || source_saturated;
   assign engine_event = source_sy_wr_valid || source_token.valid || source_flags_clear;
   assign writer_engine_access = engine_gamma_rd_valid || engine_gamma_wr_valid

@@ -383,9 +383,10 @@ and C (S2). A runs in context 0, and B waits in context 1 in phase 10. C is
 not fetched. When A's completion has been written, B loads S2, and context 0
 then fetches C, which starts at once and sweeps as soon as S2 is valid.
 
-Only one Σ_y fill runs at a time. A job whose fill cannot start yet, because
-the other job is filling, waits in phase 3, and its fill starts in the cycle
-after the other fill has ended.
+Only one Σ_y fill runs at a time, and fills start in the order the jobs
+enter phase 3. A job whose fill cannot start yet, because the other job is
+filling, waits in phase 3 until that fill has ended or its job has been
+flushed.
 
 Completion order
 ~~~~~~~~~~~~~~~~

@@ -104,6 +104,15 @@ tb_axi_dma             outstanding reads, interleaved IDs, 4 KB splits at every
                        backpressure, reset in mid-traffic; with RX_BURSTS = 4
                        and BURST_QUEUE_DEPTH = 3, a single client keeping
                        four bursts in flight
+tb_job_ctrl            job controller with two contexts and the signature store
+                       against units and a DMA that answer after random
+                       delays: random aborts, bus errors, illegal descriptors,
+                       completion-write errors and halts, one to three
+                       signature sets; every fetched descriptor ends in one
+                       completion of the right status or in a halt, sweeps
+                       start only on the job's valid set, a load ends within
+                       1,500 cycles, and the job rules hold in the bound
+                       checkers (runs job_ctrl_1 and job_ctrl_2)
 tb_stream              stream front end and builder: every shift, back-to-back
                        beats at L = 8 and 32, early and missing tlast, frames
                        owed, drop-all while STREAM_ENABLE is clear, a fill
@@ -499,6 +508,22 @@ the engine's report of each pass's last write after any delay.
      - abc pdr
      - ``token_order``, ``build_after_scale``, ``scale_after_builds``,
        ``done_after_scale``, ``flags_clear_in_fill``
+
+The job controller's proofs above run on the controller built with one
+context. A bounded task (``dmn_job_ctrl_contexts``, 24 cycles from reset,
+smtbmc) takes the controller with two contexts and free inputs and asserts
+that one context at a time owns the fetch unit and asks for descriptors,
+that no descriptor is fetched while a checked job waits for its set, that a
+context is answered (completion issued or halted) exactly once before its
+next fetch, that a context is flushed only after an abort naming its job,
+its own error or a halt, that at most one Σ_y fill runs, that two jobs that
+load or sweep at once share their set, and that a tie between two ending
+jobs goes to the older one. Its cover task reaches two jobs at once and a
+set wait. These properties are also assertions of the bound checkers
+(``one_fetch_at_a_time``, ``no_fetch_while_set_wait``, ``fetch_while_owed``,
+``flush_has_cause``, ``shared_set``, ``tie_goes_to_older``), and the bound
+of ``dmn_job_bound_checker`` stops checking once two jobs have run at once,
+because each job's time then depends on the other's.
 
 The completion bound adds the longest stay in each phase along the worst
 path. With every wait at N cycles, the fetch takes N cycles for the request

@@ -521,7 +521,8 @@ load or sweep at once share their set, and that a tie between two ending
 jobs goes to the older one. Its cover task reaches two jobs at once and a
 set wait. These properties are also assertions of the bound checkers
 (``one_fetch_at_a_time``, ``no_fetch_while_set_wait``, ``fetch_while_owed``,
-``flush_has_cause``, ``shared_set``, ``tie_goes_to_older``), and the bound
+``flush_has_cause``, ``one_fill_at_a_time``, ``shared_set``,
+``tie_goes_to_older``), and the bound
 of ``dmn_job_bound_checker`` stops checking once two jobs have run at once,
 because each job's time then depends on the other's.
 

@@ -40,6 +40,7 @@ module dmn_job_ctrl_checker
   input logic [CONTEXTS-1:0]           dma_error,
   input logic [CONTEXTS-1:0]           owns_fetch,
   input logic [CONTEXTS-1:0]           set_waiting,
+  input logic [CONTEXTS-1:0]           fill_active,
   input logic [CONTEXTS-1:0]           params_take,
   input logic [CONTEXTS-1:0]           cpl_ready,
   input logic [CONTEXTS-1:0]           cpl_grant,
@@ -159,6 +160,10 @@ module dmn_job_ctrl_checker
   no_fetch_while_set_wait: assert property (@(posedge clk) disable iff (!rst_n)
     fetch_new |-> (set_waiting == '0))
     else $error("dmn_job_ctrl_checker: descriptor fetched while a job waits for its set");
+
+  one_fill_at_a_time: assert property (@(posedge clk) disable iff (!rst_n)
+    $onehot0(fill_active))
+    else $error("dmn_job_ctrl_checker: two Σ_y fills at once");
 
   done_without_write: assert property (@(posedge clk) disable iff (!rst_n)
     host_events.completion |-> cpl_issued_q && !cpl_req_valid && !cpl_data_valid)

@@ -8,6 +8,6 @@ lint_off -rule UNUSEDPARAM -file "*/dmn_pkg.sv"
 // and clears both asynchronously, which is its purpose
 lint_off -rule SYNCASYNCNET -file "*/dmn_reset_sync.sv"
 
-// Units with per-context state take the package's context count as their
-// own parameter, under the same name
-lint_off -rule VARHIDDEN -file "*" -match "*'CONTEXTS'*"
+// Every unit with per-context state takes the package's context count as
+// the default of a parameter of the same name
+lint_off -rule VARHIDDEN -file "*/dmn_*.sv" -match "*'CONTEXTS'*"

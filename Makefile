@@ -7,6 +7,7 @@ TOP := dmn_top_covariance
 TOP_LIST := rtl/$(TOP).f
 DEFINES_full :=
 DEFINES_small := +define+DMN_SMALL
+DEFINES_one := +define+DMN_ONE_CONTEXT
 BUILD := build
 UNIT_TIMEOUT := 1800
 # Unit runs and top-level tests run side by side, one per core
@@ -40,7 +41,8 @@ stem_top = $(word 1,$(subst -, ,$(1)))
 stem_defines = $(DEFINES_$(word 2,$(subst -, ,$(1))))
 
 # Unit testbench runs: name | bench | build | vector generator | plusargs.
-# {out} stands for the run's own folder under build/unit.
+# The build "one" is the full size with a single job context. {out} stands
+# for the run's own folder under build/unit.
 define UNIT_RUNS
 scalar_full     | tb_scalar   | full  | dv/unit/scalar_vectors.py {out}                    | +vectors={out}/scalar_vectors_full.txt
 scalar_small    | tb_scalar   | small | dv/unit/scalar_vectors.py {out} --small            | +vectors={out}/scalar_vectors_small.txt
@@ -71,6 +73,7 @@ stream_128      | tb_stream   | full  | dv/unit/stream_vectors.py --lanes 128 --
 stream_128_gaps | tb_stream   | full  | dv/unit/stream_vectors.py --lanes 128 --seed 2 --out {out} | +vectors={out} +gaps=30
 axi_dma         | tb_axi_dma  | full  |                                                    |
 axi_dma_deep    | tb_axi_dma  | full  |                                                    | +deep
+axi_dma_one_context | tb_axi_dma | one |                                                  |
 endef
 export UNIT_RUNS
 
@@ -110,7 +113,8 @@ test:
 	  names+=($$name); \
 	  out=$(abspath $(BUILD))/unit/$$name; \
 	  rm -rf $$out; mkdir -p $$out; \
-	  { [[ $$build == small ]] && echo '$(DEFINES_small)'; cat dv/unit/$$bench.f; } > $$out/files.f; \
+	  { [[ $$build == small ]] && echo '$(DEFINES_small)'; [[ $$build == one ]] && echo '$(DEFINES_one)'; \
+	    cat dv/unit/$$bench.f; } > $$out/files.f; \
 	  generator=$${generator//\{out\}/$$out}; plusargs=$${plusargs//\{out\}/$$out}; \
 	  { if { [[ -z $${generator// /} ]] || python3 $$generator > $$out/vectors.log 2>&1; } \
 	    && timeout $(UNIT_TIMEOUT) $(call DMN_SIM,$$out/files.f,$$bench,1,$$plusargs,$(abspath $(BUILD))/unit/cache) \

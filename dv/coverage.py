@@ -69,7 +69,7 @@ def unit_tops(bench):
 
 
 def unit_filelist(bench, build, folder):
-    lines = ["+define+DMN_SMALL"] if build == "small" else []
+    lines = {"small": ["+define+DMN_SMALL"], "one": ["+define+DMN_ONE_CONTEXT"]}.get(build, [])
     for entry in list_entries(f"dv/unit/{bench}.f"):
         lines.append(entry if entry.startswith("+") else str(ROOT / entry))
     path = folder / "files.f"

@@ -1,10 +1,12 @@
 // AXI4 master shared by the read and write clients. The read and write
-// engines work independently. This level holds the sticky bus error, which
-// stops new bursts on both engines from the cycle an error response is
-// seen, and drives the fixed burst attributes.
+// engines work independently. This level holds the sticky bus error of each
+// context, which stops new bursts of that context on both engines from the
+// cycle an error response to one of its bursts is seen, and drives the fixed
+// burst attributes. An error on a completion write also stops every context.
 module dmn_axi_dma
   import dmn_pkg::*;
 #(
+  parameter int unsigned CONTEXTS = dmn_pkg::CONTEXTS,
   // Cut bursts each client queues for the arbiter. Cutting makes one burst a
   // cycle, so two of them keep up with a grant every cycle.
   parameter int unsigned BURST_QUEUE_DEPTH = 2,
@@ -20,6 +22,7 @@ module dmn_axi_dma
   output logic [NUM_RD-1:0]              rd_req_ready,
   input  logic [NUM_RD-1:0][ADDR_W-1:0]  rd_req_addr,
   input  logic [NUM_RD-1:0][BEATS_W-1:0] rd_req_beats,
+  input  ctx_t [NUM_RD-1:0]              rd_req_ctx,
   output logic [NUM_RD-1:0]              rd_data_valid,
   input  logic [NUM_RD-1:0]              rd_data_ready,
   output logic [NUM_RD-1:0][DATA_W-1:0]  rd_data,
@@ -30,6 +33,7 @@ module dmn_axi_dma
   output logic [NUM_WR-1:0]              wr_req_ready,
   input  logic [NUM_WR-1:0][ADDR_W-1:0]  wr_req_addr,
   input  logic [NUM_WR-1:0][BEATS_W-1:0] wr_req_beats,
+  input  ctx_t [NUM_WR-1:0]              wr_req_ctx,
   input  logic [NUM_WR-1:0]              wr_data_valid,
   output logic [NUM_WR-1:0]              wr_data_ready,
   input  logic [NUM_WR-1:0][DATA_W-1:0]  wr_data,
@@ -37,10 +41,12 @@ module dmn_axi_dma
   output logic [NUM_WR-1:0]              wr_idle,
 
   // Job control
-  input  logic                           job_flush,
-  input  logic                           dma_error_clear,
-  output logic                           dma_error,
-  output logic                           dma_idle,
+  input  logic [CONTEXTS-1:0]            job_flush,
+  input  logic [CONTEXTS-1:0]            dma_error_clear,
+  output logic [CONTEXTS-1:0]            dma_error,
+  output logic                           cpl_error,
+  output logic [CONTEXTS-1:0]            dma_idle,
+  output logic [CONTEXTS-1:0]            ctx_wr_idle,
 
   // AXI4 master
   output logic [AXI_ID_W-1:0]            axi_awid,
@@ -85,33 +91,62 @@ module dmn_axi_dma
   localparam logic [1:0] AXI_BURST_INCR = 2'b01;
   localparam logic [3:0] AXI_CACHE_MODIFIABLE = 4'b0011;
 
-  logic bus_error_now;
-  logic dma_error_q;
-  logic dma_issue_block;
-  logic rd_dma_idle;
-  logic wr_dma_idle;
+  logic                rd_error_now;
+  logic                wr_error_now;
+  logic                rd_id_known;
+  logic                wr_id_known;
+  ctx_t                rd_bus_ctx;
+  ctx_t                wr_bus_ctx;
+  logic [CONTEXTS-1:0] bus_error_now;
+  logic [CONTEXTS-1:0] dma_error_q;
+  logic                cpl_error_q;
+  logic [CONTEXTS-1:0] dma_issue_block;
+  logic [CONTEXTS-1:0] rd_dma_idle;
+  logic [CONTEXTS-1:0] wr_dma_idle;
 
-  // Sticky bus error; EXOKAY counts as good
-  assign bus_error_now = (axi_rvalid && axi_rready
-                          && (axi_rresp inside {AXI_RESP_SLVERR, AXI_RESP_DECERR}))
-                         || (axi_bvalid && axi_bready
-                             && (axi_bresp inside {AXI_RESP_SLVERR, AXI_RESP_DECERR}));
+  // Sticky bus error of each context; EXOKAY counts as good. A response
+  // with an ID that no client uses cannot be placed, so it fails every
+  // context.
+  assign rd_error_now = axi_rvalid && axi_rready
+                        && (axi_rresp inside {AXI_RESP_SLVERR, AXI_RESP_DECERR});
+  assign wr_error_now = axi_bvalid && axi_bready
+                        && (axi_bresp inside {AXI_RESP_SLVERR, AXI_RESP_DECERR});
+  assign rd_id_known = (axi_rid < AXI_ID_W'(NUM_RD));
+  assign wr_id_known = (axi_bid < AXI_ID_W'(NUM_WR));
 
+  for (genvar ctx = 0; ctx < CONTEXTS; ctx++) begin : g_error
+    assign bus_error_now[ctx] = (rd_error_now && (!rd_id_known || (rd_bus_ctx == ctx_t'(ctx))))
+                                || (wr_error_now && (!wr_id_known || (wr_bus_ctx == ctx_t'(ctx))));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        dma_error_q[ctx] <= 1'b0;
+      end else begin
+        dma_error_q[ctx] <= bus_error_now[ctx] || (dma_error_q[ctx] && !dma_error_clear[ctx]);
+      end
+    end
+  end : g_error
+
+  // Completion write error, cleared with the error of any context
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dma_error_q <= 1'b0;
+      cpl_error_q <= 1'b0;
     end else begin
-      dma_error_q <= bus_error_now || (dma_error_q && !dma_error_clear);
+      cpl_error_q <= (wr_error_now && (axi_bid == AXI_ID_W'(WR_COMPLETION)))
+                     || (cpl_error_q && !(|dma_error_clear));
     end
   end
 
   assign dma_error = dma_error_q;
+  assign cpl_error = cpl_error_q;
 
-  // No burst is granted after an error response or in the cycle of a flush.
-  // The registered error keeps the response pins out of the arbiters.
-  assign dma_issue_block = dma_error_q || job_flush;
+  // No burst of a context is granted after its error response or in the
+  // cycle of its flush. The registered error keeps the response pins out of
+  // the arbiters.
+  assign dma_issue_block = dma_error_q | job_flush | {CONTEXTS{cpl_error_q}};
 
   dmn_axi_dma_rd #(
+      .CONTEXTS          (CONTEXTS),
       .OUTSTANDING_MAX   (RD_OUTSTANDING_MAX),
       .RX_DEPTH          (RX_DEPTH),
       .BURST_QUEUE_DEPTH (BURST_QUEUE_DEPTH)
@@ -122,6 +157,7 @@ module dmn_axi_dma
     .rd_req_ready       (rd_req_ready),
     .rd_req_addr        (rd_req_addr),
     .rd_req_beats       (rd_req_beats),
+    .rd_req_ctx         (rd_req_ctx),
     .rd_data_valid      (rd_data_valid),
     .rd_data_ready      (rd_data_ready),
     .rd_data            (rd_data),
@@ -130,6 +166,7 @@ module dmn_axi_dma
     .dma_rd_issue_block (dma_issue_block),
     .dma_rd_bus_error   (dma_error_q),
     .rd_dma_idle        (rd_dma_idle),
+    .rd_bus_ctx         (rd_bus_ctx),
     .axi_arid           (axi_arid),
     .axi_araddr         (axi_araddr),
     .axi_arlen          (axi_arlen),
@@ -143,6 +180,7 @@ module dmn_axi_dma
   );
 
   dmn_axi_dma_wr #(
+      .CONTEXTS          (CONTEXTS),
       .OUTSTANDING_MAX   (WR_OUTSTANDING_MAX),
       .BURST_QUEUE_DEPTH (BURST_QUEUE_DEPTH)
   ) u_wr (
@@ -152,6 +190,7 @@ module dmn_axi_dma
     .wr_req_ready       (wr_req_ready),
     .wr_req_addr        (wr_req_addr),
     .wr_req_beats       (wr_req_beats),
+    .wr_req_ctx         (wr_req_ctx),
     .wr_data_valid      (wr_data_valid),
     .wr_data_ready      (wr_data_ready),
     .wr_data            (wr_data),
@@ -159,7 +198,8 @@ module dmn_axi_dma
     .wr_idle            (wr_idle),
     .job_flush          (job_flush),
     .dma_wr_issue_block (dma_issue_block),
-    .wr_dma_idle        (wr_dma_idle),
+    .wr_ctx_idle        (wr_dma_idle),
+    .wr_bus_ctx         (wr_bus_ctx),
     .axi_awid           (axi_awid),
     .axi_awaddr         (axi_awaddr),
     .axi_awlen          (axi_awlen),
@@ -175,7 +215,8 @@ module dmn_axi_dma
     .axi_bready         (axi_bready)
   );
 
-  assign dma_idle = rd_dma_idle && wr_dma_idle;
+  assign dma_idle    = rd_dma_idle & wr_dma_idle;
+  assign ctx_wr_idle = wr_dma_idle;
 
   // Fixed burst attributes
   assign axi_arsize  = AXI_SIZE_BEAT;

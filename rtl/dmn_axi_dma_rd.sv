@@ -2,10 +2,13 @@
 // of at most BURST_MAX beats that stay inside a 4 KB page, and a round-robin
 // arbiter sends one burst a cycle to the AR register once the client's
 // receive FIFO has room for the whole burst. Read data is registered once,
-// then pushed into the FIFO of its ID, so RREADY never drops.
+// then pushed into the FIFO of its ID, so RREADY never drops. Every burst
+// keeps its request's context, and a flush drops only that context's
+// queued bursts, its data still to come and its beats already buffered.
 module dmn_axi_dma_rd
   import dmn_pkg::*;
 #(
+  parameter int unsigned CONTEXTS = dmn_pkg::CONTEXTS,
   parameter int unsigned OUTSTANDING_MAX = 8,
   parameter int unsigned RX_DEPTH = 32,
   parameter int unsigned BURST_QUEUE_DEPTH = 2
@@ -18,16 +21,18 @@ module dmn_axi_dma_rd
   output logic [NUM_RD-1:0]              rd_req_ready,
   input  logic [NUM_RD-1:0][ADDR_W-1:0]  rd_req_addr,
   input  logic [NUM_RD-1:0][BEATS_W-1:0] rd_req_beats,
+  input  ctx_t [NUM_RD-1:0]              rd_req_ctx,
   output logic [NUM_RD-1:0]              rd_data_valid,
   input  logic [NUM_RD-1:0]              rd_data_ready,
   output logic [NUM_RD-1:0][DATA_W-1:0]  rd_data,
   output logic [NUM_RD-1:0]              rd_data_last,
 
   // Job control
-  input  logic                           job_flush,
-  input  logic                           dma_rd_issue_block,
-  input  logic                           dma_rd_bus_error,
-  output logic                           rd_dma_idle,
+  input  logic [CONTEXTS-1:0]            job_flush,
+  input  logic [CONTEXTS-1:0]            dma_rd_issue_block,
+  input  logic [CONTEXTS-1:0]            dma_rd_bus_error,
+  output logic [CONTEXTS-1:0]            rd_dma_idle,
+  output ctx_t                           rd_bus_ctx,
 
   // AXI4 read channels
   output logic [AXI_ID_W-1:0]            axi_arid,
@@ -81,12 +86,17 @@ module dmn_axi_dma_rd
 
   // Per-client state
   logic [NUM_RD-1:0]                   req_active;
+  ctx_t [NUM_RD-1:0]                   req_ctx;
+  ctx_t [NUM_RD-1:0]                   req_ctx_in;
   burst_t [NUM_RD-1:0]                 burst_head;
+  ctx_t [NUM_RD-1:0]                   burst_head_ctx;
+  logic [NUM_RD-1:0][CONTEXTS-1:0]     burst_holds_ctx;
   ar_burst_t [NUM_RD-1:0]              ar_request;
   logic [NUM_RD-1:0]                   burst_valid;
   logic [NUM_RD-1:0][RX_COUNT_W-1:0]   room_q;
-  logic [NUM_RD-1:0][OUT_COUNT_W-1:0]  discard_q;
-  logic [NUM_RD-1:0]                   drain_q;
+  logic [NUM_RD-1:0][CONTEXTS-1:0][OUT_COUNT_W-1:0] discard_q;
+  logic [NUM_RD-1:0][CONTEXTS-1:0]     drain_q;
+  logic [NUM_RD-1:0]                   draining;
 
   logic [NUM_RD-1:0]                   eligible;
   logic [NUM_RD-1:0]                   grant;
@@ -97,6 +107,12 @@ module dmn_axi_dma_rd
   logic [NUM_RD-1:0]                   track_pop;
   logic [NUM_RD-1:0]                   track_last;
   logic [NUM_RD-1:0][OUT_COUNT_W-1:0]  track_count;
+  logic [NUM_RD-1:0][CONTEXTS-1:0][OUT_COUNT_W-1:0] track_ctx_count;
+  ctx_t [NUM_RD-1:0]                   track_bus_ctx;
+  ctx_t [NUM_RD-1:0]                   beat_ctx;
+  ctx_t [NUM_RD-1:0]                   rx_head_ctx;
+  logic [NUM_RD-1:0][CONTEXTS-1:0]     rx_ctx_empty;
+  logic [NUM_RD-1:0]                   rx_head_dead;
   logic [NUM_RD-1:0]                   beat_hit;
 
   // Arbiter and AR register
@@ -126,20 +142,30 @@ module dmn_axi_dma_rd
     logic   burst_push;
     logic   queue_full;
     burst_t burst_new;
+    logic [$clog2(BURST_QUEUE_DEPTH + 1)-1:0] queue_count_unused;
+    logic   queue_shift_unused;
 
-    dmn_dma_request u_request (
+    assign req_ctx_in[client] = (CONTEXTS > 1) ? rd_req_ctx[client] : '0;
+
+    // New requests of a context wait until its drain has emptied the FIFO,
+    // or the drain would take their data unseen
+    dmn_dma_request #(
+        .CONTEXTS (CONTEXTS)
+    ) u_request (
       .clk         (clk),
       .rst_n       (rst_n),
       .req_valid   (rd_req_valid[client]),
       .req_ready   (rd_req_ready[client]),
       .req_addr    (rd_req_addr[client]),
       .req_beats   (rd_req_beats[client]),
-      .req_hold    (drain_q[client]),
+      .req_ctx     (rd_req_ctx[client]),
+      .req_hold    (drain_q[client][req_ctx_in[client]]),
       .burst_valid (req_active[client]),
       .burst_ready (burst_ready),
       .burst_addr  (burst_new.addr),
       .burst_len   (burst_new.len),
       .burst_last  (burst_new.last),
+      .burst_ctx   (req_ctx[client]),
       .job_flush   (job_flush)
     );
 
@@ -147,26 +173,34 @@ module dmn_axi_dma_rd
     assign burst_push  = req_active[client] && burst_ready;
 
     dmn_dma_burst_queue #(
-        .DEPTH (BURST_QUEUE_DEPTH),
-        .WIDTH ($bits(burst_t))
+        .DEPTH    (BURST_QUEUE_DEPTH),
+        .WIDTH    ($bits(burst_t)),
+        .CONTEXTS (CONTEXTS)
     ) u_burst_queue (
       .clk        (clk),
       .rst_n      (rst_n),
       .push       (burst_push),
       .push_data  (burst_new),
+      .push_ctx   (req_ctx[client]),
       .full       (queue_full),
       .pop        (grant[client]),
       .head       (burst_head[client]),
+      .head_ctx   (burst_head_ctx[client]),
       .head_valid (burst_valid[client]),
+      .holds_ctx  (burst_holds_ctx[client]),
+      .count      (queue_count_unused),
+      .shift      (queue_shift_unused),
       .job_flush  (job_flush)
     );
 
     assign ar_request[client].addr = burst_head[client].addr;
     assign ar_request[client].len  = burst_head[client].len;
 
-    // Free FIFO entries not yet promised to a granted burst
+    // Free FIFO entries not yet promised to a granted burst, and no error or
+    // flush in the burst's context
     assign eligible[client] = burst_valid[client]
-                              && (room_q[client] > RX_COUNT_W'(burst_head[client].len));
+                              && (room_q[client] > RX_COUNT_W'(burst_head[client].len))
+                              && !dma_rd_issue_block[burst_head_ctx[client]];
 
   end : g_client
 
@@ -174,8 +208,7 @@ module dmn_axi_dma_rd
   // granted only into an empty AR register, so that ARREADY never reaches the
   // arbiter; AR then issues at most every other cycle.
   assign ar_free = !ar_valid_q;
-  assign grant_enable = ar_free && !dma_rd_issue_block
-                        && (outstanding_q < OUT_COUNT_W'(OUTSTANDING_MAX));
+  assign grant_enable = ar_free && (outstanding_q < OUT_COUNT_W'(OUTSTANDING_MAX));
 
   dmn_rr_arbiter #(
       .CLIENTS (NUM_RD),
@@ -265,15 +298,20 @@ module dmn_axi_dma_rd
     assign beat_hit[client] = r_valid_s1_q && (r_tag_s1_q.id == AXI_ID_W'(client));
     assign track_pop[client] = beat_hit[client] && r_tag_s1_q.last;
 
-    // Beats are kept only until the first error or a flush. An error beat
-    // needs no test of its own, because the error flag is set from the bus
-    // in the cycle the beat arrives, one cycle before it reaches this stage.
-    assign rx_push[client] = beat_hit[client] && !dma_rd_bus_error
-                             && !job_flush && (discard_q[client] == '0);
+    // Beats of a context are kept only until its first error or flush. An
+    // error beat needs no test of its own, because the error flag is set
+    // from the bus in the cycle the beat arrives, one cycle before it
+    // reaches this stage.
+    assign rx_push[client] = beat_hit[client] && !dma_rd_bus_error[beat_ctx[client]]
+                             && !job_flush[beat_ctx[client]]
+                             && (discard_q[client][beat_ctx[client]] == '0);
     assign rx_last_push = r_tag_s1_q.last && track_last[client];
-    assign rx_pop[client] = (drain_q[client] && !rx_empty[client])
+
+    // Buffered beats of a draining context are popped unseen at the head
+    assign rx_head_dead[client] = drain_q[client][rx_head_ctx[client]] && !rx_empty[client];
+    assign rx_pop[client] = rx_head_dead[client]
                             || (rd_data_valid[client] && rd_data_ready[client]);
-    assign rd_data_valid[client] = !rx_empty[client] && !drain_q[client];
+    assign rd_data_valid[client] = !rx_empty[client] && !drain_q[client][rx_head_ctx[client]];
 
     // One entry per granted burst: set on the last burst of a request
     dmn_fifo #(
@@ -338,11 +376,77 @@ module dmn_axi_dma_rd
       .count     (last_count_unused)
     );
 
+    // Contexts of the outstanding bursts and of the buffered beats
+    if (CONTEXTS > 1) begin : g_ctx
+      logic                  tag_full_unused;
+      logic                  tag_empty_unused;
+      logic [RX_COUNT_W-1:0] tag_count_unused;
+      logic [CONTEXTS-1:0][RX_COUNT_W-1:0] rx_ctx_count_q;
+      ctx_t                  rx_push_ctx;
+
+      dmn_dma_ctx_track #(
+          .DEPTH    (OUTSTANDING_MAX),
+          .CONTEXTS (CONTEXTS)
+      ) u_ctx_track (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .push      (grant[client]),
+        .push_ctx  (burst_head_ctx[client]),
+        .pop       (track_pop[client]),
+        .head_ctx  (beat_ctx[client]),
+        .bus_ctx   (track_bus_ctx[client]),
+        .ctx_count (track_ctx_count[client])
+      );
+
+      assign rx_push_ctx = beat_ctx[client];
+
+      dmn_fifo #(
+          .DEPTH (RX_DEPTH),
+          .WIDTH (CTX_W)
+      ) u_rx_ctx_fifo (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .push      (rx_push[client]),
+        .push_data (rx_push_ctx),
+        .full      (tag_full_unused),
+        .pop       (rx_pop[client]),
+        .pop_data  (rx_head_ctx[client]),
+        .empty     (tag_empty_unused),
+        .count     (tag_count_unused)
+      );
+
+      for (genvar ctx = 0; ctx < CONTEXTS; ctx++) begin : g_count
+        logic push_hit;
+        logic pop_hit;
+
+        assign push_hit = rx_push[client] && (rx_push_ctx == ctx_t'(ctx));
+        assign pop_hit  = rx_pop[client] && (rx_head_ctx[client] == ctx_t'(ctx));
+
+        always_ff @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            rx_ctx_count_q[ctx] <= '0;
+          end else if (push_hit != pop_hit) begin
+            rx_ctx_count_q[ctx] <= push_hit ? rx_ctx_count_q[ctx] + 1'b1
+                                            : rx_ctx_count_q[ctx] - 1'b1;
+          end
+        end
+
+        assign rx_ctx_empty[client][ctx] = (rx_ctx_count_q[ctx] == '0);
+      end : g_count
+    end else begin : g_one_ctx
+      logic holds_unused;
+
+      assign holds_unused               = burst_holds_ctx[client][0];
+      assign beat_ctx[client]           = '0;
+      assign track_bus_ctx[client]      = '0;
+      assign rx_head_ctx[client]        = '0;
+      assign track_ctx_count[client][0] = track_count[client];
+      assign rx_ctx_empty[client][0]    = rx_empty[client];
+    end
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        room_q[client]     <= RX_COUNT_W'(RX_DEPTH);
-        discard_q[client]  <= '0;
-        drain_q[client]    <= 1'b0;
+        room_q[client] <= RX_COUNT_W'(RX_DEPTH);
       end else begin
         // Space is taken at the grant and given back as beats leave the
         // FIFO or are dropped on arrival
@@ -350,25 +454,73 @@ module dmn_axi_dma_rd
                           - (grant[client] ? RX_COUNT_W'(burst_head[client].len) + 1'b1 : '0)
                           + RX_COUNT_W'(rx_pop[client])
                           + RX_COUNT_W'(beat_hit[client] && !rx_push[client]);
-
-        // Data of every burst still outstanding at a flush is dropped
-        if (job_flush) begin
-          discard_q[client] <= track_count[client] - OUT_COUNT_W'(track_pop[client]);
-        end else if (track_pop[client] && discard_q[client] != '0) begin
-          discard_q[client] <= discard_q[client] - 1'b1;
-        end
-
-        // Buffered beats are popped unseen, one a cycle, after a flush
-        if (job_flush) begin
-          drain_q[client] <= 1'b1;
-        end else if (rx_empty[client]) begin
-          drain_q[client] <= 1'b0;
-        end
       end
     end
 
+    for (genvar ctx = 0; ctx < CONTEXTS; ctx++) begin : g_flush
+      logic ctx_pop;
+
+      assign ctx_pop = track_pop[client] && (beat_ctx[client] == ctx_t'(ctx));
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          discard_q[client][ctx] <= '0;
+          drain_q[client][ctx]   <= 1'b0;
+        end else begin
+          // Data of every burst of the context still outstanding at its
+          // flush is dropped
+          if (job_flush[ctx]) begin
+            discard_q[client][ctx] <= track_ctx_count[client][ctx] - OUT_COUNT_W'(ctx_pop);
+          end else if (ctx_pop && discard_q[client][ctx] != '0) begin
+            discard_q[client][ctx] <= discard_q[client][ctx] - 1'b1;
+          end
+
+          // Its buffered beats are popped unseen, one a cycle
+          if (job_flush[ctx]) begin
+            drain_q[client][ctx] <= 1'b1;
+          end else if (rx_ctx_empty[client][ctx]) begin
+            drain_q[client][ctx] <= 1'b0;
+          end
+        end
+      end
+    end : g_flush
+
+    assign draining[client] = |drain_q[client];
+
   end : g_receive
 
-  assign rd_dma_idle = !(|req_active) && !(|burst_valid) && !(|drain_q) && (outstanding_q == '0);
+  // Context of the beat on the bus, for the error flags
+  always_comb begin
+    rd_bus_ctx = '0;
+    for (int client = 0; client < NUM_RD; client++) begin
+      if (axi_rid == AXI_ID_W'(client)) begin
+        rd_bus_ctx = track_bus_ctx[client];
+      end
+    end
+  end
+
+  // Idle per context
+  if (CONTEXTS > 1) begin : g_ctx_idle
+    for (genvar ctx = 0; ctx < CONTEXTS; ctx++) begin : g_idle
+      logic [NUM_RD-1:0] client_busy;
+
+      for (genvar client = 0; client < NUM_RD; client++) begin : g_client_busy
+        assign client_busy[client] = (req_active[client] && (req_ctx[client] == ctx_t'(ctx)))
+                                     || burst_holds_ctx[client][ctx] || drain_q[client][ctx]
+                                     || (track_ctx_count[client][ctx] != '0);
+      end
+
+      assign rd_dma_idle[ctx] = !(|client_busy);
+    end : g_idle
+
+    logic [NUM_RD-1:0][OUT_COUNT_W-1:0] track_count_unused;
+    logic [NUM_RD-1:0]                  draining_unused;
+
+    assign track_count_unused = track_count;
+    assign draining_unused    = draining;
+  end else begin : g_one_idle
+    assign rd_dma_idle[0] = !(|req_active) && !(|burst_valid) && !(|draining)
+                            && (outstanding_q == '0);
+  end
 
 endmodule

@@ -7,3 +7,7 @@ lint_off -rule UNUSEDPARAM -file "*/dmn_pkg.sv"
 // The reset synchronizer shifts its first stage into the second on the clock
 // and clears both asynchronously, which is its purpose
 lint_off -rule SYNCASYNCNET -file "*/dmn_reset_sync.sv"
+
+// Units take the context count as a parameter of the same name as the
+// package constant, which sets its default
+lint_off -rule VARHIDDEN -file "*" -match "*'CONTEXTS'*"

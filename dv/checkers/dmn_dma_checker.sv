@@ -7,50 +7,60 @@
 module dmn_dma_request_checker
   import dmn_pkg::*;
 #(
+  parameter  int unsigned CONTEXTS = dmn_pkg::CONTEXTS,
   localparam int unsigned LEN_W = $clog2(BURST_MAX),
   localparam int unsigned BEAT_SHIFT = $clog2(BEAT_BYTES)
 ) (
-  input logic               clk,
-  input logic               rst_n,
-  input logic               req_valid,
-  input logic               req_ready,
-  input logic [ADDR_W-1:0]  req_addr,
-  input logic [BEATS_W-1:0] req_beats,
-  input logic               req_hold,
-  input logic               burst_valid,
-  input logic               burst_ready,
-  input logic [ADDR_W-1:0]  burst_addr,
-  input logic [LEN_W-1:0]   burst_len,
-  input logic               burst_last,
-  input logic               job_flush
+  input logic                clk,
+  input logic                rst_n,
+  input logic                req_valid,
+  input logic                req_ready,
+  input logic [ADDR_W-1:0]   req_addr,
+  input logic [BEATS_W-1:0]  req_beats,
+  input ctx_t                req_ctx,
+  input logic                req_hold,
+  input logic                burst_valid,
+  input logic                burst_ready,
+  input logic [ADDR_W-1:0]   burst_addr,
+  input logic [LEN_W-1:0]    burst_len,
+  input logic                burst_last,
+  input ctx_t                burst_ctx,
+  input logic [CONTEXTS-1:0] job_flush
 );
 
   // Failures seen, for testbenches that count them
   int unsigned failures = 0;
 
-  // Our account of the request: next address and beats left
+  // Our account of the request: next address, beats left and context
   logic              open_q;
   logic [ADDR_W-1:0] next_addr_q;
   int unsigned       left_q;
   int unsigned       burst_beats;
+  ctx_t              ctx_q;
+  ctx_t              req_ctx_in;
 
   assign burst_beats = int'(burst_len) + 1;
+  assign req_ctx_in  = (CONTEXTS > 1) ? req_ctx : '0;
 
+  // A flush of the open request's context drops it, and so does a flush of
+  // the context of a request taken in the flush cycle
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       open_q      <= 1'b0;
       next_addr_q <= '0;
       left_q      <= 0;
-    end else if (job_flush) begin
+      ctx_q       <= '0;
+    end else if (open_q && job_flush[ctx_q]) begin
       open_q <= 1'b0;
     end else if (burst_valid && burst_ready) begin
       open_q      <= !burst_last;
       next_addr_q <= next_addr_q + ADDR_W'(burst_beats << BEAT_SHIFT);
       left_q      <= left_q - burst_beats;
     end else if (req_valid && req_ready) begin
-      open_q      <= (req_beats != '0);
+      open_q      <= (req_beats != '0) && !job_flush[req_ctx_in];
       next_addr_q <= req_addr;
       left_q      <= int'(req_beats);
+      ctx_q       <= req_ctx_in;
     end
   end
 
@@ -80,6 +90,14 @@ module dmn_dma_request_checker
              burst_addr, burst_beats, burst_last, next_addr_q, left_q);
     end
 
+  burst_context: assert property (@(posedge clk) disable iff (!rst_n)
+    burst_valid |-> (burst_ctx == ctx_q))
+    else begin
+      failures++;
+      $error("dmn_dma_request_checker: burst of context %0d from a request of context %0d at %m",
+             burst_ctx, ctx_q);
+    end
+
   // Cover points: a burst cut short at a 4 KB boundary, with beats left over
   cover_page_split : cover property (@(posedge clk) disable iff (!rst_n)
     burst_valid && burst_ready && !burst_last && (burst_beats < BURST_MAX)
@@ -87,44 +105,71 @@ module dmn_dma_request_checker
 
 endmodule
 
-module dmn_dma_burst_queue_checker #(
-  parameter int unsigned DEPTH = 2,
-  parameter int unsigned WIDTH = 8
+module dmn_dma_burst_queue_checker
+  import dmn_pkg::*;
+#(
+  parameter int unsigned DEPTH    = 2,
+  parameter int unsigned WIDTH    = 8,
+  parameter int unsigned CONTEXTS = dmn_pkg::CONTEXTS
 ) (
-  input logic             clk,
-  input logic             rst_n,
-  input logic             push,
-  input logic [WIDTH-1:0] push_data,
-  input logic             full,
-  input logic             pop,
-  input logic [WIDTH-1:0] head,
-  input logic             head_valid,
-  input logic             job_flush
+  input logic                clk,
+  input logic                rst_n,
+  input logic                push,
+  input logic [WIDTH-1:0]    push_data,
+  input ctx_t                push_ctx,
+  input logic                full,
+  input logic                pop,
+  input logic [WIDTH-1:0]    head,
+  input ctx_t                head_ctx,
+  input logic                head_valid,
+  input logic [CONTEXTS-1:0] holds_ctx,
+  input logic                shift,
+  input logic [CONTEXTS-1:0] job_flush
 );
+
+  typedef struct {
+    logic [WIDTH-1:0] data;
+    ctx_t             ctx;
+    logic             live;
+  } entry_t;
 
   // Failures seen, for testbenches that count them
   int unsigned failures = 0;
 
-  // Entries in order, with the head and level kept for the assertions
-  logic [WIDTH-1:0] entries[$];
-  logic [WIDTH-1:0] model_head;
-  int unsigned      model_level;
+  // Entries in order. With one context a flush empties the queue. With two,
+  // a flush kills the entries of its context, which stay in place until
+  // they reach the head and leave there, one a cycle.
+  entry_t              entries[$];
+  entry_t              model_head;
+  int unsigned         model_level;
+  logic [CONTEXTS-1:0] model_holds;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       entries.delete();
-    end else if (job_flush) begin
+    end else if ((CONTEXTS == 1) && job_flush[0]) begin
       entries.delete();
     end else begin
-      if (pop && entries.size() != 0) begin
+      if ((pop || (entries.size() != 0 && !entries[0].live)) && entries.size() != 0) begin
         void'(entries.pop_front());
       end
       if (push) begin
-        entries.push_back(push_data);
+        entries.push_back('{data: push_data, ctx: (CONTEXTS > 1) ? push_ctx : '0, live: 1'b1});
+      end
+      foreach (entries[index]) begin
+        if (job_flush[entries[index].ctx]) begin
+          entries[index].live = 1'b0;
+        end
       end
     end
     model_level = entries.size();
-    model_head  = (entries.size() != 0) ? entries[0] : '0;
+    model_head  = (entries.size() != 0) ? entries[0] : '{data: '0, ctx: '0, live: 1'b0};
+    model_holds = '0;
+    foreach (entries[index]) begin
+      if (entries[index].live) begin
+        model_holds[entries[index].ctx] = 1'b1;
+      end
+    end
   end
 
   // Proved properties
@@ -138,18 +183,20 @@ module dmn_dma_burst_queue_checker #(
 
   queue_level: assert property (@(posedge clk) disable iff (!rst_n)
     (model_level <= DEPTH) && (full == (model_level == DEPTH))
-    && (head_valid == (model_level != 0)))
+    && (head_valid == model_head.live) && (holds_ctx == model_holds)
+    && (shift == (pop || (model_level != 0 && !model_head.live))))
     else begin
       failures++;
-      $error("dmn_dma_burst_queue_checker: %0d entries, full %0d, head valid %0d at %m",
-             model_level, full, head_valid);
+      $error("dmn_dma_burst_queue_checker: %0d entries, full %0d, head valid %0d, holds %b at %m",
+             model_level, full, head_valid, holds_ctx);
     end
 
   queue_order: assert property (@(posedge clk) disable iff (!rst_n)
-    head_valid |-> (head == model_head))
+    head_valid |-> (head == model_head.data) && (head_ctx == model_head.ctx))
     else begin
       failures++;
-      $error("dmn_dma_burst_queue_checker: head %h, expected %h at %m", head, model_head);
+      $error("dmn_dma_burst_queue_checker: head %h of context %0d, expected %h of %0d at %m",
+             head, head_ctx, model_head.data, model_head.ctx);
     end
 
 endmodule
@@ -216,141 +263,252 @@ module dmn_rr_arbiter_checker #(
 endmodule
 
 // Bound to dmn_axi_dma: every client gets the beats of its own requests in
-// order with the last one marked, the sticky error follows the responses,
-// and nothing is granted in an error or flush cycle
+// order with the last one marked, each response counts against the context
+// of its burst, the sticky errors follow the responses, and no burst of a
+// context is granted in its error or flush cycles
 module dmn_axi_dma_checker
   import dmn_pkg::*;
-(
+#(
+  parameter  int unsigned CONTEXTS = dmn_pkg::CONTEXTS,
+  localparam int unsigned RD_CLIENT_W = $clog2(NUM_RD),
+  localparam int unsigned WR_CLIENT_W = (NUM_WR > 1) ? $clog2(NUM_WR) : 1,
+  localparam int unsigned LEN_W = $clog2(BURST_MAX)
+) (
   input logic                           clk,
   input logic                           rst_n,
   input logic [NUM_RD-1:0]              rd_req_valid,
   input logic [NUM_RD-1:0]              rd_req_ready,
   input logic [NUM_RD-1:0][BEATS_W-1:0] rd_req_beats,
+  input ctx_t [NUM_RD-1:0]              rd_req_ctx,
   input logic [NUM_RD-1:0]              rd_data_valid,
   input logic [NUM_RD-1:0]              rd_data_ready,
   input logic [NUM_RD-1:0][DATA_W-1:0]  rd_data,
   input logic [NUM_RD-1:0]              rd_data_last,
-  input logic                           job_flush,
-  input logic                           dma_error_clear,
-  input logic                           dma_error,
+  input logic [CONTEXTS-1:0]            job_flush,
+  input logic [CONTEXTS-1:0]            dma_error_clear,
+  input logic [CONTEXTS-1:0]            dma_error,
+  input logic                           cpl_error,
+  input logic [CONTEXTS-1:0]            dma_idle,
   input logic                           rd_grant,
+  input logic [RD_CLIENT_W-1:0]         rd_grant_client,
+  input logic [LEN_W-1:0]               rd_grant_len,
+  input ctx_t                           rd_grant_ctx,
   input logic                           wr_grant,
+  input logic [WR_CLIENT_W-1:0]         wr_grant_client,
+  input ctx_t                           wr_grant_ctx,
   input logic [AXI_ID_W-1:0]            axi_awid,
   input logic                           axi_awvalid,
   input logic [AXI_ID_W-1:0]            axi_arid,
-  input logic [7:0]                     axi_arlen,
   input logic                           axi_arvalid,
-  input logic                           axi_arready,
   input logic [AXI_ID_W-1:0]            axi_rid,
   input logic [DATA_W-1:0]              axi_rdata,
   input logic [1:0]                     axi_rresp,
   input logic                           axi_rvalid,
   input logic                           axi_rready,
+  input logic [AXI_ID_W-1:0]            axi_bid,
   input logic [1:0]                     axi_bresp,
   input logic                           axi_bvalid,
   input logic                           axi_bready
 );
 
+  typedef struct {
+    ctx_t        ctx;
+    int unsigned left;
+    bit          discard;
+  } burst_t;
+
+  typedef struct {
+    logic [DATA_W-1:0] data;
+    ctx_t              ctx;
+  } beat_t;
+
+  typedef struct {
+    ctx_t        ctx;
+    int unsigned left;
+  } request_t;
+
   // Failures seen, for testbenches that count them
   int unsigned failures = 0;
 
-  logic error_response;
-  logic error_expected_q;
+  function automatic ctx_t known_ctx(ctx_t ctx);
+    return (CONTEXTS > 1) ? ctx : '0;
+  endfunction
 
-  assign error_response = (axi_rvalid && axi_rready && axi_rresp[1])
-                          || (axi_bvalid && axi_bready && axi_bresp[1]);
+  // Bursts granted and not yet answered, per ID and in grant order. The
+  // response on the bus belongs to the oldest one of its ID; a response
+  // with no burst to answer fails every context.
+  burst_t              rd_bursts[NUM_RD][$];
+  ctx_t                wr_bursts[NUM_WR][$];
+  logic [CONTEXTS-1:0] error_now;
+  logic [CONTEXTS-1:0] error_expected_q;
+  logic                cpl_expected_q;
+  logic [CONTEXTS-1:0] ctx_outstanding;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      error_expected_q <= 1'b0;
-    end else begin
-      error_expected_q <= error_response || (error_expected_q && !dma_error_clear);
-    end
-  end
-
-  // Per ID: beats still due from bursts issued before the last flush, beats
-  // taken from the bus in order, and the requests each client waits for.
-  // Beats are not compared from an error until the next flush, because the
-  // error drops them.
-  logic [DATA_W-1:0] expected[NUM_RD][$];
-  int unsigned       requests[NUM_RD][$];
-  longint            issued[NUM_RD];
-  longint            taken[NUM_RD];
-  longint            skip[NUM_RD];
-  logic              suspend;
-  logic [DATA_W-1:0] expected_data[NUM_RD];
-  logic              expected_valid[NUM_RD];
-  int unsigned       due[NUM_RD];
+  // Per client: beats taken from the bus and due to it, with their context,
+  // and the requests it waits for
+  beat_t               expected[NUM_RD][$];
+  request_t            requests[NUM_RD][$];
+  beat_t               expected_head[NUM_RD];
+  logic                expected_valid[NUM_RD];
+  int unsigned         due[NUM_RD];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      error_expected_q <= '0;
+      cpl_expected_q   <= 1'b0;
       for (int id = 0; id < NUM_RD; id++) begin
+        rd_bursts[id].delete();
         expected[id].delete();
         requests[id].delete();
-        issued[id] = 0;
-        taken[id]  = 0;
-        skip[id]   = 0;
       end
-      suspend = 1'b0;
+      for (int id = 0; id < NUM_WR; id++) begin
+        wr_bursts[id].delete();
+      end
     end else begin
-      if (error_response) begin
-        suspend = 1'b1;
-      end else if (job_flush) begin
-        suspend = 1'b0;
-      end
+      error_now = '0;
       for (int id = 0; id < NUM_RD; id++) begin
-        if (job_flush) begin
-          skip[id] = issued[id] - taken[id]
-                     + ((axi_arvalid && axi_arid == AXI_ID_W'(id)) ? int'(axi_arlen) + 1 : 0);
-          expected[id].delete();
-          requests[id].delete();
-        end
-        if (rd_data_valid[id] && rd_data_ready[id]) begin
-          if (expected[id].size() != 0) begin
-            void'(expected[id].pop_front());
+        if (axi_rvalid && axi_rready && axi_rresp[1] && axi_rid == AXI_ID_W'(id)) begin
+          if (rd_bursts[id].size() != 0) begin
+            error_now[rd_bursts[id][0].ctx] = 1'b1;
+          end else begin
+            error_now = '1;
           end
-          if (requests[id].size() != 0) begin
-            requests[id][0]--;
-            if (requests[id][0] == 0) begin
-              void'(requests[id].pop_front());
+        end
+      end
+      if (axi_rvalid && axi_rready && axi_rresp[1] && axi_rid >= AXI_ID_W'(NUM_RD)) begin
+        error_now = '1;
+      end
+      for (int id = 0; id < NUM_WR; id++) begin
+        if (axi_bvalid && axi_bready && axi_bresp[1] && axi_bid == AXI_ID_W'(id)) begin
+          if (wr_bursts[id].size() != 0) begin
+            error_now[wr_bursts[id][0]] = 1'b1;
+          end else begin
+            error_now = '1;
+          end
+        end
+      end
+      if (axi_bvalid && axi_bready && axi_bresp[1] && axi_bid >= AXI_ID_W'(NUM_WR)) begin
+        error_now = '1;
+      end
+      error_expected_q <= error_now | (error_expected_q & ~dma_error_clear);
+      cpl_expected_q   <= (axi_bvalid && axi_bready && axi_bresp[1]
+                           && axi_bid == AXI_ID_W'(WR_COMPLETION))
+                          || (cpl_expected_q && !(|dma_error_clear));
+
+      // A flush drops the context's buffered beats, the rest of its bursts
+      // and the requests it still waits for
+      for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
+        if (job_flush[ctx]) begin
+          for (int id = 0; id < NUM_RD; id++) begin
+            for (int index = 0; index < rd_bursts[id].size(); index++) begin
+              if (rd_bursts[id][index].ctx == ctx_t'(ctx)) begin
+                rd_bursts[id][index].discard = 1'b1;
+              end
+            end
+            expected[id] = expected[id].find(item) with (item.ctx != ctx_t'(ctx));
+            requests[id] = requests[id].find(item) with (item.ctx != ctx_t'(ctx));
+          end
+        end
+      end
+
+      for (int id = 0; id < NUM_RD; id++) begin
+        // Delivery to the client, against the oldest request of its context
+        if (rd_data_valid[id] && rd_data_ready[id] && expected[id].size() != 0) begin
+          ctx_t ctx;
+          ctx = expected[id][0].ctx;
+          void'(expected[id].pop_front());
+          for (int index = 0; index < requests[id].size(); index++) begin
+            if (requests[id][index].ctx == ctx) begin
+              requests[id][index].left--;
+              if (requests[id][index].left == 0) begin
+                requests[id].delete(index);
+              end
+              break;
             end
           end
         end
-        if (rd_req_valid[id] && rd_req_ready[id] && rd_req_beats[id] != '0 && !job_flush) begin
-          requests[id].push_back(int'(rd_req_beats[id]));
+        if (rd_req_valid[id] && rd_req_ready[id] && rd_req_beats[id] != '0
+            && !job_flush[known_ctx(rd_req_ctx[id])]) begin
+          requests[id].push_back('{ctx: known_ctx(rd_req_ctx[id]), left: int'(rd_req_beats[id])});
         end
-        if (axi_arvalid && axi_arready && axi_arid == AXI_ID_W'(id)) begin
-          issued[id] += int'(axi_arlen) + 1;
-        end
-        if (axi_rvalid && axi_rready && axi_rid == AXI_ID_W'(id)) begin
-          taken[id]++;
-          if (skip[id] > 0) begin
-            skip[id]--;
-          end else begin
-            expected[id].push_back(axi_rdata);
+
+        // Beats from the bus. A beat is dropped from the cycle its context
+        // sees an error response until the error is cleared.
+        if (axi_rvalid && axi_rready && axi_rid == AXI_ID_W'(id) && rd_bursts[id].size() != 0) begin
+          burst_t burst;
+          burst = rd_bursts[id][0];
+          if (!burst.discard && !error_now[burst.ctx]
+              && !(error_expected_q[burst.ctx] && !dma_error_clear[burst.ctx])) begin
+            expected[id].push_back('{data: axi_rdata, ctx: burst.ctx});
+          end
+          rd_bursts[id][0].left--;
+          if (rd_bursts[id][0].left == 0) begin
+            void'(rd_bursts[id].pop_front());
           end
         end
-        expected_valid[id] = (expected[id].size() != 0);
-        expected_data[id]  = expected_valid[id] ? expected[id][0] : '0;
-        due[id]            = (requests[id].size() != 0) ? requests[id][0] : 0;
+        if (rd_grant && rd_grant_client == RD_CLIENT_W'(id)) begin
+          rd_bursts[id].push_back('{ctx: known_ctx(rd_grant_ctx), left: int'(rd_grant_len) + 1,
+                                    discard: 1'b0});
+        end
+      end
+
+      for (int id = 0; id < NUM_WR; id++) begin
+        if (axi_bvalid && axi_bready && axi_bid == AXI_ID_W'(id) && wr_bursts[id].size() != 0) begin
+          void'(wr_bursts[id].pop_front());
+        end
+        if (wr_grant && wr_grant_client == WR_CLIENT_W'(id)) begin
+          wr_bursts[id].push_back(known_ctx(wr_grant_ctx));
+        end
+      end
+    end
+
+    ctx_outstanding = '0;
+    for (int id = 0; id < NUM_RD; id++) begin
+      for (int index = 0; index < rd_bursts[id].size(); index++) begin
+        ctx_outstanding[rd_bursts[id][index].ctx] = 1'b1;
+      end
+      expected_valid[id] = (expected[id].size() != 0);
+      expected_head[id]  = expected_valid[id] ? expected[id][0] : '{data: '0, ctx: '0};
+      due[id] = 0;
+      for (int index = 0; index < requests[id].size(); index++) begin
+        if (expected_valid[id] && requests[id][index].ctx == expected_head[id].ctx) begin
+          due[id] = requests[id][index].left;
+          break;
+        end
+      end
+    end
+    for (int id = 0; id < NUM_WR; id++) begin
+      for (int index = 0; index < wr_bursts[id].size(); index++) begin
+        ctx_outstanding[wr_bursts[id][index]] = 1'b1;
       end
     end
   end
 
   // Proved properties
   error_flag: assert property (@(posedge clk) disable iff (!rst_n)
-    dma_error == error_expected_q)
+    (dma_error == error_expected_q) && (cpl_error == cpl_expected_q))
     else begin
       failures++;
-      $error("dmn_axi_dma_checker: bus error flag %0d, expected %0d", dma_error,
-             error_expected_q);
+      $error("dmn_axi_dma_checker: bus error flags %b, completion %0d; expected %b, %0d",
+             dma_error, cpl_error, error_expected_q, cpl_expected_q);
     end
 
   no_grant_on_error: assert property (@(posedge clk) disable iff (!rst_n)
-    (dma_error || job_flush) |-> !rd_grant && !wr_grant)
+    !(rd_grant && (dma_error[known_ctx(rd_grant_ctx)] || job_flush[known_ctx(rd_grant_ctx)]
+                   || cpl_error))
+    && !(wr_grant && (dma_error[known_ctx(wr_grant_ctx)] || job_flush[known_ctx(wr_grant_ctx)]
+                      || cpl_error)))
     else begin
       failures++;
       $error("dmn_axi_dma_checker: burst granted after an error response or in a flush cycle");
+    end
+
+  idle_means_nothing_outstanding: assert property (@(posedge clk) disable iff (!rst_n)
+    (dma_idle & ctx_outstanding) == '0)
+    else begin
+      failures++;
+      $error("dmn_axi_dma_checker: contexts %b idle with bursts outstanding %b", dma_idle,
+             ctx_outstanding);
     end
 
   ids_in_use: assert property (@(posedge clk) disable iff (!rst_n)
@@ -362,23 +520,26 @@ module dmn_axi_dma_checker
 
   for (genvar id = 0; id < NUM_RD; id++) begin : g_client
     client_beat: assert property (@(posedge clk) disable iff (!rst_n)
-      rd_data_valid[id] && !suspend
-      |-> (due[id] != 0) && expected_valid[id] && (rd_data[id] == expected_data[id])
+      rd_data_valid[id]
+      |-> (due[id] != 0) && expected_valid[id] && (rd_data[id] == expected_head[id].data)
           && (rd_data_last[id] == (due[id] == 1)))
       else begin
         failures++;
         $error("dmn_axi_dma_checker: client %0d beat %h last %0d; expected %h (%0d), %0d due",
-               id, rd_data[id], rd_data_last[id], expected_data[id], expected_valid[id], due[id]);
+               id, rd_data[id], rd_data_last[id], expected_head[id].data, expected_valid[id],
+               due[id]);
       end
   end
 
 endmodule
 
 // Bound to dmn_axi_dma_wr: AW and W bursts in grant order, responses counted
-// against their own ID, and each client's beats sent in the order pushed
+// against their own ID, each client's beats sent in the order pushed, and
+// the beats of a flushed context that no burst has claimed never sent
 module dmn_axi_dma_wr_checker
   import dmn_pkg::*;
 #(
+  parameter  int unsigned CONTEXTS = dmn_pkg::CONTEXTS,
   parameter  int unsigned OUTSTANDING_MAX = 8,
   localparam int unsigned LEN_W = $clog2(BURST_MAX),
   localparam int unsigned CLIENT_W = (NUM_WR > 1) ? $clog2(NUM_WR) : 1,
@@ -389,14 +550,18 @@ module dmn_axi_dma_wr_checker
   input logic                               grant,
   input logic [CLIENT_W-1:0]                grant_client,
   input logic [LEN_W-1:0]                   grant_len,
+  input ctx_t                               grant_ctx,
+  input logic [NUM_WR-1:0]                  wr_req_valid,
+  input logic [NUM_WR-1:0]                  wr_req_ready,
+  input logic [NUM_WR-1:0][BEATS_W-1:0]     wr_req_beats,
+  input ctx_t [NUM_WR-1:0]                  wr_req_ctx,
   input logic [NUM_WR-1:0]                  wr_data_valid,
   input logic [NUM_WR-1:0]                  wr_data_ready,
   input logic [NUM_WR-1:0][DATA_W-1:0]      wr_data,
   input logic [NUM_WR-1:0][STRB_W-1:0]      wr_strb,
   input logic [NUM_WR-1:0]                  wr_idle,
-  input logic                               job_flush,
-  input logic [NUM_WR-1:0]                  drain,
-  input logic [NUM_WR-1:0]                  tx_empty,
+  input logic [CONTEXTS-1:0]                wr_ctx_idle,
+  input logic [CONTEXTS-1:0]                job_flush,
   input logic [NUM_WR-1:0]                  w_take,
   input logic [NUM_WR-1:0][DATA_W-1:0]      tx_data,
   input logic [NUM_WR-1:0][STRB_W-1:0]      tx_strb,
@@ -421,6 +586,16 @@ module dmn_axi_dma_wr_checker
     logic [STRB_W-1:0] strb;
   } beat_t;
 
+  typedef struct {
+    beat_t data;
+    ctx_t  ctx;
+  } tagged_beat_t;
+
+  typedef struct {
+    ctx_t        ctx;
+    int unsigned left;
+  } owed_t;
+
   typedef struct packed {
     logic [CLIENT_W-1:0] client;
     logic [LEN_W-1:0]    len;
@@ -429,20 +604,27 @@ module dmn_axi_dma_wr_checker
   // Failures seen, for testbenches that count them
   int unsigned failures = 0;
 
-  burst_t      aw_order[$];
-  burst_t      w_order[$];
-  beat_t       pushed[NUM_WR][$];
-  int unsigned granted[NUM_WR];
-  logic        b_stage[NUM_WR];
-  int unsigned w_beat;
-  beat_t       w_loaded;
-  burst_t      aw_head;
-  burst_t      w_head;
-  logic        aw_known;
-  logic        w_known;
-  beat_t       take_expected[NUM_WR];
-  logic        take_known[NUM_WR];
-  int unsigned granted_total;
+  function automatic ctx_t known_ctx(ctx_t ctx);
+    return (CONTEXTS > 1) ? ctx : '0;
+  endfunction
+
+  burst_t              aw_order[$];
+  burst_t              w_order[$];
+  tagged_beat_t        pushed[NUM_WR][$];
+  owed_t               owed[NUM_WR][$];
+  int unsigned         claimed[NUM_WR][CONTEXTS];
+  ctx_t                answers[NUM_WR][$];
+  logic                b_stage[NUM_WR];
+  int unsigned         w_beat;
+  beat_t               w_loaded;
+  burst_t              aw_head;
+  burst_t              w_head;
+  logic                aw_known;
+  logic                w_known;
+  beat_t               take_expected[NUM_WR];
+  logic                take_known[NUM_WR];
+  int unsigned         granted_total;
+  logic [CONTEXTS-1:0] ctx_busy;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -451,8 +633,12 @@ module dmn_axi_dma_wr_checker
       w_beat = 0;
       for (int client = 0; client < NUM_WR; client++) begin
         pushed[client].delete();
-        granted[client] = 0;
+        owed[client].delete();
+        answers[client].delete();
         b_stage[client] = 1'b0;
+        for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
+          claimed[client][ctx] = 0;
+        end
       end
     end else begin
       if (axi_awvalid && axi_awready && aw_order.size() != 0) begin
@@ -472,22 +658,68 @@ module dmn_axi_dma_wr_checker
         w_order.push_back('{client: grant_client, len: grant_len});
       end
       for (int client = 0; client < NUM_WR; client++) begin
+        logic req_fire;
+        ctx_t req_ctx;
+        int   req_left;
+
         // Responses leave the count one cycle after BVALID
-        if (b_stage[client]) begin
-          granted[client]--;
+        if (b_stage[client] && answers[client].size() != 0) begin
+          void'(answers[client].pop_front());
         end
         b_stage[client] = axi_bvalid && axi_bready && (axi_bid == AXI_ID_W'(client));
         if (grant && grant_client == CLIENT_W'(client)) begin
-          granted[client]++;
+          answers[client].push_back(known_ctx(grant_ctx));
+          claimed[client][known_ctx(grant_ctx)] += int'(grant_len) + 1;
         end
-        // Beats left behind by a flush are dropped unseen
-        if (drain[client] && tx_empty[client] && !job_flush) begin
-          pushed[client].delete();
-        end else if (w_take[client] && pushed[client].size() != 0) begin
+
+        if (w_take[client] && pushed[client].size() != 0) begin
+          claimed[client][pushed[client][0].ctx]--;
           void'(pushed[client].pop_front());
         end
+
+        // A beat belongs to the oldest request with beats owed, or to the
+        // request taken in its own cycle
+        req_fire = wr_req_valid[client] && wr_req_ready[client];
+        req_ctx  = known_ctx(wr_req_ctx[client]);
+        req_left = req_fire ? int'(wr_req_beats[client]) : 0;
         if (wr_data_valid[client] && wr_data_ready[client]) begin
-          pushed[client].push_back('{data: wr_data[client], strb: wr_strb[client]});
+          ctx_t ctx;
+          if (owed[client].size() != 0) begin
+            ctx = owed[client][0].ctx;
+            owed[client][0].left--;
+            if (owed[client][0].left == 0) begin
+              void'(owed[client].pop_front());
+            end
+          end else begin
+            ctx = req_ctx;
+            req_left--;
+          end
+          pushed[client].push_back('{data: '{data: wr_data[client], strb: wr_strb[client]},
+                                     ctx: ctx});
+        end
+        if (req_left > 0) begin
+          owed[client].push_back('{ctx: req_ctx, left: req_left});
+        end
+
+        // A flush drops the context's beats that no granted burst claims,
+        // and the client owes no more beats of it
+        for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
+          if (job_flush[ctx]) begin
+            tagged_beat_t kept[$];
+            int unsigned  keep;
+            kept.delete();
+            keep = claimed[client][ctx];
+            for (int index = 0; index < pushed[client].size(); index++) begin
+              if (pushed[client][index].ctx != ctx_t'(ctx)) begin
+                kept.push_back(pushed[client][index]);
+              end else if (keep > 0) begin
+                kept.push_back(pushed[client][index]);
+                keep--;
+              end
+            end
+            pushed[client] = kept;
+            owed[client] = owed[client].find(item) with (item.ctx != ctx_t'(ctx));
+          end
         end
       end
     end
@@ -496,10 +728,17 @@ module dmn_axi_dma_wr_checker
     w_known  = (w_order.size() != 0);
     w_head   = w_known ? w_order[0] : '0;
     granted_total = 0;
+    ctx_busy = '0;
     for (int client = 0; client < NUM_WR; client++) begin
       take_known[client]    = (pushed[client].size() != 0);
-      take_expected[client] = take_known[client] ? pushed[client][0] : '0;
-      granted_total += granted[client];
+      take_expected[client] = take_known[client] ? pushed[client][0].data : '0;
+      granted_total += answers[client].size();
+      for (int index = 0; index < pushed[client].size(); index++) begin
+        ctx_busy[pushed[client][index].ctx] = 1'b1;
+      end
+      for (int index = 0; index < answers[client].size(); index++) begin
+        ctx_busy[answers[client][index]] = 1'b1;
+      end
     end
   end
 
@@ -538,13 +777,22 @@ module dmn_axi_dma_wr_checker
              outstanding, granted_total);
     end
 
+  ctx_idle_means_done: assert property (@(posedge clk) disable iff (!rst_n)
+    (wr_ctx_idle & ctx_busy) == '0)
+    else begin
+      failures++;
+      $error("dmn_axi_dma_wr_checker: contexts %b idle with beats or responses due %b",
+             wr_ctx_idle, ctx_busy);
+    end
+
   for (genvar client = 0; client < NUM_WR; client++) begin : g_client
     response_counted: assert property (@(posedge clk) disable iff (!rst_n)
-      (int'(resp_pending[client]) == granted[client]) && (!wr_idle[client] || granted[client] == 0))
+      (int'(resp_pending[client]) == answers[client].size())
+      && (!wr_idle[client] || answers[client].size() == 0))
       else begin
         failures++;
         $error("dmn_axi_dma_wr_checker: client %0d has %0d responses pending, %0d granted", client,
-               resp_pending[client], granted[client]);
+               resp_pending[client], answers[client].size());
       end
 
     client_beat_in_order: assert property (@(posedge clk) disable iff (!rst_n)

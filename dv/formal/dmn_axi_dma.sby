@@ -1,3 +1,7 @@
+[tasks]
+two_contexts
+one_context
+
 [options]
 mode prove
 
@@ -5,7 +9,8 @@ mode prove
 abc pdr
 
 [script]
-read_slang --top dmn_axi_dma_formal dmn_pkg.sv dmn_formal_start.sv dmn_fifo.sv dmn_dma_request.sv dmn_dma_burst_queue.sv dmn_rr_arbiter.sv dmn_axi_dma_rd.sv dmn_axi_dma_wr.sv dmn_axi_dma.sv dmn_axi_dma_formal.sv
+two_contexts: read_slang --top dmn_axi_dma_formal dmn_pkg.sv dmn_formal_start.sv dmn_fifo.sv dmn_dma_request.sv dmn_dma_burst_queue.sv dmn_dma_ctx_track.sv dmn_rr_arbiter.sv dmn_axi_dma_rd.sv dmn_axi_dma_wr.sv dmn_axi_dma.sv dmn_axi_dma_formal.sv
+one_context: read_slang --top dmn_axi_dma_formal -G CONTEXTS=1 dmn_pkg.sv dmn_formal_start.sv dmn_fifo.sv dmn_dma_request.sv dmn_dma_burst_queue.sv dmn_dma_ctx_track.sv dmn_rr_arbiter.sv dmn_axi_dma_rd.sv dmn_axi_dma_wr.sv dmn_axi_dma.sv dmn_axi_dma_formal.sv
 prep -top dmn_axi_dma_formal
 memory_map
 opt -fast
@@ -18,6 +23,7 @@ opt_clean
 ../../rtl/dmn_fifo.sv
 ../../rtl/dmn_dma_request.sv
 ../../rtl/dmn_dma_burst_queue.sv
+../../rtl/dmn_dma_ctx_track.sv
 ../../rtl/dmn_rr_arbiter.sv
 ../../rtl/dmn_axi_dma_rd.sv
 ../../rtl/dmn_axi_dma_wr.sv

@@ -19,11 +19,11 @@ last: abc bmc3
 
 [script]
 # Each client task tracks one client; OBSERVED=3 (NUM_RD) tracks them all
-bus: read_slang --top dmn_axi_dma_rd_formal dmn_pkg.sv dmn_formal_start.sv dmn_fifo.sv dmn_dma_request.sv dmn_dma_burst_queue.sv dmn_rr_arbiter.sv dmn_axi_dma_rd.sv dmn_axi_dma_rd_formal.sv
-client0: read_slang --top dmn_axi_dma_rd_formal -G OBSERVED=0 -G BURST_QUEUE_DEPTH=1 -G REQUEST_BEATS_MAX=4 -G PAGE_END=1 dmn_pkg.sv dmn_formal_start.sv dmn_fifo.sv dmn_dma_request.sv dmn_dma_burst_queue.sv dmn_rr_arbiter.sv dmn_axi_dma_rd.sv dmn_axi_dma_rd_formal.sv
-client1: read_slang --top dmn_axi_dma_rd_formal -G OBSERVED=1 -G BURST_QUEUE_DEPTH=1 -G REQUEST_BEATS_MAX=4 -G PAGE_END=1 dmn_pkg.sv dmn_formal_start.sv dmn_fifo.sv dmn_dma_request.sv dmn_dma_burst_queue.sv dmn_rr_arbiter.sv dmn_axi_dma_rd.sv dmn_axi_dma_rd_formal.sv
-client2: read_slang --top dmn_axi_dma_rd_formal -G OBSERVED=2 -G BURST_QUEUE_DEPTH=1 -G REQUEST_BEATS_MAX=4 -G PAGE_END=1 dmn_pkg.sv dmn_formal_start.sv dmn_fifo.sv dmn_dma_request.sv dmn_dma_burst_queue.sv dmn_rr_arbiter.sv dmn_axi_dma_rd.sv dmn_axi_dma_rd_formal.sv
-last: read_slang --top dmn_axi_dma_rd_formal -G OBSERVED=3 -G BURST_QUEUE_DEPTH=1 -G REQUEST_BEATS_MAX=4 -G PAGE_END=1 dmn_pkg.sv dmn_formal_start.sv dmn_fifo.sv dmn_dma_request.sv dmn_dma_burst_queue.sv dmn_rr_arbiter.sv dmn_axi_dma_rd.sv dmn_axi_dma_rd_formal.sv
+bus: read_slang --top dmn_axi_dma_rd_formal dmn_pkg.sv dmn_formal_start.sv dmn_fifo.sv dmn_dma_request.sv dmn_dma_burst_queue.sv dmn_dma_ctx_track.sv dmn_rr_arbiter.sv dmn_axi_dma_rd.sv dmn_axi_dma_rd_formal.sv
+client0: read_slang --top dmn_axi_dma_rd_formal -G OBSERVED=0 -G BURST_QUEUE_DEPTH=1 -G REQUEST_BEATS_MAX=4 -G PAGE_END=1 dmn_pkg.sv dmn_formal_start.sv dmn_fifo.sv dmn_dma_request.sv dmn_dma_burst_queue.sv dmn_dma_ctx_track.sv dmn_rr_arbiter.sv dmn_axi_dma_rd.sv dmn_axi_dma_rd_formal.sv
+client1: read_slang --top dmn_axi_dma_rd_formal -G OBSERVED=1 -G BURST_QUEUE_DEPTH=1 -G REQUEST_BEATS_MAX=4 -G PAGE_END=1 dmn_pkg.sv dmn_formal_start.sv dmn_fifo.sv dmn_dma_request.sv dmn_dma_burst_queue.sv dmn_dma_ctx_track.sv dmn_rr_arbiter.sv dmn_axi_dma_rd.sv dmn_axi_dma_rd_formal.sv
+client2: read_slang --top dmn_axi_dma_rd_formal -G OBSERVED=2 -G BURST_QUEUE_DEPTH=1 -G REQUEST_BEATS_MAX=4 -G PAGE_END=1 dmn_pkg.sv dmn_formal_start.sv dmn_fifo.sv dmn_dma_request.sv dmn_dma_burst_queue.sv dmn_dma_ctx_track.sv dmn_rr_arbiter.sv dmn_axi_dma_rd.sv dmn_axi_dma_rd_formal.sv
+last: read_slang --top dmn_axi_dma_rd_formal -G OBSERVED=3 -G BURST_QUEUE_DEPTH=1 -G REQUEST_BEATS_MAX=4 -G PAGE_END=1 dmn_pkg.sv dmn_formal_start.sv dmn_fifo.sv dmn_dma_request.sv dmn_dma_burst_queue.sv dmn_dma_ctx_track.sv dmn_rr_arbiter.sv dmn_axi_dma_rd.sv dmn_axi_dma_rd_formal.sv
 prep -top dmn_axi_dma_rd_formal
 memory_map
 opt -fast
@@ -42,6 +42,7 @@ cd ..
 ../../rtl/dmn_fifo.sv
 ../../rtl/dmn_dma_request.sv
 ../../rtl/dmn_dma_burst_queue.sv
+../../rtl/dmn_dma_ctx_track.sv
 ../../rtl/dmn_rr_arbiter.sv
 ../../rtl/dmn_axi_dma_rd.sv
 dmn_formal_start.sv

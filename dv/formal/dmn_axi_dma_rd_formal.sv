@@ -63,7 +63,14 @@ module dmn_axi_dma_rd_formal
   logic error_q;
   logic issue_block;
 
+  // One context: the proofs here are those of the single-job engine
+  ctx_t [NUM_RD-1:0] rd_req_ctx;
+  ctx_t              rd_bus_ctx_unused;
+
+  assign rd_req_ctx = '0;
+
   dmn_axi_dma_rd #(
+      .CONTEXTS          (1),
       .OUTSTANDING_MAX   (OUTSTANDING_MAX),
       .RX_DEPTH          (RX_DEPTH),
       .BURST_QUEUE_DEPTH (BURST_QUEUE_DEPTH)
@@ -74,6 +81,7 @@ module dmn_axi_dma_rd_formal
     .rd_req_ready       (rd_req_ready),
     .rd_req_addr        (rd_req_addr),
     .rd_req_beats       (rd_req_beats),
+    .rd_req_ctx         (rd_req_ctx),
     .rd_data_valid      (rd_data_valid),
     .rd_data_ready      (rd_data_ready),
     .rd_data            (rd_data),
@@ -82,6 +90,7 @@ module dmn_axi_dma_rd_formal
     .dma_rd_issue_block (issue_block),
     .dma_rd_bus_error   (error_q),
     .rd_dma_idle        (rd_dma_idle),
+    .rd_bus_ctx         (rd_bus_ctx_unused),
     .axi_arid           (axi_arid),
     .axi_araddr         (axi_araddr),
     .axi_arlen          (axi_arlen),
@@ -380,7 +389,7 @@ module dmn_axi_dma_rd_formal
 
     assign in_request = tracking_request && (offset(received_q) >= request_start)
                         && (offset(received_q) < request_end);
-    assign drain   = u_rd.drain_q[id];
+    assign drain   = u_rd.drain_q[id][0];
     assign s1_here = u_rd.r_valid_s1_q && (u_rd.r_tag_s1_q.id == AXI_ID_W'(id));
     assign ar_here = axi_arvalid && (axi_arid == AXI_ID_W'(id));
 
@@ -565,7 +574,7 @@ module dmn_axi_dma_rd_formal
         // Bookkeeping of the engine against the bus
         invariant_track_count : assert ((OUT_COUNT_W + 2)'(u_rd.g_receive[id].u_track_fifo.fifo_count_q)
                                         == listed);
-        invariant_discard : assert ((OUT_COUNT_W + 2)'(u_rd.discard_q[id]) == flushed_bursts);
+        invariant_discard : assert ((OUT_COUNT_W + 2)'(u_rd.discard_q[id][0]) == flushed_bursts);
         invariant_room : assert ((RX_COUNT_W + 2)'(u_rd.room_q[id]) + (RX_COUNT_W + 2)'(rx_count)
                                  + pending == (RX_COUNT_W + 2)'(RX_DEPTH));
         invariant_open_beat : assert ((open_count_q == '0) ? (open_beat_q == '0)

@@ -50,7 +50,14 @@ module dmn_axi_dma_wr_formal
   logic                          axi_wvalid;
   logic                          axi_bready;
 
+  // One context: the proofs here are those of the single-job engine
+  ctx_t [NUM_WR-1:0] wr_req_ctx;
+  ctx_t              wr_bus_ctx_unused;
+
+  assign wr_req_ctx = '0;
+
   dmn_axi_dma_wr #(
+      .CONTEXTS          (1),
       .OUTSTANDING_MAX   (OUTSTANDING_MAX),
       .TX_DEPTH          (TX_DEPTH),
       .W_QUEUE_DEPTH     (W_QUEUE_DEPTH),
@@ -62,6 +69,7 @@ module dmn_axi_dma_wr_formal
     .wr_req_ready       (wr_req_ready),
     .wr_req_addr        (wr_req_addr),
     .wr_req_beats       (wr_req_beats),
+    .wr_req_ctx         (wr_req_ctx),
     .wr_data_valid      (wr_data_valid),
     .wr_data_ready      (wr_data_ready),
     .wr_data            (wr_data),
@@ -69,7 +77,8 @@ module dmn_axi_dma_wr_formal
     .wr_idle            (wr_idle),
     .job_flush          (job_flush),
     .dma_wr_issue_block (issue_block || job_flush),
-    .wr_dma_idle        (wr_dma_idle),
+    .wr_ctx_idle        (wr_dma_idle),
+    .wr_bus_ctx         (wr_bus_ctx_unused),
     .axi_awid           (axi_awid),
     .axi_awaddr         (axi_awaddr),
     .axi_awlen          (axi_awlen),
@@ -247,7 +256,7 @@ module dmn_axi_dma_wr_formal
     logic             drain_end;
     logic             tracked_beat;
 
-    assign drain_end = u_wr.drain_q[id] && u_wr.tx_empty[id] && !job_flush;
+    assign drain_end = u_wr.drain_q[id][0] && u_wr.tx_empty[id] && !job_flush;
     assign tracked_beat = (track_client == CLIENT_W'(id)) && (track_seq == pushed_q);
 
     always_comb begin
@@ -373,10 +382,10 @@ module dmn_axi_dma_wr_formal
         end
         invariant_claimed : assert (((TX_COUNT_W_MAX + 1)'(u_wr.claimed_q[id]) == claimed_beats)
                                     && (claimed_beats <= (TX_COUNT_W_MAX + 1)'(tx_count)));
-        if (!u_wr.drain_q[id] || (u_wr.claimed_q[id] != '0)) begin
+        if (!u_wr.drain_q[id][0] || (u_wr.claimed_q[id] != '0)) begin
           invariant_taken : assert (taken_q + SEQ_W'(tx_count) == pushed_q);
         end
-        if (u_wr.drain_q[id]) begin
+        if (u_wr.drain_q[id][0]) begin
           invariant_drain : assert (!u_wr.g_client[id].u_request.req_active_q
                                     && (u_wr.g_client[id].u_burst_queue.count_q == '0));
         end

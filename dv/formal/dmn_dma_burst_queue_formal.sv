@@ -16,19 +16,30 @@ module dmn_dma_burst_queue_formal #(
   logic             full;
   logic [WIDTH-1:0] head;
   logic             head_valid;
+  dmn_pkg::ctx_t    head_ctx_unused;
+  logic             holds_unused;
+  logic [COUNT_W-1:0] count_unused;
+  logic             shift_unused;
 
+  // One context, where a flush empties the queue
   dmn_dma_burst_queue #(
-      .DEPTH (DEPTH),
-      .WIDTH (WIDTH)
+      .DEPTH    (DEPTH),
+      .WIDTH    (WIDTH),
+      .CONTEXTS (1)
   ) u_queue (
     .clk        (clk),
     .rst_n      (rst_n),
     .push       (push),
     .push_data  (push_data),
+    .push_ctx   ('0),
     .full       (full),
     .pop        (pop),
     .head       (head),
+    .head_ctx   (head_ctx_unused),
     .head_valid (head_valid),
+    .holds_ctx  (holds_unused),
+    .count      (count_unused),
+    .shift      (shift_unused),
     .job_flush  (job_flush)
   );
 

@@ -2,6 +2,7 @@ rtl/dmn_pkg.sv
 rtl/dmn_fifo.sv
 rtl/dmn_dma_request.sv
 rtl/dmn_dma_burst_queue.sv
+rtl/dmn_dma_ctx_track.sv
 rtl/dmn_rr_arbiter.sv
 rtl/dmn_axi_dma_rd.sv
 rtl/dmn_axi_dma_wr.sv

@@ -16,6 +16,8 @@ module tb_axi_dma #(
   localparam int unsigned LONG_LATENCY = 100;
   localparam int unsigned STREAM_REQUESTS = 16;
   localparam int unsigned STREAM_REQUEST_BEATS = 64;
+  localparam logic [ADDR_W-1:0] CTX_STRIDE = 32'h0004_0000;
+  localparam int unsigned CTX_SPAN_BEATS = 8192;
 
   typedef logic [ADDR_W-1:0] addr_t;
   typedef logic [DATA_W-1:0] data_t;
@@ -23,21 +25,26 @@ module tb_axi_dma #(
   typedef struct packed {
     addr_t addr;
     int    beats;
+    ctx_t  ctx;
   } request_t;
 
   typedef struct packed {
     data_t data;
     logic  last;
+    ctx_t  ctx;
   } rd_beat_t;
 
   typedef struct packed {
     data_t               data;
     logic [STRB_W-1:0]   strb;
+    ctx_t                ctx;
+    logic                released;
   } wr_beat_t;
 
   typedef struct packed {
     addr_t      addr;
     logic [7:0] len;
+    ctx_t       ctx;
   } burst_t;
 
   // Clock and reset
@@ -51,6 +58,7 @@ module tb_axi_dma #(
   logic [NUM_RD-1:0]              rd_req_ready;
   logic [NUM_RD-1:0][ADDR_W-1:0]  rd_req_addr;
   logic [NUM_RD-1:0][BEATS_W-1:0] rd_req_beats;
+  ctx_t [NUM_RD-1:0]              rd_req_ctx;
   logic [NUM_RD-1:0]              rd_data_valid;
   logic [NUM_RD-1:0]              rd_data_ready;
   logic [NUM_RD-1:0][DATA_W-1:0]  rd_data;
@@ -59,15 +67,18 @@ module tb_axi_dma #(
   logic [NUM_WR-1:0]              wr_req_ready;
   logic [NUM_WR-1:0][ADDR_W-1:0]  wr_req_addr;
   logic [NUM_WR-1:0][BEATS_W-1:0] wr_req_beats;
+  ctx_t [NUM_WR-1:0]              wr_req_ctx;
   logic [NUM_WR-1:0]              wr_data_valid;
   logic [NUM_WR-1:0]              wr_data_ready;
   logic [NUM_WR-1:0][DATA_W-1:0]  wr_data;
   logic [NUM_WR-1:0][STRB_W-1:0]  wr_strb;
   logic [NUM_WR-1:0]              wr_idle;
-  logic                           job_flush;
-  logic                           dma_error_clear;
-  logic                           dma_error;
-  logic                           dma_idle;
+  logic [CONTEXTS-1:0]            job_flush;
+  logic [CONTEXTS-1:0]            dma_error_clear;
+  logic [CONTEXTS-1:0]            dma_error;
+  logic                           cpl_error;
+  logic [CONTEXTS-1:0]            dma_idle;
+  logic [CONTEXTS-1:0]            ctx_wr_idle;
 
   logic [AXI_ID_W-1:0] axi_awid;
   logic [ADDR_W-1:0]   axi_awaddr;
@@ -119,8 +130,10 @@ module tb_axi_dma #(
   logic [NUM_WR-1:0]             dut_wr_req_ready[DUTS];
   logic [NUM_WR-1:0]             dut_wr_data_ready[DUTS];
   logic [NUM_WR-1:0]             dut_wr_idle[DUTS];
-  logic                          dut_dma_error[DUTS];
-  logic                          dut_dma_idle[DUTS];
+  logic [CONTEXTS-1:0]           dut_dma_error[DUTS];
+  logic                          dut_cpl_error[DUTS];
+  logic [CONTEXTS-1:0]           dut_dma_idle[DUTS];
+  logic [CONTEXTS-1:0]           dut_ctx_wr_idle[DUTS];
   logic [AXI_ID_W-1:0]           dut_axi_awid[DUTS];
   logic [ADDR_W-1:0]             dut_axi_awaddr[DUTS];
   logic [7:0]                    dut_axi_awlen[DUTS];
@@ -155,7 +168,9 @@ module tb_axi_dma #(
   assign wr_data_ready = dut_wr_data_ready[dut_select];
   assign wr_idle       = dut_wr_idle[dut_select];
   assign dma_error     = dut_dma_error[dut_select];
+  assign cpl_error     = dut_cpl_error[dut_select];
   assign dma_idle      = dut_dma_idle[dut_select];
+  assign ctx_wr_idle   = dut_ctx_wr_idle[dut_select];
   assign axi_awid      = dut_axi_awid[dut_select];
   assign axi_awaddr    = dut_axi_awaddr[dut_select];
   assign axi_awlen     = dut_axi_awlen[dut_select];
@@ -186,6 +201,7 @@ module tb_axi_dma #(
     .rd_req_ready    (dut_rd_req_ready[0]),
     .rd_req_addr     (rd_req_addr),
     .rd_req_beats    (rd_req_beats),
+    .rd_req_ctx      (rd_req_ctx),
     .rd_data_valid   (dut_rd_data_valid[0]),
     .rd_data_ready   (rd_data_ready),
     .rd_data         (dut_rd_data[0]),
@@ -194,6 +210,7 @@ module tb_axi_dma #(
     .wr_req_ready    (dut_wr_req_ready[0]),
     .wr_req_addr     (wr_req_addr),
     .wr_req_beats    (wr_req_beats),
+    .wr_req_ctx      (wr_req_ctx),
     .wr_data_valid   (wr_data_valid),
     .wr_data_ready   (dut_wr_data_ready[0]),
     .wr_data         (wr_data),
@@ -202,7 +219,9 @@ module tb_axi_dma #(
     .job_flush       (job_flush),
     .dma_error_clear (dma_error_clear),
     .dma_error       (dut_dma_error[0]),
+    .cpl_error       (dut_cpl_error[0]),
     .dma_idle        (dut_dma_idle[0]),
+    .ctx_wr_idle     (dut_ctx_wr_idle[0]),
     .axi_awid        (dut_axi_awid[0]),
     .axi_awaddr      (dut_axi_awaddr[0]),
     .axi_awlen       (dut_axi_awlen[0]),
@@ -249,6 +268,7 @@ module tb_axi_dma #(
     .rd_req_ready    (dut_rd_req_ready[1]),
     .rd_req_addr     (rd_req_addr),
     .rd_req_beats    (rd_req_beats),
+    .rd_req_ctx      (rd_req_ctx),
     .rd_data_valid   (dut_rd_data_valid[1]),
     .rd_data_ready   (rd_data_ready),
     .rd_data         (dut_rd_data[1]),
@@ -257,6 +277,7 @@ module tb_axi_dma #(
     .wr_req_ready    (dut_wr_req_ready[1]),
     .wr_req_addr     (wr_req_addr),
     .wr_req_beats    (wr_req_beats),
+    .wr_req_ctx      (wr_req_ctx),
     .wr_data_valid   (wr_data_valid),
     .wr_data_ready   (dut_wr_data_ready[1]),
     .wr_data         (wr_data),
@@ -265,7 +286,9 @@ module tb_axi_dma #(
     .job_flush       (job_flush),
     .dma_error_clear (dma_error_clear),
     .dma_error       (dut_dma_error[1]),
+    .cpl_error       (dut_cpl_error[1]),
     .dma_idle        (dut_dma_idle[1]),
+    .ctx_wr_idle     (dut_ctx_wr_idle[1]),
     .axi_awid        (dut_axi_awid[1]),
     .axi_awaddr      (dut_axi_awaddr[1]),
     .axi_awlen       (dut_axi_awlen[1]),
@@ -324,8 +347,8 @@ module tb_axi_dma #(
   assign wr_grant_any    = deep ? dut_deep.u_wr.grant_any : dut.u_wr.grant_any;
   assign rx_depth        = deep ? dut_deep.u_rd.RX_DEPTH : dut.u_rd.RX_DEPTH;
   assign queue_depth     = deep ? dut_deep.BURST_QUEUE_DEPTH : dut.BURST_QUEUE_DEPTH;
-  assign sig_queue_count = deep ? int'(dut_deep.u_rd.g_client[RD_SIG].u_burst_queue.count_q)
-                                : int'(dut.u_rd.g_client[RD_SIG].u_burst_queue.count_q);
+  assign sig_queue_count = deep ? int'(dut_deep.u_rd.g_client[RD_SIG].u_burst_queue.count)
+                                : int'(dut.u_rd.g_client[RD_SIG].u_burst_queue.count);
 
   for (genvar client = 0; client < NUM_RD; client++) begin : g_room
     assign rx_room[client] = deep ? int'(dut_deep.u_rd.room_q[client])
@@ -416,13 +439,13 @@ module tb_axi_dma #(
   int unsigned rd_delivered[NUM_RD];
   request_t    wr_req_q[NUM_WR][$];
   wr_beat_t    wr_beat_q[NUM_WR][$];
-  int unsigned wr_released[NUM_WR];
   data_t       shadow[addr_t];
   burst_t      ar_expect_q[NUM_RD][$];
   burst_t      aw_expect_q[NUM_WR][$];
   bit          split_check;
-  bit          flush_request;
-  bit          clear_request;
+  logic [CONTEXTS-1:0] flush_request;
+  logic [CONTEXTS-1:0] clear_request;
+  bit          ctx_skip[CONTEXTS];
 
   // Knobs, percent
   int unsigned req_pct = 100;
@@ -442,6 +465,20 @@ module tb_axi_dma #(
   int unsigned wr_wait_grants[NUM_WR];
   bit          error_flag_seen;
   int unsigned flush_pop_hits;
+
+  // Per-context observations
+  bit          ctx_idle_check;
+  bit          ctx_error_seen[CONTEXTS];
+  bit          ctx_idle_alone[CONTEXTS];
+  int unsigned rd_ctx_accepted_beats[CONTEXTS];
+  int unsigned rd_ctx_arrived_beats[CONTEXTS];
+  int unsigned wr_ctx_accepted_beats[CONTEXTS];
+  int unsigned wr_ctx_answered_beats[CONTEXTS];
+  burst_t      rd_bus_q[NUM_RD][$];
+  burst_t      wr_bus_q[NUM_WR][$];
+  ctx_t        rd_last_ctx;
+  bit          rd_last_ctx_valid;
+  int unsigned ctx_switches;
 
   // Receive room: beats on the bus or in the FIFO never exceed the FIFO
   bit          room_check;
@@ -492,7 +529,7 @@ module tb_axi_dma #(
   endfunction
 
   // Bursts expected from a request: at most BURST_MAX beats, none across 4 KB
-  function automatic void split_request(addr_t addr, int beats, ref burst_t bursts[$]);
+  function automatic void split_request(addr_t addr, int beats, ctx_t ctx, ref burst_t bursts[$]);
     while (beats > 0) begin
       int page_left;
       int cut;
@@ -504,6 +541,7 @@ module tb_axi_dma #(
       end
       burst.addr = addr;
       burst.len = 8'(cut - 1);
+      burst.ctx = ctx;
       bursts.push_back(burst);
       addr = addr + addr_t'(cut * BEAT_BYTES);
       beats -= cut;
@@ -547,7 +585,7 @@ module tb_axi_dma #(
   endfunction
 
   // Queue a read; memory beats get a random value on first use
-  function automatic void queue_read(int client, addr_t addr, int beats);
+  function automatic void queue_read(int client, addr_t addr, int beats, ctx_t ctx = '0);
     request_t request;
     for (int beat = 0; beat < beats; beat++) begin
       addr_t beat_addr;
@@ -558,11 +596,12 @@ module tb_axi_dma #(
     end
     request.addr = addr;
     request.beats = beats;
+    request.ctx = ctx;
     rd_req_q[client].push_back(request);
   endfunction
 
   // Queue a write with random data and strobes; the shadow holds the result
-  function automatic void queue_write(int client, addr_t addr, int beats);
+  function automatic void queue_write(int client, addr_t addr, int beats, ctx_t ctx = '0);
     request_t request;
     for (int beat = 0; beat < beats; beat++) begin
       addr_t    beat_addr;
@@ -571,6 +610,8 @@ module tb_axi_dma #(
       beat_addr = addr + addr_t'(beat * BEAT_BYTES);
       entry.data = random_beat();
       entry.strb = chance(50) ? '1 : STRB_W'($urandom());
+      entry.ctx = ctx;
+      entry.released = 1'b0;
       merged = shadow.exists(beat_addr) ? shadow[beat_addr] : u_mem.read_beat(beat_addr);
       for (int byte_index = 0; byte_index < STRB_W; byte_index++) begin
         if (entry.strb[byte_index]) begin
@@ -582,23 +623,24 @@ module tb_axi_dma #(
     end
     request.addr = addr;
     request.beats = beats;
+    request.ctx = ctx;
     wr_req_q[client].push_back(request);
   endfunction
 
-  function automatic void drop_read_state();
+  // A flush drops what the clients hold for the flushed contexts
+  function automatic void drop_read_state(logic [CONTEXTS-1:0] contexts = '1);
     for (int client = 0; client < NUM_RD; client++) begin
-      rd_req_q[client].delete();
-      rd_expect_q[client].delete();
-      ar_expect_q[client].delete();
+      rd_req_q[client] = rd_req_q[client].find(item) with (!contexts[item.ctx]);
+      rd_expect_q[client] = rd_expect_q[client].find(item) with (!contexts[item.ctx]);
+      ar_expect_q[client] = ar_expect_q[client].find(item) with (!contexts[item.ctx]);
     end
   endfunction
 
-  function automatic void drop_write_state();
+  function automatic void drop_write_state(logic [CONTEXTS-1:0] contexts = '1);
     for (int client = 0; client < NUM_WR; client++) begin
-      wr_req_q[client].delete();
-      wr_beat_q[client].delete();
-      wr_released[client] = 0;
-      aw_expect_q[client].delete();
+      wr_req_q[client] = wr_req_q[client].find(item) with (!contexts[item.ctx]);
+      wr_beat_q[client] = wr_beat_q[client].find(item) with (!contexts[item.ctx]);
+      aw_expect_q[client] = aw_expect_q[client].find(item) with (!contexts[item.ctx]);
     end
   endfunction
 
@@ -622,6 +664,7 @@ module tb_axi_dma #(
       rd_req_valid  <= '0;
       rd_req_addr   <= '0;
       rd_req_beats  <= '0;
+      rd_req_ctx    <= '0;
       rd_data_ready <= '0;
     end else begin
       for (int client = 0; client < NUM_RD; client++) begin
@@ -632,13 +675,20 @@ module tb_axi_dma #(
             rd_beat_t entry;
             entry.data = u_mem.read_beat(request.addr + addr_t'(beat * BEAT_BYTES));
             entry.last = (beat == request.beats - 1);
+            entry.ctx = request.ctx;
             rd_expect_q[client].push_back(entry);
           end
-          split_request(request.addr, request.beats, ar_expect_q[client]);
+          split_request(request.addr, request.beats, request.ctx, ar_expect_q[client]);
           rd_accepted_beats[client] += request.beats;
+          rd_ctx_accepted_beats[request.ctx] += request.beats;
         end
 
         if (rd_data_valid[client] && rd_data_ready[client]) begin
+          // Beats of a context that saw an error response may be missing
+          while (rd_expect_q[client].size() != 0 && ctx_skip[rd_expect_q[client][0].ctx]
+                 && rd_expect_q[client][0].data !== rd_data[client]) begin
+            void'(rd_expect_q[client].pop_front());
+          end
           if (rd_expect_q[client].size() == 0) begin
             tb_fail($sformatf("read client %0d: unexpected beat %h", client, rd_data[client]));
           end else begin
@@ -653,7 +703,7 @@ module tb_axi_dma #(
           rd_delivered[client]++;
         end
 
-        if (flush_request) begin
+        if (flush_request != '0) begin
           rd_req_valid[client]  <= 1'b0;
           rd_data_ready[client] <= 1'b0;
         end else begin
@@ -662,6 +712,7 @@ module tb_axi_dma #(
               rd_req_valid[client] <= 1'b1;
               rd_req_addr[client]  <= rd_req_q[client][0].addr;
               rd_req_beats[client] <= BEATS_W'(rd_req_q[client][0].beats);
+              rd_req_ctx[client]   <= rd_req_q[client][0].ctx;
             end else begin
               rd_req_valid[client] <= 1'b0;
             end
@@ -671,8 +722,8 @@ module tb_axi_dma #(
       end
 
       // A flush drops what the clients hold, after this edge's handshakes
-      if (flush_request) begin
-        drop_read_state();
+      if (flush_request != '0) begin
+        drop_read_state(flush_request);
       end
     end
   end
@@ -683,6 +734,7 @@ module tb_axi_dma #(
       wr_req_valid  <= '0;
       wr_req_addr   <= '0;
       wr_req_beats  <= '0;
+      wr_req_ctx    <= '0;
       wr_data_valid <= '0;
       wr_data       <= '0;
       wr_strb       <= '0;
@@ -690,18 +742,25 @@ module tb_axi_dma #(
       for (int client = 0; client < NUM_WR; client++) begin
         if (wr_req_valid[client] && wr_req_ready[client]) begin
           request_t request;
+          int unsigned released;
           request = wr_req_q[client].pop_front();
-          wr_released[client] += request.beats;
+          released = 0;
+          for (int index = 0; index < wr_beat_q[client].size(); index++) begin
+            if (!wr_beat_q[client][index].released && released < request.beats) begin
+              wr_beat_q[client][index].released = 1'b1;
+              released++;
+            end
+          end
           wr_accepted_beats[client] += request.beats;
-          split_request(request.addr, request.beats, aw_expect_q[client]);
+          wr_ctx_accepted_beats[request.ctx] += request.beats;
+          split_request(request.addr, request.beats, request.ctx, aw_expect_q[client]);
         end
 
         if (wr_data_valid[client] && wr_data_ready[client]) begin
           void'(wr_beat_q[client].pop_front());
-          wr_released[client]--;
         end
 
-        if (flush_request) begin
+        if (flush_request != '0) begin
           wr_req_valid[client]  <= 1'b0;
           wr_data_valid[client] <= 1'b0;
         end else begin
@@ -710,13 +769,15 @@ module tb_axi_dma #(
               wr_req_valid[client] <= 1'b1;
               wr_req_addr[client]  <= wr_req_q[client][0].addr;
               wr_req_beats[client] <= BEATS_W'(wr_req_q[client][0].beats);
+              wr_req_ctx[client]   <= wr_req_q[client][0].ctx;
             end else begin
               wr_req_valid[client] <= 1'b0;
             end
           end
 
           if (!(wr_data_valid[client] && !wr_data_ready[client])) begin
-            if (wr_released[client] > 0 && chance(wr_valid_pct)) begin
+            if (wr_beat_q[client].size() > 0 && wr_beat_q[client][0].released
+                && chance(wr_valid_pct)) begin
               wr_data_valid[client] <= 1'b1;
               wr_data[client]       <= wr_beat_q[client][0].data;
               wr_strb[client]       <= wr_beat_q[client][0].strb;
@@ -727,8 +788,8 @@ module tb_axi_dma #(
         end
       end
 
-      if (flush_request) begin
-        drop_write_state();
+      if (flush_request != '0) begin
+        drop_write_state(flush_request);
       end
     end
   end
@@ -736,11 +797,11 @@ module tb_axi_dma #(
   // Job control pulses, each high for the one edge its request spans
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      job_flush       <= 1'b0;
-      dma_error_clear <= 1'b0;
+      job_flush       <= '0;
+      dma_error_clear <= '0;
     end else begin
       job_flush       <= flush_request;
-      dma_error_clear <= clear_request || clear_hold;
+      dma_error_clear <= clear_request | {CONTEXTS{clear_hold}};
     end
   end
 
@@ -808,6 +869,12 @@ module tb_axi_dma #(
           end else begin
             burst_t expected;
             expected = ar_expect_q[axi_arid].pop_front();
+            rd_bus_q[axi_arid].push_back(expected);
+            if (rd_last_ctx_valid && expected.ctx != rd_last_ctx) begin
+              ctx_switches++;
+            end
+            rd_last_ctx = expected.ctx;
+            rd_last_ctx_valid = 1'b1;
             if (expected.addr != axi_araddr || expected.len != axi_arlen) begin
               tb_fail($sformatf("AR id %0d addr %h len %0d, expected addr %h len %0d", axi_arid,
                                 axi_araddr, axi_arlen, expected.addr, expected.len));
@@ -844,6 +911,25 @@ module tb_axi_dma #(
       if (dma_error) begin
         error_flag_seen = 1'b1;
       end
+      for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
+        if (dma_error[ctx]) begin
+          ctx_error_seen[ctx] = 1'b1;
+        end
+      end
+
+      // Contexts of the bursts on the bus, from the requests that cut them
+      if (axi_rvalid && axi_rready && int'(axi_rid) < NUM_RD && rd_bus_q[axi_rid].size() != 0) begin
+        rd_ctx_arrived_beats[rd_bus_q[axi_rid][0].ctx]++;
+        if (axi_rlast) begin
+          void'(rd_bus_q[axi_rid].pop_front());
+        end
+      end
+      if (axi_bvalid && axi_bready && int'(axi_bid) < NUM_WR
+          && wr_bus_q[int'(axi_bid)].size() != 0) begin
+        burst_t answered;
+        answered = wr_bus_q[int'(axi_bid)].pop_front();
+        wr_ctx_answered_beats[answered.ctx] += int'(answered.len) + 1;
+      end
 
       if (axi_awvalid && axi_awready) begin
         if (aw_count > w_bursts_done) begin
@@ -857,6 +943,7 @@ module tb_axi_dma #(
           end else begin
             burst_t expected;
             expected = aw_expect_q[int'(axi_awid)].pop_front();
+            wr_bus_q[int'(axi_awid)].push_back(expected);
             if (expected.addr != axi_awaddr || expected.len != axi_awlen) begin
               tb_fail($sformatf("AW id %0d addr %h len %0d, expected addr %h len %0d", axi_awid,
                                 axi_awaddr, axi_awlen, expected.addr, expected.len));
@@ -913,8 +1000,31 @@ module tb_axi_dma #(
           all_done = 1'b0;
         end
       end
-      if (dma_idle && !all_done) begin
+      if ((&dma_idle) && !all_done) begin
         tb_fail("block idle with accepted transfers unfinished");
+      end
+    end
+
+    // Per context, once the bursts on the bus can be told apart
+    if (rst_n && idle_check && ctx_idle_check && split_check) begin
+      for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
+        bit reads_open;
+        bit writes_open;
+        reads_open  = rd_ctx_accepted_beats[ctx] != rd_ctx_arrived_beats[ctx];
+        writes_open = wr_ctx_accepted_beats[ctx] != wr_ctx_answered_beats[ctx];
+        if (dma_idle[ctx] && (reads_open || writes_open)) begin
+          tb_fail($sformatf("context %0d idle with %0d of %0d read and %0d of %0d write beats done",
+                            ctx, rd_ctx_arrived_beats[ctx], rd_ctx_accepted_beats[ctx],
+                            wr_ctx_answered_beats[ctx], wr_ctx_accepted_beats[ctx]));
+        end
+        if (ctx_wr_idle[ctx] && writes_open) begin
+          tb_fail($sformatf("context %0d write idle with %0d of %0d write beats answered", ctx,
+                            wr_ctx_answered_beats[ctx], wr_ctx_accepted_beats[ctx]));
+        end
+        if ((CONTEXTS > 1) && dma_idle[ctx] && !dma_idle[CONTEXTS-1-ctx]
+            && (rd_ctx_accepted_beats[ctx] != 0)) begin
+          ctx_idle_alone[ctx] = 1'b1;
+        end
       end
     end
   end
@@ -955,6 +1065,22 @@ module tb_axi_dma #(
   end
 
   function automatic void restart_idle_check();
+    for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
+      rd_ctx_accepted_beats[ctx] = 0;
+      rd_ctx_arrived_beats[ctx] = 0;
+      wr_ctx_accepted_beats[ctx] = 0;
+      wr_ctx_answered_beats[ctx] = 0;
+    end
+    // Bursts expected of requests taken before a flush are stale
+    for (int client = 0; client < NUM_RD; client++) begin
+      rd_bus_q[client].delete();
+      ar_expect_q[client].delete();
+    end
+    for (int client = 0; client < NUM_WR; client++) begin
+      wr_bus_q[client].delete();
+      aw_expect_q[client].delete();
+    end
+    ctx_idle_check = 1'b1;
     for (int client = 0; client < NUM_RD; client++) begin
       rd_accepted_beats[client] = 0;
       rd_arrived_beats[client] = 0;
@@ -980,8 +1106,8 @@ module tb_axi_dma #(
     rst_n = 1'b0;
     drop_read_state();
     drop_write_state();
-    flush_request = 1'b0;
-    clear_request = 1'b0;
+    flush_request = '0;
+    clear_request = '0;
     clock(cycles);
     @(negedge clk);
     rst_n = 1'b1;
@@ -1022,6 +1148,13 @@ module tb_axi_dma #(
     clear_hold = 1'b0;
     late_check = 1'b1;
     error_flag_seen = 1'b0;
+    for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
+      ctx_skip[ctx] = 1'b0;
+      ctx_error_seen[ctx] = 1'b0;
+      ctx_idle_alone[ctx] = 1'b0;
+    end
+    ctx_switches = 0;
+    rd_last_ctx_valid = 1'b0;
     restart_idle_check();
     tb_errors = 0;
     failures_at_start = checker_failures();
@@ -1054,7 +1187,7 @@ module tb_axi_dma #(
   task automatic wait_quiet(int budget);
     int waited;
     waited = 0;
-    while (!(clients_done() && dma_idle && (&wr_idle) && u_mem.pending_reads() == 0
+    while (!(clients_done() && (&dma_idle) && (&wr_idle) && u_mem.pending_reads() == 0
              && u_mem.pending_writes() == 0)) begin
       if (waited == budget) begin
         tb_fail($sformatf("watchdog: not finished after %0d cycles", budget));
@@ -1092,14 +1225,14 @@ module tb_axi_dma #(
     int waited;
     @(negedge clk);
     idle_check = 1'b0;
-    flush_request = 1'b1;
+    flush_request = '1;
     @(negedge clk);
-    flush_request = 1'b0;
-    if (!job_flush) begin
+    flush_request = '0;
+    if (job_flush != '1) begin
       tb_fail("flush pulse not driven");
     end
     waited = 0;
-    while (!(dma_idle && (&wr_idle) && u_mem.pending_reads() == 0
+    while (!((&dma_idle) && (&wr_idle) && u_mem.pending_reads() == 0
              && u_mem.pending_writes() == 0)) begin
       if (waited == budget) begin
         tb_fail($sformatf("watchdog: no drain after %0d cycles", budget));
@@ -1119,9 +1252,9 @@ module tb_axi_dma #(
 
   task automatic clear_error();
     @(negedge clk);
-    clear_request = 1'b1;
+    clear_request = '1;
     @(negedge clk);
-    clear_request = 1'b0;
+    clear_request = '0;
     clock(2);
     @(negedge clk);
     if (dma_error) begin
@@ -1175,6 +1308,223 @@ module tb_axi_dma #(
         end
       end
     end
+  endtask
+
+
+  // Traffic of both contexts on every client, each request of a random
+  // context, in its context's own address range
+  task automatic queue_two_contexts(int requests, int max_beats, bit reads, bit writes);
+    for (int index = 0; index < requests; index++) begin
+      if (reads) begin
+        for (int client = 0; client < NUM_RD; client++) begin
+          ctx_t ctx;
+          ctx = ctx_t'($urandom_range(CONTEXTS - 1, 0));
+          queue_read(client, random_addr(RD_REGION + addr_t'(client) * CLIENT_STRIDE
+                                         + addr_t'(ctx) * CTX_STRIDE, CTX_SPAN_BEATS),
+                     $urandom_range(max_beats, 1), ctx);
+        end
+      end
+      if (writes) begin
+        for (int client = 0; client < NUM_WR; client++) begin
+          ctx_t ctx;
+          ctx = ctx_t'($urandom_range(CONTEXTS - 1, 0));
+          queue_write(client, random_addr(WR_REGION + addr_t'(client) * CLIENT_STRIDE
+                                          + addr_t'(ctx) * CTX_STRIDE, CTX_SPAN_BEATS),
+                      $urandom_range(max_beats, 1), ctx);
+        end
+      end
+    end
+  endtask
+
+  // Writes of a failed or flushed context may or may not have landed
+  function automatic void forget_context_writes(ctx_t ctx);
+    addr_t keys[$];
+    foreach (shadow[beat_addr]) begin
+      addr_t offset;
+      offset = (beat_addr - WR_REGION) % CLIENT_STRIDE;
+      if (offset >= addr_t'(ctx) * CTX_STRIDE && offset < (addr_t'(ctx) + 1) * CTX_STRIDE) begin
+        keys.push_back(beat_addr);
+      end
+    end
+    foreach (keys[index]) begin
+      shadow.delete(keys[index]);
+    end
+  endfunction
+
+  // A one-cycle flush of the given contexts, as job control raises it
+  task automatic flush_contexts(logic [CONTEXTS-1:0] contexts);
+    @(negedge clk);
+    flush_request = contexts;
+    @(negedge clk);
+    flush_request = '0;
+    if (job_flush != contexts) begin
+      tb_fail("flush pulse not driven");
+    end
+  endtask
+
+  task automatic wait_context_idle(ctx_t ctx, int budget);
+    int waited;
+    waited = 0;
+    while (!dma_idle[ctx]) begin
+      if (waited == budget) begin
+        tb_fail($sformatf("watchdog: context %0d not idle after %0d cycles", ctx, budget));
+        return;
+      end
+      @(negedge clk);
+      waited++;
+    end
+  endtask
+
+  // Transfers of both contexts interleaved on every client and on the bus
+  task automatic test_two_contexts_interleaved();
+    begin_test("two_contexts_interleaved");
+    u_mem.interleave = 1'b1;
+    u_mem.reorder = 1'b1;
+    u_mem.set_latency(1, 30, 1, 30);
+    u_mem.set_stalls(20, 20, 20, 30, 20);
+    req_pct = 60;
+    rd_ready_pct = 70;
+    wr_valid_pct = 80;
+    queue_two_contexts(25, 60, 1'b1, 1'b1);
+    wait_quiet(200000);
+    check_splits_done();
+    check_memory();
+    $display("two_contexts_interleaved: %0d read bursts on the bus followed one of the other context",
+             ctx_switches);
+    if (ctx_switches < 10) begin
+      tb_fail("the contexts' read bursts were hardly interleaved");
+    end
+    if (dma_error != '0 || cpl_error) begin
+      tb_fail("error flag set without an error response");
+    end
+    end_test();
+  endtask
+
+  // An error response fails only the context of its burst. Job control
+  // flushes that context; the other one finishes every transfer.
+  task automatic test_context_error(bit write, int client, int burst);
+    ctx_t failed;
+    ctx_t other;
+    begin_test($sformatf("context_error_%s_client%0d", write ? "write" : "read", client));
+    split_check = 1'b0;
+    late_check = 1'b0;
+    u_mem.interleave = 1'b1;
+    u_mem.reorder = 1'b1;
+    u_mem.set_latency(1, 20, 1, 20);
+    u_mem.set_stalls(10, 20, 10, 10, 10);
+    rd_ready_pct = 70;
+    if (write) begin
+      u_mem.fail_write_burst(client, burst, AXI_RESP_SLVERR);
+    end else begin
+      u_mem.fail_read_burst(client, burst, AXI_RESP_DECERR);
+    end
+    queue_two_contexts(14, 50, 1'b1, 1'b1);
+    wait_error(20000);
+    @(negedge clk);
+    if (!$onehot(dma_error)) begin
+      tb_fail($sformatf("error flags %b after one error response", dma_error));
+    end
+    failed = (dma_error[0]) ? ctx_t'(0) : ctx_t'(1);
+    other  = (CONTEXTS > 1) ? ~failed : failed;
+    ctx_skip[failed] = 1'b1;
+    if (cpl_error != (write && client == WR_COMPLETION)) begin
+      tb_fail($sformatf("completion error flag %0d", cpl_error));
+    end
+    clock(20);
+    idle_check = 1'b0;
+
+    // A completion-write error stops both contexts, so job control flushes
+    // both; any other error only its own
+    if (!cpl_error) begin
+      flush_contexts(CONTEXTS'(1) << failed);
+      wait_context_idle(failed, 20000);
+      forget_context_writes(failed);
+      wait_quiet(200000);
+      check_memory();
+      if (ctx_error_seen[other]) begin
+        tb_fail($sformatf("context %0d failed by the error of context %0d", other, failed));
+      end
+    end else begin
+      flush_and_drain(20000);
+    end
+    if (!dma_error[failed]) begin
+      tb_fail("error flag lost before the clear");
+    end
+    clear_error();
+    ctx_skip[failed] = 1'b0;
+    restart_idle_check();
+    u_mem.clear_errors();
+    shadow.delete();
+    split_check = 1'b1;
+    queue_two_contexts(4, 40, 1'b1, 1'b1);
+    wait_quiet(60000);
+    check_splits_done();
+    check_memory();
+    end_test();
+  endtask
+
+  // A flush of one context mid-traffic leaves the other's transfers whole
+  task automatic test_context_flush(ctx_t flushed, int delay);
+    ctx_t other;
+    bit   other_busy;
+    begin_test($sformatf("context_flush_%0d_at_%0d", flushed, delay));
+    other = (CONTEXTS > 1) ? ~flushed : flushed;
+    split_check = 1'b0;
+    u_mem.interleave = 1'b1;
+    u_mem.reorder = 1'b1;
+    u_mem.set_latency(5, 40, 1, 30);
+    u_mem.set_stalls(20, 30, 20, 30, 20);
+    rd_ready_pct = 30;
+    wr_valid_pct = 70;
+    queue_two_contexts(16, 70, 1'b1, 1'b1);
+    clock(delay);
+    idle_check = 1'b0;
+    flush_contexts(CONTEXTS'(1) << flushed);
+    wait_context_idle(flushed, 20000);
+    other_busy = !dma_idle[other];
+    forget_context_writes(flushed);
+    rd_ready_pct = 80;
+    wait_quiet(200000);
+    check_memory();
+    if (dma_error != '0) begin
+      tb_fail("error flag set by a flush");
+    end
+    $display("context_flush_%0d_at_%0d: context %0d %s when the flushed context went idle",
+             flushed, delay, other, other_busy ? "still busy" : "already idle");
+    if (!other_busy) begin
+      tb_fail("the other context had finished before the flushed one drained");
+    end
+    restart_idle_check();
+    shadow.delete();
+    split_check = 1'b1;
+    queue_two_contexts(4, 40, 1'b1, 1'b1);
+    wait_quiet(60000);
+    check_splits_done();
+    check_memory();
+    end_test();
+  endtask
+
+  // Idle of each context: a few short transfers of one context beside a
+  // long slow stream of the other
+  task automatic test_context_idle();
+    begin_test("context_idle");
+    u_mem.set_latency(2, 20, 2, 20);
+    rd_ready_pct = 30;
+    for (int index = 0; index < 8; index++) begin
+      queue_read(RD_SIG, RD_REGION + CLIENT_STRIDE + CTX_STRIDE + addr_t'(index * 1024), 64,
+                 ctx_t'(1));
+      queue_write(WR_RESULT, WR_REGION + CTX_STRIDE + addr_t'(index * 1024), 32, ctx_t'(1));
+    end
+    queue_read(RD_DESC, RD_REGION, 4, ctx_t'(0));
+    queue_read(RD_SY, RD_REGION + 2 * CLIENT_STRIDE, 8, ctx_t'(0));
+    queue_write(WR_COMPLETION, WR_REGION + CLIENT_STRIDE, 1, ctx_t'(0));
+    wait_quiet(100000);
+    check_splits_done();
+    check_memory();
+    if (!ctx_idle_alone[0]) begin
+      tb_fail("context 0 never idle while context 1 was busy");
+    end
+    end_test();
   endtask
 
   // Tests
@@ -1624,9 +1974,9 @@ module tb_axi_dma #(
 
     @(negedge clk);
     idle_check = 1'b0;
-    flush_request = 1'b1;
+    flush_request = '1;
     @(negedge clk);
-    flush_request = 1'b0;
+    flush_request = '0;
     rd_ready_pct = 100;
     restart_idle_check();
     for (int client = 0; client < NUM_RD; client++) begin
@@ -1655,7 +2005,7 @@ module tb_axi_dma #(
     queue_mixed(10, 60, 1'b1, 1'b1);
     clock(delay);
     reset_dut(5);
-    if (dma_error || !dma_idle || !(&wr_idle)) begin
+    if (dma_error || !(&dma_idle) || !(&wr_idle) || !(&ctx_wr_idle) || cpl_error) begin
       tb_fail("block not idle and clean after reset");
     end
     restart_idle_check();
@@ -1671,8 +2021,8 @@ module tb_axi_dma #(
   initial begin
     tests_passed = 0;
     tests_failed = 0;
-    flush_request = 1'b0;
-    clear_request = 1'b0;
+    flush_request = '0;
+    clear_request = '0;
     error_cycle = -1;
     test_name = "reset";
     deep = $test$plusargs("deep") != 0;
@@ -1681,34 +2031,54 @@ module tb_axi_dma #(
              deep ? "deep" : "shipped", deep ? DEEP_QUEUE_DEPTH : dut.BURST_QUEUE_DEPTH,
              deep ? DEEP_RX_BURSTS * BURST_MAX : dut.u_rd.RX_DEPTH);
 
-    test_read_basic();
-    test_write_basic();
-    test_read_outstanding();
-    test_read_one_client_latency();
-    test_write_outstanding();
-    test_read_interleave();
-    test_read_slow_consumer();
-    test_read_4k_walk();
-    test_write_4k_walk();
-    test_backpressure();
-    for (int client = 0; client < NUM_RD; client++) begin
-      test_read_error(client);
+    if (!$test$plusargs("contexts_only")) begin
+      test_read_basic();
+      test_write_basic();
+      test_read_outstanding();
+      test_read_one_client_latency();
+      test_write_outstanding();
+      test_read_interleave();
+      test_read_slow_consumer();
+      test_read_4k_walk();
+      test_write_4k_walk();
+      test_backpressure();
+      for (int client = 0; client < NUM_RD; client++) begin
+        test_read_error(client);
+      end
+      for (int client = 0; client < NUM_WR; client++) begin
+        test_write_error(client);
+      end
+      for (int variant = 0; variant < 6; variant++) begin
+        test_error_busy(variant);
+      end
+      test_error_meets_clear();
+      test_flush("flush_reads", 1'b1, 1'b0, 150);
+      test_flush("flush_writes", 1'b0, 1'b1, 150);
+      test_flush("flush_mixed_early", 1'b1, 1'b1, 20);
+      test_flush("flush_mixed_late", 1'b1, 1'b1, 600);
+      test_flush_on_pop();
+      test_flush_then_read();
+      test_reset_mid_traffic(37);
+      test_reset_mid_traffic(400);
     end
-    for (int client = 0; client < NUM_WR; client++) begin
-      test_write_error(client);
+
+    // Two contexts
+    if (CONTEXTS > 1) begin
+      test_two_contexts_interleaved();
+      test_context_idle();
+      for (int client = 0; client < NUM_RD; client++) begin
+        test_context_error(1'b0, client, 4 + client);
+      end
+      for (int client = 0; client < NUM_WR; client++) begin
+        test_context_error(1'b1, client, (client == WR_COMPLETION) ? 2 : 3);
+      end
+      test_context_flush(ctx_t'(0), 60);
+      test_context_flush(ctx_t'(1), 60);
+      test_context_flush(ctx_t'(0), 400);
+      test_context_flush(ctx_t'(1), 900);
+    end else begin
+      $display("tb_axi_dma: one context in this build, the two-context tests do not apply");
     end
-    for (int variant = 0; variant < 6; variant++) begin
-      test_error_busy(variant);
-    end
-    test_error_meets_clear();
-    test_flush("flush_reads", 1'b1, 1'b0, 150);
-    test_flush("flush_writes", 1'b0, 1'b1, 150);
-    test_flush("flush_mixed_early", 1'b1, 1'b1, 20);
-    test_flush("flush_mixed_late", 1'b1, 1'b1, 600);
-    test_flush_on_pop();
-    test_flush_then_read();
-    test_reset_mid_traffic(37);
-    test_reset_mid_traffic(400);
 
     // Summary ahead of the error, which stops some simulators at once
     $display("%0d passed, %0d failed", tests_passed, tests_failed);

@@ -5,29 +5,34 @@
 // Σ_y triangle. Requests run ahead of the data, so the DMA always has rows
 // queued. Every beat is saturated to S15, masked to the triangle and to the
 // job's L, and written into a line register, which goes to the engine once
-// the wordline's last beat is in and is cleared behind it.
+// the wordline's last beat is in and is cleared behind it. One fill runs at a
+// time, for the context that started it, whose flush alone stops it.
 module dmn_cov_loader
   import dmn_pkg::*;
-(
-  input  logic                      clk,
-  input  logic                      rst_n,
-  input  job_params_t               job_params,
-  input  logic                      fill_start,
-  input  logic                      job_flush,
-  output logic                      fill_done,
-  output logic                      fill_saturated,
-  output logic                      fill_busy,
-  output logic                      sy_req_valid,
-  input  logic                      sy_req_ready,
-  output logic        [ ADDR_W-1:0] sy_req_addr,
-  output logic        [BEATS_W-1:0] sy_req_beats,
-  input  logic                      sy_data_valid,
-  output logic                      sy_data_ready,
-  input  logic        [ DATA_W-1:0] sy_data,
-  input  logic                      sy_data_last,
-  output logic                      sy_wr_valid,
-  output logic        [   WL_W-1:0] sy_wr_wordline,
-  output sy_line_t                  sy_wr_line
+#(
+  parameter int unsigned CONTEXTS = dmn_pkg::CONTEXTS
+) (
+  input  logic                                     clk,
+  input  logic                                     rst_n,
+  input  job_params_t [CONTEXTS-1:0]               job_params,
+  input  logic        [CONTEXTS-1:0]               fill_start,
+  input  logic        [CONTEXTS-1:0]               job_flush,
+  output logic        [CONTEXTS-1:0]               fill_done,
+  output logic        [CONTEXTS-1:0]               fill_saturated,
+  output logic                                     fill_busy,
+  output logic                                     sy_req_valid,
+  input  logic                                     sy_req_ready,
+  output logic                      [ ADDR_W-1:0]  sy_req_addr,
+  output logic                      [BEATS_W-1:0]  sy_req_beats,
+  output ctx_t                                     sy_req_ctx,
+  input  logic                                     sy_data_valid,
+  output logic                                     sy_data_ready,
+  input  logic                      [ DATA_W-1:0]  sy_data,
+  input  logic                                     sy_data_last,
+  output logic                                     sy_wr_valid,
+  output ctx_t                                     sy_wr_ctx,
+  output logic                      [   WL_W-1:0]  sy_wr_wordline,
+  output sy_line_t                                 sy_wr_line
 );
 
   localparam int unsigned ELEM_BITS = 32;
@@ -65,6 +70,16 @@ module dmn_cov_loader
   endfunction
 
   logic                   job_params_unused;
+
+  // Fill context
+  ctx_t                   fill_ctx_q;
+  ctx_t                   start_ctx;
+  logic                   start_any;
+  logic                   fill_running_q;
+  logic                   fill_flush;
+  logic                   fill_take;
+  job_params_t            start_params;
+  job_params_t            fill_params;
 
   // Job shape
   logic     [   WL_W-1:0] last_wordline_q;
@@ -128,9 +143,43 @@ module dmn_cov_loader
   logic                   emit_last_q;
   logic     [   WL_W-1:0] emit_wordline_q;
   logic                   fill_done_q;
-  logic                   fill_saturated_q;
+  logic     [CONTEXTS-1:0] fill_saturated_q;
 
   assign job_params_unused = ^job_params;
+
+  // A start is taken while no fill runs, or in the cycle the running one is
+  // flushed. The job controller never starts a second fill before the first
+  // ends, and the checker refuses it.
+  always_comb begin
+    start_ctx = '0;
+    for (int ctx = CONTEXTS - 1; ctx >= 0; ctx--) begin
+      if (fill_start[ctx] && !job_flush[ctx]) begin
+        start_ctx = ctx_t'(ctx);
+      end
+    end
+  end
+
+  assign start_any    = |(fill_start & ~job_flush);
+  assign fill_flush   = job_flush[fill_ctx_q];
+  assign fill_take    = start_any && (!fill_running_q || fill_flush);
+  assign start_params = job_params[start_ctx];
+  assign fill_params  = job_params[fill_ctx_q];
+
+  logic params_unused;
+
+  assign params_unused = ^{start_params, fill_params};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_ctx_q     <= '0;
+      fill_running_q <= 1'b0;
+    end else if (fill_take) begin
+      fill_ctx_q     <= start_ctx;
+      fill_running_q <= 1'b1;
+    end else if (fill_flush || fill_done_q) begin
+      fill_running_q <= 1'b0;
+    end
+  end
 
   // Job shape, taken at the start of the fill
   always_ff @(posedge clk or negedge rst_n) begin
@@ -139,12 +188,12 @@ module dmn_cov_loader
       reflect_first_q <= '0;
       row_groups_q    <= '0;
       pitch_q         <= '0;
-    end else if (fill_start) begin
-      last_wordline_q <= (job_params.sig_len >= L_W'(HALF)) ? WL_W'(HALF - 1)
-                                                          : WL_W'(job_params.sig_len - L_W'(1));
-      reflect_first_q <= L_W'(LANES) - job_params.sig_len;
-      row_groups_q <= (GROUP_W + 1)'((job_params.sig_len + L_W'(ELEMS - 1)) >> ELEM_W);
-      pitch_q <= job_params.sy_pitch;
+    end else if (fill_take) begin
+      last_wordline_q <= (start_params.sig_len >= L_W'(HALF)) ? WL_W'(HALF - 1)
+                                                            : WL_W'(start_params.sig_len - L_W'(1));
+      reflect_first_q <= L_W'(LANES) - start_params.sig_len;
+      row_groups_q <= (GROUP_W + 1)'((start_params.sig_len + L_W'(ELEMS - 1)) >> ELEM_W);
+      pitch_q <= start_params.sy_pitch;
     end
   end
 
@@ -172,16 +221,16 @@ module dmn_cov_loader
       req_reflected_q  <= 1'b0;
       native_addr_q    <= '0;
       reflected_addr_q <= '0;
-    end else if (job_flush) begin
-      req_setup_q   <= '0;
-      req_pending_q <= 1'b0;
-    end else if (fill_start) begin
+    end else if (fill_take) begin
       req_setup_q      <= 2'b01;
       req_pending_q    <= 1'b0;
       req_wordline_q   <= '0;
       req_reflected_q  <= 1'b0;
-      native_addr_q    <= job_params.sy_base;
-      reflected_addr_q <= job_params.sy_base;
+      native_addr_q    <= start_params.sy_base;
+      reflected_addr_q <= start_params.sy_base;
+    end else if (fill_flush) begin
+      req_setup_q   <= '0;
+      req_pending_q <= 1'b0;
     end else if (req_setup_q[0]) begin
       req_setup_q      <= 2'b10;
       reflected_addr_q <= reflected_top_addr;
@@ -209,7 +258,7 @@ module dmn_cov_loader
       req_valid_q <= 1'b0;
       req_addr_q  <= '0;
       req_beats_q <= '0;
-    end else if (job_flush || fill_start) begin
+    end else if (fill_flush || fill_take) begin
       req_valid_q <= 1'b0;
     end else if (req_load) begin
       req_valid_q <= 1'b1;
@@ -223,6 +272,7 @@ module dmn_cov_loader
   assign sy_req_valid      = req_valid_q;
   assign sy_req_addr       = req_addr_q;
   assign sy_req_beats      = req_beats_q;
+  assign sy_req_ctx        = fill_ctx_q;
 
   // Data rows arrive in request order
   assign sy_data_ready     = data_active_q;
@@ -238,13 +288,13 @@ module dmn_cov_loader
       data_wordline_q  <= '0;
       data_reflected_q <= 1'b0;
       data_beat_q      <= '0;
-    end else if (job_flush) begin
-      data_active_q <= 1'b0;
-    end else if (fill_start) begin
+    end else if (fill_take) begin
       data_active_q    <= 1'b1;
       data_wordline_q  <= '0;
       data_reflected_q <= 1'b0;
       data_beat_q      <= '0;
+    end else if (fill_flush) begin
+      data_active_q <= 1'b0;
     end else if (data_accept) begin
       if (!sy_data_last) begin
         data_beat_q <= data_beat_q + GROUP_W'(1);
@@ -274,7 +324,7 @@ module dmn_cov_loader
     assign part_re  = sy_data[ELEM_BITS*element+:PART_BITS];
     assign part_im  = sy_data[ELEM_BITS*element+PART_BITS+:PART_BITS];
     assign column   = {data_group, ELEM_W'(element)};
-    assign present  = (column >= data_row) && (L_W'(column) < job_params.sig_len);
+    assign present  = (column >= data_row) && (L_W'(column) < fill_params.sig_len);
     assign diagonal = (column == data_row);
 
     always_comb begin
@@ -313,7 +363,7 @@ module dmn_cov_loader
       beat_wordline_end_q <= 1'b0;
       beat_fill_end_q     <= 1'b0;
     end else begin
-      beat_valid_q <= data_accept && !job_flush;
+      beat_valid_q <= data_accept && !fill_flush;
       beat_wordline_end_q <= data_accept && data_wordline_end;
       beat_fill_end_q <= data_accept && data_wordline_end && (data_wordline_q == last_wordline_q);
     end
@@ -331,7 +381,7 @@ module dmn_cov_loader
   end
 
   // Line register, cleared behind each wordline
-  assign line_clear = emit_q || fill_start;
+  assign line_clear = emit_q || fill_take;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     localparam int unsigned SLOT = lane % ELEMS;
@@ -366,8 +416,8 @@ module dmn_cov_loader
       emit_wordline_q <= '0;
       fill_done_q     <= 1'b0;
     end else begin
-      emit_q      <= beat_valid_q && beat_wordline_end_q && !job_flush;
-      fill_done_q <= emit_q && emit_last_q && !job_flush;
+      emit_q      <= beat_valid_q && beat_wordline_end_q && !fill_flush;
+      fill_done_q <= emit_q && emit_last_q && !fill_flush;
       if (beat_valid_q && beat_wordline_end_q) begin
         emit_last_q     <= beat_fill_end_q;
         emit_wordline_q <= beat_wordline_q;
@@ -375,20 +425,24 @@ module dmn_cov_loader
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fill_saturated_q <= 1'b0;
-    end else if (fill_start) begin
-      fill_saturated_q <= 1'b0;
-    end else if (beat_valid_q && beat_clip_q) begin
-      fill_saturated_q <= 1'b1;
+  for (genvar ctx = 0; ctx < CONTEXTS; ctx++) begin : g_ctx
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        fill_saturated_q[ctx] <= 1'b0;
+      end else if (fill_start[ctx]) begin
+        fill_saturated_q[ctx] <= 1'b0;
+      end else if (beat_valid_q && beat_clip_q && (fill_ctx_q == ctx_t'(ctx))) begin
+        fill_saturated_q[ctx] <= 1'b1;
+      end
     end
-  end
+
+    assign fill_done[ctx] = fill_done_q && (fill_ctx_q == ctx_t'(ctx));
+  end : g_ctx
 
   assign sy_wr_valid    = emit_q;
+  assign sy_wr_ctx      = fill_ctx_q;
   assign sy_wr_wordline = emit_wordline_q;
   assign sy_wr_line     = line_q;
-  assign fill_done      = fill_done_q;
   assign fill_saturated = fill_saturated_q;
 
   // Busy from the fill start until its done pulse is out

@@ -114,32 +114,59 @@ endmodule
 
 module dmn_cov_loader_checker
   import dmn_pkg::*;
-(
-  input logic                      clk,
-  input logic                      rst_n,
-  input job_params_t               job_params,
-  input logic                      fill_start,
-  input logic                      job_flush,
-  input logic                      fill_done,
-  input logic                      sy_req_valid,
-  input logic                      sy_req_ready,
-  input logic        [ ADDR_W-1:0] sy_req_addr,
-  input logic        [BEATS_W-1:0] sy_req_beats,
-  input logic                      sy_data_valid,
-  input logic                      sy_data_ready,
-  input logic                      sy_data_last,
-  input logic                      sy_wr_valid,
-  input logic        [   WL_W-1:0] sy_wr_wordline,
-  input sy_line_t                  sy_wr_line,
-  input logic        [  ROW_W-1:0] data_row,
-  input logic        [  ROW_W-1:0] data_group
+#(
+  parameter int unsigned CONTEXTS = dmn_pkg::CONTEXTS
+) (
+  input logic                                     clk,
+  input logic                                     rst_n,
+  input job_params_t [CONTEXTS-1:0]               job_params,
+  input logic        [CONTEXTS-1:0]               fill_start,
+  input logic        [CONTEXTS-1:0]               job_flush,
+  input logic        [CONTEXTS-1:0]               fill_done,
+  input logic                                     sy_req_valid,
+  input logic                                     sy_req_ready,
+  input logic                      [ ADDR_W-1:0]  sy_req_addr,
+  input logic                      [BEATS_W-1:0]  sy_req_beats,
+  input ctx_t                                     sy_req_ctx,
+  input logic                                     sy_data_valid,
+  input logic                                     sy_data_ready,
+  input logic                                     sy_data_last,
+  input logic                                     sy_wr_valid,
+  input ctx_t                                     sy_wr_ctx,
+  input logic                      [   WL_W-1:0]  sy_wr_wordline,
+  input sy_line_t                                 sy_wr_line,
+  input logic                      [  ROW_W-1:0]  data_row,
+  input logic                      [  ROW_W-1:0]  data_group
 );
 
   logic                   busy_q;
+  ctx_t                   ctx_q;
   logic        [HALF-1:0] written_q;
   int unsigned            wordlines;
+  job_params_t            params;
+  logic                   start_any;
+  ctx_t                   start_ctx;
+  logic                   start_taken;
+  logic                   fill_flush;
 
-  assign wordlines = (int'(job_params.sig_len) < HALF) ? int'(job_params.sig_len) : HALF;
+  assign params    = job_params[ctx_q];
+  assign wordlines = (int'(params.sig_len) < HALF) ? int'(params.sig_len) : HALF;
+
+  // A start of a context not flushed in the same cycle, the lowest first.
+  // It is taken while no fill runs or in the cycle the running one is
+  // flushed.
+  always_comb begin
+    start_ctx = '0;
+    for (int ctx = CONTEXTS - 1; ctx >= 0; ctx--) begin
+      if (fill_start[ctx] && !job_flush[ctx]) begin
+        start_ctx = ctx_t'(ctx);
+      end
+    end
+  end
+
+  assign start_any   = |(fill_start & ~job_flush);
+  assign fill_flush  = busy_q && job_flush[ctx_q];
+  assign start_taken = start_any && (!busy_q || fill_flush);
 
   // Lanes that carry no element of wordline w must be zero
   function automatic logic absent_lanes_zero(input logic [WL_W-1:0] wordline, input sy_line_t line,
@@ -177,14 +204,16 @@ module dmn_cov_loader_checker
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       busy_q    <= 1'b0;
+      ctx_q     <= '0;
       written_q <= '0;
-    end else if (job_flush) begin
-      busy_q <= 1'b0;
-    end else if (fill_start) begin
+    end else if (start_taken) begin
       busy_q    <= 1'b1;
+      ctx_q     <= start_ctx;
       written_q <= '0;
+    end else if (fill_flush) begin
+      busy_q <= 1'b0;
     end else begin
-      if (fill_done) begin
+      if (fill_done[ctx_q]) begin
         busy_q <= 1'b0;
       end
       if (sy_wr_valid) begin
@@ -193,40 +222,52 @@ module dmn_cov_loader_checker
     end
   end
 
+  // One fill at a time: the job controller starts the next one only after
+  // the running one has ended or been flushed
+  one_fill_at_a_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    start_any |-> !busy_q || fill_flush)
+  else $error("dmn_cov_loader_checker: fill started while the fill of context %0d runs", ctx_q);
+
   // Wordline writes
   wordline_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-    sy_wr_valid |-> busy_q && !written_q[sy_wr_wordline] && (int'(sy_wr_wordline) < wordlines))
+    sy_wr_valid |-> busy_q && !written_q[sy_wr_wordline] && (int'(sy_wr_wordline) < wordlines)
+                    && (sy_wr_ctx == ctx_q))
   else
     $error(
-        "dmn_cov_loader_checker: wordline %0d written twice, out of range or outside a fill",
-        sy_wr_wordline
+        "dmn_cov_loader_checker: wordline %0d of context %0d written twice, out of range or outside a fill",
+        sy_wr_wordline,
+        sy_wr_ctx
     );
 
   absent_lanes_clear :
   assert property (@(posedge clk) disable iff (!rst_n) sy_wr_valid |-> absent_lanes_zero(
-      sy_wr_wordline, sy_wr_line, job_params.sig_len
+      sy_wr_wordline, sy_wr_line, params.sig_len
   ))
   else $error("dmn_cov_loader_checker: wordline %0d has data in an absent lane", sy_wr_wordline);
 
   done_after_every_wordline :
-  assert property (@(posedge clk) disable iff (!rst_n) fill_done |-> busy_q && all_written(
-      written_q, wordlines
-  ))
-  else $error("dmn_cov_loader_checker: fill_done with wordlines %b written", written_q);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (fill_done != '0) |-> busy_q && (fill_done == (CONTEXTS'(1) << ctx_q))
+                          && all_written(written_q, wordlines))
+  else $error("dmn_cov_loader_checker: fill_done %b with wordlines %b written", fill_done,
+              written_q);
 
   done_is_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) fill_done |=> !fill_done)
+  assert property (@(posedge clk) disable iff (!rst_n) (fill_done != '0) |=> (fill_done == '0))
   else $error("dmn_cov_loader_checker: fill_done longer than one cycle");
 
   // Row requests
   request_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    sy_req_valid && !sy_req_ready && !job_flush
+    sy_req_valid && !sy_req_ready && !job_flush[sy_req_ctx]
     |=> sy_req_valid && $stable(
       sy_req_addr
   ) && $stable(
       sy_req_beats
+  ) && $stable(
+      sy_req_ctx
   ))
   else $error("dmn_cov_loader_checker: request dropped or changed before ready");
 
@@ -234,8 +275,8 @@ module dmn_cov_loader_checker
   row_ends_at_last_column :
   assert property (@(posedge clk) disable iff (!rst_n)
     sy_data_valid && sy_data_ready
-    |-> (int'(data_group) <= (int'(job_params.sig_len) - 1) / 4)
-        && (sy_data_last == (int'(data_group) == (int'(job_params.sig_len) - 1) / 4)))
+    |-> (int'(data_group) <= (int'(params.sig_len) - 1) / 4)
+        && (sy_data_last == (int'(data_group) == (int'(params.sig_len) - 1) / 4)))
   else
     $error(
         "dmn_cov_loader_checker: row %0d beat of lane group %0d, last %0d",
@@ -247,153 +288,263 @@ module dmn_cov_loader_checker
   request_shape :
   assert property (@(posedge clk) disable iff (!rst_n)
     sy_req_valid |-> (sy_req_addr[3:0] == '0) && (sy_req_beats != '0)
-                     && (int'(sy_req_beats) <= (int'(job_params.sig_len) + 3) / 4))
-  else $error("dmn_cov_loader_checker: request %h/%0d", sy_req_addr, sy_req_beats);
+                     && (int'(sy_req_beats) <= (int'(params.sig_len) + 3) / 4)
+                     && (sy_req_ctx == ctx_q))
+  else $error("dmn_cov_loader_checker: request %h/%0d of context %0d", sy_req_addr, sy_req_beats,
+              sy_req_ctx);
 
 endmodule
 
 module dmn_result_writer_checker
   import dmn_pkg::*;
-(
-  input logic                       clk,
-  input logic                       rst_n,
-  input job_params_t                job_params,
-  input logic                       job_flush,
-  input logic                       engine_gamma_rd_valid,
-  input logic                       engine_gamma_wr_valid,
-  input logic                       rec_valid,
-  input logic                       rec_ready,
-  input conv_record_t               rec,
-  input logic                       results_start,
-  input logic                       results_done,
-  input logic         [COUNT_W-1:0] results_active_count,
-  input logic         [COUNT_W-1:0] results_list_count,
-  input logic                       results_overflow,
-  input logic                       res_req_valid,
-  input logic                       res_req_ready,
-  input logic         [ ADDR_W-1:0] res_req_addr,
-  input logic         [BEATS_W-1:0] res_req_beats,
-  input logic                       res_data_valid,
-  input logic                       res_data_ready,
-  input logic         [ DATA_W-1:0] res_data,
-  input logic                       port_record,
-  input logic                       results_busy,
-  input logic                       ram_en,
-  input logic                       ram_we,
-  input logic         [ USER_W-1:0] ram_addr,
-  input gamma_t                     ram_wdata
+#(
+  parameter int unsigned CONTEXTS = dmn_pkg::CONTEXTS
+) (
+  input logic                                      clk,
+  input logic                                      rst_n,
+  input job_params_t  [CONTEXTS-1:0]               job_params,
+  input logic         [CONTEXTS-1:0]               job_flush,
+  input logic         [CONTEXTS-1:0]               engine_gamma_rd_valid,
+  input logic         [CONTEXTS-1:0]               engine_gamma_wr_valid,
+  input logic         [CONTEXTS-1:0]               rec_valid,
+  input logic         [CONTEXTS-1:0]               rec_ready,
+  input conv_record_t [CONTEXTS-1:0]               rec,
+  input logic         [CONTEXTS-1:0]               results_start,
+  input logic         [CONTEXTS-1:0]               results_done,
+  input logic         [CONTEXTS-1:0][COUNT_W-1:0]  results_active_count,
+  input logic         [CONTEXTS-1:0][COUNT_W-1:0]  results_list_count,
+  input logic         [CONTEXTS-1:0]               results_overflow,
+  input logic                                      res_req_valid,
+  input logic                                      res_req_ready,
+  input logic                       [ ADDR_W-1:0]  res_req_addr,
+  input logic                       [BEATS_W-1:0]  res_req_beats,
+  input ctx_t                                      res_req_ctx,
+  input logic                                      res_data_valid,
+  input logic                                      res_data_ready,
+  input logic                       [ DATA_W-1:0]  res_data,
+  input logic                                      port_record,
+  input logic                                      results_busy,
+  input ctx_t                                      scan_ctx,
+  input logic         [CONTEXTS-1:0]               ram_en,
+  input logic         [CONTEXTS-1:0]               ram_we,
+  input logic         [CONTEXTS-1:0][ USER_W-1:0]  ram_addr,
+  input gamma_t       [CONTEXTS-1:0]               ram_wdata
 );
 
-  logic                      busy_q;
-  logic                      list_seen_q;
-  logic        [       15:0] list_user_q;
-  logic        [        7:0] sweep_q;
-  logic        [BEATS_W-1:0] beats_left_q;
-  logic                      req_fire;
-  logic                      beat_fire;
-  list_entry_t               entry;
+  typedef struct {
+    logic        list;
+    ctx_t        ctx;
+    logic [7:0]  sweep;
+  } request_t;
 
-  assign req_fire  = res_req_valid && res_req_ready;
-  assign beat_fire = res_data_valid && res_data_ready;
-  assign entry     = list_entry_t'(res_data);
+  logic         [CONTEXTS-1:0]       busy_q;
+  logic         [CONTEXTS-1:0]       list_seen_q;
+  logic         [CONTEXTS-1:0][15:0] list_user_q;
+  logic         [CONTEXTS-1:0][ 7:0] sweep_q;
+  logic         [BEATS_W-1:0]        beats_left_q;
+  logic                              req_fire;
+  logic                              beat_fire;
+  list_entry_t                       entry;
+  conv_record_t                      record;
+  job_params_t                       port_params;
+  logic         [CONTEXTS-1:0]       port_flush;
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  // Requests raised and not yet served, in the order raised
+  request_t                          pending[$];
+  request_t                          pending_head;
+  logic                              pending_known;
+
+  assign req_fire    = res_req_valid && res_req_ready;
+  assign beat_fire   = res_data_valid && res_data_ready;
+  assign entry       = list_entry_t'(res_data);
+  assign record      = conv_record_t'(res_data);
+  assign port_params = job_params[res_req_ctx];
+  assign port_flush  = job_flush & (CONTEXTS'(1) << res_req_ctx);
+
+  always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      busy_q       <= 1'b0;
-      list_seen_q  <= 1'b0;
+      busy_q       <= '0;
+      list_seen_q  <= '0;
       list_user_q  <= '0;
       sweep_q      <= '0;
       beats_left_q <= '0;
-    end else if (job_flush) begin
-      busy_q       <= 1'b0;
-      sweep_q      <= '0;
-      beats_left_q <= '0;
+      pending.delete();
     end else begin
-      if (results_start) begin
-        busy_q      <= 1'b1;
-        list_seen_q <= 1'b0;
-      end else if (results_done) begin
-        busy_q <= 1'b0;
+      // A served record leaves the queue once its request is taken, a list
+      // when its done pulse is out
+      if (req_fire && port_record && pending.size() != 0) begin
+        void'(pending.pop_front());
       end
-      if (beat_fire && !port_record) begin
-        list_seen_q <= 1'b1;
-        list_user_q <= entry.user;
+      for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
+        if (results_done[ctx] && pending.size() != 0 && pending[0].list
+            && pending[0].ctx == ctx_t'(ctx)) begin
+          void'(pending.pop_front());
+        end
       end
-      if (rec_valid && rec_ready) begin
-        sweep_q <= rec.sweep;
+      for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
+        if (rec_valid[ctx] && rec_ready[ctx] && !job_flush[ctx]) begin
+          pending.push_back('{list: 1'b0, ctx: ctx_t'(ctx), sweep: rec[ctx].sweep});
+        end
       end
-      if (req_fire) begin
+      for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
+        if (results_start[ctx] && !job_flush[ctx]) begin
+          pending.push_back('{list: 1'b1, ctx: ctx_t'(ctx), sweep: '0});
+        end
+        if (job_flush[ctx]) begin
+          pending = pending.find(item) with (item.ctx != ctx_t'(ctx));
+        end
+      end
+
+      for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
+        if (job_flush[ctx]) begin
+          busy_q[ctx]  <= 1'b0;
+          sweep_q[ctx] <= '0;
+        end else begin
+          if (results_start[ctx]) begin
+            busy_q[ctx]      <= 1'b1;
+            list_seen_q[ctx] <= 1'b0;
+          end else if (results_done[ctx]) begin
+            busy_q[ctx] <= 1'b0;
+          end
+          if (beat_fire && !port_record && res_req_ctx == ctx_t'(ctx)) begin
+            list_seen_q[ctx] <= 1'b1;
+            list_user_q[ctx] <= entry.user;
+          end
+          if (rec_valid[ctx] && rec_ready[ctx]) begin
+            sweep_q[ctx] <= rec[ctx].sweep;
+          end
+        end
+      end
+      if (port_flush != '0) begin
+        beats_left_q <= '0;
+      end else if (req_fire) begin
         beats_left_q <= res_req_beats;
       end else if (beat_fire) begin
         beats_left_q <= beats_left_q - BEATS_W'(1);
       end
     end
+    pending_known = (pending.size() != 0);
+    pending_head  = pending_known ? pending[0] : '{list: 1'b0, ctx: '0, sweep: '0};
   end
+
+  // One request at a time, in the order raised
+  request_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    res_req_valid |-> pending_known && (pending_head.list == !port_record)
+                      && (pending_head.ctx == res_req_ctx))
+  else
+    $error(
+        "dmn_result_writer_checker: %s of context %0d written ahead of the %s of context %0d",
+        port_record ? "record" : "list",
+        res_req_ctx,
+        pending_head.list ? "list" : "record",
+        pending_head.ctx
+    );
 
   // Active list
   list_ascending :
   assert property (@(posedge clk) disable iff (!rst_n)
-    beat_fire && !port_record && list_seen_q |-> entry.user > list_user_q)
-  else $error("dmn_result_writer_checker: list entry %0d after %0d", entry.user, list_user_q);
+    beat_fire && !port_record && list_seen_q[res_req_ctx]
+    |-> entry.user > list_user_q[res_req_ctx])
+  else $error("dmn_result_writer_checker: list entry %0d after %0d", entry.user,
+              list_user_q[res_req_ctx]);
 
   list_above_threshold :
   assert property (@(posedge clk) disable iff (!rst_n)
     beat_fire && !port_record
-    |-> (entry.gamma > job_params.decision_threshold) && (entry.reserved_02 == '0)
-        && (entry.reserved_hi == '0) && (int'(entry.user) < int'(job_params.num_users)))
+    |-> (entry.gamma > port_params.decision_threshold) && (entry.reserved_02 == '0)
+        && (entry.reserved_hi == '0) && (int'(entry.user) < int'(port_params.num_users)))
   else $error("dmn_result_writer_checker: list entry %0d, γ̂ %h", entry.user, entry.gamma);
 
-  counts_ordered :
-  assert property (@(posedge clk) disable iff (!rst_n) results_active_count >= results_list_count)
-  else
-    $error(
-        "dmn_result_writer_checker: %0d active, %0d listed",
-        results_active_count,
-        results_list_count
-    );
+  for (genvar ctx = 0; ctx < CONTEXTS; ctx++) begin : g_ctx
+    counts_ordered :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      results_active_count[ctx] >= results_list_count[ctx])
+    else
+      $error(
+          "dmn_result_writer_checker: %0d active, %0d listed",
+          results_active_count[ctx],
+          results_list_count[ctx]
+      );
 
-  counts_at_done :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    results_done |-> (int'(results_list_count) <= int'(job_params.list_capacity))
-                     && (results_overflow == (results_active_count > results_list_count))
-                     && (results_overflow || (results_active_count == results_list_count)))
-  else
-    $error(
-        "dmn_result_writer_checker: %0d active, %0d listed, capacity %0d, overflow %0d",
-        results_active_count,
-        results_list_count,
-        job_params.list_capacity,
-        results_overflow
-    );
+    counts_at_done :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      results_done[ctx]
+      |-> (int'(results_list_count[ctx]) <= int'(job_params[ctx].list_capacity))
+          && (results_overflow[ctx] == (results_active_count[ctx] > results_list_count[ctx]))
+          && (results_overflow[ctx] || (results_active_count[ctx] == results_list_count[ctx])))
+    else
+      $error(
+          "dmn_result_writer_checker: %0d active, %0d listed, capacity %0d, overflow %0d",
+          results_active_count[ctx],
+          results_list_count[ctx],
+          job_params[ctx].list_capacity,
+          results_overflow[ctx]
+      );
+
+    records_in_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rec_valid[ctx] && rec_ready[ctx]
+      |-> (rec[ctx].sweep == 8'd1) || (rec[ctx].sweep == sweep_q[ctx] + 8'd1))
+    else
+      $error("dmn_result_writer_checker: record of sweep %0d after sweep %0d", rec[ctx].sweep,
+             sweep_q[ctx]);
+
+    record_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rec_valid[ctx] && !rec_ready[ctx] && !job_flush[ctx] |=> rec_valid[ctx] && $stable(
+        rec[ctx]
+    ))
+    else $error("dmn_result_writer_checker: record dropped or changed before ready");
+
+    done_answers_start :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      results_done[ctx] |-> busy_q[ctx] && !(res_req_ctx == ctx_t'(ctx) && (beats_left_q != '0))
+                            && !(res_req_valid && res_req_ctx == ctx_t'(ctx)))
+    else $error("dmn_result_writer_checker: results_done of context %0d with writes left", ctx);
+
+    done_is_pulse :
+    assert property (@(posedge clk) disable iff (!rst_n) results_done[ctx] |=> !results_done[ctx])
+    else $error("dmn_result_writer_checker: results_done longer than one cycle");
+
+    engine_outside_scan :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (engine_gamma_rd_valid[ctx] || engine_gamma_wr_valid[ctx])
+      |-> !(results_busy && scan_ctx == ctx_t'(ctx))
+          && !(engine_gamma_rd_valid[ctx] && engine_gamma_wr_valid[ctx]))
+    else
+      $error("dmn_result_writer_checker: γ̂ port used during the scan or read and write at once");
+
+    ram_quiet :
+    assert property (@(posedge clk) disable iff (!rst_n) !ram_en[ctx] |-> $stable(
+        ram_we[ctx]
+    ) && $stable(
+        ram_addr[ctx]
+    ) && $stable(
+        ram_wdata[ctx]
+    ))
+    else $error("dmn_result_writer_checker: RAM inputs toggle while idle");
+  end : g_ctx
 
   // Records
-  records_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rec_valid && rec_ready |-> (rec.sweep == 8'd1) || (rec.sweep == sweep_q + 8'd1))
-  else $error("dmn_result_writer_checker: record of sweep %0d after sweep %0d", rec.sweep, sweep_q);
-
-  record_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rec_valid && !rec_ready && !job_flush |=> rec_valid && $stable(
-      rec
-  ))
-  else $error("dmn_result_writer_checker: record dropped or changed before ready");
-
   record_address :
   assert property (@(posedge clk) disable iff (!rst_n)
     res_req_valid && port_record
-    |-> (res_req_beats == BEATS_W'(1))
-        && (res_req_addr == job_params.conv_base + ADDR_W'({sweep_q - 8'd1, 4'h0})))
-  else $error("dmn_result_writer_checker: record of sweep %0d at %h", sweep_q, res_req_addr);
+    |-> (res_req_beats == BEATS_W'(1)) && pending_known
+        && (res_req_addr == port_params.conv_base + ADDR_W'({pending_head.sweep - 8'd1, 4'h0})))
+  else $error("dmn_result_writer_checker: record of sweep %0d at %h", pending_head.sweep,
+              res_req_addr);
 
   // Write port
   request_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    res_req_valid && !res_req_ready && !job_flush
+    res_req_valid && !res_req_ready && !job_flush[res_req_ctx]
     |=> res_req_valid && $stable(
       res_req_addr
   ) && $stable(
       res_req_beats
+  ) && $stable(
+      res_req_ctx
   ))
   else $error("dmn_result_writer_checker: request dropped or changed before ready");
 
@@ -411,33 +562,6 @@ module dmn_result_writer_checker
   request_after_beats :
   assert property (@(posedge clk) disable iff (!rst_n) res_req_valid |-> (beats_left_q == '0))
   else $error("dmn_result_writer_checker: request before the previous beats");
-
-  // Start, done and the γ̂ port
-  done_answers_start :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    results_done |-> busy_q && (beats_left_q == '0) && !res_req_valid)
-  else $error("dmn_result_writer_checker: results_done with writes left");
-
-  done_is_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) results_done |=> !results_done)
-  else $error("dmn_result_writer_checker: results_done longer than one cycle");
-
-  engine_outside_scan :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (engine_gamma_rd_valid || engine_gamma_wr_valid)
-    |-> !results_busy && !(engine_gamma_rd_valid && engine_gamma_wr_valid))
-  else
-    $error("dmn_result_writer_checker: γ̂ port used during the scan or read and write at once");
-
-  ram_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) !ram_en |-> $stable(
-      ram_we
-  ) && $stable(
-      ram_addr
-  ) && $stable(
-      ram_wdata
-  ))
-  else $error("dmn_result_writer_checker: RAM inputs toggle while idle");
 
 endmodule
 
@@ -467,7 +591,9 @@ bind dmn_sig_store dmn_sig_store_checker u_sig_store_checker (
   .ram_wdata          (store_word_q)
 );
 
-bind dmn_cov_loader dmn_cov_loader_checker u_cov_loader_checker (
+bind dmn_cov_loader dmn_cov_loader_checker #(
+  .CONTEXTS (CONTEXTS)
+) u_cov_loader_checker (
   .clk           (clk),
   .rst_n         (rst_n),
   .job_params    (job_params),
@@ -478,17 +604,21 @@ bind dmn_cov_loader dmn_cov_loader_checker u_cov_loader_checker (
   .sy_req_ready  (sy_req_ready),
   .sy_req_addr   (sy_req_addr),
   .sy_req_beats  (sy_req_beats),
+  .sy_req_ctx    (sy_req_ctx),
   .sy_data_valid (sy_data_valid),
   .sy_data_ready (sy_data_ready),
   .sy_data_last  (sy_data_last),
   .sy_wr_valid   (sy_wr_valid),
+  .sy_wr_ctx     (sy_wr_ctx),
   .sy_wr_wordline(sy_wr_wordline),
   .sy_wr_line    (sy_wr_line),
   .data_row      (data_row),
   .data_group    (ROW_W'(data_group))
 );
 
-bind dmn_result_writer dmn_result_writer_checker u_result_writer_checker (
+bind dmn_result_writer dmn_result_writer_checker #(
+  .CONTEXTS (CONTEXTS)
+) u_result_writer_checker (
   .clk                  (clk),
   .rst_n                (rst_n),
   .job_params           (job_params),
@@ -507,13 +637,22 @@ bind dmn_result_writer dmn_result_writer_checker u_result_writer_checker (
   .res_req_ready        (res_req_ready),
   .res_req_addr         (res_req_addr),
   .res_req_beats        (res_req_beats),
+  .res_req_ctx          (res_req_ctx),
   .res_data_valid       (res_data_valid),
   .res_data_ready       (res_data_ready),
   .res_data             (res_data),
   .port_record          (port_record_q),
   .results_busy         (results_busy_q),
-  .ram_en               (ram_en),
-  .ram_we               (ram_we),
-  .ram_addr             (ram_addr),
-  .ram_wdata            (ram_wdata)
+  .scan_ctx             (scan_ctx_q),
+`ifdef DMN_ONE_CONTEXT
+  .ram_en               (g_store[0].ram_en),
+  .ram_we               (g_store[0].ram_we),
+  .ram_addr             (g_store[0].ram_addr),
+  .ram_wdata            (g_store[0].ram_wdata)
+`else
+  .ram_en               ({g_store[1].ram_en, g_store[0].ram_en}),
+  .ram_we               ({g_store[1].ram_we, g_store[0].ram_we}),
+  .ram_addr             ({g_store[1].ram_addr, g_store[0].ram_addr}),
+  .ram_wdata            ({g_store[1].ram_wdata, g_store[0].ram_wdata})
+`endif
 );

@@ -6,11 +6,13 @@
 // A gate enabled in cycle n clocks the edge that ends cycle n, exactly like a
 // flop enable, so the event is taken with no lost cycle. The register file and
 // this controller stay on the free clock. A RAM is quiet while every unit that
-// drives its pins has its clock stopped.
+// drives its pins has its clock stopped. With two contexts the Σ_y set and the
+// γ̂ store of a context are also quiet while that context has no job.
 module dmn_power_ctrl
   import dmn_pkg::*;
 #(
-  parameter bit BUILDER_GATE = 1'b0
+  parameter bit          BUILDER_GATE = 1'b0,
+  parameter int unsigned CONTEXTS     = dmn_pkg::CONTEXTS
 ) (
   input  logic         clk,
   input  logic         rst_n,
@@ -25,16 +27,18 @@ module dmn_power_ctrl
   input  host_cfg_t    host_cfg,
 
   // Job controller
-  input  host_status_t host_status,
-  input  logic         ctrl_pulse,
-  input  logic         load_start,
-  input  logic         engine_start,
-  input  logic         results_start,
-  input  logic         job_flush,
-  input  logic         dma_error_clear,
+  input  host_status_t        host_status,
+  input  logic [CONTEXTS-1:0] ctx_busy,
+  input  logic                ctrl_pulse,
+  input  logic                sig_load_start,
+  input  logic [CONTEXTS-1:0] fill_start,
+  input  logic [CONTEXTS-1:0] engine_start,
+  input  logic [CONTEXTS-1:0] results_start,
+  input  logic [CONTEXTS-1:0] job_flush,
+  input  logic [CONTEXTS-1:0] dma_error_clear,
 
   // DMA
-  input  logic         dma_idle,
+  input  logic [CONTEXTS-1:0] dma_idle,
   input  logic         dma_request,
   input  logic         dma_read_pending,
   input  logic         axi_response,
@@ -50,14 +54,14 @@ module dmn_power_ctrl
   input  logic         builder_event,
 
   // Engine
-  input  logic         engine_busy,
-  input  logic         engine_done,
-  input  logic         engine_event,
-  input  logic         engine_inflight,
+  input  logic [CONTEXTS-1:0] engine_busy,
+  input  logic [CONTEXTS-1:0] engine_done,
+  input  logic                engine_event,
+  input  logic                engine_inflight,
 
   // Result writer
-  input  logic         writer_busy,
-  input  logic         writer_engine_access,
+  input  logic                writer_busy,
+  input  logic [CONTEXTS-1:0] writer_engine_access,
 
   // Gated clocks
   output logic         ctrl_clk,
@@ -69,10 +73,10 @@ module dmn_power_ctrl
   output logic         writer_clk,
 
   // RAM quiet mode
-  output logic         sig_ram_quiet,
-  output logic         writer_ram_quiet,
-  output logic         si_ram_quiet,
-  output logic         sy_ram_quiet
+  output logic                sig_ram_quiet,
+  output logic [CONTEXTS-1:0] gamma_ram_quiet,
+  output logic                si_ram_quiet,
+  output logic [CONTEXTS-1:0] sy_ram_quiet
 );
 
   logic               power_started_q;
@@ -87,6 +91,15 @@ module dmn_power_ctrl
   logic               builder_enable;
   logic               engine_enable;
   logic               writer_enable;
+
+  logic               any_fill_start;
+  logic               any_load_start;
+  logic               any_flush;
+  logic [CONTEXTS-1:0] ctx_idle;
+
+  assign any_fill_start = |fill_start;
+  assign any_load_start = sig_load_start || any_fill_start;
+  assign any_flush      = |job_flush;
 
   // Every gate is open in the first cycle after reset, so that flops which
   // settle on their first clock (RREADY and BREADY among them) get that clock.
@@ -128,20 +141,21 @@ module dmn_power_ctrl
                     || work_queued;
 
   // DMA
-  assign dma_enable = !power_started_q || !dma_idle || dma_request || dma_read_pending
-                   || axi_response || job_flush || dma_error_clear;
+  assign dma_enable = !power_started_q || !(&dma_idle) || dma_request || dma_read_pending
+                   || axi_response || any_flush || (|dma_error_clear);
 
   // Signature store
-  assign sig_enable = !power_started_q || sig_busy || load_start || job_flush || sig_engine_read;
+  assign sig_enable = !power_started_q || sig_busy || any_load_start || any_flush
+                   || sig_engine_read;
 
   // Σ_y source. In the sample top this is the stream front end, which asks
   // for its clock only while it fills or an owed frame's tlast arrives.
-  assign source_enable = !power_started_q || source_busy || load_start || job_flush
+  assign source_enable = !power_started_q || source_busy || any_load_start || any_flush
                       || source_event;
 
   // Covariance builder, while a fill or a pass is in progress
   if (BUILDER_GATE) begin : g_builder
-    assign builder_enable = !power_started_q || builder_busy || load_start || job_flush
+    assign builder_enable = !power_started_q || builder_busy || any_load_start || any_flush
                          || builder_event;
 
     dmn_clock_gate u_builder_gate (
@@ -160,12 +174,12 @@ module dmn_power_ctrl
 
   // Engine. Its in-flight indication is registered inside the engine and
   // already covers the token that enters in the cycle it is formed.
-  assign engine_enable = !power_started_q || engine_busy || engine_done || engine_start
-                      || job_flush || engine_event || engine_inflight;
+  assign engine_enable = !power_started_q || (|engine_busy) || (|engine_done) || (|engine_start)
+                      || any_flush || engine_event || engine_inflight;
 
   // Result writer
-  assign writer_enable = !power_started_q || writer_busy || results_start || job_flush
-                      || writer_engine_access;
+  assign writer_enable = !power_started_q || writer_busy || (|results_start) || any_flush
+                      || (|writer_engine_access);
 
   // Gates
   dmn_clock_gate u_ctrl_gate (
@@ -210,12 +224,23 @@ module dmn_power_ctrl
     .clk_gated(writer_clk)
   );
 
+  // A context with no job, no pulse and no engine or γ̂ activity of its own.
+  // With one context the gates alone decide, as in release 1.0.
+  for (genvar ctx = 0; ctx < CONTEXTS; ctx++) begin : g_ctx_idle
+    assign ctx_idle[ctx] = (CONTEXTS > 1) && !ctx_busy[ctx] && !fill_start[ctx]
+                           && !engine_start[ctx] && !results_start[ctx] && !job_flush[ctx]
+                           && !engine_busy[ctx] && !engine_done[ctx]
+                           && !writer_engine_access[ctx];
+  end : g_ctx_idle
+
   // RAM quiet mode. The Σ_y triangle is written by the source and read by
   // the engine, so it is quiet only while both are stopped. Test mode leaves
   // the RAMs to their units.
-  assign sig_ram_quiet    = !sig_enable && !test_mode;
-  assign writer_ram_quiet = !writer_enable && !test_mode;
-  assign si_ram_quiet     = !engine_enable && !test_mode;
-  assign sy_ram_quiet     = !engine_enable && !source_enable && !builder_enable && !test_mode;
+  assign sig_ram_quiet   = !sig_enable && !test_mode;
+  assign si_ram_quiet    = !engine_enable && !test_mode;
+  assign gamma_ram_quiet = {CONTEXTS{!test_mode}} & ({CONTEXTS{!writer_enable}} | ctx_idle);
+  assign sy_ram_quiet    = {CONTEXTS{!test_mode}}
+                           & ({CONTEXTS{!engine_enable && !source_enable && !builder_enable}}
+                              | ctx_idle);
 
 endmodule

@@ -90,5 +90,6 @@ bind dmn_sequencer dmn_sequencer_checker #(
 );
 
 bind dmn_power_ctrl dmn_power_ctrl_checker #(
-  .BUILDER_GATE(BUILDER_GATE)
+  .BUILDER_GATE(BUILDER_GATE),
+  .CONTEXTS    (CONTEXTS)
 ) u_power_ctrl_checker (.*);

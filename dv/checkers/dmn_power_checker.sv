@@ -4,6 +4,7 @@ module dmn_power_checker
 #(
   parameter  int unsigned IDLE_SETTLE  = 64,
   parameter  bit          BUILDER_GATE = 1'b0,
+  parameter  int unsigned CONTEXTS     = dmn_pkg::CONTEXTS,
   localparam int unsigned SIG_PINS_W   = USER_W + 2 * LANES + 1,
   localparam int unsigned GAMMA_PINS_W = USER_W + GAMMA_W + 1,
   localparam int unsigned SI_PINS_W    = 2 * WL_W + 2 * LANES * SI_W,
@@ -36,19 +37,20 @@ module dmn_power_checker
   input logic         enable_clear,
 
   // Job controller to the units
-  input logic         load_start,
-  input logic         engine_start,
-  input logic         results_start,
-  input logic         job_flush,
-  input logic         dma_error_clear,
+  input logic                sig_load_start,
+  input logic [CONTEXTS-1:0] fill_start,
+  input logic [CONTEXTS-1:0] engine_start,
+  input logic [CONTEXTS-1:0] results_start,
+  input logic [CONTEXTS-1:0] job_flush,
+  input logic [CONTEXTS-1:0] dma_error_clear,
   input logic         source_job_end,
 
   // Unit events and busy flags
   input logic         sig_load_done,
-  input logic         fill_done,
-  input logic         engine_done,
-  input logic         results_done,
-  input logic         dma_idle,
+  input logic [CONTEXTS-1:0] fill_done,
+  input logic [CONTEXTS-1:0] engine_done,
+  input logic [CONTEXTS-1:0] results_done,
+  input logic [CONTEXTS-1:0] dma_idle,
   input logic         dma_request,
   input logic         dma_read_pending,
   input logic         axi_response,
@@ -61,15 +63,15 @@ module dmn_power_checker
   input logic         engine_busy,
   input logic         engine_sy_write,
   input logic         writer_busy,
-  input logic         writer_engine_access,
+  input logic [CONTEXTS-1:0] writer_engine_access,
 
   // RAMs: quiet, request and pins
   input logic                   sig_quiet,
   input logic                   sig_request,
   input logic [SIG_PINS_W-1:0]  sig_pins,
-  input logic                   writer_quiet,
-  input logic                   writer_request,
-  input logic [GAMMA_PINS_W-1:0] writer_pins,
+  input logic [CONTEXTS-1:0]    writer_quiet,
+  input logic [CONTEXTS-1:0]    writer_request,
+  input logic [CONTEXTS-1:0][GAMMA_PINS_W-1:0] writer_pins,
   input logic                   si_quiet,
   input logic                   si_request,
   input logic [SI_PINS_W-1:0]   si_pins,
@@ -110,21 +112,26 @@ module dmn_power_checker
 
   assign builder_open = builder_enable || !BUILDER_GATE;
 
+  logic load_start;
+
+  assign load_start = sig_load_start || (fill_start != '0);
+
   start_reaches_units :
   assert property (@(posedge clk) disable iff (!rst_n)
     (load_start |-> sig_enable && source_enable && builder_open)
-    and (engine_start |-> engine_enable) and (results_start |-> writer_enable))
+    and ((engine_start != '0) |-> engine_enable) and ((results_start != '0) |-> writer_enable))
   else $error("dmn_power_checker: start pulse presented to a gated unit");
 
   flush_reaches_units :
   assert property (@(posedge clk) disable iff (!rst_n)
-    job_flush |-> dma_enable && sig_enable && source_enable && builder_open && engine_enable
-                  && writer_enable)
+    (job_flush != '0) |-> dma_enable && sig_enable && source_enable && builder_open
+                          && engine_enable && writer_enable)
   else $error("dmn_power_checker: flush presented to a gated unit");
 
   dma_events_open_dma :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (!dma_idle || dma_request || dma_read_pending || axi_response || dma_error_clear)
+    ((dma_idle != '1) || dma_request || dma_read_pending || axi_response
+     || (dma_error_clear != '0))
     |-> dma_enable)
   else $error("dmn_power_checker: DMA gated with a request, a transfer or read data pending");
 
@@ -134,15 +141,15 @@ module dmn_power_checker
     and ((source_busy || source_data_valid || source_job_end) |-> source_enable)
     and ((builder_busy || builder_event) && BUILDER_GATE |-> builder_enable)
     and ((engine_busy || engine_sy_write) |-> engine_enable)
-    and ((writer_busy || writer_engine_access) |-> writer_enable))
+    and ((writer_busy || (writer_engine_access != '0)) |-> writer_enable))
   else $error("dmn_power_checker: unit gated while busy or while an access is presented");
 
   // A pulse that outlives its cycle was frozen by a gate that closed early
-  logic [12:0] pulses;
+  logic [7*CONTEXTS+6:0] pulses;
 
-  assign pulses = {load_start, engine_start, results_start, job_flush, dma_error_clear,
-                   enable_clear, host_events.completion, host_events.halt, sig_load_done,
-                   fill_done, engine_done, results_done, source_job_end};
+  assign pulses = {sig_load_start, fill_start, engine_start, results_start, job_flush,
+                   dma_error_clear, enable_clear, host_events.completion, host_events.halt,
+                   sig_load_done, fill_done, engine_done, results_done, source_job_end};
 
   one_cycle_pulses :
   assert property (@(posedge clk) disable iff (!rst_n) (pulses & $past(pulses)) == '0)
@@ -152,12 +159,13 @@ module dmn_power_checker
   logic                             block_idle;
   logic [$clog2(IDLE_SETTLE+1)-1:0] idle_run_q;
 
-  assign block_idle = !apb_write_q && !host_status.busy && !work_queued && dma_idle && !sig_busy
-                   && !source_busy && !builder_busy && !builder_event
+  assign block_idle = !apb_write_q && !host_status.busy && !work_queued && (dma_idle == '1)
+                   && !sig_busy && !source_busy && !builder_busy && !builder_event
                    && !engine_busy && !writer_busy && !ring_reset && !cq_reset && !abort_valid
-                   && !halt_clear && !load_start && !engine_start && !results_start && !job_flush
-                   && !dma_error_clear && !dma_request && !dma_read_pending && !axi_response
-                   && !sig_engine_read && !engine_sy_write && !writer_engine_access
+                   && !halt_clear && !load_start && (engine_start == '0)
+                   && (results_start == '0) && (job_flush == '0) && (dma_error_clear == '0)
+                   && !dma_request && !dma_read_pending && !axi_response
+                   && !sig_engine_read && !engine_sy_write && (writer_engine_access == '0)
                    && (host_events == '0) && !enable_clear && !source_job_end;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -190,7 +198,7 @@ module dmn_power_checker
   // RAM quiet mode: no access is requested and no pin moves
   quiet_rams_not_accessed :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !(sig_quiet && sig_request) && !(writer_quiet && writer_request)
+    !(sig_quiet && sig_request) && ((writer_quiet & writer_request) == '0)
     && !(si_quiet && si_request) && !(sy_quiet && sy_request))
   else $error("dmn_power_checker: RAM access requested while quiet");
 
@@ -199,10 +207,12 @@ module dmn_power_checker
     sig_quiet && $past(sig_quiet) |-> $stable(sig_pins))
   else $error("dmn_power_checker: signature RAM pins move while quiet");
 
-  writer_pins_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    writer_quiet && $past(writer_quiet) |-> $stable(writer_pins))
-  else $error("dmn_power_checker: γ̂ RAM pins move while quiet");
+  for (genvar ctx = 0; ctx < CONTEXTS; ctx++) begin : g_gamma
+    writer_pins_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      writer_quiet[ctx] && $past(writer_quiet[ctx]) |-> $stable(writer_pins[ctx]))
+    else $error("dmn_power_checker: γ̂ RAM pins of context %0d move while quiet", ctx);
+  end : g_gamma
 
   si_pins_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -241,7 +251,8 @@ module dmn_power_checker
 endmodule
 
 bind dmn_core dmn_power_checker #(
-  .BUILDER_GATE (SAMPLE_VARIANT)
+  .BUILDER_GATE (SAMPLE_VARIANT),
+  .CONTEXTS     (CONTEXTS)
 ) u_power_checker (
   .clk                 (clk),
   .rst_n               (rst_n),
@@ -271,16 +282,17 @@ bind dmn_core dmn_power_checker #(
   .host_status         (ctrl_regs_status),
   .host_events         (ctrl_regs_events),
   .enable_clear        (ctrl_regs_enable_clear),
-  .load_start          (ctrl_all_load_start),
-  .engine_start        (ctrl_engine_start),
-  .results_start       (ctrl_writer_results_start),
-  .job_flush           (ctrl_all_job_flush),
-  .dma_error_clear     (ctrl_dma_error_clear),
+  .sig_load_start      (sig_load_start),
+  .fill_start          (fill_start),
+  .engine_start        (engine_start),
+  .results_start       (results_start),
+  .job_flush           (ctx_flush),
+  .dma_error_clear     (dma_error_clear),
   .source_job_end      (source_job_end),
   .sig_load_done       (sig_ctrl_load_done),
-  .fill_done           (source_fill_done),
-  .engine_done         (engine_ctrl_done),
-  .results_done        (writer_ctrl_results_done),
+  .fill_done           (fill_done),
+  .engine_done         (engine_done),
+  .results_done        (results_done),
   .dma_idle            (dma_idle),
   .dma_request         ((rd_req_valid != '0) || (wr_req_valid != '0)),
   .dma_read_pending    (rd_data_valid != '0),
@@ -291,24 +303,32 @@ bind dmn_core dmn_power_checker #(
   .source_data_valid   (source_data_valid),
   .builder_busy        (builder_busy),
   .builder_event       (builder_event),
-  .engine_busy         (engine_busy),
+  .engine_busy         (engine_busy_ctx != '0),
   .engine_sy_write     (source_sy_wr_valid),
   .writer_busy         (writer_busy),
-  .writer_engine_access(engine_gamma_rd_valid || engine_gamma_wr_valid || engine_writer_rec_valid),
+  .writer_engine_access(writer_engine_access_ctx),
   .sig_quiet           (u_power.sig_ram_quiet),
   .sig_request         (u_sig_store.ram_en),
   .sig_pins            ({u_sig_store.ram_addr, u_sig_store.store_word_q, u_sig_store.ram_we}),
-  .writer_quiet        (u_power.writer_ram_quiet),
-  .writer_request      (u_result_writer.ram_en),
-  .writer_pins         ({u_result_writer.ram_addr, u_result_writer.ram_wdata,
-                         u_result_writer.ram_we}),
+  .writer_quiet        (u_power.gamma_ram_quiet),
+`ifdef DMN_ONE_CONTEXT
+  .writer_request      (u_result_writer.g_store[0].ram_en),
+  .writer_pins         ({u_result_writer.g_store[0].ram_addr, u_result_writer.g_store[0].ram_wdata,
+                         u_result_writer.g_store[0].ram_we}),
+`else
+  .writer_request      ({u_result_writer.g_store[1].ram_en, u_result_writer.g_store[0].ram_en}),
+  .writer_pins         ({u_result_writer.g_store[1].ram_addr, u_result_writer.g_store[1].ram_wdata,
+                         u_result_writer.g_store[1].ram_we,
+                         u_result_writer.g_store[0].ram_addr, u_result_writer.g_store[0].ram_wdata,
+                         u_result_writer.g_store[0].ram_we}),
+`endif
   .si_quiet            (u_power.si_ram_quiet),
   .si_request          (u_engine.u_si_mem.g_ram_1r1w.u_ram.rd_en
                         || u_engine.u_si_mem.g_ram_1r1w.u_ram.wr_en),
   .si_pins             ({u_engine.u_si_mem.g_ram_1r1w.u_ram.rd_addr,
                          u_engine.u_si_mem.g_ram_1r1w.u_ram.wr_addr,
                          u_engine.u_si_mem.g_ram_1r1w.u_ram.wr_data}),
-  .sy_quiet            (u_power.sy_ram_quiet),
+  .sy_quiet            (u_power.sy_ram_quiet[0]),
   .sy_request          (u_engine.u_sy_mem.g_ram_1rw.u_ram.ram_en),
   .sy_pins             ({u_engine.u_sy_mem.g_ram_1rw.u_ram.ram_addr,
                          u_engine.u_sy_mem.g_ram_1rw.u_ram.ram_we,

@@ -2,7 +2,8 @@
 module dmn_power_ctrl_checker
   import dmn_pkg::*;
 #(
-  parameter bit BUILDER_GATE = 1'b0
+  parameter bit          BUILDER_GATE = 1'b0,
+  parameter int unsigned CONTEXTS     = dmn_pkg::CONTEXTS
 ) (
   input logic         clk,
   input logic         rst_n,
@@ -14,13 +15,15 @@ module dmn_power_ctrl_checker
   input logic         halt_clear,
   input host_cfg_t    host_cfg,
   input host_status_t host_status,
+  input logic [CONTEXTS-1:0] ctx_busy,
   input logic         ctrl_pulse,
-  input logic         load_start,
-  input logic         engine_start,
-  input logic         results_start,
-  input logic         job_flush,
-  input logic         dma_error_clear,
-  input logic         dma_idle,
+  input logic         sig_load_start,
+  input logic [CONTEXTS-1:0] fill_start,
+  input logic [CONTEXTS-1:0] engine_start,
+  input logic [CONTEXTS-1:0] results_start,
+  input logic [CONTEXTS-1:0] job_flush,
+  input logic [CONTEXTS-1:0] dma_error_clear,
+  input logic [CONTEXTS-1:0] dma_idle,
   input logic         dma_request,
   input logic         dma_read_pending,
   input logic         axi_response,
@@ -30,12 +33,12 @@ module dmn_power_ctrl_checker
   input logic         source_event,
   input logic         builder_busy,
   input logic         builder_event,
-  input logic         engine_busy,
-  input logic         engine_done,
+  input logic [CONTEXTS-1:0] engine_busy,
+  input logic [CONTEXTS-1:0] engine_done,
   input logic         engine_event,
   input logic         engine_inflight,
   input logic         writer_busy,
-  input logic         writer_engine_access,
+  input logic [CONTEXTS-1:0] writer_engine_access,
   input logic         builder_clk,
   input logic         ctrl_enable,
   input logic         dma_enable,
@@ -45,9 +48,9 @@ module dmn_power_ctrl_checker
   input logic         engine_enable,
   input logic         writer_enable,
   input logic         sig_ram_quiet,
-  input logic         writer_ram_quiet,
+  input logic [CONTEXTS-1:0] gamma_ram_quiet,
   input logic         si_ram_quiet,
-  input logic         sy_ram_quiet
+  input logic [CONTEXTS-1:0] sy_ram_quiet
 );
 
   logic unused_fields;
@@ -76,6 +79,10 @@ module dmn_power_ctrl_checker
   logic engine_active;
   logic writer_active;
   logic block_idle;
+  logic load_start;
+  logic [CONTEXTS-1:0] ctx_active;
+
+  assign load_start = sig_load_start || (fill_start != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -89,16 +96,21 @@ module dmn_power_ctrl_checker
                     && (host_status.ring_head != host_cfg.ring_tail);
   assign ctrl_active = !started_q || host_write_q || ring_reset || cq_reset || abort_valid
                     || halt_clear || ctrl_pulse || host_status.busy || work_queued;
-  assign dma_active = !started_q || dma_request || axi_response || job_flush || dma_error_clear
-                   || !dma_idle || dma_read_pending;
-  assign sig_active = !started_q || load_start || job_flush || sig_engine_read || sig_busy;
-  assign source_active = !started_q || load_start || job_flush || source_event || source_busy;
-  assign builder_active = BUILDER_GATE && (!started_q || load_start || job_flush || builder_event
-                       || builder_busy);
-  assign engine_active = !started_q || engine_start || job_flush || engine_event || engine_done
-                      || engine_busy || engine_inflight;
-  assign writer_active = !started_q || results_start || job_flush || writer_engine_access
-                      || writer_busy;
+  assign dma_active = !started_q || dma_request || axi_response || (job_flush != '0)
+                   || (dma_error_clear != '0) || (dma_idle != '1) || dma_read_pending;
+  assign sig_active = !started_q || load_start || (job_flush != '0) || sig_engine_read || sig_busy;
+  assign source_active = !started_q || load_start || (job_flush != '0) || source_event
+                      || source_busy;
+  assign builder_active = BUILDER_GATE && (!started_q || load_start || (job_flush != '0)
+                       || builder_event || builder_busy);
+  assign engine_active = !started_q || (engine_start != '0) || (job_flush != '0) || engine_event
+                      || (engine_done != '0) || (engine_busy != '0) || engine_inflight;
+  assign writer_active = !started_q || (results_start != '0) || (job_flush != '0)
+                      || (writer_engine_access != '0) || writer_busy;
+
+  // Work of each context: its job, its pulses, its sweeps and its γ̂ accesses
+  assign ctx_active = ctx_busy | fill_start | engine_start | results_start | job_flush
+                    | engine_busy | engine_done | writer_engine_access;
   assign block_idle = !(ctrl_active || dma_active || sig_active || source_active || builder_active
                      || engine_active || writer_active || test_mode);
 
@@ -129,10 +141,27 @@ module dmn_power_ctrl_checker
   power_quiet_units_stopped :
   assert property (@(posedge clk) disable iff (!rst_n)
     (!sig_ram_quiet || (!sig_enable && !sig_engine_read))
-    && (!writer_ram_quiet || (!writer_enable && !writer_engine_access))
     && (!si_ram_quiet || !engine_enable)
-    && (!sy_ram_quiet || (!engine_enable && !source_enable && !builder_enable))
-    && (!test_mode || (!sig_ram_quiet && !writer_ram_quiet && !si_ram_quiet && !sy_ram_quiet)))
+    && (!test_mode || (!sig_ram_quiet && !si_ram_quiet && (gamma_ram_quiet == '0)
+                       && (sy_ram_quiet == '0))))
   else $error("dmn_power_ctrl_checker: RAM quiet while a unit driving it is clocked");
+
+  // A context's γ̂ store and Σ_y set are quiet only while their units are
+  // stopped or the context has no work at all. With one context only the
+  // first holds.
+  for (genvar ctx = 0; ctx < CONTEXTS; ctx++) begin : g_ctx
+    power_quiet_context_idle :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (!gamma_ram_quiet[ctx] || (!writer_enable && !writer_engine_access[ctx])
+       || ((CONTEXTS > 1) && !ctx_active[ctx]))
+      && (!sy_ram_quiet[ctx] || (!engine_enable && !source_enable && !builder_enable)
+          || ((CONTEXTS > 1) && !ctx_active[ctx])))
+    else $error("dmn_power_ctrl_checker: RAM of context %0d quiet while it has work", ctx);
+
+    power_quiet_context_without_work :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (CONTEXTS > 1) && !ctx_active[ctx] && !test_mode |-> gamma_ram_quiet[ctx] && sy_ram_quiet[ctx])
+    else $error("dmn_power_ctrl_checker: RAM of context %0d awake with no work", ctx);
+  end : g_ctx
 
 endmodule

@@ -2,7 +2,8 @@
 module dmn_power_ctrl_formal
   import dmn_pkg::*;
 #(
-  parameter bit BUILDER_GATE = 1'b0
+  parameter bit          BUILDER_GATE = 1'b0,
+  parameter int unsigned CONTEXTS     = 2
 ) (
   input logic         clk,
   input logic         test_mode,
@@ -13,13 +14,15 @@ module dmn_power_ctrl_formal
   input logic         halt_clear,
   input host_cfg_t    host_cfg,
   input host_status_t host_status,
+  input logic [CONTEXTS-1:0] ctx_busy,
   input logic         ctrl_pulse,
-  input logic         load_start,
-  input logic         engine_start,
-  input logic         results_start,
-  input logic         job_flush,
-  input logic         dma_error_clear,
-  input logic         dma_idle,
+  input logic         sig_load_start,
+  input logic [CONTEXTS-1:0] fill_start,
+  input logic [CONTEXTS-1:0] engine_start,
+  input logic [CONTEXTS-1:0] results_start,
+  input logic [CONTEXTS-1:0] job_flush,
+  input logic [CONTEXTS-1:0] dma_error_clear,
+  input logic [CONTEXTS-1:0] dma_idle,
   input logic         dma_request,
   input logic         dma_read_pending,
   input logic         axi_response,
@@ -29,12 +32,12 @@ module dmn_power_ctrl_formal
   input logic         source_event,
   input logic         builder_busy,
   input logic         builder_event,
-  input logic         engine_busy,
-  input logic         engine_done,
+  input logic [CONTEXTS-1:0] engine_busy,
+  input logic [CONTEXTS-1:0] engine_done,
   input logic         engine_event,
   input logic         engine_inflight,
   input logic         writer_busy,
-  input logic         writer_engine_access
+  input logic [CONTEXTS-1:0] writer_engine_access
 );
 
   // Reset in the first cycle only
@@ -58,12 +61,13 @@ module dmn_power_ctrl_formal
   logic engine_enable;
   logic writer_enable;
   logic sig_ram_quiet;
-  logic writer_ram_quiet;
+  logic [CONTEXTS-1:0] gamma_ram_quiet;
   logic si_ram_quiet;
-  logic sy_ram_quiet;
+  logic [CONTEXTS-1:0] sy_ram_quiet;
 
   dmn_power_ctrl #(
-    .BUILDER_GATE(BUILDER_GATE)
+    .BUILDER_GATE(BUILDER_GATE),
+    .CONTEXTS    (CONTEXTS)
   ) u_power_ctrl (
     .clk                 (clk),
     .rst_n               (rst_n),
@@ -75,8 +79,10 @@ module dmn_power_ctrl_formal
     .halt_clear          (halt_clear),
     .host_cfg            (host_cfg),
     .host_status         (host_status),
+    .ctx_busy            (ctx_busy),
     .ctrl_pulse          (ctrl_pulse),
-    .load_start          (load_start),
+    .sig_load_start      (sig_load_start),
+    .fill_start          (fill_start),
     .engine_start        (engine_start),
     .results_start       (results_start),
     .job_flush           (job_flush),
@@ -105,7 +111,7 @@ module dmn_power_ctrl_formal
     .engine_clk          (engine_enable),
     .writer_clk          (writer_enable),
     .sig_ram_quiet       (sig_ram_quiet),
-    .writer_ram_quiet    (writer_ram_quiet),
+    .gamma_ram_quiet     (gamma_ram_quiet),
     .si_ram_quiet        (si_ram_quiet),
     .sy_ram_quiet        (sy_ram_quiet)
   );
@@ -121,6 +127,8 @@ module dmn_power_ctrl_formal
   end
 
   logic work_queued;
+  logic load_start;
+  logic flush_any;
   logic ctrl_active;
   logic dma_active;
   logic sig_active;
@@ -132,18 +140,27 @@ module dmn_power_ctrl_formal
   assign work_queued = host_cfg.enable && !host_status.halted && (host_cfg.ring_size != '0)
                     && (host_status.ring_head != host_cfg.ring_tail);
 
+  assign load_start = sig_load_start || (fill_start != '0);
+  assign flush_any  = (job_flush != '0);
+
   assign ctrl_active = first_cycle || host_write_q || ring_reset || cq_reset || abort_valid
                     || halt_clear || ctrl_pulse || host_status.busy || work_queued;
-  assign dma_active = first_cycle || dma_request || axi_response || job_flush || dma_error_clear
-                   || !dma_idle || dma_read_pending;
-  assign sig_active = first_cycle || load_start || job_flush || sig_engine_read || sig_busy;
-  assign source_active = first_cycle || load_start || job_flush || source_event || source_busy;
-  assign builder_active = BUILDER_GATE && (first_cycle || load_start || job_flush || builder_event
+  assign dma_active = first_cycle || dma_request || axi_response || flush_any
+                   || (dma_error_clear != '0) || (dma_idle != '1) || dma_read_pending;
+  assign sig_active = first_cycle || load_start || flush_any || sig_engine_read || sig_busy;
+  assign source_active = first_cycle || load_start || flush_any || source_event || source_busy;
+  assign builder_active = BUILDER_GATE && (first_cycle || load_start || flush_any || builder_event
                        || builder_busy);
-  assign engine_active = first_cycle || engine_start || job_flush || engine_event || engine_done
-                      || engine_busy || engine_inflight;
-  assign writer_active = first_cycle || results_start || job_flush || writer_engine_access
-                      || writer_busy;
+  assign engine_active = first_cycle || (engine_start != '0) || flush_any || engine_event
+                      || (engine_done != '0) || (engine_busy != '0) || engine_inflight;
+  assign writer_active = first_cycle || (results_start != '0) || flush_any
+                      || (writer_engine_access != '0) || writer_busy;
+
+  // Work of each context: its job, its pulses, its sweeps and its γ̂ accesses
+  logic [CONTEXTS-1:0] ctx_active;
+
+  assign ctx_active = ctx_busy | fill_start | engine_start | results_start | job_flush
+                    | engine_busy | engine_done | writer_engine_access;
 
   // Nothing queued, every unit idle and the engine empty
   logic block_idle;
@@ -198,17 +215,29 @@ module dmn_power_ctrl_formal
       if (sig_ram_quiet) begin
         assert (!sig_enable && !sig_engine_read);
       end
-      if (writer_ram_quiet) begin
-        assert (!writer_enable && !writer_engine_access);
-      end
       if (si_ram_quiet) begin
         assert (!engine_enable);
       end
-      if (sy_ram_quiet) begin
-        assert (!engine_enable && !source_enable && !builder_enable);
-      end
       if (test_mode) begin
-        assert (!sig_ram_quiet && !writer_ram_quiet && !si_ram_quiet && !sy_ram_quiet);
+        assert (!sig_ram_quiet && (gamma_ram_quiet == '0) && !si_ram_quiet
+                && (sy_ram_quiet == '0));
+      end
+
+      // A context's γ̂ store and Σ_y set are quiet only while their units
+      // are stopped, or with two contexts while the context has no work; and
+      // with two contexts a context with no work keeps them quiet
+      for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
+        if (gamma_ram_quiet[ctx]) begin
+          assert ((!writer_enable && !writer_engine_access[ctx])
+                  || ((CONTEXTS > 1) && !ctx_active[ctx]));
+        end
+        if (sy_ram_quiet[ctx]) begin
+          assert ((!engine_enable && !source_enable && !builder_enable)
+                  || ((CONTEXTS > 1) && !ctx_active[ctx]));
+        end
+        if ((CONTEXTS > 1) && !ctx_active[ctx] && !test_mode) begin
+          assert (gamma_ram_quiet[ctx] && sy_ram_quiet[ctx]);
+        end
       end
     end
   end

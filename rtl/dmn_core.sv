@@ -99,9 +99,9 @@ module dmn_core
   logic engine_clk;
   logic writer_clk;
   logic sig_ram_quiet;
-  logic writer_ram_quiet;
+  logic [CONTEXTS-1:0] gamma_ram_quiet;
   logic si_ram_quiet;
-  logic sy_ram_quiet;
+  logic [CONTEXTS-1:0] sy_ram_quiet;
 
   // Register file and job control
   host_cfg_t    regs_ctrl_cfg;
@@ -131,6 +131,7 @@ module dmn_core
   logic [COUNT_W-1:0] writer_ctrl_active_count;
   logic [COUNT_W-1:0] writer_ctrl_list_count;
   logic         writer_ctrl_overflow;
+  ctx_t         writer_req_ctx;
 
   // DMA client bundles
   logic [NUM_RD-1:0]              rd_req_valid;
@@ -150,8 +151,31 @@ module dmn_core
   logic [NUM_WR-1:0][DATA_W-1:0]  wr_data;
   logic [NUM_WR-1:0][STRB_W-1:0]  wr_strb;
   logic [NUM_WR-1:0]              wr_idle;
-  logic                           dma_error;
-  logic                           dma_idle;
+  ctx_t [NUM_RD-1:0]              rd_req_ctx;
+  ctx_t [NUM_WR-1:0]              wr_req_ctx;
+
+  // Per-context job control, context 0 only until the job controller
+  // drives both
+  job_params_t [CONTEXTS-1:0]     ctx_params;
+  logic [CONTEXTS-1:0]            ctx_flush;
+  logic [CONTEXTS-1:0]            ctx_busy;
+  logic                           sig_load_start;
+  logic [CONTEXTS-1:0]            fill_start;
+  logic [CONTEXTS-1:0]            fill_done;
+  logic [CONTEXTS-1:0]            engine_start;
+  logic [CONTEXTS-1:0]            engine_done;
+  logic [CONTEXTS-1:0]            engine_busy_ctx;
+  logic [CONTEXTS-1:0]            results_start;
+  logic [CONTEXTS-1:0]            results_done;
+  logic [CONTEXTS-1:0][COUNT_W-1:0] results_active_count;
+  logic [CONTEXTS-1:0][COUNT_W-1:0] results_list_count;
+  logic [CONTEXTS-1:0]            results_overflow;
+  logic [CONTEXTS-1:0]            dma_error_clear;
+  logic [CONTEXTS-1:0]            dma_error;
+  logic                           cpl_error;
+  logic [CONTEXTS-1:0]            dma_idle;
+  logic [CONTEXTS-1:0]            ctx_wr_idle;
+  logic                           ctx_outputs_unused;
 
   // Engine ports to the stores
   logic                 engine_sig_rd_valid;
@@ -166,6 +190,18 @@ module dmn_core
   logic                 engine_writer_rec_valid;
   logic                 writer_engine_rec_ready;
   conv_record_t         engine_writer_rec;
+
+  // Result writer ports of each context
+  logic   [CONTEXTS-1:0]             gamma_rd_valid;
+  logic   [CONTEXTS-1:0][USER_W-1:0] gamma_rd_user;
+  gamma_t [CONTEXTS-1:0]             gamma_rd_data;
+  logic   [CONTEXTS-1:0]             gamma_wr_valid;
+  logic   [CONTEXTS-1:0][USER_W-1:0] gamma_wr_user;
+  gamma_t [CONTEXTS-1:0]             gamma_wr_data;
+  logic   [CONTEXTS-1:0]             rec_valid;
+  logic   [CONTEXTS-1:0]             rec_ready;
+  conv_record_t [CONTEXTS-1:0]       rec;
+  logic   [CONTEXTS-1:0]             writer_engine_access_ctx;
 
   dmn_regs u_regs (
     .clk          (clk),
@@ -241,10 +277,45 @@ module dmn_core
     .cpl_strb             (wr_strb[WR_COMPLETION]),
     .cpl_wr_idle          (wr_idle[WR_COMPLETION]),
     .result_wr_idle       (wr_idle[WR_RESULT]),
-    .dma_error            (dma_error),
-    .dma_idle             (dma_idle),
+    .dma_error            (dma_error[0]),
+    .dma_idle             (dma_idle[0]),
     .dma_error_clear      (ctrl_dma_error_clear)
   );
+
+  // Context 0 carries the one job of the job controller
+  always_comb begin
+    ctx_params           = '{default: job_params};
+    ctx_flush            = '0;
+    ctx_busy             = '0;
+    fill_start           = '0;
+    engine_start         = '0;
+    engine_done          = '0;
+    engine_busy_ctx      = '0;
+    results_start        = '0;
+    dma_error_clear      = '0;
+    ctx_flush[0]         = ctrl_all_job_flush;
+    ctx_busy[0]          = ctrl_regs_status.busy;
+    fill_start[0]        = ctrl_all_load_start;
+    engine_start[0]      = ctrl_engine_start;
+    engine_done[0]       = engine_ctrl_done;
+    engine_busy_ctx[0]   = engine_busy;
+    results_start[0]     = ctrl_writer_results_start;
+    dma_error_clear[0]   = ctrl_dma_error_clear;
+  end
+
+  assign sig_load_start = ctrl_all_load_start;
+  assign fill_done      = CONTEXTS'(source_fill_done);
+
+  assign writer_ctrl_results_done = results_done[0];
+  assign writer_ctrl_active_count = results_active_count[0];
+  assign writer_ctrl_list_count   = results_list_count[0];
+  assign writer_ctrl_overflow     = results_overflow[0];
+
+  // Outputs of the other context, and those the job controller does not
+  // take yet
+  assign ctx_outputs_unused = ^{cpl_error, ctx_wr_idle, results_done, results_active_count,
+                                results_list_count, results_overflow, dma_error, gamma_rd_data,
+                                rec_ready, sy_ram_quiet, fill_done};
 
   assign source_fill_start = ctrl_all_load_start;
   assign source_job_flush  = ctrl_all_job_flush;
@@ -260,6 +331,13 @@ module dmn_core
   assign source_data          = rd_data[RD_SY];
   assign source_data_last     = rd_data_last[RD_SY];
 
+  assign rd_req_ctx = '0;
+
+  always_comb begin
+    wr_req_ctx                = '0;
+    wr_req_ctx[WR_RESULT]     = writer_req_ctx;
+  end
+
   dmn_axi_dma u_dma (
     .clk             (dma_clk),
     .rst_n           (rst_n),
@@ -267,6 +345,7 @@ module dmn_core
     .rd_req_ready    (rd_req_ready),
     .rd_req_addr     (rd_req_addr),
     .rd_req_beats    (rd_req_beats),
+    .rd_req_ctx      (rd_req_ctx),
     .rd_data_valid   (rd_data_valid),
     .rd_data_ready   (rd_data_ready),
     .rd_data         (rd_data),
@@ -275,15 +354,18 @@ module dmn_core
     .wr_req_ready    (wr_req_ready),
     .wr_req_addr     (wr_req_addr),
     .wr_req_beats    (wr_req_beats),
+    .wr_req_ctx      (wr_req_ctx),
     .wr_data_valid   (wr_data_valid),
     .wr_data_ready   (wr_data_ready),
     .wr_data         (wr_data),
     .wr_strb         (wr_strb),
     .wr_idle         (wr_idle),
-    .job_flush       (ctrl_all_job_flush),
-    .dma_error_clear (ctrl_dma_error_clear),
+    .job_flush       (ctx_flush),
+    .dma_error_clear (dma_error_clear),
     .dma_error       (dma_error),
+    .cpl_error       (cpl_error),
     .dma_idle        (dma_idle),
+    .ctx_wr_idle     (ctx_wr_idle),
     .axi_awid        (axi_awid),
     .axi_awaddr      (axi_awaddr),
     .axi_awlen       (axi_awlen),
@@ -346,7 +428,7 @@ module dmn_core
     .clk            (engine_clk),
     .rst_n          (rst_n),
     .si_ram_quiet   (si_ram_quiet),
-    .sy_ram_quiet   (sy_ram_quiet),
+    .sy_ram_quiet   (sy_ram_quiet[0]),
     .job_params     (job_params),
     .engine_start   (ctrl_engine_start),
     .job_flush      (ctrl_all_job_flush),
@@ -376,31 +458,53 @@ module dmn_core
     .rec            (engine_writer_rec)
   );
 
+  // The engine serves context 0
+  always_comb begin
+    gamma_rd_valid    = '0;
+    gamma_rd_user     = '0;
+    gamma_wr_valid    = '0;
+    gamma_wr_user     = '0;
+    gamma_wr_data     = '0;
+    rec_valid         = '0;
+    rec               = '0;
+    gamma_rd_valid[0] = engine_gamma_rd_valid;
+    gamma_rd_user[0]  = engine_gamma_rd_user;
+    gamma_wr_valid[0] = engine_gamma_wr_valid;
+    gamma_wr_user[0]  = engine_gamma_wr_user;
+    gamma_wr_data[0]  = engine_gamma_wr_data;
+    rec_valid[0]      = engine_writer_rec_valid;
+    rec[0]            = engine_writer_rec;
+  end
+
+  assign writer_engine_gamma_rd_data = gamma_rd_data[0];
+  assign writer_engine_rec_ready     = rec_ready[0];
+
   dmn_result_writer u_result_writer (
     .clk                   (writer_clk),
     .rst_n                 (rst_n),
-    .job_params            (job_params),
-    .job_flush             (ctrl_all_job_flush),
+    .job_params            (ctx_params),
+    .job_flush             (ctx_flush),
     .writer_busy           (writer_busy),
-    .gamma_ram_quiet       (writer_ram_quiet),
-    .engine_gamma_rd_valid (engine_gamma_rd_valid),
-    .engine_gamma_rd_user  (engine_gamma_rd_user),
-    .engine_gamma_rd_data  (writer_engine_gamma_rd_data),
-    .engine_gamma_wr_valid (engine_gamma_wr_valid),
-    .engine_gamma_wr_user  (engine_gamma_wr_user),
-    .engine_gamma_wr_data  (engine_gamma_wr_data),
-    .rec_valid             (engine_writer_rec_valid),
-    .rec_ready             (writer_engine_rec_ready),
-    .rec                   (engine_writer_rec),
-    .results_start         (ctrl_writer_results_start),
-    .results_done          (writer_ctrl_results_done),
-    .results_active_count  (writer_ctrl_active_count),
-    .results_list_count    (writer_ctrl_list_count),
-    .results_overflow      (writer_ctrl_overflow),
+    .gamma_ram_quiet       (gamma_ram_quiet),
+    .engine_gamma_rd_valid (gamma_rd_valid),
+    .engine_gamma_rd_user  (gamma_rd_user),
+    .engine_gamma_rd_data  (gamma_rd_data),
+    .engine_gamma_wr_valid (gamma_wr_valid),
+    .engine_gamma_wr_user  (gamma_wr_user),
+    .engine_gamma_wr_data  (gamma_wr_data),
+    .rec_valid             (rec_valid),
+    .rec_ready             (rec_ready),
+    .rec                   (rec),
+    .results_start         (results_start),
+    .results_done          (results_done),
+    .results_active_count  (results_active_count),
+    .results_list_count    (results_list_count),
+    .results_overflow      (results_overflow),
     .res_req_valid         (wr_req_valid[WR_RESULT]),
     .res_req_ready         (wr_req_ready[WR_RESULT]),
     .res_req_addr          (wr_req_addr[WR_RESULT]),
     .res_req_beats         (wr_req_beats[WR_RESULT]),
+    .res_req_ctx           (writer_req_ctx),
     .res_data_valid        (wr_data_valid[WR_RESULT]),
     .res_data_ready        (wr_data_ready[WR_RESULT]),
     .res_data              (wr_data[WR_RESULT]),
@@ -415,7 +519,6 @@ module dmn_core
   logic builder_event;
   logic builder_clk;
   logic engine_event;
-  logic writer_engine_access;
 
   assign host_write = apb_psel && apb_penable && apb_pwrite && apb_pready;
 
@@ -429,8 +532,7 @@ module dmn_core
   assign source_event = source_data_valid || source_job_end;
   assign builder_event = source_write_last || source_saturated;
   assign engine_event = source_sy_wr_valid || source_token.valid || source_flags_clear;
-  assign writer_engine_access = engine_gamma_rd_valid || engine_gamma_wr_valid
-                             || engine_writer_rec_valid;
+  assign writer_engine_access_ctx = gamma_rd_valid | gamma_wr_valid | rec_valid;
 
   // Builder gate of the sample source
   if (SAMPLE_VARIANT) begin : g_builder_gate
@@ -456,12 +558,14 @@ module dmn_core
     .halt_clear           (regs_ctrl_halt_clear),
     .host_cfg             (regs_ctrl_cfg),
     .host_status          (ctrl_regs_status),
+    .ctx_busy             (ctx_busy),
     .ctrl_pulse           (ctrl_pulse),
-    .load_start           (ctrl_all_load_start),
-    .engine_start         (ctrl_engine_start),
-    .results_start        (ctrl_writer_results_start),
-    .job_flush            (ctrl_all_job_flush),
-    .dma_error_clear      (ctrl_dma_error_clear),
+    .sig_load_start       (sig_load_start),
+    .fill_start           (fill_start),
+    .engine_start         (engine_start),
+    .results_start        (results_start),
+    .job_flush            (ctx_flush),
+    .dma_error_clear      (dma_error_clear),
     .dma_idle             (dma_idle),
     .dma_request          ((rd_req_valid != '0) || (wr_req_valid != '0)),
     .dma_read_pending     (rd_data_valid != '0),
@@ -472,12 +576,12 @@ module dmn_core
     .source_event         (source_event),
     .builder_busy         (builder_busy),
     .builder_event        (builder_event),
-    .engine_busy          (engine_busy),
-    .engine_done          (engine_ctrl_done),
+    .engine_busy          (engine_busy_ctx),
+    .engine_done          (engine_done),
     .engine_event         (engine_event),
     .engine_inflight      (engine_inflight),
     .writer_busy          (writer_busy),
-    .writer_engine_access (writer_engine_access),
+    .writer_engine_access (writer_engine_access_ctx),
     .ctrl_clk             (ctrl_clk),
     .dma_clk              (dma_clk),
     .sig_clk              (sig_clk),
@@ -486,7 +590,7 @@ module dmn_core
     .engine_clk           (engine_clk),
     .writer_clk           (writer_clk),
     .sig_ram_quiet        (sig_ram_quiet),
-    .writer_ram_quiet     (writer_ram_quiet),
+    .gamma_ram_quiet      (gamma_ram_quiet),
     .si_ram_quiet         (si_ram_quiet),
     .sy_ram_quiet         (sy_ram_quiet)
   );

@@ -168,24 +168,41 @@ module dmn_top_covariance
     .source_saturated      (saturated_unused)
   );
 
+  // The core runs context 0 only, until its job control drives both
+  logic [CONTEXTS-1:0] loader_fill_start_ctx;
+  logic [CONTEXTS-1:0] loader_job_flush_ctx;
+  logic [CONTEXTS-1:0] loader_fill_done_ctx;
+  logic [CONTEXTS-1:0] loader_fill_saturated_ctx;
+  ctx_t                loader_req_ctx_unused;
+  ctx_t                loader_sy_wr_ctx_unused;
+  logic [CONTEXTS-1:0] loader_ctx_unused;
+
+  assign loader_fill_start_ctx = CONTEXTS'(loader_fill_start);
+  assign loader_job_flush_ctx  = CONTEXTS'(loader_job_flush);
+  assign loader_fill_done      = loader_fill_done_ctx[0];
+  assign loader_fill_saturated = loader_fill_saturated_ctx[0];
+  assign loader_ctx_unused     = loader_fill_done_ctx ^ loader_fill_saturated_ctx;
+
   dmn_cov_loader u_cov_loader (
     .clk            (source_clk),
     .rst_n          (rst_n_sync),
-    .job_params     (job_params),
-    .fill_start     (loader_fill_start),
-    .job_flush      (loader_job_flush),
-    .fill_done      (loader_fill_done),
-    .fill_saturated (loader_fill_saturated),
+    .job_params     ({CONTEXTS{job_params}}),
+    .fill_start     (loader_fill_start_ctx),
+    .job_flush      (loader_job_flush_ctx),
+    .fill_done      (loader_fill_done_ctx),
+    .fill_saturated (loader_fill_saturated_ctx),
     .fill_busy      (loader_busy),
     .sy_req_valid   (loader_req_valid),
     .sy_req_ready   (loader_req_ready),
     .sy_req_addr    (loader_req_addr),
     .sy_req_beats   (loader_req_beats),
+    .sy_req_ctx     (loader_req_ctx_unused),
     .sy_data_valid  (loader_data_valid),
     .sy_data_ready  (loader_data_ready),
     .sy_data        (loader_data),
     .sy_data_last   (loader_data_last),
     .sy_wr_valid    (loader_sy_wr_valid),
+    .sy_wr_ctx      (loader_sy_wr_ctx_unused),
     .sy_wr_wordline (loader_sy_wr_wordline),
     .sy_wr_line     (loader_sy_wr_line)
   );

@@ -74,6 +74,7 @@ stream_128_gaps | tb_stream   | full  | dv/unit/stream_vectors.py --lanes 128 --
 axi_dma         | tb_axi_dma  | full  |                                                    |
 axi_dma_deep    | tb_axi_dma  | full  |                                                    | +deep
 axi_dma_one_context | tb_axi_dma | one |                                                  |
+result_writer   | tb_result_writer | small |                                           |
 endef
 export UNIT_RUNS
 

@@ -150,7 +150,7 @@ module dmn_axi_dma_rd
     // New requests of a context wait until its drain has emptied the FIFO,
     // or the drain would take their data unseen
     dmn_dma_request #(
-        .CONTEXTS (CONTEXTS)
+        .CONTEXTS(CONTEXTS)
     ) u_request (
       .clk         (clk),
       .rst_n       (rst_n),

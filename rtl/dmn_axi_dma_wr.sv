@@ -159,7 +159,7 @@ module dmn_axi_dma_wr
     assign req_ctx_in[client] = (CONTEXTS > 1) ? wr_req_ctx[client] : '0;
 
     dmn_dma_request #(
-        .CONTEXTS (CONTEXTS)
+        .CONTEXTS(CONTEXTS)
     ) u_request (
       .clk         (clk),
       .rst_n       (rst_n),

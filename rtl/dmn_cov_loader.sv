@@ -148,8 +148,8 @@ module dmn_cov_loader
   assign job_params_unused = ^job_params;
 
   // A start is taken while no fill runs, or in the cycle the running one is
-  // flushed. The job controller never starts a second fill before the first
-  // ends, and the checker refuses it.
+  // flushed or gives its done pulse. The job controller never starts a
+  // second fill before the first ends, and the checker flags it.
   always_comb begin
     start_ctx = '0;
     for (int ctx = CONTEXTS - 1; ctx >= 0; ctx--) begin
@@ -161,7 +161,7 @@ module dmn_cov_loader
 
   assign start_any    = |(fill_start & ~job_flush);
   assign fill_flush   = job_flush[fill_ctx_q];
-  assign fill_take    = start_any && (!fill_running_q || fill_flush);
+  assign fill_take    = start_any && (!fill_running_q || fill_flush || fill_done_q);
   assign start_params = job_params[start_ctx];
   assign fill_params  = job_params[fill_ctx_q];
 

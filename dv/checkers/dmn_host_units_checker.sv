@@ -154,7 +154,7 @@ module dmn_cov_loader_checker
 
   // A start of a context not flushed in the same cycle, the lowest first.
   // It is taken while no fill runs or in the cycle the running one is
-  // flushed.
+  // flushed or done.
   always_comb begin
     start_ctx = '0;
     for (int ctx = CONTEXTS - 1; ctx >= 0; ctx--) begin
@@ -166,7 +166,7 @@ module dmn_cov_loader_checker
 
   assign start_any   = |(fill_start & ~job_flush);
   assign fill_flush  = busy_q && job_flush[ctx_q];
-  assign start_taken = start_any && (!busy_q || fill_flush);
+  assign start_taken = start_any && (!busy_q || fill_flush || fill_done[ctx_q]);
 
   // Lanes that carry no element of wordline w must be zero
   function automatic logic absent_lanes_zero(input logic [WL_W-1:0] wordline, input sy_line_t line,
@@ -226,7 +226,7 @@ module dmn_cov_loader_checker
   // the running one has ended or been flushed
   one_fill_at_a_time :
   assert property (@(posedge clk) disable iff (!rst_n)
-    start_any |-> !busy_q || fill_flush)
+    start_any |-> !busy_q || fill_flush || fill_done[ctx_q])
   else $error("dmn_cov_loader_checker: fill started while the fill of context %0d runs", ctx_q);
 
   // Wordline writes

@@ -43,7 +43,7 @@ stem_top = $(word 1,$(subst -, ,$(1)))
 stem_defines = $(DEFINES_$(word 2,$(subst -, ,$(1))))
 
 # Unit testbench runs: name | bench | build | vector generator | plusargs.
-# {out} stands for the run's own folder under build/unit.
+# Builds as in BUILDS. {out} stands for the run's own folder under build/unit.
 define UNIT_RUNS
 scalar_full     | tb_scalar   | full  | dv/unit/scalar_vectors.py {out}                    | +vectors={out}/scalar_vectors_full.txt
 scalar_small    | tb_scalar   | small | dv/unit/scalar_vectors.py {out} --small            | +vectors={out}/scalar_vectors_small.txt
@@ -85,6 +85,8 @@ axi_dma         | tb_axi_dma  | full  |                                         
 job_ctrl_1      | tb_job_ctrl | small |                                                    | +seed=1 +jobs=400
 job_ctrl_2      | tb_job_ctrl | small |                                                    | +seed=2 +jobs=400 +abort_per_10000=5 +same_set_percent=90
 axi_dma_deep    | tb_axi_dma  | full  |                                                    | +deep
+axi_dma_one_context | tb_axi_dma | full1 |                                                  |
+result_writer   | tb_result_writer | small |                                           |
 endef
 export UNIT_RUNS
 
@@ -124,7 +126,8 @@ test:
 	  names+=($$name); \
 	  out=$(abspath $(BUILD))/unit/$$name; \
 	  rm -rf $$out; mkdir -p $$out; \
-	  { [[ $$build == small ]] && echo '$(DEFINES_small)'; cat dv/unit/$$bench.f; } > $$out/files.f; \
+	  { case $$build in small) echo '$(DEFINES_small)';; full1) echo '$(DEFINES_full1)';; \
+	    small1) echo '$(DEFINES_small1)';; esac; cat dv/unit/$$bench.f; } > $$out/files.f; \
 	  generator=$${generator//\{out\}/$$out}; plusargs=$${plusargs//\{out\}/$$out}; \
 	  { if { [[ -z $${generator// /} ]] || python3 $$generator > $$out/vectors.log 2>&1; } \
 	    && timeout $(UNIT_TIMEOUT) $(call DMN_SIM,$$out/files.f,$$bench,1,$$plusargs,$(abspath $(BUILD))/unit/cache) \

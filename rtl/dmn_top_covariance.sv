@@ -66,11 +66,6 @@ module dmn_top_covariance
   logic [CONTEXTS-1:0] ctx_job_flush;
   logic [CONTEXTS-1:0] ctx_fill_done;
   logic [CONTEXTS-1:0] ctx_fill_saturated;
-  job_params_t loader_params;
-  logic        loader_fill_start;
-  logic        loader_job_flush;
-  logic        loader_fill_done;
-  logic        loader_fill_saturated;
   logic        loader_req_valid;
   logic        loader_req_ready;
   logic [ADDR_W-1:0]  loader_req_addr;
@@ -82,8 +77,8 @@ module dmn_top_covariance
   logic        loader_sy_wr_valid;
   logic [WL_W-1:0]    loader_sy_wr_wordline;
   sy_line_t    loader_sy_wr_line;
-  ctx_t        loader_ctx;
-  ctx_t        loader_ctx_q;
+  ctx_t        loader_req_ctx;
+  ctx_t        loader_sy_wr_ctx;
 
   // No stream in this variant
   /* verilator lint_off UNUSEDSIGNAL */
@@ -161,7 +156,7 @@ module dmn_top_covariance
     .source_fill_done      (ctx_fill_done),
     .source_fill_saturated (ctx_fill_saturated),
     .source_req_valid      (loader_req_valid),
-    .source_req_ctx        (loader_ctx),
+    .source_req_ctx        (loader_req_ctx),
     .source_req_ready      (loader_req_ready),
     .source_req_addr       (loader_req_addr),
     .source_req_beats      (loader_req_beats),
@@ -170,7 +165,7 @@ module dmn_top_covariance
     .source_data           (loader_data),
     .source_data_last      (loader_data_last),
     .source_sy_wr_valid    (loader_sy_wr_valid),
-    .source_sy_wr_ctx      (loader_ctx),
+    .source_sy_wr_ctx      (loader_sy_wr_ctx),
     .source_sy_wr_wordline (loader_sy_wr_wordline),
     .source_sy_wr_line     (loader_sy_wr_line),
     .source_stream_enable  (stream_enable_unused),
@@ -184,56 +179,33 @@ module dmn_top_covariance
     .source_flags_clear    (1'b0),
     .source_flags_ctx      ('0),
     .source_write_last     (write_last_unused),
-    .source_saturated      (saturated_unused)
+    .source_saturated      (saturated_unused),
+    .source_window_valid   (1'b0),
+    .source_window         ('0)
   );
 
-  // The loader fills one context at a time, so until it takes a context per
-  // port it follows the context whose fill started last. Its parameters are
-  // those of the starting context in the cycle of the start.
-  always_comb begin
-    loader_ctx = loader_ctx_q;
-    for (int unsigned index = 0; index < CONTEXTS; index++) begin
-      if (ctx_fill_start[index]) begin
-        loader_ctx = ctx_t'(index);
-      end
-    end
-  end
-
-  always_ff @(posedge source_clk or negedge rst_n_sync) begin
-    if (!rst_n_sync) begin
-      loader_ctx_q <= '0;
-    end else begin
-      loader_ctx_q <= loader_ctx;
-    end
-  end
-
-  assign loader_params     = ctx_params[loader_ctx];
-  assign loader_fill_start = (ctx_fill_start != '0);
-  assign loader_job_flush  = ctx_job_flush[loader_ctx_q];
-
-  for (genvar index = 0; index < CONTEXTS; index++) begin : g_loader_context
-    assign ctx_fill_done[index]      = loader_fill_done && (loader_ctx_q == ctx_t'(index));
-    assign ctx_fill_saturated[index] = loader_fill_saturated;
-  end
-
-  dmn_cov_loader u_cov_loader (
+  dmn_cov_loader #(
+      .CONTEXTS(CONTEXTS)
+  ) u_cov_loader (
     .clk            (source_clk),
     .rst_n          (rst_n_sync),
-    .job_params     (loader_params),
-    .fill_start     (loader_fill_start),
-    .job_flush      (loader_job_flush),
-    .fill_done      (loader_fill_done),
-    .fill_saturated (loader_fill_saturated),
+    .job_params     (ctx_params),
+    .fill_start     (ctx_fill_start),
+    .job_flush      (ctx_job_flush),
+    .fill_done      (ctx_fill_done),
+    .fill_saturated (ctx_fill_saturated),
     .fill_busy      (loader_busy),
     .sy_req_valid   (loader_req_valid),
     .sy_req_ready   (loader_req_ready),
     .sy_req_addr    (loader_req_addr),
     .sy_req_beats   (loader_req_beats),
+    .sy_req_ctx     (loader_req_ctx),
     .sy_data_valid  (loader_data_valid),
     .sy_data_ready  (loader_data_ready),
     .sy_data        (loader_data),
     .sy_data_last   (loader_data_last),
     .sy_wr_valid    (loader_sy_wr_valid),
+    .sy_wr_ctx      (loader_sy_wr_ctx),
     .sy_wr_wordline (loader_sy_wr_wordline),
     .sy_wr_line     (loader_sy_wr_line)
   );

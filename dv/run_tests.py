@@ -42,8 +42,9 @@ DESIGN_LIST = None
 
 class Test:
     def __init__(self, name, build, seed, jobs, plusargs, known, random_init, line,
-                 variant="covariance"):
+                 variant="covariance", one_context=False):
         self.name = name
+        self.one_context = one_context
         self.variant = variant
         self.build = build
         self.seed = seed
@@ -55,8 +56,9 @@ class Test:
 
     @property
     def target(self):
-        """Build and top, which share one compiled image."""
-        return self.build if self.variant == "covariance" else f"{self.build}-{self.variant}"
+        """Build, top and context count, which share one compiled image."""
+        target = self.build if self.variant == "covariance" else f"{self.build}-{self.variant}"
+        return f"{target}-one-context" if self.one_context else target
 
 
 def parse_list(path):
@@ -75,12 +77,14 @@ def parse_list(path):
             raise ValueError(f"{path}:{number}: build must be small or full")
         random_init = "random-init" in build_words[1:]
         variant = "sample" if "sample" in build_words[1:] else "covariance"
-        unknown = [word for word in build_words[1:] if word not in ("random-init", "sample")]
+        one_context = "one-context" in build_words[1:]
+        unknown = [word for word in build_words[1:]
+                   if word not in ("random-init", "sample", "one-context")]
         if unknown:
             raise ValueError(f"{path}:{number}: unknown build option {unknown}")
         job_args = [shlex.split(job) for job in jobs.split(";")] if jobs else []
         tests.append(Test(name, build, int(seed), job_args, shlex.split(plusargs),
-                          known, random_init, number, variant))
+                          known, random_init, number, variant, one_context))
     return tests
 
 
@@ -202,6 +206,8 @@ def filelist(test, folder):
     lines = []
     if test.build == "small":
         lines.append("+define+DMN_SMALL")
+    if test.one_context:
+        lines.append("+define+DMN_ONE_CONTEXT")
     lines += TOPS[test.variant][2]
     checkers = sorted((ROOT / "dv" / "checkers").glob("*.sv"))
     if DESIGN_LIST:
@@ -390,7 +396,8 @@ def compile_builds(tests, build_dir):
         first = next(test for test in tests if test.target == target)
         folder = build_dir / f"sim-{target}"
         folder.mkdir(parents=True, exist_ok=True)
-        probe = Test(f"sim-{target}", first.build, 1, [], [], "", False, 0, first.variant)
+        probe = Test(f"sim-{target}", first.build, 1, [], [], "", False, 0, first.variant,
+                     first.one_context)
         files = filelist(probe, folder)
         log = folder / "compile.log"
         if log.exists():

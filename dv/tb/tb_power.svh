@@ -203,7 +203,13 @@
     set_budget(2);
     budget += longint'(cycles);
     gate_watch = 1'b1;
-    if (after != "reset") begin
+    if (after == "two_jobs") begin
+      if (jobs.size() < 3) begin
+        fail("the idle test after two jobs needs a third job after the window");
+        return;
+      end
+      ctx_before_idle();
+    end else if (after != "reset") begin
       if (jobs.size() < 2) begin
         fail("the idle test needs a job before and one after the window");
         return;
@@ -235,7 +241,7 @@
     wait (src.idle());
     repeat (8) @(posedge clk);
     idle_window(cycles);
-    for (int i = (after == "reset") ? 0 : 1; i < jobs.size(); i++) begin
+    for (int i = (after == "reset") ? 0 : (after == "two_jobs") ? 2 : 1; i < jobs.size(); i++) begin
       load_job(i);
       submit(1);
       collect(i);

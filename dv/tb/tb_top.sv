@@ -247,6 +247,10 @@ module tb_top;
     int           num_antennas;
     int           frame_beats;
     longint       frame_last;
+    bit           pending;
+    bit           tag_either;
+    bit           collected_early;
+    longint       completion_cycle;
   } job_t;
 
   job_t   jobs[$];
@@ -503,6 +507,8 @@ module tb_top;
       fail({"empty image in ", jobs[index].dir});
     end
     read_descriptor(index);
+    jobs[index].pending = 1'b1;
+    jobs[index].collected_early = 1'b0;
     if (SAMPLE_TOP) begin
       queue_frame(index);
     end
@@ -518,6 +524,10 @@ module tb_top;
       job.forced_zero_tag = 0;
       job.frame_last = -1;
       job.params_kept = 0;
+      job.pending = 0;
+      job.tag_either = 0;
+      job.collected_early = 0;
+      job.completion_cycle = -1;
       read_job_file(job);
       read_expect_file(job);
       jobs.push_back(job);
@@ -546,6 +556,115 @@ module tb_top;
     return {1'(position / size), 16'(position % size)};
   endfunction
 
+  // Per-context registers, one bank per context
+  localparam logic [11:0] CTX_BANK_BASE = 12'h100;
+  localparam logic [11:0] CTX_BANK_STRIDE = 12'h040;
+  localparam logic [11:0] CTX_STATUS = 12'h00;
+  localparam logic [11:0] CTX_JOB_INDEX = 12'h04;
+  localparam logic [11:0] CTX_JOB_TAG = 12'h08;
+  localparam logic [11:0] CTX_JOB_SHAPE = 12'h0c;
+  localparam logic [11:0] CTX_JOB_ANTENNAS = 12'h10;
+  localparam logic [11:0] CTX_JOB_INV_SIGMA2 = 12'h14;
+  localparam logic [11:0] CTX_JOB_EXIT_LO = 12'h18;
+  localparam logic [11:0] CTX_JOB_EXIT_HI = 12'h1c;
+  localparam logic [11:0] CTX_JOB_DECIDE_LO = 12'h20;
+  localparam logic [11:0] CTX_JOB_DECIDE_HI = 12'h24;
+  localparam int CTX_BANK_WORDS = 10;
+  localparam logic [3:0] PHASE_SET_WAIT = 4'd10;
+
+  // BUILD bits 15:9 were zero in release 1.0; the context count goes there.
+  // A register file without the field has no per-context banks either.
+  localparam logic [31:0] BUILD_CONTEXTS_MASK = 32'h0000_fe00;
+
+  bit ctx_regs_present = 1'b0;
+
+  function automatic logic [11:0] ctx_reg(int context_index, logic [11:0] offset);
+    return CTX_BANK_BASE + 12'(context_index) * CTX_BANK_STRIDE + offset;
+  endfunction
+
+  task automatic check_build_contexts();
+    logic [31:0] build;
+    logic [6:0] field;
+    int count;
+    reg_read(REG_BUILD, build);
+    field = build[15:9];
+    ctx_regs_present = field != 0;
+    if (!ctx_regs_present) begin
+      $display("tb_top: BUILD has no context count, so the per-context registers are not checked");
+      return;
+    end
+    count = int'(field);
+    while (count != 0 && count % 2 == 0) begin
+      count = count / 2;
+    end
+    if (count != int'(CONTEXTS) && int'(field) != int'(CONTEXTS)) begin
+      fail($sformatf("BUILD %h names another context count than the build's %0d", build,
+                     CONTEXTS));
+    end
+  endtask
+
+  // The bank of the context that holds a ring pointer, -1 if none does
+  task automatic find_context(logic [16:0] pointer, output int found);
+    logic [31:0] status;
+    logic [31:0] index;
+    found = -1;
+    for (int c = 0; c < int'(CONTEXTS); c++) begin
+      reg_read(ctx_reg(c, CTX_STATUS), status);
+      reg_read(ctx_reg(c, CTX_JOB_INDEX), index);
+      if (status[0] && index[16:0] == pointer) begin
+        found = c;
+      end
+    end
+  endtask
+
+  // Shadow parameters of the job a context holds
+  task automatic check_context_shadow(int context_index, int index);
+    logic [511:0] desc;
+    logic [16:0] pointer;
+    string name;
+    for (int beat = 0; beat < 4; beat++) begin
+      desc[beat*128 +: 128] = mem.read_beat(jobs[index].desc_addr + 32'(16 * beat));
+    end
+    pointer = jobs[index].completion[48:32];
+    name = $sformatf("context %0d, job %0d: ", context_index, index);
+    reg_expect(ctx_reg(context_index, CTX_STATUS), 32'h1, 32'h1, {name, "CTX_STATUS.BUSY"});
+    reg_expect(ctx_reg(context_index, CTX_JOB_INDEX), 32'(pointer), 32'h1_ffff,
+               {name, "CTX_JOB_INDEX"});
+    reg_expect(ctx_reg(context_index, CTX_JOB_TAG), desc[31:0], '1, {name, "CTX_JOB_TAG"});
+    reg_expect(ctx_reg(context_index, CTX_JOB_SHAPE), desc[63:32], '1, {name, "CTX_JOB_SHAPE"});
+    reg_expect(ctx_reg(context_index, CTX_JOB_ANTENNAS), desc[95:64], '1,
+               {name, "CTX_JOB_ANTENNAS"});
+    reg_expect(ctx_reg(context_index, CTX_JOB_INV_SIGMA2), desc[127:96], '1,
+               {name, "CTX_JOB_INV_SIGMA2"});
+    reg_expect(ctx_reg(context_index, CTX_JOB_EXIT_LO), desc[415:384], '1,
+               {name, "CTX_JOB_EXIT_LO"});
+    reg_expect(ctx_reg(context_index, CTX_JOB_EXIT_HI), 32'(desc[422:416]), '1,
+               {name, "CTX_JOB_EXIT_HI"});
+    reg_expect(ctx_reg(context_index, CTX_JOB_DECIDE_LO), desc[479:448], '1,
+               {name, "CTX_JOB_DECIDE_LO"});
+    reg_expect(ctx_reg(context_index, CTX_JOB_DECIDE_HI), 32'(desc[486:480]), '1,
+               {name, "CTX_JOB_DECIDE_HI"});
+  endtask
+
+  // After a completion no context may still hold the job, and a build with
+  // one context reads zero in the second bank
+  task automatic check_context_released(int index);
+    int holder;
+    if (!ctx_regs_present) begin
+      return;
+    end
+    find_context(jobs[index].completion[48:32], holder);
+    if (holder >= 0) begin
+      fail($sformatf("context %0d still holds job %0d after its completion", holder, index));
+    end
+    if (CONTEXTS == 1) begin
+      for (int word = 0; word < CTX_BANK_WORDS; word++) begin
+        reg_expect(ctx_reg(1, 12'(4 * word)), 0, '1,
+                   $sformatf("second context bank word %0d with one context", word));
+      end
+    end
+  endtask
+
   // Reset and ring set-up
   task automatic apply_reset(int cycles = 5);
     @(negedge clk);
@@ -573,7 +692,8 @@ module tb_top;
     logic [31:0] build;
     build = {16'(K_MAX), 7'd0, SAMPLE_TOP, 8'(LANES)};
     reg_expect(REG_ID, 32'h444d_4e10, '1, "ID, release 1.0");
-    reg_expect(REG_BUILD, build, '1, "BUILD");
+    reg_expect(REG_BUILD, build, ~BUILD_CONTEXTS_MASK, "BUILD");
+    check_build_contexts();
     reg_expect(REG_CTRL, 0, '1, "CTRL");
     reg_expect(REG_STATUS, 32'h0001_0000, '1, "STATUS");
     reg_expect(REG_ERROR, 0, '1, "ERROR");
@@ -642,6 +762,10 @@ module tb_top;
     logic [127:0] expected;
     seen = mem.read_beat(CQ_BASE_ADDR + 32'(16 * slot));
     expected = expected_completion(jobs[index]);
+    // An abort during the descriptor check may land before or after the tag
+    if (jobs[index].tag_either && seen[31:0] === '0) begin
+      expected[31:0] = '0;
+    end
     if (seen !== expected) begin
       fail($sformatf("job %0d completion: %h, expected %h", index, seen, expected));
     end else begin
@@ -652,10 +776,56 @@ module tb_top;
     end
   endtask
 
-  // Waits for the next completion, checks it and frees its slot
+  // Owner of a completion entry, by its ring pointer. The job the caller
+  // waits for is taken first; otherwise the oldest loaded job not yet
+  // collected that has the pointer.
+  function automatic int entry_owner(int index, logic [127:0] seen);
+    if (index >= 0 && index < jobs.size() &&
+        expected_completion(jobs[index]) [48:32] == seen[48:32]) begin
+      return index;
+    end
+    foreach (jobs[i]) begin
+      if (jobs[i].pending && expected_completion(jobs[i]) [48:32] == seen[48:32]) begin
+        return i;
+      end
+    end
+    return -1;
+  endfunction
+
+  always @(negedge rst_n) begin
+    foreach (jobs[i]) begin
+      jobs[i].collected_early = 1'b0;
+    end
+  end
+
+  // Waits until job index has its completion; every entry on the way is
+  // checked against the job that owns its ring pointer and freed
   task automatic collect(int index, int hold_cycles = 0);
+    int owner;
+    if (index >= 0 && index < jobs.size() && jobs[index].collected_early) begin
+      jobs[index].collected_early = 1'b0;
+      return;
+    end
+    do begin
+      collect_next(index, owner, hold_cycles);
+      if (owner < 0) begin
+        return;
+      end
+      if (owner != index) begin
+        if (CONTEXTS == 1) begin
+          fail($sformatf("job %0d completed ahead of job %0d with one context", owner, index));
+        end
+        jobs[owner].collected_early = 1'b1;
+      end
+    end while (owner != index);
+  endtask
+
+  // Waits for the next completion entry, checks it and frees its slot
+  task automatic collect_next(int hint, output int owner, input int hold_cycles = 0);
     logic [31:0] tail;
     logic [31:0] int_status;
+    logic [127:0] seen;
+    owner = -1;
     forever begin
       int distance;
       reg_read(REG_CQ_TAIL, tail);
@@ -671,6 +841,15 @@ module tb_top;
       end
       repeat (32) @(posedge clk);
     end
+    seen = mem.read_beat(CQ_BASE_ADDR + 32'(16 * (completed % cq_size)));
+    owner = entry_owner(hint, seen);
+    if (owner < 0) begin
+      fail($sformatf("completion %h names ring pointer %h, which no pending job holds", seen,
+                     seen[48:32]));
+      return;
+    end
+    jobs[owner].pending = 1'b0;
+    jobs[owner].completion_cycle = cycle;
     // An entry that was already visible when the host last cleared DONE may
     // have had its DONE cleared with the earlier one
     if (completed >= visible_at_clear) begin
@@ -682,7 +861,7 @@ module tb_top;
         fail("irq low with INT_STATUS.DONE set and enabled");
       end
     end
-    check_completion(index, completed % cq_size);
+    check_completion(owner, completed % cq_size);
     if (hold_cycles > 0) begin
       logic [31:0] status;
       longint release_cycle;
@@ -736,6 +915,7 @@ module tb_top;
       end
     end
     check_job_shadow(index);
+    check_context_released(index);
     reg_write(REG_FLAGS, 32'hf);
     reg_write(REG_ERROR, 32'h1f);
   endtask
@@ -836,10 +1016,19 @@ module tb_top;
           break;
         end
       end
-      collect(completed, cq_hold);
-      check_sig_beats(completed - 1, sig_before[completed - 1 - first]);
-      if (window == 1) begin
-        check_job_registers(completed - 1);
+      begin
+        int owner;
+        collect_next(completed, owner, cq_hold);
+        if (owner < 0) begin
+          return;
+        end
+        if (CONTEXTS == 1 && owner != completed - 1) begin
+          fail($sformatf("job %0d completed out of ring order with one context", owner));
+        end
+        check_sig_beats(owner, sig_before[owner - first]);
+        if (window == 1) begin
+          check_job_registers(owner);
+        end
       end
     end
   endtask
@@ -1268,7 +1457,7 @@ module tb_top;
   wire                            probe_sy_write = dut.u_core.u_engine.u_sy_mem.wr_valid;
   wire [WL_W-1:0]                 probe_sy_wordline = dut.u_core.u_engine.u_sy_mem.wr_wordline;
   wire [LANES-1:0][1:0][SY_W-1:0] probe_sy_line = dut.u_core.u_engine.u_sy_mem.wr_line;
-  wire                            probe_sy_sweeping = dut.u_core.u_engine.gamma_wr_valid;
+  wire                            probe_sy_sweeping = |dut.u_core.u_engine.gamma_wr_valid;
 `else
   localparam bit SY_PROBES = 1'b0;
   wire                            probe_sy_write = 1'b0;
@@ -1844,7 +2033,9 @@ module tb_top;
   // A read token counts whether the macro or the written flag serves it.
   localparam int W_MAX = HALF;
 
-  wire             probe_gamma_write = dut.u_core.u_engine.gamma_wr_valid;
+  // The engine's γ̂ write is one bit a context; a release-1.0 engine has one
+  wire [CONTEXTS-1:0] probe_gamma_writes = dut.u_core.u_engine.gamma_wr_valid;
+  wire             probe_gamma_write = |probe_gamma_writes;
   wire             probe_si_read = dut.u_core.u_engine.u_si_mem.rd_token.valid;
   wire [WL_W-1:0]  probe_si_read_wordline = dut.u_core.u_engine.u_si_mem.rd_token.wordline;
   wire             probe_si_write = dut.u_core.u_engine.u_si_mem.wr_valid;
@@ -2012,6 +2203,8 @@ module tb_top;
 
 `include "tb_tests_apb.svh"
 
+`include "tb_tests_ctx.svh"
+
   initial begin
     test_name = arg_str("TEST", "jobs");
     test_mode = arg_int("TEST_MODE", 0) != 0;
@@ -2060,7 +2253,13 @@ module tb_top;
       "apb_reset_edge":   test_apb_reset_edge();
       "apb_walking":      test_apb_walking();
       "apb_random":       test_apb_random();
-      default:            fail({"unknown test ", test_name});
+      default: begin
+        bit known;
+        run_ctx_test(test_name, known);
+        if (!known) begin
+          fail({"unknown test ", test_name});
+        end
+      end
     endcase
 
     repeat (20) @(posedge clk);

@@ -1,0 +1,845 @@
+// Two-context tests of tb_top (included inside the module)
+
+  // Job regions as the runner lays them out
+  localparam logic [31:0] JOB_REGION = 32'h1000_0000;
+  localparam logic [31:0] JOB_STRIDE = 32'h0100_0000;
+  localparam logic [31:0] SY_REGION_OFFSET = 32'h0004_0000;
+  localparam logic [31:0] SY_REGION_SIZE = 32'h0004_0000;
+
+  // Bus activity of each job, told apart by address
+  typedef struct {
+    longint fetch;
+    longint sy_first;
+    longint sy_last;
+    longint record_first;
+    longint record_last;
+    int     records;
+    longint list_first;
+    longint error;
+    longint completion_response;
+  } activity_t;
+
+  activity_t activity[$];
+  bit        activity_on = 1'b0;
+
+  function automatic activity_t new_activity();
+    activity_t entry;
+    entry.fetch = -1;
+    entry.sy_first = -1;
+    entry.sy_last = -1;
+    entry.record_first = -1;
+    entry.record_last = -1;
+    entry.records = 0;
+    entry.list_first = -1;
+    entry.error = -1;
+    entry.completion_response = -1;
+    return entry;
+  endfunction
+
+  function automatic void activity_reset();
+    activity.delete();
+    foreach (jobs[i]) begin
+      activity.push_back(new_activity());
+    end
+    activity_on = 1'b1;
+  endfunction
+
+  // Owner of an address: descriptors by ring slot (the oldest loaded job
+  // there whose completion has not come back), the rest by job region
+  function automatic int addr_owner(logic [31:0] addr, int id, bit write);
+    if (!write && id == int'(RD_DESC)) begin
+      foreach (jobs[i]) begin
+        if (i < activity.size() && jobs[i].pending && activity[i].completion_response < 0 &&
+            addr >= jobs[i].desc_addr && addr < jobs[i].desc_addr + 32'd64) begin
+          return i;
+        end
+      end
+      return -1;
+    end
+    if (!write && id == int'(RD_SIG)) begin
+      return -1;
+    end
+    foreach (jobs[i]) begin
+      if (i < activity.size() && addr >= JOB_REGION && job_region(i) == (addr & ~(JOB_STRIDE - 1))) begin
+        return i;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic logic [31:0] job_region(int index);
+    return jobs[index].list_base & ~(JOB_STRIDE - 1);
+  endfunction
+
+  function automatic int pointer_owner(logic [16:0] pointer);
+    foreach (jobs[i]) begin
+      if (i < activity.size() && activity[i].fetch >= 0 && activity[i].completion_response < 0 &&
+          jobs[i].completion[48:32] == pointer) begin
+        return i;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Address of the burst in flight on each ID; AXI keeps one ID's bursts in order
+  logic [31:0] ar_addr_fifo[4][$];
+  int          aw_owner_fifo[4][$];
+  logic [1:0]  aw_id_order[$];
+  bit          w_in_burst = 1'b0;
+  logic [16:0] completion_pointers[$];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      foreach (ar_addr_fifo[i]) begin
+        ar_addr_fifo[i].delete();
+        aw_owner_fifo[i].delete();
+      end
+      aw_id_order.delete();
+      completion_pointers.delete();
+      w_in_burst = 1'b0;
+    end else if (activity_on) begin
+      int owner;
+      if (axi_arvalid && axi_arready) begin
+        owner = addr_owner(axi_araddr, int'(axi_arid), 1'b0);
+        ar_addr_fifo[axi_arid].push_back(axi_araddr);
+        if (owner >= 0 && owner < activity.size()) begin
+          if (axi_arid == 2'(RD_DESC) && activity[owner].fetch < 0) begin
+            activity[owner].fetch = cycle;
+          end
+          if (axi_arid == 2'(RD_SY)) begin
+            if (activity[owner].sy_first < 0) begin
+              activity[owner].sy_first = cycle;
+            end
+            activity[owner].sy_last = cycle;
+          end
+        end
+      end
+      if (axi_rvalid && axi_rready && ar_addr_fifo[axi_rid].size() > 0) begin
+        if (axi_rresp != AXI_RESP_OKAY) begin
+          owner = addr_owner(ar_addr_fifo[axi_rid][0], int'(axi_rid), 1'b0);
+          if (owner >= 0 && owner < activity.size() && activity[owner].error < 0) begin
+            activity[owner].error = cycle;
+          end
+        end
+        if (axi_rlast) begin
+          void'(ar_addr_fifo[axi_rid].pop_front());
+        end
+      end
+      if (axi_awvalid && axi_awready) begin
+        owner = addr_owner(axi_awaddr, int'(axi_awid), 1'b1);
+        aw_id_order.push_back(axi_awid);
+        aw_owner_fifo[axi_awid].push_back(owner);
+        if (owner >= 0 && owner < activity.size() && axi_awid == 2'(WR_RESULT)) begin
+          if (axi_awaddr >= jobs[owner].conv_base &&
+              axi_awaddr < jobs[owner].conv_base + 32'(16 * jobs[owner].sweep_limit)) begin
+            if (activity[owner].record_first < 0) begin
+              activity[owner].record_first = cycle;
+            end
+            activity[owner].record_last = cycle;
+            activity[owner].records++;
+          end else if (activity[owner].list_first < 0) begin
+            activity[owner].list_first = cycle;
+          end
+        end
+      end
+      if (axi_wvalid && axi_wready) begin
+        if (!w_in_burst && aw_id_order.size() > 0) begin
+          if (aw_id_order[0] == 2'(WR_COMPLETION)) begin
+            completion_pointers.push_back(axi_wdata[48:32]);
+          end
+          void'(aw_id_order.pop_front());
+        end
+        w_in_burst = !axi_wlast;
+      end
+      if (axi_bvalid && axi_bready) begin
+        if (axi_bid == 2'(WR_COMPLETION) && completion_pointers.size() > 0) begin
+          owner = pointer_owner(completion_pointers.pop_front());
+          if (owner >= 0) begin
+            activity[owner].completion_response = cycle;
+          end
+        end
+        if (aw_owner_fifo[axi_bid].size() > 0) begin
+          owner = aw_owner_fifo[axi_bid].pop_front();
+          if (axi_bresp != AXI_RESP_OKAY && axi_bid == 2'(WR_RESULT) && owner >= 0 &&
+              owner < activity.size() && activity[owner].error < 0) begin
+            activity[owner].error = cycle;
+          end
+        end
+      end
+    end
+  end
+
+  // Job flow shared by the tests
+  int order_seen[$];
+
+  task automatic ctx_begin();
+    activity_reset();
+    order_seen.delete();
+    if (CONTEXTS > 1 && !ctx_regs_present) begin
+      fail("the two-context tests need the per-context registers, which BUILD does not announce");
+    end
+  endtask
+
+  task automatic submit_jobs(int first, int count);
+    for (int i = first; i < first + count; i++) begin
+      load_job(i);
+    end
+    submit(count);
+  endtask
+
+  // Collects until every listed job has its entry, in any order
+  task automatic collect_all(int count, int hold_cycles = 0);
+    int owner;
+    for (int i = 0; i < count; i++) begin
+      collect_next(-1, owner, hold_cycles);
+      if (owner < 0) begin
+        return;
+      end
+      order_seen.push_back(owner);
+    end
+  endtask
+
+  // Ring order at one context, else the order the test names (EXPECT_ORDER)
+  function automatic void check_order();
+    string expected;
+    string text;
+    bit in_order;
+    text = "";
+    in_order = 1'b1;
+    foreach (order_seen[i]) begin
+      text = {text, i == 0 ? "" : ",", $sformatf("%0d", order_seen[i])};
+      if (i > 0 && order_seen[i] < order_seen[i - 1]) begin
+        in_order = 1'b0;
+      end
+    end
+    $display("MEASURE completion_order %s", text);
+    expected = arg_str("EXPECT_ORDER", "");
+    if (CONTEXTS == 1) begin
+      if (!in_order) begin
+        fail({"completions out of ring order with one context: ", text});
+      end
+    end else if (expected.len() > 0 && expected != text) begin
+      fail({"completion order ", text, ", expected ", expected});
+    end
+  endfunction
+
+  // The later job fills and sweeps while the earlier one sweeps. With one
+  // context the later job is fetched only after the earlier completion.
+  function automatic void check_overlap(int older, int newer);
+    bit sweeps_interleaved;
+    bit fetched_early;
+    sweeps_interleaved = activity[newer].record_first >= 0 &&
+                         activity[newer].record_first < activity[older].record_last;
+    fetched_early = activity[newer].fetch >= 0 &&
+                    activity[newer].fetch < activity[older].completion_response;
+    $display("MEASURE overlap jobs=%0d,%0d fetched_early=%0d sweeps_interleaved=%0d",
+             older, newer, fetched_early, sweeps_interleaved);
+    if (CONTEXTS == 1 && fetched_early) begin
+      fail($sformatf("job %0d fetched before job %0d completed, with one context", newer, older));
+    end
+    if (CONTEXTS > 1 && !sweeps_interleaved) begin
+      fail($sformatf("jobs %0d and %0d never swept at the same time", older, newer));
+    end
+  endfunction
+
+  task automatic wait_activity(int index, string what, longint limit = 2000000);
+    longint start;
+    start = cycle;
+    forever begin
+      case (what)
+        "fetch":    if (activity[index].fetch >= 0) return;
+        "sigma_y":  if (activity[index].sy_first >= 0) return;
+        "record":   if (activity[index].record_first >= 0) return;
+        "list":     if (activity[index].list_first >= 0) return;
+        "complete": if (activity[index].completion_response >= 0) return;
+        default: begin
+          fail({"unknown activity ", what});
+          return;
+        end
+      endcase
+      if (cycle > start + limit) begin
+        fail($sformatf("job %0d never reached %s", index, what));
+        return;
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  // Context that holds a job, polled until it shows the phase
+  task automatic wait_context_phase(int index, logic [3:0] phase, output int holder,
+                                    input longint limit = 2000000);
+    logic [31:0] status;
+    longint start;
+    start = cycle;
+    holder = -1;
+    if (!ctx_regs_present) begin
+      fail("waiting on a context phase needs the per-context registers");
+      return;
+    end
+    forever begin
+      find_context(jobs[index].completion[48:32], holder);
+      if (holder >= 0) begin
+        reg_read(ctx_reg(holder, CTX_STATUS), status);
+        if (status[7:4] == phase) begin
+          return;
+        end
+      end
+      if (cycle > start + limit) begin
+        fail($sformatf("job %0d never showed phase %0d in a context", index, phase));
+        holder = -1;
+        return;
+      end
+    end
+  endtask
+
+  // Both jobs in contexts, the older in context 0, each bank with its own
+  // shadow parameters, JOB_* of the newer and STATUS.PHASE of the older
+  task automatic check_contexts_running(int older, int newer);
+    int first;
+    int second;
+    logic [31:0] status;
+    logic [31:0] context_status;
+    if (!ctx_regs_present) begin
+      return;
+    end
+    find_context(jobs[older].completion[48:32], first);
+    find_context(jobs[newer].completion[48:32], second);
+    $display("tb_top: job %0d in context %0d, job %0d in context %0d", older, first, newer,
+             second);
+    if (first != 0 || second != 1) begin
+      fail($sformatf("jobs %0d and %0d in contexts %0d and %0d, expected 0 and 1", older,
+                     newer, first, second));
+      return;
+    end
+    check_context_shadow(0, older);
+    check_context_shadow(1, newer);
+    reg_expect(REG_JOB_TAG, jobs[newer].tag, '1, "JOB_TAG of the job checked last");
+    reg_expect(REG_STATUS, 32'h1, 32'h1, "STATUS.BUSY with two jobs");
+    for (int attempt = 0; attempt < 3; attempt++) begin
+      reg_read(REG_STATUS, status);
+      reg_read(ctx_reg(0, CTX_STATUS), context_status);
+      if (status[7:4] == context_status[7:4]) begin
+        return;
+      end
+    end
+    fail($sformatf("STATUS.PHASE %0d, the older job's context shows %0d", status[7:4],
+                   context_status[7:4]));
+  endtask
+
+  task automatic check_contexts_empty();
+    if (!ctx_regs_present) begin
+      return;
+    end
+    for (int c = 0; c < 2; c++) begin
+      reg_expect(ctx_reg(c, CTX_STATUS), 0, 32'hf1, $sformatf("CTX_STATUS of context %0d, idle", c));
+    end
+  endtask
+
+  function automatic int signature_beats_expected();
+    return arg_int("SIG_LOADS", -1) < 0 ? -1 : arg_int("SIG_LOADS", -1) * 2 * jobs[0].num_users;
+  endfunction
+
+  function automatic void check_signature_loads();
+    int expected;
+    expected = signature_beats_expected();
+    $display("MEASURE signature_beats %0d expected %0d", mem.rd_beats[RD_SIG], expected);
+    if (expected >= 0 && mem.rd_beats[RD_SIG] != longint'(expected)) begin
+      fail($sformatf("%0d signature beats read, expected %0d", mem.rd_beats[RD_SIG], expected));
+    end
+  endfunction
+
+  // Jobs submitted together (QUEUE at a time), each checked alone. Pairs of
+  // jobs listed in OVERLAP must sweep at the same time with two contexts, and
+  // FETCH_AFTER=a,b asks that job a be fetched only after job b completed.
+  task automatic test_ctx_jobs();
+    int window;
+    int next;
+    string pairs;
+    window = arg_int("QUEUE", jobs.size());
+    pairs = arg_str("OVERLAP", "0,1");
+    set_budget(1);
+    ctx_begin();
+    next = 0;
+    while (next < jobs.size() && next < window) begin
+      submit_jobs(next, 1);
+      next++;
+    end
+    if (CONTEXTS > 1 && jobs.size() > 1 && arg_int("CHECK_RUNNING", 1) != 0) begin
+      wait_activity(1, "sigma_y");
+      if (activity[0].completion_response < 0) begin
+        check_contexts_running(0, 1);
+      end else begin
+        fail("job 0 completed before job 1 began its fill");
+      end
+    end
+    while (completed < jobs.size()) begin
+      int owner;
+      collect_next(-1, owner);
+      if (owner < 0) begin
+        return;
+      end
+      order_seen.push_back(owner);
+      if (next < jobs.size()) begin
+        submit_jobs(next, 1);
+        next++;
+      end
+    end
+    check_order();
+    for (int i = 0; list_item(pairs, i) >= 0; i += 2) begin
+      check_overlap(list_item(pairs, i), list_item(pairs, i + 1));
+    end
+    if (arg_str("FILL_BEFORE", "").len() > 0) begin
+      int early;
+      int late;
+      early = list_item(arg_str("FILL_BEFORE", ""), 0);
+      late = list_item(arg_str("FILL_BEFORE", ""), 1);
+      $display("MEASURE fill_before job=%0d fill=%0d job=%0d first_record=%0d", early,
+               activity[early].sy_first, late, activity[late].record_first);
+      if (CONTEXTS > 1 && !(activity[early].sy_first >= 0 &&
+                            activity[early].sy_first < activity[late].record_first)) begin
+        fail($sformatf("job %0d began its fill only after job %0d finished a sweep", early,
+                       late));
+      end
+    end
+    if (arg_str("FETCH_AFTER", "").len() > 0) begin
+      int later;
+      int earlier;
+      later = list_item(arg_str("FETCH_AFTER", ""), 0);
+      earlier = list_item(arg_str("FETCH_AFTER", ""), 1);
+      if (activity[later].fetch < activity[earlier].completion_response) begin
+        fail($sformatf("job %0d fetched at cycle %0d, before job %0d completed at %0d", later,
+                       activity[later].fetch, earlier, activity[earlier].completion_response));
+      end
+    end
+    check_signature_loads();
+    check_contexts_empty();
+  endtask
+
+  // Abort of job ABORT_JOB in phase ABORT_AT while the other job runs
+  task automatic test_ctx_abort();
+    string phase;
+    int target;
+    int delay;
+    int holder;
+    longint sig_start;
+    phase = arg_str("ABORT_AT", "sweep");
+    target = arg_int("ABORT_JOB", 0);
+    delay = arg_int("ABORT_DELAY", 0);
+    set_budget(2);
+    ctx_begin();
+
+    // Job 0 first where the target's descriptor must be held
+    if (phase == "fetch" || phase == "check") begin
+      if (target > 0) begin
+        submit_jobs(0, target);
+        wait_activity(target - 1, "sigma_y");
+      end
+      mem.rd_hold[RD_DESC] = 1'b1;
+      submit_jobs(target, jobs.size() - target);
+    end else begin
+      sig_start = mem.rd_beats[RD_SIG];
+      submit_jobs(0, jobs.size());
+    end
+
+    case (phase)
+      "fetch": wait_activity(target, "fetch");
+      "check": begin
+        wait_activity(target, "fetch");
+        mem.rd_hold[RD_DESC] = 1'b0;
+        repeat (delay) @(posedge clk);
+      end
+      "set_wait": wait_context_phase(target, PHASE_SET_WAIT, holder);
+      "signatures": wait (mem.rd_beats[RD_SIG] - sig_start >= longint'(delay));
+      "sigma_y": begin
+        wait_activity(target, "sigma_y");
+        repeat (delay) @(posedge clk);
+      end
+      "sweep": begin
+        wait_context_phase(target, PHASE_SWEEP, holder);
+        repeat (delay) @(posedge clk);
+      end
+      "results": wait_context_phase(target, PHASE_RESULTS, holder);
+      "drain": begin
+        wait_activity(target, "list");
+        mem.b_hold[WR_RESULT] = 1'b1;
+        wait_context_phase(target, PHASE_DRAIN, holder);
+      end
+      "cq_wait": begin
+        // Entry of job 0 left in a queue of one, so that the target waits
+        wait_completion_written(0);
+        wait_context_phase(target, PHASE_CQ_WAIT, holder);
+      end
+      default: fail({"unknown phase ", phase});
+    endcase
+    reg_write(REG_ABORT, abort_request(target));
+    $display("tb_top: abort of job %0d in phase %s accepted at cycle %0d", target, phase,
+             apb.last_done_cycle);
+    jobs[target].forced_status = 8'(STATUS_ABORTED);
+    jobs[target].forced_zero_tag = phase == "fetch";
+    jobs[target].tag_either = phase == "check";
+    if (phase == "fetch" || phase == "drain") begin
+      check_no_completion_while_held();
+    end
+    release_holds();
+    if (phase == "cq_wait") begin
+      order_seen.push_back(0);
+      completed_entry_free(0);
+      collect_all(jobs.size() - 1);
+    end else begin
+      collect_all(jobs.size());
+    end
+    check_order();
+    check_contexts_empty();
+  endtask
+
+  // Frees a queue entry that was checked and left in place
+  task automatic completed_entry_free(int index);
+    jobs[index].pending = 1'b0;
+    completed++;
+    cq_head = completed % (2 * cq_size);
+    reg_write(REG_INT_STATUS, 32'h1);
+    reg_write(REG_CQ_HEAD, 32'(ring_pointer(cq_head, cq_size)));
+  endtask
+
+  // Abort of ABORT_JOB at ABORT_REPEAT offsets, ABORT_STEP cycles apart,
+  // from ABORT_DELAY cycles after both contexts show their sweeps; a reset
+  // between runs, and the other job bit-exact in every run
+  task automatic test_ctx_abort_sweep();
+    int target;
+    int delay;
+    int repeats;
+    int step;
+    int holder;
+    target = arg_int("ABORT_JOB", 0);
+    delay = arg_int("ABORT_DELAY", 0);
+    repeats = arg_int("ABORT_REPEAT", 1);
+    step = arg_int("ABORT_STEP", 1);
+    set_budget(repeats + 1);
+    for (int k = 0; k < repeats; k++) begin
+      if (k > 0) begin
+        apply_reset();
+        rings_after_reset();
+        mem.clear_counters();
+        completed = 0;
+        submitted = 0;
+        visible_at_clear = 0;
+      end
+      foreach (jobs[i]) begin
+        jobs[i].forced_status = 8'hff;
+      end
+      ctx_begin();
+      submit_jobs(0, 2);
+      wait_context_phase(0, PHASE_SWEEP, holder);
+      wait_context_phase(1, PHASE_SWEEP, holder);
+      repeat (delay + k * step) @(posedge clk);
+      if (activity[target].completion_response >= 0) begin
+        fail($sformatf("job %0d completed before its abort at offset %0d", target,
+                       delay + k * step));
+        return;
+      end
+      reg_write(REG_ABORT, abort_request(target));
+      jobs[target].forced_status = 8'(STATUS_ABORTED);
+      collect_all(2);
+      if (errors > 0) begin
+        $display("tb_top: run %0d, abort at offset %0d, failed", k, delay + k * step);
+        return;
+      end
+    end
+    $display("MEASURE abort_offsets job=%0d first=%0d last=%0d step=%0d", target, delay,
+             delay + (repeats - 1) * step, step);
+  endtask
+
+  // Bus error on one kind of transfer of ERR_JOB while the other job runs
+  task automatic test_ctx_bus_error();
+    string kind;
+    int target;
+    logic [31:0] region;
+    kind = arg_str("ERR_KIND", "sigma_y");
+    target = arg_int("ERR_JOB", 0);
+    set_budget(2);
+    ctx_begin();
+    region = job_region(target);
+    case (kind)
+      "descriptor": mem.add_read_error_range(jobs[target].desc_addr,
+                                             jobs[target].desc_addr + 32'd63, AXI_RESP_SLVERR);
+      "signatures": mem.fail_read_burst(RD_SIG, arg_int("ERR_SKIP", 0), AXI_RESP_SLVERR);
+      "sigma_y": mem.add_read_error_range(region + SY_REGION_OFFSET,
+                                          region + SY_REGION_OFFSET + SY_REGION_SIZE - 1,
+                                          AXI_RESP_SLVERR);
+      "list": mem.add_write_error_range(jobs[target].list_base,
+                                        jobs[target].list_base +
+                                        32'(16 * jobs[target].list_capacity - 1),
+                                        AXI_RESP_SLVERR);
+      "record": mem.add_write_error_range(jobs[target].conv_base,
+                                          jobs[target].conv_base + 32'd15, AXI_RESP_SLVERR);
+      default: fail({"unknown ERR_KIND ", kind});
+    endcase
+    jobs[target].forced_status = 8'(STATUS_BUS_ERROR);
+    jobs[target].forced_zero_tag = kind == "descriptor";
+    submit_jobs(0, jobs.size());
+    collect_all(jobs.size());
+    check_order();
+    if (mem.rd_errors + mem.wr_errors == 0) begin
+      fail("the planned error response was never given");
+    end
+    foreach (activity[i]) begin
+      if (i != target && activity[i].error >= 0) begin
+        fail($sformatf("job %0d took an error response meant for job %0d", i, target));
+      end
+    end
+    check_contexts_empty();
+  endtask
+
+  // Completion queue of CQ_SIZE held by the host. Job 0's entry stays in the
+  // queue while the next jobs end. With BOTH=1 the host waits until two jobs
+  // wait on the queue; otherwise it checks that the job still sweeping
+  // writes a record while the other waits, then frees the queue.
+  task automatic test_ctx_cq();
+    logic [31:0] waiting;
+    int holder;
+    int records_before;
+    set_budget(2);
+    ctx_begin();
+    submit_jobs(0, jobs.size());
+    wait_completion_written(0);
+    order_seen.push_back(0);
+    wait_context_phase(2, PHASE_CQ_WAIT, holder);
+    reg_expect(REG_STATUS, 32'h0002_0000, 32'h0002_0000, "STATUS.CQ_FULL");
+    if (arg_int("BOTH", 0) != 0) begin
+      wait_context_phase(1, PHASE_CQ_WAIT, holder);
+      repeat (200) @(posedge clk);
+    end else begin
+      records_before = activity[1].records;
+      while (activity[1].records == records_before && activity[1].completion_response < 0) begin
+        @(posedge clk);
+      end
+      find_context(jobs[2].completion[48:32], holder);
+      if (holder < 0) begin
+        fail("job 2 left its context while the queue was full");
+      end
+      reg_read(ctx_reg(holder < 0 ? 0 : holder, CTX_STATUS), waiting);
+      if (waiting[7:4] != 4'(PHASE_CQ_WAIT)) begin
+        fail($sformatf("job 2 shows phase %0d while the queue is full", waiting[7:4]));
+      end
+      $display("tb_top: job 1 wrote record %0d while job 2 waited on the full queue",
+               activity[1].records);
+    end
+    completed_entry_free(0);
+    collect_all(jobs.size() - 1);
+    check_order();
+    check_contexts_empty();
+  endtask
+
+  // Completion write error of the first job to end while the second runs;
+  // both contexts halt, and after the host clears the error the second job
+  // completes bit-exact in the slot that failed, then a third job runs
+  task automatic test_ctx_completion_error();
+    logic [31:0] value;
+    logic [31:0] tail;
+    int first;
+    set_budget(2);
+    ctx_begin();
+    first = arg_int("FIRST_DONE", 0);
+    mem.fail_write_burst(WR_COMPLETION, 0, AXI_RESP_SLVERR);
+    submit_jobs(0, 2);
+    do begin
+      repeat (32) @(posedge clk);
+      reg_read(REG_ERROR, value);
+    end while (!value[0]);
+    repeat (500) @(posedge clk);
+    reg_expect(REG_CTRL, 0, 32'h1, "CTRL.ENABLE after halt");
+    reg_expect(REG_STATUS, 32'h0000_0093, 32'h0000_00f3, "STATUS after halt with a job held");
+    reg_expect(REG_INT_STATUS, 32'h2, 32'h2, "INT_STATUS.ERROR after halt");
+    reg_read(REG_CQ_TAIL, tail);
+    if (tail != 0) begin
+      fail($sformatf("CQ_TAIL %h advanced after a failed completion write", tail));
+    end
+    if (activity[1 - first].completion_response >= 0) begin
+      fail($sformatf("job %0d completed while halted", 1 - first));
+    end
+    jobs[first].pending = 1'b0;
+    lost = 1;
+    reg_write(REG_ERROR, 32'h1);
+    reg_write(REG_INT_STATUS, 32'h3);
+    reg_write(REG_CTRL, ctrl_run);
+    collect_all(1);
+    if (order_seen.size() > 0 && order_seen[0] != 1 - first) begin
+      fail($sformatf("job %0d took the slot after the halt, expected job %0d", order_seen[0],
+                     1 - first));
+    end
+    for (int i = 2; i < jobs.size(); i++) begin
+      submit_jobs(i, 1);
+      collect_all(1);
+    end
+    check_contexts_empty();
+  endtask
+
+  // Reset while both contexts sweep, an APB read in the first cycle after
+  // it, then two jobs from an empty ring that must reload their set
+  task automatic test_ctx_reset();
+    logic [31:0] value;
+    logic slverr;
+    int holder;
+    int first_after;
+    set_budget(2);
+    ctx_begin();
+    first_after = arg_int("AFTER_RESET", 2);
+    mem.offer_in_reset = 1'b1;
+    submit_jobs(0, first_after);
+    if (CONTEXTS > 1) begin
+      wait_context_phase(1, PHASE_SWEEP, holder);
+    end else begin
+      wait_context_phase(0, PHASE_SWEEP, holder);
+    end
+    repeat (arg_int("RESET_DELAY", 100)) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (arg_int("RESET_CYCLES", 3)) @(negedge clk);
+    release_holds();
+    rst_n = 1'b1;
+    stream_after_reset();
+    @(negedge clk);
+    apb.transfer(1'b0, REG_ID, '0, '0, value, slverr);
+    if (value !== ID_VALUE || slverr !== 1'b0 || apb.last_waits != 0) begin
+      fail($sformatf("APB read in the first cycle after reset: %h, PSLVERR %0d, %0d waits",
+                     value, slverr, apb.last_waits));
+    end
+    mem.offer_in_reset = 1'b0;
+    check_all_reset_values();
+    if (ctx_regs_present) begin
+      for (int c = 0; c < 2; c++) begin
+        for (int word = 0; word < CTX_BANK_WORDS; word++) begin
+          reg_expect(ctx_reg(c, 12'(4 * word)), 0, '1,
+                     $sformatf("context %0d bank word %0d after reset", c, word));
+        end
+      end
+    end
+    while (!src.idle()) begin
+      @(posedge clk);
+    end
+    configure_rings();
+    mem.clear_counters();
+    submitted = 0;
+    completed = 0;
+    visible_at_clear = 0;
+    for (int i = 0; i < first_after; i++) begin
+      jobs.delete(0);
+    end
+    ctx_begin();
+    submit_jobs(0, jobs.size());
+    collect_all(jobs.size());
+    check_order();
+    if (jobs.size() > 1) begin
+      check_overlap(0, 1);
+    end
+    check_signature_loads();
+    check_contexts_empty();
+  endtask
+
+  // Two jobs queued together ahead of the idle window of the power tests
+  task automatic ctx_before_idle();
+    ctx_begin();
+    submit_jobs(0, 2);
+    collect_all(2);
+    check_overlap(0, 1);
+    check_contexts_empty();
+  endtask
+
+`ifndef DMN_TB_NO_PROBES
+  // Steady-state pair of updates: each context's update interval while the
+  // other sweeps holds exactly one update of the other context
+  longint pair_last[2] = '{-1, -1};
+  int     pair_since[2] = '{0, 0};
+  longint pair_intervals[$];
+  int     pair_faults = 0;
+  int     pair_seen[2] = '{0, 0};
+  bit     pair_measure = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && pair_measure && CONTEXTS > 1) begin
+      for (int c = 0; c < 2; c++) begin
+        if (probe_gamma_writes[c]) begin
+          pair_seen[c]++;
+          // Intervals count once the other context has written twice, so
+          // that its first update's fill and start-up are not in them
+          if (pair_last[c] >= 0 && pair_seen[1 - c] >= 2 + 4) begin
+            pair_intervals.push_back(cycle - pair_last[c]);
+            if (pair_since[c] != 1) begin
+              if (pair_faults < 10) begin
+                $error("tb_top: context %0d update at cycle %0d had %0d updates of the other between",
+                       c, cycle, pair_since[c]);
+              end
+              pair_faults++;
+            end
+          end
+          pair_last[c] = cycle;
+          pair_since[c] = 0;
+        end
+      end
+      for (int c = 0; c < 2; c++) begin
+        if (probe_gamma_writes[1 - c]) begin
+          pair_since[c]++;
+        end
+      end
+    end
+  end
+
+  task automatic test_ctx_perf();
+    longint sorted[$];
+    int limit;
+    int tail_skip;
+    set_budget(1);
+    ctx_begin();
+    pair_measure = 1'b1;
+    submit_jobs(0, 2);
+    collect_all(2);
+    pair_measure = 1'b0;
+    check_overlap(0, 1);
+    if (CONTEXTS == 1) begin
+      fail("the pair of updates needs two contexts");
+      return;
+    end
+
+    // The last updates of the shorter job are no longer paired
+    tail_skip = 4;
+    for (int i = 0; i + tail_skip < pair_intervals.size(); i++) begin
+      sorted.push_back(pair_intervals[i]);
+    end
+    sorted.sort();
+    limit = arg_int("CYCLE_TARGET", 270);
+    if (sorted.size() == 0) begin
+      fail("no pair of updates measured");
+      return;
+    end
+    $display("MEASURE pair_cycles L=%0d K=%0d pairs=%0d min=%0d median=%0d max=%0d target=%0d faults=%0d",
+             jobs[0].sig_len, jobs[0].num_users, sorted.size(), sorted[0],
+             sorted[sorted.size() / 2], sorted[sorted.size() - 1], limit, pair_faults);
+    if (sorted[sorted.size() - 1] > limit) begin
+      fail($sformatf("a pair of updates takes up to %0d cycles, target %0d",
+                     sorted[sorted.size() - 1], limit));
+    end
+    if (pair_faults != 0) begin
+      fail($sformatf("%0d update intervals without exactly one update of the other context",
+                     pair_faults));
+    end
+  endtask
+`else
+  task automatic test_ctx_perf();
+    fail("the pair-of-updates test needs the engine probes");
+  endtask
+`endif
+
+  task automatic run_ctx_test(string name, output bit known);
+    known = 1'b1;
+    case (name)
+      "ctx_jobs":             test_ctx_jobs();
+      "ctx_abort":            test_ctx_abort();
+      "ctx_abort_sweep":      test_ctx_abort_sweep();
+      "ctx_bus_error":        test_ctx_bus_error();
+      "ctx_cq":               test_ctx_cq();
+      "ctx_completion_error": test_ctx_completion_error();
+      "ctx_reset":            test_ctx_reset();
+      "ctx_perf":             test_ctx_perf();
+      default:                known = 1'b0;
+    endcase
+  endtask

@@ -356,6 +356,121 @@ power                  no signal outside the register file changes over 10,000
                        sample_bitexact_a (``sample_gate_fill_l128``)
 =====================  ========================================================
 
+Two job contexts
+----------------
+
+From release 1.1 the block holds two jobs at once, one in each context, and
+interleaves their passes on the one datapath. The model still runs one job
+at a time, so the testbench holds every job to the model's result for that
+job alone: its completion fields, active list and convergence records must
+be bit-exact whatever the other context does, also when the other job is
+aborted, fails on the bus or is held by a full completion queue. With two
+jobs in flight completions can come out of ring order, so the testbench
+matches each entry to its job by the ring pointer (index and wrap) and
+checks it against that job. A build with one context (``DMN_ONE_CONTEXT``,
+``one-context`` in the build field of a test list) must keep release 1.0's
+order and cycle counts, and there an entry out of ring order fails the test.
+
+Every job of a test has its own memory region, so the testbench tells the
+jobs' transfers apart by address: Σ_y reads, list and record writes, and
+error responses by the address of the burst they answer. Descriptors are
+told apart by ring slot. Two jobs are taken to sweep together when the later
+job writes its first convergence record before the earlier job writes its
+last one, and the two-context tests require that of every pair they name.
+With one context they require instead that the later descriptor is fetched
+only after the earlier completion's response.
+
+Rules the tests rely on
+~~~~~~~~~~~~~~~~~~~~~~~
+
+* When both contexts are free, context 0 takes the next descriptor, so the
+  first of two jobs queued together runs in context 0 and the second in
+  context 1.
+* A job whose signature set (tag, base, K and L) is resident or being loaded
+  starts at once. Its Σ_y fill may begin while the other job is still
+  loading the set, and the set is read only once for both.
+* A job with another set waits in its context, with phase 10 in its bank,
+  until the other context holds no job, and no further descriptor is
+  fetched while it waits. If the load it waits on ends without a valid set,
+  it loads the set itself.
+* Completions are written in the order the jobs end. A full completion
+  queue holds only the context whose job has ended, and the other context
+  goes on sweeping.
+* An abort acts on whichever context holds the named ring pointer, also on a
+  job waiting for its signature load, and a bus error fails only the job
+  whose transfer received it. The other job's results stay bit-exact.
+* A failed completion write halts both contexts and writes no entry. Once
+  the host clears ERROR.HALT and sets CTRL.ENABLE, the job in the other
+  context goes on, completes with its normal results and takes the slot
+  that failed.
+* Reset clears both contexts, and both banks read zero after it.
+* The idle rule is unchanged: after two-context traffic no flop outside the
+  register file toggles over 10,000 cycles.
+
+The per-context registers follow the provisional map below, context 0 at
+0x100 and context 1 at 0x140, and a build with one context reads zero in the
+second bank. BUILD bits 15:9 read zero in release 1.0, and the testbench
+takes a non-zero value there as the context count and as the sign that the
+banks are present. A two-context test fails on a build whose BUILD shows no
+count.
+
+======  ==================  ===================================================
+offset  register            fields
+======  ==================  ===================================================
+0x00    CTX_STATUS          0 BUSY (the context holds a job), 7:4 PHASE, 10
+                            while a fetched job waits for its signature load
+0x04    CTX_JOB_INDEX       15:0 ring index, 16 wrap of the job it holds
+0x08    CTX_JOB_TAG         job tag
+0x0C    CTX_JOB_SHAPE       15:0 K, 23:16 L, 31:24 sweep limit
+0x10    CTX_JOB_ANTENNAS    15:0 M, 31:16 1/M
+0x14    CTX_JOB_INV_SIGMA2  1/σ²
+0x18    CTX_JOB_EXIT_LO     early-exit threshold, bits 31:0
+0x1C    CTX_JOB_EXIT_HI     bits 38:32
+0x20    CTX_JOB_DECIDE_LO   decision threshold, bits 31:0
+0x24    CTX_JOB_DECIDE_HI   bits 38:32
+======  ==================  ===================================================
+
+While two jobs run, each bank must show its own job's shadow parameters,
+JOB_TAG shows the job checked last, and STATUS.PHASE shows the phase of the
+older job's context. After a completion no bank may still hold the job.
+
+Tests
+~~~~~
+
+=====================  ========================================================
+group                  tests (``ctx_*`` in the covariance list)
+=====================  ========================================================
+bit-exact pairs        two jobs on one set at K = 64, L = 16 (one from a
+                       random initial state, one at one context); at
+                       L = 100 and L = 128 on the full build; K = 256 from
+                       reset with no resident set, the second filling before
+                       the first ends a sweep; a short job queued behind a
+                       long one, which must complete first
+set change             a ring of three with a new set in the middle: the
+                       second waits, the third shares its set, is fetched
+                       only after the first ends and sweeps with the second;
+                       two signature loads in all
+pair of updates        two jobs at L = 100, full build: each context's
+                       update interval while both sweep holds exactly one
+                       update of the other, at most 270 cycles
+abort by phase         each context in fetch, check, waiting for its set,
+                       signature load (the other waiting on that load), Σ_y
+                       fill, sweeps, results, drain and completion-queue wait
+abort by cycle         each context on 40 consecutive cycles and on 30 cycles
+                       37 apart from 300 cycles into both contexts' sweeps,
+                       with a reset between runs
+bus errors             descriptor, signatures, Σ_y, list and record of each
+                       context; only that job fails and only it sees an
+                       error response
+completion queue       a queue of one held with one context finished while
+                       the other sweeps, and with both finished; a failed
+                       completion write with both contexts busy, then
+                       recovery
+reset and idle         reset while both contexts sweep with an APB read in
+                       the first cycle after it, then two jobs that must
+                       reload the set; 10,000 idle cycles after two jobs
+=====================  ========================================================
+
 Formal proofs of the control units
 ----------------------------------
 

@@ -1,11 +1,5 @@
 // Two-context tests of tb_top (included inside the module)
 
-  // Job regions as the runner lays them out
-  localparam logic [31:0] JOB_REGION = 32'h1000_0000;
-  localparam logic [31:0] JOB_STRIDE = 32'h0100_0000;
-  localparam logic [31:0] SY_REGION_OFFSET = 32'h0004_0000;
-  localparam logic [31:0] SY_REGION_SIZE = 32'h0004_0000;
-
   // Bus activity of each job, told apart by address
   typedef struct {
     longint fetch;
@@ -16,6 +10,9 @@
     int     records;
     longint list_first;
     longint error;
+    bit     descriptor_error;
+    longint descriptor_done;
+    longint completion_issue;
     longint completion_response;
   } activity_t;
 
@@ -32,6 +29,9 @@
     entry.records = 0;
     entry.list_first = -1;
     entry.error = -1;
+    entry.descriptor_error = 1'b0;
+    entry.descriptor_done = -1;
+    entry.completion_issue = -1;
     entry.completion_response = -1;
     return entry;
   endfunction
@@ -44,8 +44,25 @@
     activity_on = 1'b1;
   endfunction
 
+  // Regions of a job's own transfers
+  function automatic bit in_sigma_y(int index, logic [31:0] addr);
+    return addr >= jobs[index].sy_base &&
+           addr < jobs[index].sy_base + 32'(jobs[index].sy_pitch * jobs[index].sig_len);
+  endfunction
+
+  function automatic bit in_list(int index, logic [31:0] addr);
+    return addr >= jobs[index].list_base &&
+           addr < jobs[index].list_base + 32'(16 * jobs[index].list_capacity);
+  endfunction
+
+  function automatic bit in_records(int index, logic [31:0] addr);
+    return addr >= jobs[index].conv_base &&
+           addr < jobs[index].conv_base + 32'(16 * jobs[index].sweep_limit);
+  endfunction
+
   // Owner of an address: descriptors by ring slot (the oldest loaded job
-  // there whose completion has not come back), the rest by job region
+  // there whose completion has not come back), the rest by the job's regions.
+  // Signatures may be shared and have no owner.
   function automatic int addr_owner(logic [31:0] addr, int id, bit write);
     if (!write && id == int'(RD_DESC)) begin
       foreach (jobs[i]) begin
@@ -60,15 +77,12 @@
       return -1;
     end
     foreach (jobs[i]) begin
-      if (i < activity.size() && addr >= JOB_REGION && job_region(i) == (addr & ~(JOB_STRIDE - 1))) begin
+      if (i < activity.size() && (write ? in_list(i, addr) || in_records(i, addr) :
+                                          in_sigma_y(i, addr))) begin
         return i;
       end
     end
     return -1;
-  endfunction
-
-  function automatic logic [31:0] job_region(int index);
-    return jobs[index].list_base & ~(JOB_STRIDE - 1);
   endfunction
 
   function automatic int pointer_owner(logic [16:0] pointer);
@@ -86,7 +100,10 @@
   int          aw_owner_fifo[4][$];
   logic [1:0]  aw_id_order[$];
   bit          w_in_burst = 1'b0;
+  logic [127:0] w_first_data[$];
   logic [16:0] completion_pointers[$];
+  longint      completion_issues[$];
+  longint      completion_valid_since = -1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -95,7 +112,10 @@
         aw_owner_fifo[i].delete();
       end
       aw_id_order.delete();
+      w_first_data.delete();
       completion_pointers.delete();
+      completion_issues.delete();
+      completion_valid_since = -1;
       w_in_burst = 1'b0;
     end else if (activity_on) begin
       int owner;
@@ -115,23 +135,33 @@
         end
       end
       if (axi_rvalid && axi_rready && ar_addr_fifo[axi_rid].size() > 0) begin
-        if (axi_rresp != AXI_RESP_OKAY) begin
-          owner = addr_owner(ar_addr_fifo[axi_rid][0], int'(axi_rid), 1'b0);
-          if (owner >= 0 && owner < activity.size() && activity[owner].error < 0) begin
+        owner = addr_owner(ar_addr_fifo[axi_rid][0], int'(axi_rid), 1'b0);
+        if (owner >= 0 && owner < activity.size()) begin
+          if (axi_rresp != AXI_RESP_OKAY && activity[owner].error < 0) begin
             activity[owner].error = cycle;
+            activity[owner].descriptor_error = axi_rid == 2'(RD_DESC);
+          end
+          if (axi_rid == 2'(RD_DESC) && axi_rlast && activity[owner].descriptor_done < 0) begin
+            activity[owner].descriptor_done = cycle;
           end
         end
         if (axi_rlast) begin
           void'(ar_addr_fifo[axi_rid].pop_front());
         end
       end
+      if (axi_awvalid && axi_awid == 2'(WR_COMPLETION) && completion_valid_since < 0) begin
+        completion_valid_since = cycle;
+      end
       if (axi_awvalid && axi_awready) begin
+        if (axi_awid == 2'(WR_COMPLETION)) begin
+          completion_issues.push_back(completion_valid_since);
+          completion_valid_since = -1;
+        end
         owner = addr_owner(axi_awaddr, int'(axi_awid), 1'b1);
         aw_id_order.push_back(axi_awid);
         aw_owner_fifo[axi_awid].push_back(owner);
         if (owner >= 0 && owner < activity.size() && axi_awid == 2'(WR_RESULT)) begin
-          if (axi_awaddr >= jobs[owner].conv_base &&
-              axi_awaddr < jobs[owner].conv_base + 32'(16 * jobs[owner].sweep_limit)) begin
+          if (in_records(owner, axi_awaddr)) begin
             if (activity[owner].record_first < 0) begin
               activity[owner].record_first = cycle;
             end
@@ -142,14 +172,29 @@
           end
         end
       end
+      // Write data may lead its address, so the first beats and the IDs
+      // are paired in order once both are in
       if (axi_wvalid && axi_wready) begin
-        if (!w_in_burst && aw_id_order.size() > 0) begin
-          if (aw_id_order[0] == 2'(WR_COMPLETION)) begin
-            completion_pointers.push_back(axi_wdata[48:32]);
-          end
-          void'(aw_id_order.pop_front());
+        if (!w_in_burst) begin
+          w_first_data.push_back(axi_wdata);
         end
         w_in_burst = !axi_wlast;
+      end
+      while (aw_id_order.size() > 0 && w_first_data.size() > 0) begin
+        logic [1:0] id;
+        logic [127:0] data;
+        id = aw_id_order.pop_front();
+        data = w_first_data.pop_front();
+        if (id == 2'(WR_COMPLETION)) begin
+          completion_pointers.push_back(data[48:32]);
+          owner = pointer_owner(data[48:32]);
+          if (owner >= 0 && completion_issues.size() > 0) begin
+            activity[owner].completion_issue = completion_issues[0];
+          end
+          if (completion_issues.size() > 0) begin
+            void'(completion_issues.pop_front());
+          end
+        end
       end
       if (axi_bvalid && axi_bready) begin
         if (axi_bid == 2'(WR_COMPLETION) && completion_pointers.size() > 0) begin
@@ -553,18 +598,20 @@
   task automatic test_ctx_bus_error();
     string kind;
     int target;
-    logic [31:0] region;
     kind = arg_str("ERR_KIND", "sigma_y");
     target = arg_int("ERR_JOB", 0);
     set_budget(2);
     ctx_begin();
-    region = job_region(target);
+    foreach (jobs[i]) begin
+      load_job(i);
+    end
     case (kind)
       "descriptor": mem.add_read_error_range(jobs[target].desc_addr,
                                              jobs[target].desc_addr + 32'd63, AXI_RESP_SLVERR);
       "signatures": mem.fail_read_burst(RD_SIG, arg_int("ERR_SKIP", 0), AXI_RESP_SLVERR);
-      "sigma_y": mem.add_read_error_range(region + SY_REGION_OFFSET,
-                                          region + SY_REGION_OFFSET + SY_REGION_SIZE - 1,
+      "sigma_y": mem.add_read_error_range(jobs[target].sy_base,
+                                          jobs[target].sy_base +
+                                          32'(jobs[target].sy_pitch * jobs[target].sig_len - 1),
                                           AXI_RESP_SLVERR);
       "list": mem.add_write_error_range(jobs[target].list_base,
                                         jobs[target].list_base +
@@ -576,7 +623,7 @@
     endcase
     jobs[target].forced_status = 8'(STATUS_BUS_ERROR);
     jobs[target].forced_zero_tag = kind == "descriptor";
-    submit_jobs(0, jobs.size());
+    submit(jobs.size());
     collect_all(jobs.size());
     check_order();
     if (mem.rd_errors + mem.wr_errors == 0) begin
@@ -829,6 +876,276 @@
   endtask
 `endif
 
+  // Random job stream with two contexts, from the plan of the stream
+  // generator. A planned error goes to the job's own addresses, so that it
+  // can fail only that job: a descriptor error to its descriptor, a
+  // signature or Σ_y read error to its Σ_y rows, a result-write error to its
+  // first record or to its list. Completion-write errors are left out, since
+  // the halt they cause stops both contexts at once.
+  int ctx_stream_unplanned = 0;
+
+  function automatic void ctx_stream_arm(int index);
+    stream_job_t job;
+    job = stream_plan[index];
+    mem.set_stalls(job.stall, job.stall, job.stall, job.stall, job.stall);
+    mem.set_latency(1, job.latency, 1, job.latency);
+    case (job.error)
+      "read": begin
+        if (job.error_id == int'(RD_DESC)) begin
+          mem.add_read_error_range(jobs[index].desc_addr, jobs[index].desc_addr + 32'd63,
+                                   AXI_RESP_SLVERR);
+        end else begin
+          mem.add_read_error_range(jobs[index].sy_base, jobs[index].sy_base +
+                                   32'(jobs[index].sy_pitch * jobs[index].sig_len - 1),
+                                   AXI_RESP_SLVERR);
+        end
+      end
+      "write": begin
+        if (job.error_skip % 2 == 0) begin
+          mem.add_write_error_range(jobs[index].conv_base, jobs[index].conv_base + 32'd15,
+                                    AXI_RESP_SLVERR);
+        end else begin
+          mem.add_write_error_range(jobs[index].list_base, jobs[index].list_base +
+                                    32'(16 * jobs[index].list_capacity - 1), AXI_RESP_SLVERR);
+        end
+      end
+      "completion": ctx_stream_unplanned++;
+      default: ;
+    endcase
+  endfunction
+
+  // A descriptor slot is used again one ring later, so a job's ranges go
+  // once its entry is in
+  function automatic void ctx_stream_disarm(int index);
+    for (int i = mem.rd_ranges.size() - 1; i >= 0; i--) begin
+      if (mem.rd_ranges[i].lo == jobs[index].desc_addr ||
+          mem.rd_ranges[i].lo == jobs[index].sy_base) begin
+        mem.rd_ranges.delete(i);
+      end
+    end
+    for (int i = mem.wr_ranges.size() - 1; i >= 0; i--) begin
+      if (mem.wr_ranges[i].lo == jobs[index].conv_base ||
+          mem.wr_ranges[i].lo == jobs[index].list_base) begin
+        mem.wr_ranges.delete(i);
+      end
+    end
+  endfunction
+
+  task automatic ctx_stream_aborts(int last);
+    for (int j = 0; j < last; j++) begin
+      logic [31:0] request;
+      bit clash;
+      if (!jobs[j].pending || stream_plan[j].abort_delay < 0 || stream_plan[j].abort_sent ||
+          activity[j].fetch < 0 || cycle < activity[j].fetch + stream_plan[j].abort_delay) begin
+        continue;
+      end
+      stream_plan[j].abort_sent = 1'b1;
+      request = abort_request(j, stream_plan[j].stale);
+      // A stale pointer must not name another job in flight
+      clash = 1'b0;
+      foreach (jobs[i]) begin
+        if (i != j && jobs[i].pending && jobs[i].completion[48:32] == request[16:0]) begin
+          clash = 1'b1;
+        end
+      end
+      if (clash) begin
+        continue;
+      end
+      reg_write(REG_ABORT, request);
+      stream_plan[j].abort_accepted = apb.last_done_cycle;
+    end
+  endtask
+
+  int ctx_stream_status[8];
+  int ctx_stream_aborts_lost = 0;
+  int ctx_stream_errors_unfired = 0;
+
+  // The entry of one job. With no abort and no error of its own it must be
+  // the model's; otherwise its status must be one of its causes.
+  task automatic ctx_stream_check(int index, logic [127:0] seen);
+    logic [127:0] expected;
+    int status;
+    bit error_fired;
+    bit abort_live;
+    bit abort_sure;
+    longint abort_at;
+    bit allowed[8];
+    bit zero_tag;
+    bit own_tag;
+    expected = jobs[index].completion;
+    status = int'(seen[63:56]);
+    error_fired = activity[index].error >= 0;
+    abort_at = stream_plan[index].abort_accepted + 1;
+    abort_live = stream_plan[index].abort_sent && !stream_plan[index].stale &&
+                 stream_plan[index].abort_accepted >= 0 &&
+                 (activity[index].completion_issue < 0 ||
+                  abort_at <= activity[index].completion_issue);
+    abort_sure = abort_live && (activity[index].completion_issue < 0 ||
+                                abort_at < activity[index].completion_issue - MARGIN);
+    foreach (allowed[i]) begin
+      allowed[i] = 1'b0;
+    end
+    allowed[jobs[index].model_status] = !error_fired && !abort_sure;
+    if (jobs[index].model_status == int'(STATUS_PARAM_ERROR) && !error_fired) begin
+      allowed[STATUS_PARAM_ERROR] = !abort_live || abort_at + MARGIN >= activity[index].descriptor_done;
+    end
+    allowed[STATUS_BUS_ERROR] = error_fired;
+    allowed[STATUS_ABORTED] = abort_live;
+    zero_tag = activity[index].descriptor_error ||
+               abort_live && (activity[index].descriptor_done < 0 ||
+                              abort_at <= activity[index].descriptor_done + MARGIN);
+    own_tag = !activity[index].descriptor_error;
+
+    if (seen[48:32] !== expected[48:32]) begin
+      fail($sformatf("stream job %0d entry names ring pointer %h, expected %h", index,
+                     seen[48:32], expected[48:32]));
+    end
+    if (status > 7 || !allowed[status]) begin
+      fail($sformatf("stream job %0d ended with status %0d (model %0d, error at %0d, abort at %0d, completion issued at %0d)",
+                     index, status, jobs[index].model_status, activity[index].error,
+                     stream_plan[index].abort_sent ? abort_at : -1,
+                     activity[index].completion_issue));
+      return;
+    end
+    ctx_stream_status[status]++;
+    if (status == int'(STATUS_OK) || status == int'(STATUS_PARAM_ERROR)) begin
+      if (seen !== expected) begin
+        fail($sformatf("stream job %0d completion %h, expected %h", index, seen, expected));
+      end else if (status == int'(STATUS_OK)) begin
+        check_results(index);
+      end
+    end else begin
+      if (seen[127:64] !== '0 || seen[55:49] !== '0) begin
+        fail($sformatf("stream job %0d status %0d with flags or counts: %h", index, status, seen));
+      end
+      if (!(seen[31:0] === '0 && zero_tag || seen[31:0] === expected[31:0] && own_tag)) begin
+        fail($sformatf("stream job %0d status %0d with tag %h", index, status, seen[31:0]));
+      end
+    end
+    if (stream_plan[index].abort_sent && !stream_plan[index].stale &&
+        status != int'(STATUS_ABORTED)) begin
+      ctx_stream_aborts_lost++;
+    end
+    if ((stream_plan[index].error == "read" || stream_plan[index].error == "write") &&
+        !error_fired) begin
+      ctx_stream_errors_unfired++;
+    end
+  endtask
+
+  task automatic test_ctx_stream();
+    int next_submit;
+    int entries;
+    int popped;
+    int checked;
+    int overlaps;
+    longint seen_at[$];
+    int entry_job[$];
+    longint total;
+    logic [31:0] tail;
+    read_stream_plan();
+    if (errors > 0) begin
+      return;
+    end
+    configure_rings();
+    total = 100000;
+    foreach (jobs[i]) begin
+      total += job_budget(jobs[i]) * (1 + stream_plan[i].stall / 10) + stream_plan[i].hold;
+    end
+    budget = cycle + total;
+    ctx_begin();
+    $display("tb_top: two-context stream of %0d jobs, ring %0d, queue %0d, window %0d",
+             jobs.size(), ring_size, cq_size, stream_window);
+    reg_write(REG_CTRL, ctrl_run);
+    next_submit = 0;
+    entries = 0;
+    popped = 0;
+    checked = 0;
+    while (checked < jobs.size()) begin
+      int visible;
+      while (next_submit < jobs.size() && next_submit - checked < stream_window &&
+             !(stream_plan[next_submit].barrier && next_submit > checked)) begin
+        load_job(next_submit);
+        ctx_stream_arm(next_submit);
+        ring_tail++;
+        reg_write(REG_RING_TAIL, 32'(ring_pointer(ring_tail % (2 * ring_size), ring_size)));
+        next_submit++;
+      end
+      ctx_stream_aborts(next_submit);
+
+      reg_read(REG_CQ_TAIL, tail);
+      visible = (int'(tail[16]) * int'(cq_size) + int'(tail[15:0]) + 2 * int'(cq_size) -
+                 entries % (2 * int'(cq_size))) % (2 * int'(cq_size));
+      if (visible > int'(cq_size) - (entries - popped) || tail[15:0] >= cq_size) begin
+        fail($sformatf("CQ_TAIL %h with %0d entries written and %0d popped", tail, entries,
+                       popped));
+        break;
+      end
+      for (int k = entries; k < entries + visible; k++) begin
+        logic [127:0] seen;
+        int owner;
+        seen = mem.read_beat(CQ_BASE_ADDR + 32'(16 * (k % cq_size)));
+        owner = entry_owner(-1, seen);
+        if (owner < 0) begin
+          fail($sformatf("stream entry %h names no job in flight", seen));
+          break;
+        end
+        ctx_stream_check(owner, seen);
+        jobs[owner].pending = 1'b0;
+        ctx_stream_disarm(owner);
+        order_seen.push_back(owner);
+        seen_at.push_back(cycle);
+        entry_job.push_back(owner);
+        checked++;
+      end
+      if (errors > 0) begin
+        break;
+      end
+      entries += visible;
+      if (visible > 0) begin
+        reg_write(REG_INT_STATUS, 32'h1);
+        reg_write(REG_ERROR, 32'h1e);
+        reg_write(REG_FLAGS, 32'hf);
+      end
+      while (popped < entries &&
+             cycle >= seen_at[popped] + longint'(stream_plan[entry_job[popped]].hold)) begin
+        popped++;
+      end
+      reg_write(REG_CQ_HEAD, 32'(ring_pointer(popped % (2 * cq_size), cq_size)));
+      repeat (8) @(posedge clk);
+    end
+
+    popped = entries;
+    reg_write(REG_CQ_HEAD, 32'(ring_pointer(popped % (2 * cq_size), cq_size)));
+    completed = entries;
+    repeat (50) @(posedge clk);
+    reg_expect(REG_STATUS, 32'h0001_0000, 32'h0001_0001, "STATUS at the end of the stream");
+    check_contexts_empty();
+    overlaps = 0;
+    for (int i = 1; i < jobs.size(); i++) begin
+      if (activity[i].fetch >= 0 && activity[i].fetch < activity[i - 1].completion_response) begin
+        overlaps++;
+        $display("tb_top: stream job %0d fetched at cycle %0d, job %0d completed at %0d", i,
+                 activity[i].fetch, i - 1, activity[i - 1].completion_response);
+      end
+    end
+    $display("MEASURE ctx_stream %s %s",
+             $sformatf("jobs=%0d ok=%0d param=%0d bus=%0d aborted=%0d fetched_before_previous_done=%0d",
+                       jobs.size(), ctx_stream_status[STATUS_OK],
+                       ctx_stream_status[STATUS_PARAM_ERROR], ctx_stream_status[STATUS_BUS_ERROR],
+                       ctx_stream_status[STATUS_ABORTED], overlaps),
+             $sformatf("aborts_without_effect=%0d errors_not_reached=%0d completion_errors_left_out=%0d cycles=%0d",
+                       ctx_stream_aborts_lost, ctx_stream_errors_unfired, ctx_stream_unplanned,
+                       cycle));
+    check_order();
+    if (CONTEXTS == 1 && overlaps != 0) begin
+      fail($sformatf("%0d descriptors fetched before the previous completion with one context",
+                     overlaps));
+    end
+    if (CONTEXTS > 1 && stream_window > 1 && overlaps == 0) begin
+      fail("no job of the stream was fetched while the one before it ran");
+    end
+  endtask
+
   task automatic run_ctx_test(string name, output bit known);
     known = 1'b1;
     case (name)
@@ -840,6 +1157,7 @@
       "ctx_completion_error": test_ctx_completion_error();
       "ctx_reset":            test_ctx_reset();
       "ctx_perf":             test_ctx_perf();
+      "ctx_stream":           test_ctx_stream();
       default:                known = 1'b0;
     endcase
   endtask

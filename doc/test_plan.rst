@@ -399,36 +399,29 @@ Rules the tests rely on
 * An abort acts on whichever context holds the named ring pointer, also on a
   job waiting for its signature load, and a bus error fails only the job
   whose transfer received it. The other job's results stay bit-exact.
-* A failed completion write halts both contexts and writes no entry. Once
-  the host clears ERROR.HALT and sets CTRL.ENABLE, the job in the other
-  context goes on, completes with its normal results and takes the slot
-  that failed.
+* A failed completion write halts both contexts. The job in the other
+  context is stopped too and writes no entry, and both descriptors count as
+  consumed. Once the host clears ERROR.HALT and sets CTRL.ENABLE, the next
+  descriptor runs and its entry takes the slot that failed.
 * Reset clears both contexts, and both banks read zero after it.
 * The idle rule is unchanged: after two-context traffic no flop outside the
   register file toggles over 10,000 cycles.
 
-The per-context registers follow the provisional map below, context 0 at
-0x100 and context 1 at 0x140, and a build with one context reads zero in the
-second bank. BUILD bits 15:9 read zero in release 1.0, and the testbench
-takes a non-zero value there as the context count and as the sign that the
-banks are present. A two-context test fails on a build whose BUILD shows no
-count.
+The per-context registers are the banks of the interface chapter, context 0
+at 0x100 and context 1 at 0x140, and a build with one context reads zero in
+the second bank. BUILD.CONTEXTS (bits 10:9) reads zero on a register file
+without the banks, as in release 1.0. The release-1.0 tests then leave the
+banks unchecked, and every two-context test fails.
 
-======  ==================  ===================================================
-offset  register            fields
-======  ==================  ===================================================
-0x00    CTX_STATUS          0 BUSY (the context holds a job), 7:4 PHASE, 10
-                            while a fetched job waits for its signature load
-0x04    CTX_JOB_INDEX       15:0 ring index, 16 wrap of the job it holds
-0x08    CTX_JOB_TAG         job tag
-0x0C    CTX_JOB_SHAPE       15:0 K, 23:16 L, 31:24 sweep limit
-0x10    CTX_JOB_ANTENNAS    15:0 M, 31:16 1/M
-0x14    CTX_JOB_INV_SIGMA2  1/σ²
-0x18    CTX_JOB_EXIT_LO     early-exit threshold, bits 31:0
-0x1C    CTX_JOB_EXIT_HI     bits 38:32
-0x20    CTX_JOB_DECIDE_LO   decision threshold, bits 31:0
-0x24    CTX_JOB_DECIDE_HI   bits 38:32
-======  ==================  ===================================================
+Two release-1.0 tests change with two contexts. The random streams of the
+covariance top arm their error plans between jobs, which cannot work once a
+job is fetched before the previous completion, so at two contexts they run
+through the two-context stream checker. That checker has no Σ_y write check
+and leaves completion-write errors out, and it puts every planned error on
+the job's own addresses (a signature read error becomes one on its Σ_y
+rows). In ``completion_error_queued`` the queued job sits in the other
+context when the completion write fails, so it is stopped with the halt and
+the test expects RING_HEAD past both jobs.
 
 While two jobs run, each bank must show its own job's shadow parameters,
 JOB_TAG shows the job checked last, and STATUS.PHASE shows the phase of the

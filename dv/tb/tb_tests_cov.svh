@@ -512,6 +512,28 @@
       reg_read(REG_ERROR, value);
     end while (!value[0]);
 
+    // With two contexts the queued job was fetched into the other context,
+    // is stopped by the halt and counts as consumed
+    if (design_contexts > 1) begin
+      repeat (500) @(posedge clk);
+      reg_expect(REG_STATUS, 32'h0000_0092, 32'h0000_00f2, "STATUS after halt");
+      reg_expect(REG_RING_HEAD, 2, 32'h1_ffff, "RING_HEAD with both jobs consumed");
+      reg_expect(REG_CQ_TAIL, 0, '1, "CQ_TAIL after a failed completion write");
+      reg_write(REG_ERROR, 32'h1);
+      reg_write(REG_INT_STATUS, 32'h3);
+      reg_write(REG_CTRL, ctrl_run);
+      lost = 2;
+      jobs[0].pending = 1'b0;
+      jobs[1].pending = 1'b0;
+      for (int i = 2; i < jobs.size(); i++) begin
+        load_job(i);
+        submit(1);
+        collect(i);
+        check_job_registers(i);
+      end
+      return;
+    end
+
     // Halted with the queued job untouched
     repeat (500) @(posedge clk);
     reg_expect(REG_CTRL, 0, 32'h1, "CTRL.ENABLE after halt");
@@ -926,6 +948,15 @@
     bit queue_was_full;
     longint total;
     logic [31:0] tail;
+    // Two contexts fetch the next job before a completion, which this
+    // checker's error plans, armed between jobs, cannot follow. The
+    // covariance top's streams then go to the two-context checker, which has
+    // no Σ_y write check and leaves completion-write errors out.
+    if (design_contexts > 1 && !SAMPLE_TOP) begin
+      sy_check = 1'b0;
+      test_ctx_stream();
+      return;
+    end
     read_stream_plan();
     if (errors > 0) begin
       return;

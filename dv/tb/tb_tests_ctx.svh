@@ -324,7 +324,7 @@
     forever begin
       find_context(jobs[index].completion[48:32], holder);
       if (holder >= 0) begin
-        reg_read(ctx_reg(holder, CTX_STATUS), status);
+        reg_read(ctx_reg(holder, BANK_STATUS), status);
         if (status[7:4] == phase) begin
           return;
         end
@@ -362,7 +362,7 @@
     reg_expect(REG_STATUS, 32'h1, 32'h1, "STATUS.BUSY with two jobs");
     for (int attempt = 0; attempt < 3; attempt++) begin
       reg_read(REG_STATUS, status);
-      reg_read(ctx_reg(0, CTX_STATUS), context_status);
+      reg_read(ctx_reg(0, BANK_STATUS), context_status);
       if (status[7:4] == context_status[7:4]) begin
         return;
       end
@@ -376,7 +376,7 @@
       return;
     end
     for (int c = 0; c < 2; c++) begin
-      reg_expect(ctx_reg(c, CTX_STATUS), 0, 32'hf1, $sformatf("CTX_STATUS of context %0d, idle", c));
+      reg_expect(ctx_reg(c, BANK_STATUS), 0, 32'hf1, $sformatf("CTX_STATUS of context %0d, idle", c));
     end
   endtask
 
@@ -493,7 +493,7 @@
         mem.rd_hold[RD_DESC] = 1'b0;
         repeat (delay) @(posedge clk);
       end
-      "set_wait": wait_context_phase(target, PHASE_SET_WAIT, holder);
+      "set_wait": wait_context_phase(target, PHASE_WAITING_FOR_SET, holder);
       "signatures": wait (mem.rd_beats[RD_SIG] - sig_start >= longint'(delay));
       "sigma_y": begin
         wait_activity(target, "sigma_y");
@@ -664,7 +664,7 @@
       if (holder < 0) begin
         fail("job 2 left its context while the queue was full");
       end
-      reg_read(ctx_reg(holder < 0 ? 0 : holder, CTX_STATUS), waiting);
+      reg_read(ctx_reg(holder < 0 ? 0 : holder, BANK_STATUS), waiting);
       if (waiting[7:4] != 4'(PHASE_CQ_WAIT)) begin
         fail($sformatf("job 2 shows phase %0d while the queue is full", waiting[7:4]));
       end
@@ -677,16 +677,19 @@
     check_contexts_empty();
   endtask
 
-  // Completion write error of the first job to end while the second runs;
-  // both contexts halt, and after the host clears the error the second job
-  // completes bit-exact in the slot that failed, then a third job runs
+  // Completion write error of the first job to end while the second runs.
+  // Both contexts halt, the second job is stopped and writes no entry, and
+  // both descriptors count as consumed. After the host clears the error the
+  // third job runs bit-exact in the slot that failed.
   task automatic test_ctx_completion_error();
     logic [31:0] value;
     logic [31:0] tail;
-    int first;
     set_budget(2);
     ctx_begin();
-    first = arg_int("FIRST_DONE", 0);
+    if (jobs.size() < 3) begin
+      fail("the completion error test needs a third job");
+      return;
+    end
     mem.fail_write_burst(WR_COMPLETION, 0, AXI_RESP_SLVERR);
     submit_jobs(0, 2);
     do begin
@@ -695,25 +698,33 @@
     end while (!value[0]);
     repeat (500) @(posedge clk);
     reg_expect(REG_CTRL, 0, 32'h1, "CTRL.ENABLE after halt");
-    reg_expect(REG_STATUS, 32'h0000_0093, 32'h0000_00f3, "STATUS after halt with a job held");
+    reg_expect(REG_STATUS, 32'h0000_0092, 32'h0000_00f2, "STATUS after halt");
     reg_expect(REG_INT_STATUS, 32'h2, 32'h2, "INT_STATUS.ERROR after halt");
+    reg_expect(REG_RING_HEAD, 2, 32'h1_ffff, "RING_HEAD with both jobs consumed");
+    if (ctx_regs_present) begin
+      for (int c = 0; c < int'(CONTEXTS); c++) begin
+        reg_expect(ctx_reg(c, BANK_STATUS), 32'h90, 32'hf0,
+                   $sformatf("CTX_STATUS.PHASE of context %0d after halt", c));
+      end
+    end
     reg_read(REG_CQ_TAIL, tail);
     if (tail != 0) begin
       fail($sformatf("CQ_TAIL %h advanced after a failed completion write", tail));
     end
-    if (activity[1 - first].completion_response >= 0) begin
-      fail($sformatf("job %0d completed while halted", 1 - first));
+    if (mem.wr_bursts[WR_COMPLETION] != 1) begin
+      fail($sformatf("%0d completion writes before the halt, expected the one that failed",
+                     mem.wr_bursts[WR_COMPLETION]));
     end
-    jobs[first].pending = 1'b0;
-    lost = 1;
+    repeat (2000) @(posedge clk);
+    if (mem.pending_reads() != 0 || mem.pending_writes() != 0) begin
+      fail("transfers outstanding while halted");
+    end
+    jobs[0].pending = 1'b0;
+    jobs[1].pending = 1'b0;
+    lost = 2;
     reg_write(REG_ERROR, 32'h1);
     reg_write(REG_INT_STATUS, 32'h3);
     reg_write(REG_CTRL, ctrl_run);
-    collect_all(1);
-    if (order_seen.size() > 0 && order_seen[0] != 1 - first) begin
-      fail($sformatf("job %0d took the slot after the halt, expected job %0d", order_seen[0],
-                     1 - first));
-    end
     for (int i = 2; i < jobs.size(); i++) begin
       submit_jobs(i, 1);
       collect_all(1);
@@ -755,7 +766,7 @@
     check_all_reset_values();
     if (ctx_regs_present) begin
       for (int c = 0; c < 2; c++) begin
-        for (int word = 0; word < CTX_BANK_WORDS; word++) begin
+        for (int word = 0; word < BANK_WORDS; word++) begin
           reg_expect(ctx_reg(c, 12'(4 * word)), 0, '1,
                      $sformatf("context %0d bank word %0d after reset", c, word));
         end

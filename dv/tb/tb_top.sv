@@ -560,49 +560,46 @@ module tb_top;
     return {1'(position / size), 16'(position % size)};
   endfunction
 
-  // Per-context registers, one bank per context
-  localparam logic [11:0] CTX_BANK_BASE = 12'h100;
-  localparam logic [11:0] CTX_BANK_STRIDE = 12'h040;
-  localparam logic [11:0] CTX_STATUS = 12'h00;
-  localparam logic [11:0] CTX_JOB_INDEX = 12'h04;
-  localparam logic [11:0] CTX_JOB_TAG = 12'h08;
-  localparam logic [11:0] CTX_JOB_SHAPE = 12'h0c;
-  localparam logic [11:0] CTX_JOB_ANTENNAS = 12'h10;
-  localparam logic [11:0] CTX_JOB_INV_SIGMA2 = 12'h14;
-  localparam logic [11:0] CTX_JOB_EXIT_LO = 12'h18;
-  localparam logic [11:0] CTX_JOB_EXIT_HI = 12'h1c;
-  localparam logic [11:0] CTX_JOB_DECIDE_LO = 12'h20;
-  localparam logic [11:0] CTX_JOB_DECIDE_HI = 12'h24;
-  localparam int CTX_BANK_WORDS = 10;
-  localparam logic [3:0] PHASE_SET_WAIT = 4'd10;
+  // Context register banks. The names differ from the package's so that
+  // the testbench builds with and without them.
+  localparam logic [11:0] BANK_BASE = 12'h100;
+  localparam logic [11:0] BANK_STRIDE = 12'h040;
+  localparam logic [11:0] BANK_STATUS = 12'h00;
+  localparam logic [11:0] BANK_JOB_INDEX = 12'h04;
+  localparam logic [11:0] BANK_JOB_TAG = 12'h08;
+  localparam logic [11:0] BANK_JOB_SHAPE = 12'h0c;
+  localparam logic [11:0] BANK_JOB_ANTENNAS = 12'h10;
+  localparam logic [11:0] BANK_JOB_INV_SIGMA2 = 12'h14;
+  localparam logic [11:0] BANK_JOB_EXIT_LO = 12'h18;
+  localparam logic [11:0] BANK_JOB_EXIT_HI = 12'h1c;
+  localparam logic [11:0] BANK_JOB_DECIDE_LO = 12'h20;
+  localparam logic [11:0] BANK_JOB_DECIDE_HI = 12'h24;
+  localparam int BANK_WORDS = 10;
+  localparam logic [3:0] PHASE_WAITING_FOR_SET = 4'd10;
 
-  // BUILD bits 15:9 were zero in release 1.0; the context count goes there.
-  // A register file without the field has no per-context banks either.
-  localparam logic [31:0] BUILD_CONTEXTS_MASK = 32'h0000_fe00;
+  // BUILD.CONTEXTS (bits 10:9) read zero in release 1.0, whose register file
+  // has no context banks either
+  localparam logic [31:0] BUILD_CONTEXTS_MASK = 32'h0000_0600;
 
+  // Contexts as the register file reports them; one where it has no count
   bit ctx_regs_present = 1'b0;
+  int design_contexts = 1;
 
   function automatic logic [11:0] ctx_reg(int context_index, logic [11:0] offset);
-    return CTX_BANK_BASE + 12'(context_index) * CTX_BANK_STRIDE + offset;
+    return BANK_BASE + 12'(context_index) * BANK_STRIDE + offset;
   endfunction
 
   task automatic check_build_contexts();
     logic [31:0] build;
-    logic [6:0] field;
-    int count;
     reg_read(REG_BUILD, build);
-    field = build[15:9];
-    ctx_regs_present = field != 0;
+    ctx_regs_present = build[10:9] != 0;
+    design_contexts = ctx_regs_present ? int'(build[10:9]) : 1;
     if (!ctx_regs_present) begin
       $display("tb_top: BUILD has no context count, so the per-context registers are not checked");
       return;
     end
-    count = int'(field);
-    while (count != 0 && count % 2 == 0) begin
-      count = count / 2;
-    end
-    if (count != int'(CONTEXTS) && int'(field) != int'(CONTEXTS)) begin
-      fail($sformatf("BUILD %h names another context count than the build's %0d", build,
+    if (int'(build[10:9]) != int'(CONTEXTS)) begin
+      fail($sformatf("BUILD %h names %0d contexts, the build has %0d", build, build[10:9],
                      CONTEXTS));
     end
   endtask
@@ -613,8 +610,8 @@ module tb_top;
     logic [31:0] index;
     found = -1;
     for (int c = 0; c < int'(CONTEXTS); c++) begin
-      reg_read(ctx_reg(c, CTX_STATUS), status);
-      reg_read(ctx_reg(c, CTX_JOB_INDEX), index);
+      reg_read(ctx_reg(c, BANK_STATUS), status);
+      reg_read(ctx_reg(c, BANK_JOB_INDEX), index);
       if (status[0] && index[16:0] == pointer) begin
         found = c;
       end
@@ -631,22 +628,22 @@ module tb_top;
     end
     pointer = jobs[index].completion[48:32];
     name = $sformatf("context %0d, job %0d: ", context_index, index);
-    reg_expect(ctx_reg(context_index, CTX_STATUS), 32'h1, 32'h1, {name, "CTX_STATUS.BUSY"});
-    reg_expect(ctx_reg(context_index, CTX_JOB_INDEX), 32'(pointer), 32'h1_ffff,
+    reg_expect(ctx_reg(context_index, BANK_STATUS), 32'h1, 32'h1, {name, "CTX_STATUS.BUSY"});
+    reg_expect(ctx_reg(context_index, BANK_JOB_INDEX), 32'(pointer), 32'h1_ffff,
                {name, "CTX_JOB_INDEX"});
-    reg_expect(ctx_reg(context_index, CTX_JOB_TAG), desc[31:0], '1, {name, "CTX_JOB_TAG"});
-    reg_expect(ctx_reg(context_index, CTX_JOB_SHAPE), desc[63:32], '1, {name, "CTX_JOB_SHAPE"});
-    reg_expect(ctx_reg(context_index, CTX_JOB_ANTENNAS), desc[95:64], '1,
+    reg_expect(ctx_reg(context_index, BANK_JOB_TAG), desc[31:0], '1, {name, "CTX_JOB_TAG"});
+    reg_expect(ctx_reg(context_index, BANK_JOB_SHAPE), desc[63:32], '1, {name, "CTX_JOB_SHAPE"});
+    reg_expect(ctx_reg(context_index, BANK_JOB_ANTENNAS), desc[95:64], '1,
                {name, "CTX_JOB_ANTENNAS"});
-    reg_expect(ctx_reg(context_index, CTX_JOB_INV_SIGMA2), desc[127:96], '1,
+    reg_expect(ctx_reg(context_index, BANK_JOB_INV_SIGMA2), desc[127:96], '1,
                {name, "CTX_JOB_INV_SIGMA2"});
-    reg_expect(ctx_reg(context_index, CTX_JOB_EXIT_LO), desc[415:384], '1,
+    reg_expect(ctx_reg(context_index, BANK_JOB_EXIT_LO), desc[415:384], '1,
                {name, "CTX_JOB_EXIT_LO"});
-    reg_expect(ctx_reg(context_index, CTX_JOB_EXIT_HI), 32'(desc[422:416]), '1,
+    reg_expect(ctx_reg(context_index, BANK_JOB_EXIT_HI), 32'(desc[422:416]), '1,
                {name, "CTX_JOB_EXIT_HI"});
-    reg_expect(ctx_reg(context_index, CTX_JOB_DECIDE_LO), desc[479:448], '1,
+    reg_expect(ctx_reg(context_index, BANK_JOB_DECIDE_LO), desc[479:448], '1,
                {name, "CTX_JOB_DECIDE_LO"});
-    reg_expect(ctx_reg(context_index, CTX_JOB_DECIDE_HI), 32'(desc[486:480]), '1,
+    reg_expect(ctx_reg(context_index, BANK_JOB_DECIDE_HI), 32'(desc[486:480]), '1,
                {name, "CTX_JOB_DECIDE_HI"});
   endtask
 
@@ -662,7 +659,7 @@ module tb_top;
       fail($sformatf("context %0d still holds job %0d after its completion", holder, index));
     end
     if (CONTEXTS == 1) begin
-      for (int word = 0; word < CTX_BANK_WORDS; word++) begin
+      for (int word = 0; word < BANK_WORDS; word++) begin
         reg_expect(ctx_reg(1, 12'(4 * word)), 0, '1,
                    $sformatf("second context bank word %0d with one context", word));
       end

@@ -455,6 +455,10 @@ abort by cycle         each context on 40 consecutive cycles and on 30 cycles
 bus errors             descriptor, signatures, Σ_y, list and record of each
                        context; only that job fails and only it sees an
                        error response
+end order              a job that fails its check submitted on each of 51
+                       cycles around the end of a running job: entries in
+                       the order the jobs end, either order where the two
+                       ends lie within four cycles
 completion queue       a queue of one held with one context finished while
                        the other sweeps, and with both finished; a failed
                        completion write with both contexts busy, then

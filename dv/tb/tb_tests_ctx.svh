@@ -14,6 +14,7 @@
     longint descriptor_done;
     longint completion_issue;
     longint completion_response;
+    longint result_response;
   } activity_t;
 
   activity_t activity[$];
@@ -33,6 +34,7 @@
     entry.descriptor_done = -1;
     entry.completion_issue = -1;
     entry.completion_response = -1;
+    entry.result_response = -1;
     return entry;
   endfunction
 
@@ -205,6 +207,9 @@
         end
         if (aw_owner_fifo[axi_bid].size() > 0) begin
           owner = aw_owner_fifo[axi_bid].pop_front();
+          if (axi_bid == 2'(WR_RESULT) && owner >= 0 && owner < activity.size()) begin
+            activity[owner].result_response = cycle;
+          end
           if (axi_bresp != AXI_RESP_OKAY && axi_bid == 2'(WR_RESULT) && owner >= 0 &&
               owner < activity.size() && activity[owner].error < 0) begin
             activity[owner].error = cycle;
@@ -376,7 +381,7 @@
       return;
     end
     for (int c = 0; c < 2; c++) begin
-      reg_expect(ctx_reg(c, BANK_STATUS), 0, 32'hf1, $sformatf("CTX_STATUS of context %0d, idle", c));
+      reg_expect(ctx_reg(c, BANK_STATUS), 0, 32'h1, $sformatf("CTX_STATUS.BUSY of context %0d, idle", c));
     end
   endtask
 
@@ -516,6 +521,7 @@
       end
       default: fail({"unknown phase ", phase});
     endcase
+    phase_completion_bursts = mem.wr_bursts[WR_COMPLETION];
     reg_write(REG_ABORT, abort_request(target));
     $display("tb_top: abort of job %0d in phase %s accepted at cycle %0d", target, phase,
              apb.last_done_cycle);
@@ -1157,6 +1163,76 @@
     end
   endtask
 
+  // End order of a running job and a job that fails its check. Job 1 (a
+  // parameter error, which ends once its check is done) is submitted on
+  // successive cycles around job 0's end, its last result-write response,
+  // with a reset between runs. The entries must follow the end order, and a
+  // run whose two ends lie within TIE_SLACK cycles may take either order.
+  task automatic test_ctx_end_order();
+    int low;
+    int high;
+    int slack;
+    longint start;
+    longint end_offset;
+    int first_counts[2];
+    low = arg_int("OFFSET_LOW", -20);
+    high = arg_int("OFFSET_HIGH", 20);
+    slack = arg_int("TIE_SLACK", 4);
+    mem.set_stalls(0, 0, 0, 0, 0);
+    mem.set_latency(4, 4, 4, 4);
+    mem.reorder = 0;
+    mem.interleave = 0;
+    set_budget(2 * (high - low + 2));
+    first_counts = '{0, 0};
+
+    // Calibration: job 0 alone
+    ctx_begin();
+    start = cycle;
+    submit_jobs(0, 1);
+    collect_all(1);
+    end_offset = activity[0].result_response - start;
+    $display("tb_top: job 0 ends %0d cycles after its tail write", end_offset);
+
+    for (int offset = low; offset <= high; offset++) begin
+      longint job1_end;
+      longint job0_end;
+      apply_reset();
+      rings_after_reset();
+      mem.clear_counters();
+      completed = 0;
+      submitted = 0;
+      visible_at_clear = 0;
+      ctx_begin();
+      start = cycle;
+      submit_jobs(0, 1);
+      while (cycle < start + end_offset + offset - 15) begin
+        @(negedge clk);
+      end
+      submit_jobs(1, 1);
+      collect_all(2);
+      job0_end = activity[0].result_response;
+      job1_end = activity[1].descriptor_done;
+      if (order_seen.size() == 2) begin
+        first_counts[order_seen[0]]++;
+        $display("tb_top: job 0 ends at %0d, job 1's descriptor arrives at %0d, job %0d first",
+                 job0_end, job1_end, order_seen[0]);
+        if (job1_end + slack < job0_end && order_seen[0] != 1 ||
+            job1_end > job0_end + slack && order_seen[0] != 0) begin
+          fail($sformatf("job %0d written first, ends at %0d and %0d", order_seen[0], job0_end,
+                         job1_end));
+        end
+      end
+      if (errors > 0) begin
+        return;
+      end
+    end
+    $display("MEASURE end_order runs=%0d job0_first=%0d job1_first=%0d", high - low + 1,
+             first_counts[0], first_counts[1]);
+    if (CONTEXTS > 1 && (first_counts[0] == 0 || first_counts[1] == 0)) begin
+      fail("the offsets never put the ends in both orders");
+    end
+  endtask
+
   task automatic run_ctx_test(string name, output bit known);
     known = 1'b1;
     case (name)
@@ -1169,6 +1245,7 @@
       "ctx_reset":            test_ctx_reset();
       "ctx_perf":             test_ctx_perf();
       "ctx_stream":           test_ctx_stream();
+      "ctx_end_order":        test_ctx_end_order();
       default:                known = 1'b0;
     endcase
   endtask

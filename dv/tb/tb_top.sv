@@ -821,12 +821,34 @@ module tb_top;
     end while (owner != index);
   endtask
 
+  // Where the block stands when a completion is long in coming
+  longint waiting_since;
+
+  task automatic report_waiting();
+    logic [31:0] status;
+    logic [31:0] context_status;
+    logic [31:0] context_index;
+    string text;
+    reg_read(REG_STATUS, status);
+    text = $sformatf("STATUS %h", status);
+    if (ctx_regs_present) begin
+      for (int c = 0; c < int'(CONTEXTS); c++) begin
+        reg_read(ctx_reg(c, BANK_STATUS), context_status);
+        reg_read(ctx_reg(c, BANK_JOB_INDEX), context_index);
+        text = {text, $sformatf(", context %0d status %h index %h", c, context_status,
+                                context_index)};
+      end
+    end
+    $display("tb_top: no completion for %0d cycles: %s", cycle - waiting_since, text);
+  endtask
+
   // Waits for the next completion entry, checks it and frees its slot
   task automatic collect_next(int hint, output int owner, input int hold_cycles = 0);
     logic [31:0] tail;
     logic [31:0] int_status;
     logic [127:0] seen;
     owner = -1;
+    waiting_since = cycle;
     forever begin
       int distance;
       reg_read(REG_CQ_TAIL, tail);
@@ -839,6 +861,9 @@ module tb_top;
       end
       if (distance > 0) begin
         break;
+      end
+      if (cycle - waiting_since >= 100000 && (cycle - waiting_since) % 100000 < 64) begin
+        report_waiting();
       end
       repeat (32) @(posedge clk);
     end

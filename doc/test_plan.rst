@@ -457,8 +457,9 @@ bus errors             descriptor, signatures, Σ_y, list and record of each
                        error response
 end order              a job that fails its check submitted on each of 51
                        cycles around the end of a running job: entries in
-                       the order the jobs end, either order where the two
-                       ends lie within four cycles
+                       the order the jobs end, the older first where both
+                       end in one cycle (a failed check ends two cycles
+                       after its descriptor arrives)
 completion queue       a queue of one held with one context finished while
                        the other sweeps, and with both finished; a failed
                        completion write with both contexts busy, then

@@ -1164,10 +1164,11 @@
   endtask
 
   // End order of a running job and a job that fails its check. Job 1 (a
-  // parameter error, which ends once its check is done) is submitted on
-  // successive cycles around job 0's end, its last result-write response,
-  // with a reset between runs. The entries must follow the end order, and a
-  // run whose two ends lie within TIE_SLACK cycles may take either order.
+  // parameter error) ends when its two-cycle check is done, and is submitted
+  // on successive cycles around job 0's end, its last result-write response,
+  // with a reset between runs. The entries must follow the end order, the
+  // older job first when both end in one cycle. TIE_SLACK widens the runs
+  // that may take either order.
   task automatic test_ctx_end_order();
     int low;
     int high;
@@ -1177,7 +1178,7 @@
     int first_counts[2];
     low = arg_int("OFFSET_LOW", -20);
     high = arg_int("OFFSET_HIGH", 20);
-    slack = arg_int("TIE_SLACK", 4);
+    slack = arg_int("TIE_SLACK", 0);
     mem.set_stalls(0, 0, 0, 0, 0);
     mem.set_latency(4, 4, 4, 4);
     mem.reorder = 0;
@@ -1211,13 +1212,13 @@
       submit_jobs(1, 1);
       collect_all(2);
       job0_end = activity[0].result_response;
-      job1_end = activity[1].descriptor_done;
+      job1_end = activity[1].descriptor_done + arg_int("CHECK_CYCLES", 2);
       if (order_seen.size() == 2) begin
         first_counts[order_seen[0]]++;
-        $display("tb_top: job 0 ends at %0d, job 1's descriptor arrives at %0d, job %0d first",
-                 job0_end, job1_end, order_seen[0]);
-        if (job1_end + slack < job0_end && order_seen[0] != 1 ||
-            job1_end > job0_end + slack && order_seen[0] != 0) begin
+        $display("tb_top: job 0 ends at %0d, job 1 at %0d, job %0d first", job0_end, job1_end,
+                 order_seen[0]);
+        if (job1_end < job0_end - slack && order_seen[0] != 1 ||
+            job1_end >= job0_end + slack && order_seen[0] != 0) begin
           fail($sformatf("job %0d written first, ends at %0d and %0d", order_seen[0], job0_end,
                          job1_end));
         end

@@ -85,7 +85,7 @@ bind dmn_core dmn_engine_gate_checker u_engine_gate_checker (
   .test_mode      (test_mode),
   .engine_enable  (u_power.engine_enable),
   .engine_busy    (engine_busy),
-  .engine_done    (engine_ctrl_done),
+  .engine_done    (engine_done != '0),
   .engine_inflight(engine_inflight),
   .sequencer_valid(u_engine.g_sequencer[0].u_sequencer.token_q.valid
                    || u_engine.g_sequencer[0].u_sequencer.done_q

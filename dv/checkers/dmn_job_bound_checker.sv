@@ -261,14 +261,14 @@ bind dmn_core dmn_job_bound_checker u_job_bound_checker (
   .host_cfg       (regs_ctrl_cfg),
   .host_status    (ctrl_regs_status),
   .host_events    (ctrl_regs_events),
-  .load_start     (ctrl_all_load_start),
-  .sig_load_done  (sig_ctrl_load_done),
+  .load_start     (sig_load_start || (source_fill_start != '0)),
+  .sig_load_done  (sig_load_done != '0),
   .fill_done      (source_fill_done != '0),
-  .engine_start   (ctrl_engine_start),
-  .engine_done    (engine_ctrl_done),
-  .results_start  (ctrl_writer_results_start),
-  .results_done   (writer_ctrl_results_done),
-  .job_flush      (ctrl_all_job_flush),
+  .engine_start   (engine_start != '0),
+  .engine_done    (engine_done != '0),
+  .results_start  (results_start != '0),
+  .results_done   (results_done != '0),
+  .job_flush      (ctx_flush != '0),
   .desc_req_valid (rd_req_valid[RD_DESC]),
   .desc_req_ready (rd_req_ready[RD_DESC]),
   .desc_data_valid(rd_data_valid[RD_DESC]),
@@ -278,5 +278,5 @@ bind dmn_core dmn_job_bound_checker u_job_bound_checker (
   .cpl_data_ready (wr_data_ready[WR_COMPLETION]),
   .cpl_wr_idle    (wr_idle[WR_COMPLETION]),
   .result_wr_idle (wr_idle[WR_RESULT]),
-  .dma_idle       (dma_unit_idle)
+  .dma_idle       (dma_idle == '1)
 );

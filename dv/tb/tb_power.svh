@@ -39,17 +39,21 @@
     dut.u_core.u_power.dma_clk,
     dut.u_core.u_power.ctrl_clk
   };
+
+  // Signature load or Σ_y fill of either context
+  wire load_start_any = dut.u_core.sig_load_start || (dut.u_core.source_fill_start != '0);
+
   wire [NUM_GATES-1:0] gate_event = {
 `ifdef DMN_SAMPLE_TOP
-    dut.u_core.ctrl_all_load_start || dut.u_core.source_write_last
+    load_start_any || dut.u_core.source_write_last
         || dut.u_core.source_saturated,
 `endif
-    dut.u_core.ctrl_writer_results_start || dut.u_core.engine_gamma_rd_valid
+    (dut.u_core.results_start != '0) || dut.u_core.engine_gamma_rd_valid
         || dut.u_core.engine_gamma_wr_valid || dut.u_core.engine_writer_rec_valid,
-    dut.u_core.ctrl_engine_start || dut.u_core.source_sy_wr_valid
+    (dut.u_core.engine_start != '0) || dut.u_core.source_sy_wr_valid
         || dut.u_core.source_token.valid || dut.u_core.source_flags_clear,
-    dut.u_core.ctrl_all_load_start || dut.u_core.source_data_valid,
-    dut.u_core.ctrl_all_load_start || dut.u_core.engine_sig_rd_valid,
+    load_start_any || dut.u_core.source_data_valid,
+    load_start_any || dut.u_core.engine_sig_rd_valid,
     (dut.u_core.rd_req_valid != '0) || (dut.u_core.wr_req_valid != '0),
     dut.u_core.u_power.host_event || dut.u_core.u_power.work_queued
   };
@@ -144,7 +148,7 @@
 
   always @(posedge clk) begin
     if (rst_n && share_on) begin
-      if (dut.u_core.ctrl_all_load_start) begin
+      if (load_start_any) begin
         share_open = 1'b1;
         share_cycles = 0;
         share_enabled = 0;

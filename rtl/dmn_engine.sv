@@ -295,15 +295,48 @@ module dmn_engine
 
   // Each Σ_y instance holds one context, so its tokens read as context 0
   for (genvar ctx = 0; ctx < CONTEXTS; ctx++) begin : g_sy_mem
-    always_comb begin
-      sy_rd_token[ctx] = tok[ST_SY_READ];
-      sy_rd_token[ctx].valid = tok[ST_SY_READ].valid && tok[ST_SY_READ].mode == PASS_SY &&
-          tok[ST_SY_READ].ctx == ctx_t'(ctx);
-      sy_rd_token[ctx].ctx = '0;
-    end
+    logic     sy_rd_valid;
+    sy_line_t sy_ctx_wr_line;
+
+    assign sy_rd_valid = tok[ST_SY_READ].valid && tok[ST_SY_READ].mode == PASS_SY &&
+        tok[ST_SY_READ].ctx == ctx_t'(ctx);
 
     assign sy_mem_wr_valid[ctx] = (sy_wr_valid && sy_wr_ctx == ctx_t'(ctx)) ||
         (scale_wr_valid && tok[ST_TERM].ctx == ctx_t'(ctx));
+
+    // The other context's reads and writes pass the same wordline and line
+    // nets. We hold this RAM's read wordline and zero its write line between
+    // its own accesses, so that its pins stay still while it is quiet.
+    if (CONTEXTS > 1) begin : g_pin_hold
+      logic [WL_W-1:0] rd_wordline_q;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          rd_wordline_q <= '0;
+        end else if (sy_rd_valid) begin
+          rd_wordline_q <= tok[ST_SY_READ].wordline;
+        end
+      end
+
+      always_comb begin
+        sy_rd_token[ctx] = tok[ST_SY_READ];
+        sy_rd_token[ctx].valid = sy_rd_valid;
+        sy_rd_token[ctx].ctx = '0;
+        if (!sy_rd_valid) begin
+          sy_rd_token[ctx].wordline = rd_wordline_q;
+        end
+      end
+
+      assign sy_ctx_wr_line = sy_mem_wr_valid[ctx] ? sy_mem_wr_line : '0;
+    end else begin : g_no_pin_hold
+      always_comb begin
+        sy_rd_token[ctx] = tok[ST_SY_READ];
+        sy_rd_token[ctx].valid = sy_rd_valid;
+        sy_rd_token[ctx].ctx = '0;
+      end
+
+      assign sy_ctx_wr_line = sy_mem_wr_line;
+    end
 
     // verilator lint_off PINCONNECTEMPTY
     dmn_tri_mem #(
@@ -330,7 +363,7 @@ module dmn_engine
       .wr_valid       (sy_mem_wr_valid[ctx]),
       .wr_ctx         (1'b0),
       .wr_wordline    (sy_mem_wr_wordline),
-      .wr_line        (sy_mem_wr_line),
+      .wr_line        (sy_ctx_wr_line),
       .written        (),
       .inflight       (sy_mem_inflight[ctx])
     );

@@ -38,7 +38,7 @@ module dmn_engine_gate_checker
         || u_engine.u_array.g_lane[lane].u_lane.scale_saturated_q
         || u_engine.u_array.g_lane[lane].u_lane.mirror_own_q
         || u_engine.u_array.g_lane[lane].u_lane.mirror_partner_q;
-    assign column_valid[lane] = u_engine.u_array.g_lane[lane].u_column.b_saturated_q;
+    assign column_valid[lane] = u_engine.u_array.g_lane[lane].u_column.b_saturated_q != '0;
   end
 
   logic [9:0] stage_valid;
@@ -84,7 +84,7 @@ bind dmn_core dmn_engine_gate_checker u_engine_gate_checker (
   .rst_n          (rst_n),
   .test_mode      (test_mode),
   .engine_enable  (u_power.engine_enable),
-  .engine_busy    (engine_busy),
+  .engine_busy    (engine_busy != '0),
   .engine_done    (engine_done != '0),
   .engine_inflight(engine_inflight),
   .sequencer_valid(u_engine.g_sequencer[0].u_sequencer.token_q.valid

@@ -7,7 +7,8 @@ module dmn_power_checker
   parameter  int unsigned CONTEXTS     = dmn_pkg::CONTEXTS,
   localparam int unsigned SIG_PINS_W   = USER_W + 2 * LANES + 1,
   localparam int unsigned GAMMA_PINS_W = USER_W + GAMMA_W + 1,
-  localparam int unsigned SI_PINS_W    = 2 * WL_W + 2 * LANES * SI_W,
+  localparam int unsigned SI_ADDR_W    = $clog2(HALF * CONTEXTS),
+  localparam int unsigned SI_PINS_W    = 2 * SI_ADDR_W + 2 * LANES * SI_W,
   localparam int unsigned SY_PINS_W    = WL_W + 1 + 2 * LANES * SY_W
 ) (
   input logic         clk,
@@ -75,9 +76,9 @@ module dmn_power_checker
   input logic                   si_quiet,
   input logic                   si_request,
   input logic [SI_PINS_W-1:0]   si_pins,
-  input logic                   sy_quiet,
-  input logic                   sy_request,
-  input logic [SY_PINS_W-1:0]   sy_pins
+  input logic [CONTEXTS-1:0]    sy_quiet,
+  input logic [CONTEXTS-1:0]    sy_request,
+  input logic [CONTEXTS-1:0][SY_PINS_W-1:0] sy_pins
 );
 
   // Events reach their units in the cycle they are presented. A register
@@ -145,7 +146,7 @@ module dmn_power_checker
   else $error("dmn_power_checker: unit gated while busy or while an access is presented");
 
   // A pulse that outlives its cycle was frozen by a gate that closed early
-  logic [7*CONTEXTS+6:0] pulses;
+  logic [8*CONTEXTS+5:0] pulses;
 
   assign pulses = {sig_load_start, fill_start, engine_start, results_start, job_flush,
                    dma_error_clear, enable_clear, host_events.completion, host_events.halt,
@@ -199,7 +200,7 @@ module dmn_power_checker
   quiet_rams_not_accessed :
   assert property (@(posedge clk) disable iff (!rst_n)
     !(sig_quiet && sig_request) && ((writer_quiet & writer_request) == '0)
-    && !(si_quiet && si_request) && !(sy_quiet && sy_request))
+    && !(si_quiet && si_request) && ((sy_quiet & sy_request) == '0))
   else $error("dmn_power_checker: RAM access requested while quiet");
 
   sig_pins_held :
@@ -219,10 +220,12 @@ module dmn_power_checker
     si_quiet && $past(si_quiet) |-> $stable(si_pins))
   else $error("dmn_power_checker: Σ⁻¹ RAM pins move while quiet");
 
-  sy_pins_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    sy_quiet && $past(sy_quiet) |-> $stable(sy_pins))
-  else $error("dmn_power_checker: Σ_y RAM pins move while quiet");
+  for (genvar ctx = 0; ctx < CONTEXTS; ctx++) begin : g_sy
+    sy_pins_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      sy_quiet[ctx] && $past(sy_quiet[ctx]) |-> $stable(sy_pins[ctx]))
+    else $error("dmn_power_checker: Σ_y RAM pins of context %0d move while quiet", ctx);
+  end : g_sy
 
   // Cover points, a pair for each gate. The simulator merges the points of a
   // generate loop into one, so every gate has its own labels.
@@ -283,14 +286,14 @@ bind dmn_core dmn_power_checker #(
   .host_events         (ctrl_regs_events),
   .enable_clear        (ctrl_regs_enable_clear),
   .sig_load_start      (sig_load_start),
-  .fill_start          (fill_start),
+  .fill_start          (source_fill_start),
   .engine_start        (engine_start),
   .results_start       (results_start),
   .job_flush           (ctx_flush),
   .dma_error_clear     (dma_error_clear),
-  .source_job_end      (source_job_end),
-  .sig_load_done       (sig_ctrl_load_done),
-  .fill_done           (fill_done),
+  .source_job_end      (source_job_end != '0),
+  .sig_load_done       (sig_load_done != '0),
+  .fill_done           (source_fill_done),
   .engine_done         (engine_done),
   .results_done        (results_done),
   .dma_idle            (dma_idle),
@@ -303,10 +306,10 @@ bind dmn_core dmn_power_checker #(
   .source_data_valid   (source_data_valid),
   .builder_busy        (builder_busy),
   .builder_event       (builder_event),
-  .engine_busy         (engine_busy_ctx != '0),
+  .engine_busy         (engine_busy != '0),
   .engine_sy_write     (source_sy_wr_valid),
   .writer_busy         (writer_busy),
-  .writer_engine_access(writer_engine_access_ctx),
+  .writer_engine_access(writer_engine_access),
   .sig_quiet           (u_power.sig_ram_quiet),
   .sig_request         (u_sig_store.ram_en),
   .sig_pins            ({u_sig_store.ram_addr, u_sig_store.store_word_q, u_sig_store.ram_we}),
@@ -328,9 +331,20 @@ bind dmn_core dmn_power_checker #(
   .si_pins             ({u_engine.u_si_mem.g_ram_1r1w.u_ram.rd_addr,
                          u_engine.u_si_mem.g_ram_1r1w.u_ram.wr_addr,
                          u_engine.u_si_mem.g_ram_1r1w.u_ram.wr_data}),
-  .sy_quiet            (u_power.sy_ram_quiet[0]),
+  .sy_quiet            (u_power.sy_ram_quiet),
+`ifdef DMN_ONE_CONTEXT
   .sy_request          (u_engine.g_sy_mem[0].u_sy_mem.g_ram_1rw.u_ram.ram_en),
   .sy_pins             ({u_engine.g_sy_mem[0].u_sy_mem.g_ram_1rw.u_ram.ram_addr,
                          u_engine.g_sy_mem[0].u_sy_mem.g_ram_1rw.u_ram.ram_we,
                          u_engine.g_sy_mem[0].u_sy_mem.g_ram_1rw.u_ram.ram_wdata})
+`else
+  .sy_request          ({u_engine.g_sy_mem[1].u_sy_mem.g_ram_1rw.u_ram.ram_en,
+                         u_engine.g_sy_mem[0].u_sy_mem.g_ram_1rw.u_ram.ram_en}),
+  .sy_pins             ({u_engine.g_sy_mem[1].u_sy_mem.g_ram_1rw.u_ram.ram_addr,
+                         u_engine.g_sy_mem[1].u_sy_mem.g_ram_1rw.u_ram.ram_we,
+                         u_engine.g_sy_mem[1].u_sy_mem.g_ram_1rw.u_ram.ram_wdata,
+                         u_engine.g_sy_mem[0].u_sy_mem.g_ram_1rw.u_ram.ram_addr,
+                         u_engine.g_sy_mem[0].u_sy_mem.g_ram_1rw.u_ram.ram_we,
+                         u_engine.g_sy_mem[0].u_sy_mem.g_ram_1rw.u_ram.ram_wdata})
+`endif
 );

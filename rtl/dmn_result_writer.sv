@@ -485,14 +485,16 @@ module dmn_result_writer
   end
 
   // Write port: one request, then its beats. A list's bursts go only after
-  // every record raised before the list has started.
+  // every record raised before the list has started. A record waiting at
+  // the head then was raised after the list, so it waits for the list's
+  // last burst and must not hold the list back.
   assign port_beat = res_data_valid && res_data_ready;
   assign port_free    = (port_state_q == PORT_IDLE)
                      || (port_beat && (port_beats_left_q == BURST_W'(1)));
   assign port_flush = (port_state_q != PORT_IDLE) && job_flush[port_ctx_q];
   assign start_record = port_free && rec_waiting && !job_flush[rec_head_ctx]
                      && !(results_busy_q && list_ahead_zero[scan_ctx_q]);
-  assign start_list   = port_free && !rec_waiting && results_busy_q
+  assign start_list   = port_free && results_busy_q
                      && list_ahead_zero[scan_ctx_q] && !job_flush[scan_ctx_q]
                      && (burst_full || (scan_done && (list_pending_q != '0)));
   assign list_pop = port_beat && !port_record_q;

@@ -41,7 +41,28 @@
   int unsigned apb_checked = 0;
   int unsigned apb_read_checked = 0;
 
+  // The context banks, two of 16 words each, every word read-only. Words
+  // past a bank's registers, and the second bank of a build with one
+  // context, read zero.
+  localparam int BANK_REGS = 32;
+
+  function automatic logic [APB_ADDR_W-1:0] bank_reg(int index);
+    return BANK_BASE + APB_ADDR_W'(4 * index);
+  endfunction
+
+  function automatic bit is_bank_reg(logic [APB_ADDR_W-1:0] offset);
+    return offset >= BANK_BASE && offset < bank_reg(BANK_REGS) && offset[1:0] == 2'b00;
+  endfunction
+
+  // Bank words that change while jobs run
+  function automatic bit bank_reg_moves(int index);
+    return index / 16 < CONTEXTS && index % 16 < BANK_WORDS;
+  endfunction
+
   function automatic reg_access_e reg_access(logic [APB_ADDR_W-1:0] offset);
+    if (is_bank_reg(offset)) begin
+      return ACCESS_RO;
+    end
     case (offset)
       REG_CTRL, REG_INT_ENABLE, REG_RING_TAIL, REG_CQ_HEAD:        return ACCESS_RW;
       REG_RING_BASE, REG_RING_SIZE, REG_CQ_BASE, REG_CQ_SIZE:      return ACCESS_CONFIG;
@@ -60,6 +81,14 @@
 
   // Bits that the Registers section defines; the others are not compared
   function automatic logic [31:0] reg_fields(logic [APB_ADDR_W-1:0] offset);
+    if (is_bank_reg(offset)) begin
+      case (offset[5:0])
+        BANK_STATUS:                            return 32'h0000_00f1;
+        BANK_JOB_INDEX:                         return 32'h0001_ffff;
+        BANK_JOB_EXIT_HI, BANK_JOB_DECIDE_HI:   return 32'h0000_007f;
+        default:                                return 32'hffff_ffff;
+      endcase
+    end
     case (offset)
       REG_CTRL, REG_INT_STATUS, REG_INT_ENABLE:               return 32'h0000_0003;
       REG_STATUS:                                             return 32'h0003_00f3;
@@ -82,8 +111,12 @@
       model_value[MAPPED_REGS[i]] = '0;
       model_known[MAPPED_REGS[i]] = 1'b1;
     end
+    for (int i = 0; i < BANK_REGS; i++) begin
+      model_value[bank_reg(i)] = '0;
+      model_known[bank_reg(i)] = 1'b1;
+    end
     model_value[REG_ID] = ID_VALUE;
-    model_value[REG_BUILD] = {16'(K_MAX), 7'd0, SAMPLE_TOP, 8'(LANES)};
+    model_value[REG_BUILD] = {16'(K_MAX), 5'd0, 2'(CONTEXTS), SAMPLE_TOP, 8'(LANES)};
     model_jobs = 1'b0;
   endfunction
 
@@ -99,6 +132,11 @@
     };
     foreach (moving[i]) begin
       model_known[moving[i]] = 1'b0;
+    end
+    for (int i = 0; i < BANK_REGS; i++) begin
+      if (bank_reg_moves(i)) begin
+        model_known[bank_reg(i)] = 1'b0;
+      end
     end
     model_value[REG_CTRL] = ctrl_run;
     model_jobs = 1'b1;
@@ -276,6 +314,9 @@
     foreach (MAPPED_REGS[i]) begin
       apb_check(1'b0, MAPPED_REGS[i], '0);
     end
+    for (int i = 0; i < BANK_REGS; i++) begin
+      apb_check(1'b0, bank_reg(i), '0);
+    end
   endtask
 
   task automatic apb_begin(longint cycles);
@@ -415,6 +456,11 @@
     foreach (MAPPED_REGS[i]) begin
       if (reg_access(MAPPED_REGS[i]) == ACCESS_RO) begin
         model_known[MAPPED_REGS[i]] = MAPPED_REGS[i] == REG_ID || MAPPED_REGS[i] == REG_BUILD;
+      end
+    end
+    for (int i = 0; i < BANK_REGS; i++) begin
+      if (bank_reg_moves(i)) begin
+        model_known[bank_reg(i)] = 1'b0;
       end
     end
     model_known[REG_RING_TAIL] = 1'b0;
@@ -571,6 +617,8 @@
     int gap;
     if ($urandom_range(4) == 0) begin
       addr = 12'($urandom());
+    end else if ($urandom_range(5) == 0) begin
+      addr = bank_reg($urandom_range(BANK_REGS - 1)) | 12'($urandom_range(3));
     end else begin
       addr = MAPPED_REGS[$urandom_range(31)] | 12'($urandom_range(3));
     end

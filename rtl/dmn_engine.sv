@@ -272,6 +272,7 @@ module dmn_engine
   token_t   [CONTEXTS-1:0]                             sy_rd_token;
   logic     [CONTEXTS-1:0][LANES-1:0][1:0][SY_W-1:0]   sy_ctx_word;
   logic     [   LANES-1:0][      1:0][SY_W-1:0]        sy_lane_word;
+  logic     [CONTEXTS-1:0][LANES-1:0]                  sy_ctx_present;
   logic                                                scale_wr_valid;
   logic     [CONTEXTS-1:0]                             sy_mem_wr_valid;
   logic     [        WL_W-1:0]                         sy_mem_wr_wordline;
@@ -291,7 +292,41 @@ module dmn_engine
 
   assign sy_mem_wr_wordline = scale_wr_valid ? tok[ST_TERM].wordline : sy_wr_wordline;
   assign sy_mem_wr_line = scale_wr_valid ? scale_wr_line : sy_wr_line;
-  assign sy_lane_word = sy_ctx_word[tok[ST_OPERAND].ctx];
+
+  // Σ_y words to the lanes. Each triangle holds the words of its absent
+  // lanes, but the two contexts hold different ones, so a lane keeps the
+  // context it last took a present word from until it is present again.
+  // Otherwise the words of absent lanes would move at every change of
+  // context.
+  if (CONTEXTS > 1) begin : g_sy_select
+    logic [LANES-1:0] sy_select_q;
+    logic             sy_operand;
+
+    assign sy_operand = tok[ST_OPERAND].valid && tok[ST_OPERAND].mode == PASS_SY;
+
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+      logic sy_take;
+      ctx_t sy_select;
+
+      assign sy_take   = sy_operand && sy_ctx_present[tok[ST_OPERAND].ctx][lane];
+      assign sy_select = sy_take ? tok[ST_OPERAND].ctx : sy_select_q[lane];
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          sy_select_q[lane] <= 1'b0;
+        end else if (sy_take) begin
+          sy_select_q[lane] <= tok[ST_OPERAND].ctx;
+        end
+      end
+
+      assign sy_lane_word[lane] = sy_ctx_word[sy_select][lane];
+    end
+  end else begin : g_sy_one_context
+    logic sy_present_unused;
+
+    assign sy_present_unused = |sy_ctx_present;
+    assign sy_lane_word      = sy_ctx_word[0];
+  end
 
   // Each Σ_y instance holds one context, so its tokens read as context 0
   for (genvar ctx = 0; ctx < CONTEXTS; ctx++) begin : g_sy_mem
@@ -358,7 +393,7 @@ module dmn_engine
       .lane_native    (),
       .lane_reflected (),
       .lane_diagonal  (),
-      .lane_present   (),
+      .lane_present   (sy_ctx_present[ctx]),
       .lane_present_im(),
       .wr_valid       (sy_mem_wr_valid[ctx]),
       .wr_ctx         (1'b0),

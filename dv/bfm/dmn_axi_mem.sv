@@ -13,6 +13,9 @@
 //   of addresses after an error response), rd_beats_limit (read beats
 //   outstanding per ID), rd_bursts_limit and wr_bursts_limit (bursts
 //   outstanding, a write until its response). A limit of 0 is not checked.
+// Job context of each address and response (arctx, awctx, rctx, bctx), from
+//   the master when it runs two jobs at once; the check of addresses after an
+//   error response then holds for each context on its own.
 // Backdoor: load_hex(file), write_beat, read_beat, write_word, read_word,
 //   has_beat, clear_memory.
 // Errors: add_read_error_range, add_write_error_range (lo, hi, resp),
@@ -63,7 +66,12 @@ module dmn_axi_mem #(
   output logic [1:0]          rresp,
   output logic                rlast,
   output logic                rvalid,
-  input  logic                rready
+  input  logic                rready,
+
+  input  logic                arctx = 1'b0,
+  input  logic                awctx = 1'b0,
+  input  logic                rctx = 1'b0,
+  input  logic                bctx = 1'b0
 );
 
   localparam int unsigned BYTES = DATA_W / 8;
@@ -653,24 +661,33 @@ module dmn_axi_mem #(
   end
 
   // Addresses after an error response. The first SLVERR or DECERR of a job
-  // opens a window: one new AR and one new AW may still appear in the next
-  // cycle, later only the job's completion write, and that only once every
-  // transfer the job started has completed. The completion's write response
-  // closes the window. A failed completion write halts the block, so its
-  // window stays open until the testbench calls host_resumed().
-  bit          err_open;
-  bit          err_halt;
-  bit          err_completion_issued;
-  longint      err_cycle;
-  longint      ar_taken;
-  longint      aw_taken;
-  longint      r_bursts_done;
-  longint      w_bursts_done;
-  longint      b_taken;
+  // opens a window for the job's context: one new AR and one new AW of that
+  // context may still appear in the next cycle, later only the job's
+  // completion write, and that only once every transfer the context started
+  // has completed. The completion's write response closes the window. A
+  // failed completion write halts the block, so it opens the window of every
+  // context, and that stays open until the testbench calls host_resumed().
+  localparam int unsigned NUM_CTX = 2;
+
+  bit          err_open[NUM_CTX];
+  bit          err_halt[NUM_CTX];
+  bit          err_completion_issued[NUM_CTX];
+  longint      err_cycle[NUM_CTX];
+  longint      ar_taken[NUM_CTX];
+  longint      aw_taken[NUM_CTX];
+  longint      r_bursts_done[NUM_CTX];
+  longint      w_bursts_done[NUM_CTX];
+  longint      b_taken[NUM_CTX];
   bit          w_in_burst;
+  bit          w_ctx_queue[$];
+  int          w_lead;
   longint      ar_last_taken;
   longint      aw_last_taken;
   longint      rd_open_beats[NUM_ID];
+  longint      ar_all;
+  longint      aw_all;
+  longint      r_all;
+  longint      b_all;
   int unsigned err_windows = 0;
   int unsigned err_next_ar = 0;
   int unsigned err_next_aw = 0;
@@ -679,9 +696,11 @@ module dmn_axi_mem #(
   longint      aw_gap_min = -1;
 
   function automatic void host_resumed();
-    if (err_open && err_halt) begin
-      err_open = 1'b0;
-      err_halt = 1'b0;
+    for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+      if (err_open[ctx] && err_halt[ctx]) begin
+        err_open[ctx] = 1'b0;
+        err_halt[ctx] = 1'b0;
+      end
     end
   endfunction
 
@@ -693,23 +712,31 @@ module dmn_axi_mem #(
     last_taken = cycle;
   endfunction
 
-  function automatic void error_window_fail(string message);
+  function automatic void error_window_fail(int ctx, string message);
     failures++;
-    $error("dmn_axi_mem: cycle %0d, %0d cycles after the error response of cycle %0d: %s",
-           cycle, cycle - err_cycle, err_cycle, message);
+    $error("dmn_axi_mem: cycle %0d, %0d cycles after the error response of cycle %0d (context %0d): %s",
+           cycle, cycle - err_cycle[ctx], err_cycle[ctx], ctx, message);
   endfunction
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      err_open = 1'b0;
-      err_halt = 1'b0;
-      err_completion_issued = 1'b0;
-      ar_taken = 0;
-      aw_taken = 0;
-      r_bursts_done = 0;
-      w_bursts_done = 0;
-      b_taken = 0;
+      for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+        err_open[ctx] = 1'b0;
+        err_halt[ctx] = 1'b0;
+        err_completion_issued[ctx] = 1'b0;
+        ar_taken[ctx] = 0;
+        aw_taken[ctx] = 0;
+        r_bursts_done[ctx] = 0;
+        w_bursts_done[ctx] = 0;
+        b_taken[ctx] = 0;
+      end
       w_in_burst = 1'b0;
+      w_ctx_queue.delete();
+      w_lead = 0;
+      ar_all = 0;
+      aw_all = 0;
+      r_all = 0;
+      b_all = 0;
       ar_last_taken = -1;
       aw_last_taken = -1;
       for (int i = 0; i < NUM_ID; i++) begin
@@ -719,94 +746,140 @@ module dmn_axi_mem #(
       bit ar_new;
       bit aw_new;
       bit completion_response;
+      int ar_ctx;
+      int aw_ctx;
+      int r_ctx;
+      int b_ctx;
+      bit w_open[NUM_CTX];
       ar_new = arvalid && !ar_waiting;
       aw_new = awvalid && !aw_waiting;
       completion_response = bvalid && bready && int'(bid) == completion_id;
+      ar_ctx = int'(arctx);
+      aw_ctx = int'(awctx);
+      r_ctx = int'(rctx);
+      b_ctx = int'(bctx);
+      for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+        w_open[ctx] = w_in_burst && w_ctx_queue.size() > 0 && int'(w_ctx_queue[0]) == ctx;
+      end
 
-      // Addresses that appear while the window is open
-      if (err_open) begin
-        if (cycle == err_cycle + 1) begin
-          err_next_ar += ar_new;
-          err_next_aw += aw_new;
-        end else begin
-          if (ar_new) begin
-            error_window_fail($sformatf("new AR id %0d addr %h", arid, araddr));
+      // Addresses that appear while their context's window is open
+      for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+        if (err_open[ctx]) begin
+          if (cycle == err_cycle[ctx] + 1) begin
+            err_next_ar += ar_new && ar_ctx == ctx;
+            err_next_aw += aw_new && aw_ctx == ctx;
+          end else begin
+            if (ar_new && ar_ctx == ctx) begin
+              error_window_fail(ctx, $sformatf("new AR id %0d addr %h", arid, araddr));
+            end
+            if (aw_new && aw_ctx == ctx && (err_halt[ctx] || int'(awid) != completion_id)) begin
+              error_window_fail(ctx, $sformatf("new AW id %0d addr %h", awid, awaddr));
+            end
           end
-          if (aw_new && (err_halt || int'(awid) != completion_id)) begin
-            error_window_fail($sformatf("new AW id %0d addr %h", awid, awaddr));
+          if (aw_new && aw_ctx == ctx && !err_halt[ctx] && int'(awid) == completion_id) begin
+            if (err_completion_issued[ctx]) begin
+              error_window_fail(ctx, $sformatf("second completion write, addr %h", awaddr));
+            end
+            if (ar_taken[ctx] != r_bursts_done[ctx] || aw_taken[ctx] != b_taken[ctx]
+                || w_open[ctx] || w_lead > 1) begin
+              error_window_fail(ctx, $sformatf(
+                  "completion write with %0d reads and %0d writes still open",
+                  ar_taken[ctx] - r_bursts_done[ctx], aw_taken[ctx] - b_taken[ctx]));
+            end
+            err_completion_issued[ctx] = 1'b1;
+            err_completions++;
           end
-        end
-        if (aw_new && !err_halt && int'(awid) == completion_id) begin
-          if (err_completion_issued) begin
-            error_window_fail($sformatf("second completion write, addr %h", awaddr));
-          end
-          if (ar_taken != r_bursts_done || aw_taken != b_taken || w_in_burst ||
-              w_bursts_done > aw_taken + 1) begin
-            error_window_fail($sformatf(
-                "completion write with %0d reads, %0d writes and %0d data bursts still open",
-                ar_taken - r_bursts_done, aw_taken - b_taken,
-                w_bursts_done - aw_taken + longint'(w_in_burst)));
-          end
-          err_completion_issued = 1'b1;
-          err_completions++;
         end
       end
 
-      // Bursts taken and completed
+      // Bursts taken and completed. Write data follows the addresses in
+      // order, so each data burst takes the context of the oldest address
+      // whose data has not yet ended.
       if (arvalid && arready) begin
         note_issue(ar_last_taken, ar_gap_min);
-        ar_taken++;
+        ar_taken[ar_ctx]++;
+        ar_all++;
         rd_open_beats[arid] += longint'(arlen) + 1;
         if (rd_beats_limit > 0 && rd_open_beats[arid] > longint'(rd_beats_limit)) begin
           failures++;
           $error("dmn_axi_mem: %0d read beats outstanding on ID %0d, limit %0d",
                  rd_open_beats[arid], arid, rd_beats_limit);
         end
-        if (rd_bursts_limit > 0 && ar_taken - r_bursts_done > longint'(rd_bursts_limit)) begin
+        if (rd_bursts_limit > 0 && ar_all - r_all > longint'(rd_bursts_limit)) begin
           failures++;
           $error("dmn_axi_mem: %0d read bursts outstanding, limit %0d",
-                 ar_taken - r_bursts_done, rd_bursts_limit);
+                 ar_all - r_all, rd_bursts_limit);
         end
       end
       if (awvalid && awready) begin
         note_issue(aw_last_taken, aw_gap_min);
-        aw_taken++;
-        if (wr_bursts_limit > 0 && aw_taken - b_taken > longint'(wr_bursts_limit)) begin
+        aw_taken[aw_ctx]++;
+        aw_all++;
+        if (w_lead > 0) begin
+          w_lead--;
+          w_bursts_done[aw_ctx]++;
+        end else begin
+          w_ctx_queue.push_back(awctx);
+        end
+        if (wr_bursts_limit > 0 && aw_all - b_all > longint'(wr_bursts_limit)) begin
           failures++;
-          $error("dmn_axi_mem: %0d write bursts outstanding, limit %0d", aw_taken - b_taken,
+          $error("dmn_axi_mem: %0d write bursts outstanding, limit %0d", aw_all - b_all,
                  wr_bursts_limit);
         end
       end
       if (rvalid && rready) begin
         rd_open_beats[rid]--;
         if (rlast) begin
-          r_bursts_done++;
+          r_bursts_done[r_ctx]++;
+          r_all++;
         end
       end
       if (wvalid && wready) begin
         w_in_burst = !wlast;
         if (wlast) begin
-          w_bursts_done++;
+          // Data that leads its address counts once the address arrives
+          if (w_ctx_queue.size() > 0) begin
+            w_bursts_done[int'(w_ctx_queue.pop_front())]++;
+          end else begin
+            w_lead++;
+          end
         end
       end
       if (bvalid && bready) begin
-        b_taken++;
+        b_taken[b_ctx]++;
+        b_all++;
       end
 
       // End of the job, or a halt when the completion write fails
       if (completion_id >= 0) begin
-        if (completion_response && err_open && !err_halt) begin
-          err_open = 1'b0;
-          if (ar_taken != r_bursts_done || aw_taken != b_taken || w_in_burst ||
-              w_bursts_done != aw_taken) begin
-            error_window_fail("transfers still open at the completion's response");
+        if (completion_response && err_open[b_ctx] && !err_halt[b_ctx]) begin
+          err_open[b_ctx] = 1'b0;
+          if (ar_taken[b_ctx] != r_bursts_done[b_ctx] || aw_taken[b_ctx] != b_taken[b_ctx]
+              || w_open[b_ctx] || w_bursts_done[b_ctx] != aw_taken[b_ctx]) begin
+            error_window_fail(b_ctx, "transfers still open at the completion's response");
           end
         end
-        if (!err_open && (rvalid && rready && rresp[1] || bvalid && bready && bresp[1])) begin
-          err_open = 1'b1;
-          err_halt = completion_response;
-          err_completion_issued = 1'b0;
-          err_cycle = cycle;
+        if (completion_response && bresp[1]) begin
+          for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+            if (!err_open[ctx]) begin
+              err_open[ctx] = 1'b1;
+              err_halt[ctx] = 1'b1;
+              err_completion_issued[ctx] = 1'b0;
+              err_cycle[ctx] = cycle;
+            end
+          end
+          err_windows++;
+        end else if (rvalid && rready && rresp[1] && !err_open[r_ctx]) begin
+          err_open[r_ctx] = 1'b1;
+          err_halt[r_ctx] = 1'b0;
+          err_completion_issued[r_ctx] = 1'b0;
+          err_cycle[r_ctx] = cycle;
+          err_windows++;
+        end else if (bvalid && bready && bresp[1] && !err_open[b_ctx]) begin
+          err_open[b_ctx] = 1'b1;
+          err_halt[b_ctx] = 1'b0;
+          err_completion_issued[b_ctx] = 1'b0;
+          err_cycle[b_ctx] = cycle;
           err_windows++;
         end
       end

@@ -133,6 +133,38 @@ module tb_top;
     .axi_rready  (axi_rready)
   );
 
+  // Job context of each address and response, taken from the DMA, so that
+  // the memory model checks the addresses after an error for each context.
+  // The AR and AW registers are loaded in the cycle a burst is granted.
+  logic axi_arctx;
+  logic axi_awctx;
+  logic axi_rctx;
+  logic axi_bctx;
+
+`ifndef DMN_TB_NO_PROBES
+  initial begin
+    axi_arctx = 1'b0;
+    axi_awctx = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (dut.u_core.u_dma.u_rd.grant_any) begin
+      axi_arctx <= dut.u_core.u_dma.u_rd.burst_head_ctx[dut.u_core.u_dma.u_rd.grant_index];
+    end
+    if (dut.u_core.u_dma.u_wr.grant_any) begin
+      axi_awctx <= dut.u_core.u_dma.u_wr.burst_head_ctx[dut.u_core.u_dma.u_wr.grant_index];
+    end
+  end
+
+  assign axi_rctx = dut.u_core.u_dma.rd_bus_ctx;
+  assign axi_bctx = dut.u_core.u_dma.wr_bus_ctx;
+`else
+  assign axi_arctx = 1'b0;
+  assign axi_awctx = 1'b0;
+  assign axi_rctx  = 1'b0;
+  assign axi_bctx  = 1'b0;
+`endif
+
   dmn_axi_mem #(
     .ADDR_W    (ADDR_W),
     .DATA_W    (DATA_W),
@@ -169,7 +201,11 @@ module tb_top;
     .rresp   (axi_rresp),
     .rlast   (axi_rlast),
     .rvalid  (axi_rvalid),
-    .rready  (axi_rready)
+    .rready  (axi_rready),
+    .arctx   (axi_arctx),
+    .awctx   (axi_awctx),
+    .rctx    (axi_rctx),
+    .bctx    (axi_bctx)
   );
 
   // The host's CTRL write that sets ENABLE ends a halt for the memory

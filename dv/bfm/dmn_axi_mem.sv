@@ -712,6 +712,15 @@ module dmn_axi_mem #(
     last_taken = cycle;
   endfunction
 
+  function automatic void open_window(int ctx, bit halt);
+    if (!err_open[ctx]) begin
+      err_open[ctx] = 1'b1;
+      err_halt[ctx] = halt;
+      err_completion_issued[ctx] = 1'b0;
+      err_cycle[ctx] = cycle;
+    end
+  endfunction
+
   function automatic void error_window_fail(int ctx, string message);
     failures++;
     $error("dmn_axi_mem: cycle %0d, %0d cycles after the error response of cycle %0d (context %0d): %s",
@@ -861,26 +870,18 @@ module dmn_axi_mem #(
         end
         if (completion_response && bresp[1]) begin
           for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
-            if (!err_open[ctx]) begin
-              err_open[ctx] = 1'b1;
-              err_halt[ctx] = 1'b1;
-              err_completion_issued[ctx] = 1'b0;
-              err_cycle[ctx] = cycle;
-            end
+            open_window(ctx, 1'b1);
           end
           err_windows++;
-        end else if (rvalid && rready && rresp[1] && !err_open[r_ctx]) begin
-          err_open[r_ctx] = 1'b1;
-          err_halt[r_ctx] = 1'b0;
-          err_completion_issued[r_ctx] = 1'b0;
-          err_cycle[r_ctx] = cycle;
-          err_windows++;
-        end else if (bvalid && bready && bresp[1] && !err_open[b_ctx]) begin
-          err_open[b_ctx] = 1'b1;
-          err_halt[b_ctx] = 1'b0;
-          err_completion_issued[b_ctx] = 1'b0;
-          err_cycle[b_ctx] = cycle;
-          err_windows++;
+        end else begin
+          if (rvalid && rready && rresp[1] && !err_open[r_ctx]) begin
+            open_window(r_ctx, 1'b0);
+            err_windows++;
+          end
+          if (bvalid && bready && bresp[1] && !err_open[b_ctx]) begin
+            open_window(b_ctx, 1'b0);
+            err_windows++;
+          end
         end
       end
     end

@@ -38,12 +38,26 @@ module dmn_sequencer_checker
   assign update_bound = CYCLE_W'(2) * wordlines + CYCLE_W'(LOAD_GAP + SY_GAP);
 
   // Scalar answer owed, and the cycles spent waiting for it, for a record or
-  // for the other context's passes
+  // for the other context's passes. The job's first pass is asked for in the
+  // cycle of its start, before the count runs. When the other context's pass
+  // delays it, the cycle of its grant is a cycle of that wait too, so that
+  // the first update is counted from the same point as with one context.
   logic result_owed_q;
+  logic first_owed_q;
   logic waiting;
 
   assign waiting = (result_owed_q && !result_valid) || (rec_valid && !rec_ready) ||
-      (pass_req && !pass_grant);
+      (pass_req && !pass_grant) || first_owed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_owed_q <= 1'b0;
+    end else if (job_flush || pass_grant) begin
+      first_owed_q <= 1'b0;
+    end else if (engine_start) begin
+      first_owed_q <= 1'b1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -635,9 +635,7 @@ jobs goes to the older one. Its cover task reaches two jobs at once and a
 set wait. These properties are also assertions of the bound checkers
 (``one_fetch_at_a_time``, ``no_fetch_while_set_wait``, ``fetch_while_owed``,
 ``flush_has_cause``, ``one_fill_at_a_time``, ``shared_set``,
-``tie_goes_to_older``), and the bound
-of ``dmn_job_bound_checker`` stops checking once two jobs have run at once,
-because each job's time then depends on the other's.
+``tie_goes_to_older``).
 
 The completion bound adds the longest stay in each phase along the worst
 path. With every wait at N cycles, the fetch takes N cycles for the request
@@ -668,6 +666,19 @@ into the core and clocked by the free clock, because the job controller's
 own clock stops while it is idle. It takes N as the longest wait of the
 environment seen since the job's request, so every test checks the same
 formula against its own DMA, units and host.
+
+With two contexts the checker follows each context's job on its own, with
+the waits of its own units and transfers. The engine, the result writer and
+the DMA serve both contexts, so the other job's share of them shows up in
+this job's engine, result and transfer waits and therefore in N. Three waits
+last as long as the other job rather than as one wait of the environment:
+the set wait in phase 10, the wait for the other context's Σ_y fill to end,
+and the wait while the other context's completion entry is written. The
+cycles of these three are left out of the job's age and of the queue wait
+of the descriptor at the ring head. So a job's own path still ends within
+16N + 2 cycles, and a queued descriptor still waits at most 11N + 4 cycles
+for a free context. The bounded proof with two contexts does not cover these
+two bounds.
 
 As a deliberate test bug, we ran by hand a copy of the job controller that
 returns to idle after the flush of an aborted job and writes no completion.

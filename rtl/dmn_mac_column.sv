@@ -44,8 +44,8 @@ module dmn_mac_column
   localparam int unsigned B_SHIFT = SI_F - B_F;
   localparam int unsigned FINAL_W = ROWSUM_W + 1 - B_SHIFT;
 
-  function automatic int unsigned ctx_index(ctx_t ctx);
-    return (CONTEXTS > 1) ? int'(ctx) : 0;
+  function automatic logic of_context(ctx_t token_ctx, int unsigned ctx);
+    return (CONTEXTS > 1) ? int'(token_ctx) == ctx : 1'b1;
   endfunction
 
   logic    [CONTEXTS-1:0][1:0]               a_code_q;
@@ -53,13 +53,40 @@ module dmn_mac_column
   logic    [CONTEXTS-1:0][1:0][   ACC_W-1:0] acc_q;
   logic    [CONTEXTS-1:0][1:0][ROWSUM_W-1:0] rowsum_q;
 
+  // Registers of the context of the accumulator stage and of the row-sum
+  // stage. The selects are spelled out, so that no index can run past the
+  // contexts of a one-context build.
+  logic    [CONTEXTS-1:0]                    acc_match;
+  logic    [CONTEXTS-1:0]                    sum_match;
+  logic    [1:0][   ACC_W-1:0]               acc_held;
+  logic    [1:0][   ACC_W-1:0]               final_acc;
+  logic    [1:0][ROWSUM_W-1:0]               final_rowsum;
+  logic    [       L_W-1:0]                  sum_rows;
+
+  always_comb begin
+    acc_held = acc_q[0];
+    final_acc = acc_q[0];
+    final_rowsum = rowsum_q[0];
+    sum_rows = num_rows[0];
+    for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
+      acc_match[ctx] = of_context(acc_token.ctx, ctx);
+      sum_match[ctx] = of_context(sum_token.ctx, ctx);
+      if (acc_match[ctx]) begin
+        acc_held = acc_q[ctx];
+      end
+      if (sum_match[ctx]) begin
+        final_acc = acc_q[ctx];
+        final_rowsum = rowsum_q[ctx];
+        sum_rows = num_rows[ctx];
+      end
+    end
+  end
+
   // Mirror accumulator, loaded by the first token of the pass
-  int unsigned                 acc_ctx;
   logic                        acc_fused;
   logic                        acc_load;
   logic    [1:0][   ACC_W-1:0] acc_next;
 
-  assign acc_ctx = ctx_index(acc_token.ctx);
   assign acc_fused = acc_token.valid && acc_token.mode == PASS_FUSED;
   assign acc_load  = acc_fused && (acc_token.first || own_mirror_valid || partner_mirror_valid);
 
@@ -70,7 +97,7 @@ module dmn_mac_column
     logic [ACC_W-1:0] acc_sum;
     logic [ACC_W-1:0] acc_carry;
 
-    assign acc_base = acc_token.first ? '0 : acc_q[acc_ctx][part];
+    assign acc_base = acc_token.first ? '0 : acc_held[part];
     assign own_term = own_mirror_valid ? ACC_W'($signed(own_mirror[part])) : '0;
     assign partner_term = partner_mirror_valid ? ACC_W'($signed(partner_mirror[part])) : '0;
     assign acc_sum = acc_base ^ own_term ^ partner_term;
@@ -87,55 +114,42 @@ module dmn_mac_column
     );
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      acc_q <= '0;
-    end else if (acc_load) begin
-      acc_q[acc_ctx] <= acc_next;
-    end
-  end
-
   // Row sum of this column's row from the tree
-  int unsigned sum_ctx;
-  logic        rowsum_load;
-
-  assign sum_ctx = ctx_index(sum_token.ctx);
+  logic rowsum_load;
 
   if (LOW_LANE) begin : g_rowsum_native
     assign rowsum_load = sum_token.valid && sum_token.mode == PASS_FUSED &&
         sum_token.native_present && sum_token.wordline == WL_W'(LANE);
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        rowsum_q <= '0;
-      end else if (rowsum_load) begin
-        rowsum_q[sum_ctx] <= {ROWSUM_W'(row_sum.im), ROWSUM_W'(row_sum.re)};
-      end
-    end
   end else begin : g_rowsum_reflected
     assign rowsum_load = sum_token.valid && sum_token.mode == PASS_FUSED &&
         sum_token.reflected_present && sum_token.wordline == WL_W'(PARTNER);
+  end
+
+  for (genvar ctx = 0; ctx < CONTEXTS; ctx++) begin : g_sums
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        rowsum_q <= '0;
-      end else if (rowsum_load) begin
-        rowsum_q[sum_ctx] <= {ROWSUM_W'(row_sum.im), ROWSUM_W'(row_sum.re)};
+        acc_q[ctx] <= '0;
+        rowsum_q[ctx] <= '0;
+      end else begin
+        if (acc_load && acc_match[ctx]) begin
+          acc_q[ctx] <= acc_next;
+        end
+        if (rowsum_load && sum_match[ctx]) begin
+          rowsum_q[ctx] <= {ROWSUM_W'(row_sum.im), ROWSUM_W'(row_sum.re)};
+        end
       end
     end
   end
 
   // b = sat(rnd(row sum + mirror sum, 11))
   logic                                     finalize;
-  logic        [1:0][ROWSUM_W-1:0]          final_rowsum;
-  logic        [1:0][   ACC_W-1:0]          final_acc;
   logic signed      [ FINAL_W-1:0]          final_part    [2];
   logic        [1:0]                        final_sat;
   b_word_t                                  b_next;
   logic        [CONTEXTS-1:0]               b_saturated_q;
 
   assign finalize = sum_token.valid && sum_token.mode == PASS_FINAL && sum_token.first &&
-      !sum_token.last && (L_W'(LANE) < num_rows[sum_ctx]);
-  assign final_rowsum = rowsum_q[sum_ctx];
-  assign final_acc = acc_q[sum_ctx];
+      !sum_token.last && (L_W'(LANE) < sum_rows);
 
   for (genvar part = 0; part < 2; part++) begin : g_final
     logic [ROWSUM_W:0] total_sum;
@@ -196,11 +210,11 @@ module dmn_mac_column
         b_saturated_q[ctx] <= 1'b0;
         a_code_q[ctx] <= '0;
       end else begin
-        b_saturated_q[ctx] <= finalize && sum_ctx == ctx && (final_sat != 2'b00);
-        if (finalize && sum_ctx == ctx) begin
+        b_saturated_q[ctx] <= finalize && sum_match[ctx] && (final_sat != 2'b00);
+        if (finalize && sum_match[ctx]) begin
           b_q[ctx] <= b_next;
         end
-        if (a_load && ctx_index(a_ctx) == ctx && (L_W'(LANE) < num_rows[ctx])) begin
+        if (a_load && of_context(a_ctx, ctx) && (L_W'(LANE) < num_rows[ctx])) begin
           a_code_q[ctx] <= a_code;
         end
       end

@@ -812,37 +812,14 @@
 `ifndef DMN_TB_NO_PROBES
   // Steady-state pair of updates: each context's update interval while the
   // other sweeps holds exactly one update of the other context
-  longint pair_last[2] = '{-1, -1};
-  int     pair_since[2] = '{0, 0};
-  longint pair_intervals[$];
-  int     pair_faults = 0;
-  int     pair_seen[2] = '{0, 0};
+  longint pair_writes[2][$];
   bit     pair_measure = 1'b0;
 
   always @(posedge clk) begin
     if (rst_n && pair_measure && CONTEXTS > 1) begin
       for (int c = 0; c < 2; c++) begin
         if (probe_gamma_writes[c]) begin
-          pair_seen[c]++;
-          // Intervals count once the other context has written twice, so
-          // that its first update's fill and start-up are not in them
-          if (pair_last[c] >= 0 && pair_seen[1 - c] >= 2 + 4) begin
-            pair_intervals.push_back(cycle - pair_last[c]);
-            if (pair_since[c] != 1) begin
-              if (pair_faults < 10) begin
-                $error("tb_top: context %0d update at cycle %0d had %0d updates of the other between",
-                       c, cycle, pair_since[c]);
-              end
-              pair_faults++;
-            end
-          end
-          pair_last[c] = cycle;
-          pair_since[c] = 0;
-        end
-      end
-      for (int c = 0; c < 2; c++) begin
-        if (probe_gamma_writes[1 - c]) begin
-          pair_since[c]++;
+          pair_writes[c].push_back(cycle);
         end
       end
     end
@@ -850,8 +827,11 @@
 
   task automatic test_ctx_perf();
     longint sorted[$];
+    longint both_from;
+    longint both_to;
     int limit;
-    int tail_skip;
+    int skip;
+    int faults;
     set_budget(1);
     ctx_begin();
     pair_measure = 1'b1;
@@ -863,11 +843,44 @@
       fail("the pair of updates needs two contexts");
       return;
     end
+    if (pair_writes[0].size() < 2 || pair_writes[1].size() < 2) begin
+      fail("fewer than two γ̂ writes in a context");
+      return;
+    end
 
-    // The last updates of the shorter job are no longer paired
-    tail_skip = 4;
-    for (int i = 0; i + tail_skip < pair_intervals.size(); i++) begin
-      sorted.push_back(pair_intervals[i]);
+    // Intervals that lie where both contexts write, past the first updates
+    // of the later job
+    skip = 4;
+    both_from = pair_writes[1][skip] > pair_writes[0][skip] ? pair_writes[1][skip] :
+                pair_writes[0][skip];
+    both_to = pair_writes[0][pair_writes[0].size() - 1] < pair_writes[1][pair_writes[1].size() - 1] ?
+              pair_writes[0][pair_writes[0].size() - 1] : pair_writes[1][pair_writes[1].size() - 1];
+    faults = 0;
+    for (int c = 0; c < 2; c++) begin
+      for (int i = 1; i < pair_writes[c].size(); i++) begin
+        longint from;
+        longint to;
+        int between;
+        from = pair_writes[c][i - 1];
+        to = pair_writes[c][i];
+        if (from < both_from || to > both_to) begin
+          continue;
+        end
+        between = 0;
+        foreach (pair_writes[1 - c][j]) begin
+          if (pair_writes[1 - c][j] > from && pair_writes[1 - c][j] <= to) begin
+            between++;
+          end
+        end
+        if (between != 1) begin
+          if (faults < 10) begin
+            $error("tb_top: context %0d updates at cycles %0d and %0d have %0d updates of the other between",
+                   c, from, to, between);
+          end
+          faults++;
+        end
+        sorted.push_back(to - from);
+      end
     end
     sorted.sort();
     limit = arg_int("CYCLE_TARGET", 270);
@@ -877,14 +890,14 @@
     end
     $display("MEASURE pair_cycles L=%0d K=%0d pairs=%0d min=%0d median=%0d max=%0d target=%0d faults=%0d",
              jobs[0].sig_len, jobs[0].num_users, sorted.size(), sorted[0],
-             sorted[sorted.size() / 2], sorted[sorted.size() - 1], limit, pair_faults);
+             sorted[sorted.size() / 2], sorted[sorted.size() - 1], limit, faults);
     if (sorted[sorted.size() - 1] > limit) begin
       fail($sformatf("a pair of updates takes up to %0d cycles, target %0d",
                      sorted[sorted.size() - 1], limit));
     end
-    if (pair_faults != 0) begin
+    if (faults != 0) begin
       fail($sformatf("%0d update intervals without exactly one update of the other context",
-                     pair_faults));
+                     faults));
     end
   endtask
 `else

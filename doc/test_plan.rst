@@ -469,6 +469,16 @@ reset and idle         reset while both contexts sweep with an APB read in
                        reload the set; 10,000 idle cycles after two jobs
 =====================  ========================================================
 
+The random two-context streams (``ctx_stream_*``, and longer ones in
+``dv/tests/random_long.txt``) take their jobs and plans from the stream
+generator, with two to four jobs in flight. Each entry is checked against
+its own job: the model's entry and results when neither an abort nor an
+error of its own reached it, else one of the statuses its causes allow.
+
+The RTL without the job controller's two contexts reads BUILD.CONTEXTS as 0,
+so every two-context test is listed as a known issue there. Their
+one-context variants, which check the release-1.0 order, run and pass.
+
 Formal proofs of the control units
 ----------------------------------
 

@@ -471,7 +471,7 @@ reset and idle         reset while both contexts sweep with an APB read in
 
 The random two-context streams (``ctx_stream_*``, and longer ones in
 ``dv/tests/random_long.txt``) take their jobs and plans from the stream
-generator, with two to four jobs in flight. Each entry is checked against
+generator, with up to six jobs queued at a time. Each entry is checked against
 its own job: the model's entry and results when neither an abort nor an
 error of its own reached it, else one of the statuses its causes allow.
 

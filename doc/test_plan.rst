@@ -478,6 +478,13 @@ reset and idle         reset while both contexts sweep with an APB read in
                        reload the set; 10,000 idle cycles after two jobs
 =====================  ========================================================
 
+The random two-context streams (``ctx_stream_*``, and longer ones in
+``dv/tests/random_long.txt``) take their jobs and plans from the stream
+generator, with up to six jobs queued at a time. Each entry is checked against
+its own job: the model's entry and results when neither an abort nor an
+error of its own reached it, else one of the statuses its causes allow.
+
+
 Formal proofs of the control units
 ----------------------------------
 

@@ -2100,6 +2100,8 @@ module tb_top;
   wire             probe_gamma_write = |probe_gamma_writes;
   wire             probe_si_read = dut.u_core.u_engine.u_si_mem.rd_token.valid;
   wire [WL_W-1:0]  probe_si_read_wordline = dut.u_core.u_engine.u_si_mem.rd_token.wordline;
+  wire [CTX_W-1:0] probe_si_read_ctx = dut.u_core.u_engine.u_si_mem.rd_token.ctx;
+  wire [2:0]       probe_si_read_mode = dut.u_core.u_engine.u_si_mem.rd_token.mode;
   wire             probe_si_write = dut.u_core.u_engine.u_si_mem.wr_valid;
   wire [WL_W-1:0]  probe_si_write_wordline = dut.u_core.u_engine.u_si_mem.wr_wordline;
 

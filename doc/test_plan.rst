@@ -436,6 +436,12 @@ While two jobs run, each bank must show its own job's shadow parameters,
 JOB_TAG shows the job checked last, and STATUS.PHASE shows the phase of the
 older job's context. After a completion no bank may still hold the job.
 
+The pair of updates is timed from the first Σ⁻¹ read (wordline 0) of one
+context's fused pass to the same read of its next fused pass. The γ̂ write is
+not used as the marker because it comes at the end of the scalar tail, which
+is shorter when the second division is skipped (d = 0), so intervals between
+γ̂ writes swing around the pair time. The test prints them without a limit.
+
 Tests
 ~~~~~
 
@@ -452,9 +458,10 @@ set change             a ring of three with a new set in the middle: the
                        second waits, the third shares its set, is fetched
                        only after the first ends and sweeps with the second;
                        two signature loads in all
-pair of updates        two jobs at L = 100, full build: each context's
-                       update interval while both sweep holds exactly one
-                       update of the other, at most 270 cycles
+pair of updates        two jobs at L = 100, full build: while both sweep,
+                       each interval between one context's fused passes
+                       holds exactly one fused pass of the other and takes
+                       at most 270 cycles
 abort by phase         each context in fetch, check, waiting for its set,
                        signature load (the other waiting on that load), Σ_y
                        fill, sweeps, results, drain and completion-queue wait

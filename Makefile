@@ -43,7 +43,7 @@ stem_top = $(word 1,$(subst -, ,$(1)))
 stem_defines = $(DEFINES_$(word 2,$(subst -, ,$(1))))
 
 # Unit testbench runs: name | bench | build | vector generator | plusargs.
-# {out} stands for the run's own folder under build/unit.
+# Builds as in BUILDS. {out} stands for the run's own folder under build/unit.
 define UNIT_RUNS
 scalar_full     | tb_scalar   | full  | dv/unit/scalar_vectors.py {out}                    | +vectors={out}/scalar_vectors_full.txt
 scalar_small    | tb_scalar   | small | dv/unit/scalar_vectors.py {out} --small            | +vectors={out}/scalar_vectors_small.txt
@@ -60,6 +60,11 @@ datapath_16_12_im_sat   | tb_datapath | small | dv/unit/datapath_vectors.py --la
 datapath_16_16_flush    | tb_datapath | small | dv/unit/datapath_vectors.py --lanes 16 --rows 16 --out {out} | +vectors={out} +runs=2 +flush_cycle=300
 datapath_128_100_random | tb_datapath | full  | dv/unit/datapath_vectors.py --lanes 128 --rows 100 --random-sigma-y 16000 --inv-sigma2 4294967295 --out {out} | +vectors={out}
 datapath_128_100_flush  | tb_datapath | full  | dv/unit/datapath_vectors.py --lanes 128 --rows 100 --out {out} | +vectors={out} +runs=2 +flush_cycle=300
+datapath_pair_16_16          | tb_datapath | small | dv/unit/datapath_vectors.py --lanes 16 --rows 16 --contexts 2 --out {out} | +vectors={out} +contexts
+datapath_pair_16_12_flush    | tb_datapath | small | dv/unit/datapath_vectors.py --lanes 16 --rows 12 --users 16 --sweeps 3 --seed 4 --contexts 2 --out {out} | +vectors={out} +contexts +pair_flush=300
+datapath_pair_16_12_im_sat   | tb_datapath | small | dv/unit/datapath_vectors.py --lanes 16 --rows 12 --users 16 --sweeps 3 --seed 53 --inv-sigma2 4294967295 --random-sigma-y 16000 --im-saturation 20 --contexts 2 --out {out} | +vectors={out} +contexts
+datapath_pair_128_100        | tb_datapath | full  | dv/unit/datapath_vectors.py --lanes 128 --rows 100 --contexts 2 --out {out} | +vectors={out} +contexts
+datapath_pair_128_65_flush   | tb_datapath | full  | dv/unit/datapath_vectors.py --lanes 128 --rows 65 --contexts 2 --out {out} | +vectors={out} +contexts +pair_flush=700
 datapath_build_16_8_m16          | tb_datapath | small | dv/unit/datapath_vectors.py --lanes 16 --rows 8 --antennas 16 --amplitude 100 --extremes 0.1 --seed 11 --out {out} | +vectors={out} +build
 datapath_build_16_12_m256_sat    | tb_datapath | small | dv/unit/datapath_vectors.py --lanes 16 --rows 12 --antennas 256 --coherent 200 --seed 12 --out {out} | +vectors={out} +build
 datapath_build_16_16_m256_ext    | tb_datapath | small | dv/unit/datapath_vectors.py --lanes 16 --rows 16 --antennas 256 --extremes 1.0 --seed 13 --out {out} | +vectors={out} +build
@@ -68,12 +73,20 @@ datapath_build_128_32_m256       | tb_datapath | full  | dv/unit/datapath_vector
 datapath_build_128_65_m16_sat    | tb_datapath | full  | dv/unit/datapath_vectors.py --lanes 128 --rows 65 --antennas 16 --coherent 220 --extremes 0.05 --seed 16 --out {out} | +vectors={out} +build
 datapath_build_128_100_m16       | tb_datapath | full  | dv/unit/datapath_vectors.py --lanes 128 --rows 100 --antennas 16 --amplitude 64 --inv-m 3000 --seed 17 --out {out} | +vectors={out} +build
 datapath_build_128_128_m256_sat  | tb_datapath | full  | dv/unit/datapath_vectors.py --lanes 128 --rows 128 --antennas 256 --coherent 200 --extremes 0.02 --seed 18 --out {out} | +vectors={out} +build
+engine_16_k64           | tb_engine | small | dv/unit/engine_vectors.py --build small --K 64 --L 16 --sweeps 3 --out {out} | +vectors={out}
+engine_16_k64_alone     | tb_engine | small | dv/unit/engine_vectors.py --build small --K 64 --L 16 --sweeps 3 --out {out} | +vectors={out} +contexts=1
+engine_16_k64_flush     | tb_engine | small | dv/unit/engine_vectors.py --build small --K 64 --L 16 --sweeps 3 --out {out} | +vectors={out} +flush_ctx=1 +flush_cycle=1530
+engine_128_100_pair     | tb_engine | full  | dv/unit/engine_vectors.py --build full --K 64 --L 100 --sweeps 2 --out {out} | +vectors={out} +pair_limit=270
 stream_16       | tb_stream   | small | dv/unit/stream_vectors.py --lanes 16 --out {out}   | +vectors={out}
 stream_16_gaps  | tb_stream   | small | dv/unit/stream_vectors.py --lanes 16 --seed 2 --out {out} | +vectors={out} +gaps=30
 stream_128      | tb_stream   | full  | dv/unit/stream_vectors.py --lanes 128 --out {out}  | +vectors={out}
 stream_128_gaps | tb_stream   | full  | dv/unit/stream_vectors.py --lanes 128 --seed 2 --out {out} | +vectors={out} +gaps=30
 axi_dma         | tb_axi_dma  | full  |                                                    |
+job_ctrl_1      | tb_job_ctrl | small |                                                    | +seed=1 +jobs=400
+job_ctrl_2      | tb_job_ctrl | small |                                                    | +seed=2 +jobs=400 +abort_per_10000=5 +same_set_percent=90
 axi_dma_deep    | tb_axi_dma  | full  |                                                    | +deep
+axi_dma_one_context | tb_axi_dma | full1 |                                                  |
+result_writer   | tb_result_writer | small |                                           |
 endef
 export UNIT_RUNS
 
@@ -113,7 +126,8 @@ test:
 	  names+=($$name); \
 	  out=$(abspath $(BUILD))/unit/$$name; \
 	  rm -rf $$out; mkdir -p $$out; \
-	  { [[ $$build == small ]] && echo '$(DEFINES_small)'; cat dv/unit/$$bench.f; } > $$out/files.f; \
+	  { case $$build in small) echo '$(DEFINES_small)';; full1) echo '$(DEFINES_full1)';; \
+	    small1) echo '$(DEFINES_small1)';; esac; cat dv/unit/$$bench.f; } > $$out/files.f; \
 	  generator=$${generator//\{out\}/$$out}; plusargs=$${plusargs//\{out\}/$$out}; \
 	  { if { [[ -z $${generator// /} ]] || python3 $$generator > $$out/vectors.log 2>&1; } \
 	    && timeout $(UNIT_TIMEOUT) $(call DMN_SIM,$$out/files.f,$$bench,1,$$plusargs,$(abspath $(BUILD))/unit/cache) \

@@ -104,6 +104,15 @@ tb_axi_dma             outstanding reads, interleaved IDs, 4 KB splits at every
                        backpressure, reset in mid-traffic; with RX_BURSTS = 4
                        and BURST_QUEUE_DEPTH = 3, a single client keeping
                        four bursts in flight
+tb_job_ctrl            job controller with two contexts and the signature store
+                       against units and a DMA that answer after random
+                       delays: random aborts, bus errors, illegal descriptors,
+                       completion-write errors and halts, one to three
+                       signature sets; every fetched descriptor ends in one
+                       completion of the right status or in a halt, sweeps
+                       start only on the job's valid set, a load ends within
+                       1,500 cycles, and the job rules hold in the bound
+                       checkers (runs job_ctrl_1 and job_ctrl_2)
 tb_stream              stream front end and builder: every shift, back-to-back
                        beats at L = 8 and 32, early and missing tlast, frames
                        owed, drop-all while STREAM_ENABLE is clear, a fill
@@ -356,6 +365,133 @@ power                  no signal outside the register file changes over 10,000
                        sample_bitexact_a (``sample_gate_fill_l128``)
 =====================  ========================================================
 
+Two job contexts
+----------------
+
+From release 1.1 the block holds two jobs at once, one in each context, and
+interleaves their passes on the one datapath. The model still runs one job
+at a time, so the testbench holds every job to the model's result for that
+job alone: its completion fields, active list and convergence records must
+be bit-exact whatever the other context does, also when the other job is
+aborted, fails on the bus or is held by a full completion queue. With two
+jobs in flight completions can come out of ring order, so the testbench
+matches each entry to its job by the ring pointer (index and wrap) and
+checks it against that job. A build with one context (``DMN_ONE_CONTEXT``,
+``one-context`` in the build field of a test list) must keep release 1.0's
+order and cycle counts, and there an entry out of ring order fails the test.
+
+Every job of a test has its own memory region, so the testbench tells the
+jobs' transfers apart by address: Σ_y reads, list and record writes, and
+error responses by the address of the burst they answer. Descriptors are
+told apart by ring slot. Two jobs are taken to sweep together when the later
+job writes its first convergence record before the earlier job writes its
+last one, and the two-context tests require that of every pair they name.
+With one context they require instead that the later descriptor is fetched
+only after the earlier completion's response.
+
+Rules the tests rely on
+~~~~~~~~~~~~~~~~~~~~~~~
+
+* When both contexts are free, context 0 takes the next descriptor, so the
+  first of two jobs queued together runs in context 0 and the second in
+  context 1.
+* A job whose signature set (tag, base, K and L) is resident or being loaded
+  starts at once. Its Σ_y fill may begin while the other job is still
+  loading the set, and the set is read only once for both.
+* A job with another set waits in its context, with phase 10 in its bank,
+  until the other context holds no job, and no further descriptor is
+  fetched while it waits. If the load it waits on ends without a valid set,
+  it loads the set itself.
+* Completions are written in the order the jobs end. A full completion
+  queue holds only the context whose job has ended, and the other context
+  goes on sweeping.
+* An abort acts on whichever context holds the named ring pointer, also on a
+  job waiting for its signature load, and a bus error fails only the job
+  whose transfer received it. The other job's results stay bit-exact.
+* A failed completion write halts both contexts. The job in the other
+  context is stopped too and writes no entry, and both descriptors count as
+  consumed. Once the host clears ERROR.HALT and sets CTRL.ENABLE, the next
+  descriptor runs and its entry takes the slot that failed.
+* Reset clears both contexts, and both banks read zero after it.
+* The idle rule is unchanged: after two-context traffic no flop outside the
+  register file toggles over 10,000 cycles.
+
+The per-context registers are the banks of the interface chapter, context 0
+at 0x100 and context 1 at 0x140, and a build with one context reads zero in
+the second bank. BUILD.CONTEXTS (bits 10:9) reads zero on a register file
+without the banks, as in release 1.0. The release-1.0 tests then leave the
+banks unchecked, and every two-context test fails.
+
+Two release-1.0 tests change with two contexts. The random streams of the
+covariance top arm their error plans between jobs, which cannot work once a
+job is fetched before the previous completion, so at two contexts they run
+through the two-context stream checker. That checker has no Σ_y write check
+and leaves completion-write errors out, and it puts every planned error on
+the job's own addresses (a signature read error becomes one on its Σ_y
+rows). In ``completion_error_queued`` the queued job sits in the other
+context when the completion write fails, so it is stopped with the halt and
+the test expects RING_HEAD past both jobs.
+
+While two jobs run, each bank must show its own job's shadow parameters,
+JOB_TAG shows the job checked last, and STATUS.PHASE shows the phase of the
+older job's context. After a completion no bank may still hold the job.
+
+The pair of updates is timed from the first Σ⁻¹ read (wordline 0) of one
+context's fused pass to the same read of its next fused pass. The γ̂ write is
+not used as the marker because it comes at the end of the scalar tail, which
+is shorter when the second division is skipped (d = 0), so intervals between
+γ̂ writes swing around the pair time. The test prints them without a limit.
+
+Tests
+~~~~~
+
+=====================  ========================================================
+group                  tests (``ctx_*`` in the covariance list)
+=====================  ========================================================
+bit-exact pairs        two jobs on one set at K = 64, L = 16 (one from a
+                       random initial state, one at one context); at
+                       L = 100 and L = 128 on the full build; K = 256 from
+                       reset with no resident set, the second filling before
+                       the first ends a sweep; a short job queued behind a
+                       long one, which must complete first
+set change             a ring of three with a new set in the middle: the
+                       second waits, the third shares its set, is fetched
+                       only after the first ends and sweeps with the second;
+                       two signature loads in all
+pair of updates        two jobs at L = 100, full build: while both sweep,
+                       each interval between one context's fused passes
+                       holds exactly one fused pass of the other and takes
+                       at most 270 cycles
+abort by phase         each context in fetch, check, waiting for its set,
+                       signature load (the other waiting on that load), Σ_y
+                       fill, sweeps, results, drain and completion-queue wait
+abort by cycle         each context on 40 consecutive cycles and on 30 cycles
+                       37 apart from 300 cycles into both contexts' sweeps,
+                       with a reset between runs
+bus errors             descriptor, signatures, Σ_y, list and record of each
+                       context; only that job fails and only it sees an
+                       error response
+end order              a job that fails its check submitted on each of 51
+                       cycles around the end of a running job: entries in
+                       the order the jobs end, the older first where both
+                       end in one cycle (a failed check ends two cycles
+                       after its descriptor arrives)
+completion queue       a queue of one held with one context finished while
+                       the other sweeps, and with both finished; a failed
+                       completion write with both contexts busy, then
+                       recovery
+reset and idle         reset while both contexts sweep with an APB read in
+                       the first cycle after it, then two jobs that must
+                       reload the set; 10,000 idle cycles after two jobs
+=====================  ========================================================
+
+The random two-context streams (``ctx_stream_*``, and longer ones in
+``dv/tests/random_long.txt``) take their jobs and plans from the stream
+generator, with up to six jobs queued at a time. Each entry is checked against
+its own job: the model's entry and results when neither an abort nor an
+error of its own reached it, else one of the statuses its causes allow.
+
+
 Formal proofs of the control units
 ----------------------------------
 
@@ -500,6 +636,21 @@ the engine's report of each pass's last write after any delay.
      - ``token_order``, ``build_after_scale``, ``scale_after_builds``,
        ``done_after_scale``, ``flags_clear_in_fill``
 
+The job controller's proofs above run on the controller built with one
+context. A bounded task (``dmn_job_ctrl_contexts``, 24 cycles from reset,
+smtbmc) takes the controller with two contexts and free inputs and asserts
+that one context at a time owns the fetch unit and asks for descriptors,
+that no descriptor is fetched while a checked job waits for its set, that a
+context is answered (completion issued or halted) exactly once before its
+next fetch, that a context is flushed only after an abort naming its job,
+its own error or a halt, that at most one Σ_y fill runs, that two jobs that
+load or sweep at once share their set, and that a tie between two ending
+jobs goes to the older one. Its cover task reaches two jobs at once and a
+set wait. These properties are also assertions of the bound checkers
+(``one_fetch_at_a_time``, ``no_fetch_while_set_wait``, ``fetch_while_owed``,
+``flush_has_cause``, ``one_fill_at_a_time``, ``shared_set``,
+``tie_goes_to_older``).
+
 The completion bound adds the longest stay in each phase along the worst
 path. With every wait at N cycles, the fetch takes N cycles for the request
 and 4N for the beats, the check 2, the loads N + 1, and the sweeps, the
@@ -529,6 +680,19 @@ into the core and clocked by the free clock, because the job controller's
 own clock stops while it is idle. It takes N as the longest wait of the
 environment seen since the job's request, so every test checks the same
 formula against its own DMA, units and host.
+
+With two contexts the checker follows each context's job on its own, with
+the waits of its own units and transfers. The engine, the result writer and
+the DMA serve both contexts, so the other job's share of them shows up in
+this job's engine, result and transfer waits and therefore in N. Three waits
+last as long as the other job rather than as one wait of the environment:
+the set wait in phase 10, the wait for the other context's Σ_y fill to end,
+and the wait while the other context's completion entry is written. The
+cycles of these three are left out of the job's age and of the queue wait
+of the descriptor at the ring head. So a job's own path still ends within
+16N + 2 cycles, and a queued descriptor still waits at most 11N + 4 cycles
+for a free context. The bounded proof with two contexts does not cover these
+two bounds.
 
 As a deliberate test bug, we ran by hand a copy of the job controller that
 returns to idle after the flush of an aborted job and writes no completion.

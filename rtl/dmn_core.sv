@@ -3,12 +3,14 @@
 // The core holds everything except the Σ_y source: registers and job
 // control, the AXI4 master, the signature store, the coordinate-update
 // engine and the result writer. A top adds its own Σ_y source, which gets a
-// DMA read client, the job's start and flush, and the engine's Σ_y write port.
-// The sample source gets a second gated clock, for its covariance builder.
+// DMA read client, each context's fill start and flush, and the engine's Σ_y
+// write port. The sample source gets a second gated clock, for its
+// covariance builder, and the frame owners in job order.
 module dmn_core
   import dmn_pkg::*;
 #(
   parameter  bit          SAMPLE_VARIANT = 1'b0,
+  parameter  int unsigned CONTEXTS       = dmn_pkg::CONTEXTS,
   localparam int unsigned SOURCE_GATES   = SAMPLE_VARIANT ? 2 : 1
 ) (
   input  logic                 clk,
@@ -66,12 +68,13 @@ module dmn_core
   // Σ_y source, on its own gated clocks
   output logic [SOURCE_GATES-1:0] source_clk,
   input  logic [SOURCE_GATES-1:0] source_busy,
-  output job_params_t          job_params,
-  output logic                 source_fill_start,
-  output logic                 source_job_flush,
-  input  logic                 source_fill_done,
-  input  logic                 source_fill_saturated,
+  output job_params_t [CONTEXTS-1:0] ctx_params,
+  output logic [CONTEXTS-1:0]  source_fill_start,
+  output logic [CONTEXTS-1:0]  source_job_flush,
+  input  logic [CONTEXTS-1:0]  source_fill_done,
+  input  logic [CONTEXTS-1:0]  source_fill_saturated,
   input  logic                 source_req_valid,
+  input  ctx_t                 source_req_ctx,
   output logic                 source_req_ready,
   input  logic [ADDR_W-1:0]    source_req_addr,
   input  logic [BEATS_W-1:0]   source_req_beats,
@@ -80,16 +83,23 @@ module dmn_core
   output logic [DATA_W-1:0]    source_data,
   output logic                 source_data_last,
   input  logic                 source_sy_wr_valid,
+  input  ctx_t                 source_sy_wr_ctx,
   input  logic [WL_W-1:0]      source_sy_wr_wordline,
   input  sy_line_t             source_sy_wr_line,
   output logic                 source_stream_enable,
-  output logic                 source_job_end,
-  input  logic                 source_fill_error,
+  output logic [CONTEXTS-1:0]  source_job_end,
+  output logic                 source_frame_push,
+  output logic                 source_frame_push_drop,
+  output ctx_t                 source_frame_push_ctx,
+  input  logic [CONTEXTS-1:0]  source_fill_error,
   input  token_t               source_token,
   input  y_line_t [1:0]        source_y_bank,
   input  logic                 source_flags_clear,
+  input  ctx_t                 source_flags_ctx,
   output logic                 source_write_last,
-  output logic                 source_saturated
+  output logic                 source_saturated,
+  input  logic                 source_window_valid,
+  input  logic [FRAME_WINDOW_W-1:0] source_window
 );
 
   // Gated clocks of the units; the register file stays on clk
@@ -99,9 +109,9 @@ module dmn_core
   logic engine_clk;
   logic writer_clk;
   logic sig_ram_quiet;
-  logic writer_ram_quiet;
-  logic si_ram_quiet;
-  logic sy_ram_quiet;
+  logic [CONTEXTS-1:0] gamma_ram_quiet;
+  logic                si_ram_quiet;
+  logic [CONTEXTS-1:0] sy_ram_quiet;
 
   // Register file and job control
   host_cfg_t    regs_ctrl_cfg;
@@ -113,24 +123,36 @@ module dmn_core
   logic         ctrl_regs_enable_clear;
   host_status_t ctrl_regs_status;
   host_events_t ctrl_regs_events;
-  sig_set_t     sig_regs_set;
+  ctx_status_t [CONTEXTS-1:0] ctrl_regs_ctx_status;
+  job_params_t  ctrl_regs_job_params;
+  sig_set_t     sig_set;
 
-  logic         ctrl_all_load_start;
-  logic         ctrl_all_job_flush;
-  logic         ctrl_engine_start;
-  logic         ctrl_writer_results_start;
-  logic         ctrl_dma_error_clear;
-  logic         sig_ctrl_load_done;
-  logic         engine_ctrl_done;
-  engine_stats_t engine_ctrl_stats;
-  logic         engine_busy;
+  // Job controller to the units, per context
+  logic          [CONTEXTS-1:0] ctx_flush;
+  logic          [CONTEXTS-1:0] engine_start;
+  logic          [CONTEXTS-1:0] results_start;
+  logic          [CONTEXTS-1:0] dma_error_clear;
+  logic                         sig_load_start;
+  ctx_t                         sig_load_ctx;
+  logic          [CONTEXTS-1:0] sig_load_done;
+  logic          [CONTEXTS-1:0] engine_done;
+  engine_stats_t [CONTEXTS-1:0] engine_stats;
+  logic          [CONTEXTS-1:0] results_done;
+  logic [CONTEXTS-1:0][COUNT_W-1:0] results_active_count;
+  logic [CONTEXTS-1:0][COUNT_W-1:0] results_list_count;
+  logic          [CONTEXTS-1:0] results_overflow;
+  logic          [CONTEXTS-1:0] dma_error;
+  logic          [CONTEXTS-1:0] dma_idle;
+  logic          [CONTEXTS-1:0] ctx_wr_idle;
+  ctx_t                         desc_req_ctx;
+  ctx_t                         cpl_req_ctx;
+  ctx_t                         sig_req_ctx;
+
+  logic [CONTEXTS-1:0] engine_busy;
   logic         engine_inflight;
+  logic         cpl_error_unused;
   logic         sig_busy;
   logic         writer_busy;
-  logic         writer_ctrl_results_done;
-  logic [COUNT_W-1:0] writer_ctrl_active_count;
-  logic [COUNT_W-1:0] writer_ctrl_list_count;
-  logic         writer_ctrl_overflow;
 
   // DMA client bundles
   logic [NUM_RD-1:0]              rd_req_valid;
@@ -150,24 +172,26 @@ module dmn_core
   logic [NUM_WR-1:0][DATA_W-1:0]  wr_data;
   logic [NUM_WR-1:0][STRB_W-1:0]  wr_strb;
   logic [NUM_WR-1:0]              wr_idle;
-  logic                           dma_error;
-  logic                           dma_idle;
+  ctx_t [NUM_RD-1:0]              rd_req_ctx;
+  ctx_t [NUM_WR-1:0]              wr_req_ctx;
 
   // Engine ports to the stores
   logic                 engine_sig_rd_valid;
   logic [USER_W-1:0]    engine_sig_rd_user;
   sig_word_t            sig_engine_rd_data;
-  logic                 engine_gamma_rd_valid;
-  logic [USER_W-1:0]    engine_gamma_rd_user;
-  gamma_t               writer_engine_gamma_rd_data;
-  logic                 engine_gamma_wr_valid;
-  logic [USER_W-1:0]    engine_gamma_wr_user;
-  gamma_t               engine_gamma_wr_data;
-  logic                 engine_writer_rec_valid;
-  logic                 writer_engine_rec_ready;
-  conv_record_t         engine_writer_rec;
+  logic         [CONTEXTS-1:0]             engine_gamma_rd_valid;
+  logic         [CONTEXTS-1:0][USER_W-1:0] engine_gamma_rd_user;
+  gamma_t       [CONTEXTS-1:0]             writer_engine_gamma_rd_data;
+  logic         [CONTEXTS-1:0]             engine_gamma_wr_valid;
+  logic         [CONTEXTS-1:0][USER_W-1:0] engine_gamma_wr_user;
+  gamma_t       [CONTEXTS-1:0]             engine_gamma_wr_data;
+  logic         [CONTEXTS-1:0]             engine_writer_rec_valid;
+  logic         [CONTEXTS-1:0]             writer_engine_rec_ready;
+  conv_record_t [CONTEXTS-1:0]             engine_writer_rec;
 
-  dmn_regs u_regs (
+  dmn_regs #(
+      .CONTEXTS(CONTEXTS)
+  ) u_regs (
     .clk          (clk),
     .rst_n        (rst_n),
     .apb_psel     (apb_psel),
@@ -190,12 +214,16 @@ module dmn_core
     .enable_clear (ctrl_regs_enable_clear),
     .host_status  (ctrl_regs_status),
     .host_events  (ctrl_regs_events),
-    .job_params   (job_params),
-    .sig_set      (sig_regs_set),
+    .job_params   (ctrl_regs_job_params),
+    .ctx_status   (ctrl_regs_ctx_status),
+    .ctx_params   (ctx_params),
+    .sig_set      (sig_set),
     .irq          (irq)
   );
 
-  dmn_job_ctrl u_job_ctrl (
+  dmn_job_ctrl #(
+      .CONTEXTS(CONTEXTS)
+  ) u_job_ctrl (
     .clk                  (ctrl_clk),
     .rst_n                (rst_n),
     .host_cfg             (regs_ctrl_cfg),
@@ -207,23 +235,31 @@ module dmn_core
     .enable_clear         (ctrl_regs_enable_clear),
     .host_status          (ctrl_regs_status),
     .host_events          (ctrl_regs_events),
-    .job_params           (job_params),
-    .load_start           (ctrl_all_load_start),
-    .sig_load_done        (sig_ctrl_load_done),
+    .ctx_status           (ctrl_regs_ctx_status),
+    .ctx_params           (ctx_params),
+    .job_params           (ctrl_regs_job_params),
+    .sig_load_start       (sig_load_start),
+    .sig_load_ctx         (sig_load_ctx),
+    .sig_load_done        (sig_load_done),
+    .fill_start           (source_fill_start),
     .fill_done            (source_fill_done),
     .fill_saturated       (source_fill_saturated),
     .fill_error           (source_fill_error),
     .job_end              (source_job_end),
-    .engine_start         (ctrl_engine_start),
-    .engine_done          (engine_ctrl_done),
-    .engine_stats         (engine_ctrl_stats),
-    .results_start        (ctrl_writer_results_start),
-    .results_done         (writer_ctrl_results_done),
-    .results_active_count (writer_ctrl_active_count),
-    .results_list_count   (writer_ctrl_list_count),
-    .results_overflow     (writer_ctrl_overflow),
-    .job_flush            (ctrl_all_job_flush),
+    .frame_push           (source_frame_push),
+    .frame_push_drop      (source_frame_push_drop),
+    .frame_push_ctx       (source_frame_push_ctx),
+    .engine_start         (engine_start),
+    .engine_done          (engine_done),
+    .engine_stats         (engine_stats),
+    .results_start        (results_start),
+    .results_done         (results_done),
+    .results_active_count (results_active_count),
+    .results_list_count   (results_list_count),
+    .results_overflow     (results_overflow),
+    .ctx_flush            (ctx_flush),
     .desc_req_valid       (rd_req_valid[RD_DESC]),
+    .desc_req_ctx         (desc_req_ctx),
     .desc_req_ready       (rd_req_ready[RD_DESC]),
     .desc_req_addr        (rd_req_addr[RD_DESC]),
     .desc_req_beats       (rd_req_beats[RD_DESC]),
@@ -232,6 +268,7 @@ module dmn_core
     .desc_data            (rd_data[RD_DESC]),
     .desc_data_last       (rd_data_last[RD_DESC]),
     .cpl_req_valid        (wr_req_valid[WR_COMPLETION]),
+    .cpl_req_ctx          (cpl_req_ctx),
     .cpl_req_ready        (wr_req_ready[WR_COMPLETION]),
     .cpl_req_addr         (wr_req_addr[WR_COMPLETION]),
     .cpl_req_beats        (wr_req_beats[WR_COMPLETION]),
@@ -240,14 +277,13 @@ module dmn_core
     .cpl_data             (wr_data[WR_COMPLETION]),
     .cpl_strb             (wr_strb[WR_COMPLETION]),
     .cpl_wr_idle          (wr_idle[WR_COMPLETION]),
-    .result_wr_idle       (wr_idle[WR_RESULT]),
+    .ctx_wr_idle          (ctx_wr_idle),
     .dma_error            (dma_error),
     .dma_idle             (dma_idle),
-    .dma_error_clear      (ctrl_dma_error_clear)
+    .dma_error_clear      (dma_error_clear)
   );
 
-  assign source_fill_start = ctrl_all_load_start;
-  assign source_job_flush  = ctrl_all_job_flush;
+  assign source_job_flush     = ctx_flush;
   assign source_stream_enable = regs_ctrl_cfg.stream_enable;
 
   // Σ_y source read client
@@ -260,13 +296,22 @@ module dmn_core
   assign source_data          = rd_data[RD_SY];
   assign source_data_last     = rd_data_last[RD_SY];
 
-  dmn_axi_dma u_dma (
+  // Context of each client's transfers
+  assign rd_req_ctx[RD_DESC]     = desc_req_ctx;
+  assign rd_req_ctx[RD_SIG]      = sig_req_ctx;
+  assign rd_req_ctx[RD_SY]       = source_req_ctx;
+  assign wr_req_ctx[WR_COMPLETION] = cpl_req_ctx;
+
+  dmn_axi_dma #(
+      .CONTEXTS(CONTEXTS)
+  ) u_dma (
     .clk             (dma_clk),
     .rst_n           (rst_n),
     .rd_req_valid    (rd_req_valid),
     .rd_req_ready    (rd_req_ready),
     .rd_req_addr     (rd_req_addr),
     .rd_req_beats    (rd_req_beats),
+    .rd_req_ctx      (rd_req_ctx),
     .rd_data_valid   (rd_data_valid),
     .rd_data_ready   (rd_data_ready),
     .rd_data         (rd_data),
@@ -275,15 +320,18 @@ module dmn_core
     .wr_req_ready    (wr_req_ready),
     .wr_req_addr     (wr_req_addr),
     .wr_req_beats    (wr_req_beats),
+    .wr_req_ctx      (wr_req_ctx),
     .wr_data_valid   (wr_data_valid),
     .wr_data_ready   (wr_data_ready),
     .wr_data         (wr_data),
     .wr_strb         (wr_strb),
     .wr_idle         (wr_idle),
-    .job_flush       (ctrl_all_job_flush),
-    .dma_error_clear (ctrl_dma_error_clear),
+    .job_flush       (ctx_flush),
+    .dma_error_clear (dma_error_clear),
     .dma_error       (dma_error),
+    .cpl_error       (cpl_error_unused),
     .dma_idle        (dma_idle),
+    .ctx_wr_idle     (ctx_wr_idle),
     .axi_awid        (axi_awid),
     .axi_awaddr      (axi_awaddr),
     .axi_awlen       (axi_awlen),
@@ -319,17 +367,21 @@ module dmn_core
     .axi_rready      (axi_rready)
   );
 
-  dmn_sig_store u_sig_store (
+  dmn_sig_store #(
+      .CONTEXTS(CONTEXTS)
+  ) u_sig_store (
     .clk                 (sig_clk),
     .rst_n               (rst_n),
-    .job_params          (job_params),
-    .load_start          (ctrl_all_load_start),
-    .job_flush           (ctrl_all_job_flush),
-    .sig_load_done       (sig_ctrl_load_done),
+    .ctx_params          (ctx_params),
+    .load_start          (sig_load_start),
+    .load_ctx            (sig_load_ctx),
+    .job_flush           (ctx_flush),
+    .sig_load_done       (sig_load_done),
     .sig_busy            (sig_busy),
     .sig_ram_quiet       (sig_ram_quiet),
-    .sig_set             (sig_regs_set),
+    .sig_set             (sig_set),
     .sig_req_valid       (rd_req_valid[RD_SIG]),
+    .sig_req_ctx         (sig_req_ctx),
     .sig_req_ready       (rd_req_ready[RD_SIG]),
     .sig_req_addr        (rd_req_addr[RD_SIG]),
     .sig_req_beats       (rd_req_beats[RD_SIG]),
@@ -342,47 +394,55 @@ module dmn_core
     .engine_sig_rd_data  (sig_engine_rd_data)
   );
 
-  dmn_engine u_engine (
-    .clk            (engine_clk),
-    .rst_n          (rst_n),
-    .si_ram_quiet   (si_ram_quiet),
-    .sy_ram_quiet   (sy_ram_quiet),
-    .job_params     (job_params),
-    .engine_start   (ctrl_engine_start),
-    .job_flush      (ctrl_all_job_flush),
-    .engine_done    (engine_ctrl_done),
-    .engine_stats   (engine_ctrl_stats),
-    .engine_busy    (engine_busy),
-    .engine_inflight(engine_inflight),
-    .sy_wr_valid    (source_sy_wr_valid),
-    .sy_wr_wordline (source_sy_wr_wordline),
-    .sy_wr_line     (source_sy_wr_line),
-    .src_token      (source_token),
-    .src_y_bank     (source_y_bank),
-    .src_flags_clear(source_flags_clear),
-    .src_write_last (source_write_last),
-    .src_saturated  (source_saturated),
-    .sig_rd_valid   (engine_sig_rd_valid),
-    .sig_rd_user    (engine_sig_rd_user),
-    .sig_rd_data    (sig_engine_rd_data),
-    .gamma_rd_valid (engine_gamma_rd_valid),
-    .gamma_rd_user  (engine_gamma_rd_user),
-    .gamma_rd_data  (writer_engine_gamma_rd_data),
-    .gamma_wr_valid (engine_gamma_wr_valid),
-    .gamma_wr_user  (engine_gamma_wr_user),
-    .gamma_wr_data  (engine_gamma_wr_data),
-    .rec_valid      (engine_writer_rec_valid),
-    .rec_ready      (writer_engine_rec_ready),
-    .rec            (engine_writer_rec)
+  dmn_engine #(
+      .CONTEXTS(CONTEXTS)
+  ) u_engine (
+    .clk             (engine_clk),
+    .rst_n           (rst_n),
+    .job_params      (ctx_params),
+    .engine_start    (engine_start),
+    .job_flush       (ctx_flush),
+    .si_ram_quiet    (si_ram_quiet),
+    .sy_ram_quiet    (sy_ram_quiet),
+    .engine_done     (engine_done),
+    .engine_stats    (engine_stats),
+    .engine_busy     (engine_busy),
+    .engine_inflight (engine_inflight),
+    .sy_wr_valid     (source_sy_wr_valid),
+    .sy_wr_ctx       (source_sy_wr_ctx),
+    .sy_wr_wordline  (source_sy_wr_wordline),
+    .sy_wr_line      (source_sy_wr_line),
+    .src_token       (source_token),
+    .src_y_bank      (source_y_bank),
+    .src_flags_clear (source_flags_clear),
+    .src_flags_ctx   (source_flags_ctx),
+    .src_write_last  (source_write_last),
+    .src_saturated   (source_saturated),
+    .src_window_valid(source_window_valid),
+    .src_window      (source_window),
+    .sig_rd_valid    (engine_sig_rd_valid),
+    .sig_rd_user     (engine_sig_rd_user),
+    .sig_rd_data     (sig_engine_rd_data),
+    .gamma_rd_valid  (engine_gamma_rd_valid),
+    .gamma_rd_user   (engine_gamma_rd_user),
+    .gamma_rd_data   (writer_engine_gamma_rd_data),
+    .gamma_wr_valid  (engine_gamma_wr_valid),
+    .gamma_wr_user   (engine_gamma_wr_user),
+    .gamma_wr_data   (engine_gamma_wr_data),
+    .rec_valid       (engine_writer_rec_valid),
+    .rec_ready       (writer_engine_rec_ready),
+    .rec             (engine_writer_rec)
   );
 
-  dmn_result_writer u_result_writer (
+  dmn_result_writer #(
+      .CONTEXTS(CONTEXTS)
+  ) u_result_writer (
     .clk                   (writer_clk),
     .rst_n                 (rst_n),
-    .job_params            (job_params),
-    .job_flush             (ctrl_all_job_flush),
+    .job_params            (ctx_params),
+    .job_flush             (ctx_flush),
     .writer_busy           (writer_busy),
-    .gamma_ram_quiet       (writer_ram_quiet),
+    .gamma_ram_quiet       (gamma_ram_quiet),
     .engine_gamma_rd_valid (engine_gamma_rd_valid),
     .engine_gamma_rd_user  (engine_gamma_rd_user),
     .engine_gamma_rd_data  (writer_engine_gamma_rd_data),
@@ -392,15 +452,16 @@ module dmn_core
     .rec_valid             (engine_writer_rec_valid),
     .rec_ready             (writer_engine_rec_ready),
     .rec                   (engine_writer_rec),
-    .results_start         (ctrl_writer_results_start),
-    .results_done          (writer_ctrl_results_done),
-    .results_active_count  (writer_ctrl_active_count),
-    .results_list_count    (writer_ctrl_list_count),
-    .results_overflow      (writer_ctrl_overflow),
+    .results_start         (results_start),
+    .results_done          (results_done),
+    .results_active_count  (results_active_count),
+    .results_list_count    (results_list_count),
+    .results_overflow      (results_overflow),
     .res_req_valid         (wr_req_valid[WR_RESULT]),
     .res_req_ready         (wr_req_ready[WR_RESULT]),
     .res_req_addr          (wr_req_addr[WR_RESULT]),
     .res_req_beats         (wr_req_beats[WR_RESULT]),
+    .res_req_ctx           (wr_req_ctx[WR_RESULT]),
     .res_data_valid        (wr_data_valid[WR_RESULT]),
     .res_data_ready        (wr_data_ready[WR_RESULT]),
     .res_data              (wr_data[WR_RESULT]),
@@ -415,22 +476,27 @@ module dmn_core
   logic builder_event;
   logic builder_clk;
   logic engine_event;
-  logic writer_engine_access;
+  logic [CONTEXTS-1:0] writer_engine_access;
+  logic [CONTEXTS-1:0] ctx_busy;
 
   assign host_write = apb_psel && apb_penable && apb_pwrite && apb_pready;
 
   // Outputs of the job controller that its own clock must take down again
-  assign ctrl_pulse = (ctrl_regs_events != '0) || ctrl_regs_enable_clear || ctrl_all_load_start
-                   || ctrl_engine_start || ctrl_writer_results_start || ctrl_all_job_flush
-                   || ctrl_dma_error_clear || rd_req_valid[RD_DESC] || wr_req_valid[WR_COMPLETION]
-                   || wr_data_valid[WR_COMPLETION] || source_job_end;
+  assign ctrl_pulse = (ctrl_regs_events != '0) || ctrl_regs_enable_clear || sig_load_start
+                   || (source_fill_start != '0) || (engine_start != '0) || (results_start != '0)
+                   || (ctx_flush != '0) || (dma_error_clear != '0) || rd_req_valid[RD_DESC] || wr_req_valid[WR_COMPLETION]
+                   || wr_data_valid[WR_COMPLETION] || (source_job_end != '0) || source_frame_push;
 
   // Events aimed at the source, the engine and the result writer
-  assign source_event = source_data_valid || source_job_end;
+  assign source_event = source_data_valid || (source_job_end != '0);
   assign builder_event = source_write_last || source_saturated;
   assign engine_event = source_sy_wr_valid || source_token.valid || source_flags_clear;
-  assign writer_engine_access = engine_gamma_rd_valid || engine_gamma_wr_valid
-                             || engine_writer_rec_valid;
+  assign writer_engine_access = engine_gamma_rd_valid | engine_gamma_wr_valid
+                             | engine_writer_rec_valid;
+
+  for (genvar index = 0; index < CONTEXTS; index++) begin : g_ctx_busy
+    assign ctx_busy[index] = ctrl_regs_ctx_status[index].busy;
+  end
 
   // Builder gate of the sample source
   if (SAMPLE_VARIANT) begin : g_builder_gate
@@ -444,7 +510,8 @@ module dmn_core
   end
 
   dmn_power_ctrl #(
-      .BUILDER_GATE(SAMPLE_VARIANT)
+      .BUILDER_GATE(SAMPLE_VARIANT),
+      .CONTEXTS    (CONTEXTS)
   ) u_power (
     .clk                  (clk),
     .rst_n                (rst_n),
@@ -456,12 +523,14 @@ module dmn_core
     .halt_clear           (regs_ctrl_halt_clear),
     .host_cfg             (regs_ctrl_cfg),
     .host_status          (ctrl_regs_status),
+    .ctx_busy             (ctx_busy),
     .ctrl_pulse           (ctrl_pulse),
-    .load_start           (ctrl_all_load_start),
-    .engine_start         (ctrl_engine_start),
-    .results_start        (ctrl_writer_results_start),
-    .job_flush            (ctrl_all_job_flush),
-    .dma_error_clear      (ctrl_dma_error_clear),
+    .sig_load_start       (sig_load_start),
+    .fill_start           (source_fill_start),
+    .engine_start         (engine_start),
+    .results_start        (results_start),
+    .job_flush            (ctx_flush),
+    .dma_error_clear      (dma_error_clear),
     .dma_idle             (dma_idle),
     .dma_request          ((rd_req_valid != '0) || (wr_req_valid != '0)),
     .dma_read_pending     (rd_data_valid != '0),
@@ -473,7 +542,7 @@ module dmn_core
     .builder_busy         (builder_busy),
     .builder_event        (builder_event),
     .engine_busy          (engine_busy),
-    .engine_done          (engine_ctrl_done),
+    .engine_done          (engine_done),
     .engine_event         (engine_event),
     .engine_inflight      (engine_inflight),
     .writer_busy          (writer_busy),
@@ -486,7 +555,7 @@ module dmn_core
     .engine_clk           (engine_clk),
     .writer_clk           (writer_clk),
     .sig_ram_quiet        (sig_ram_quiet),
-    .writer_ram_quiet     (writer_ram_quiet),
+    .gamma_ram_quiet      (gamma_ram_quiet),
     .si_ram_quiet         (si_ram_quiet),
     .sy_ram_quiet         (sy_ram_quiet)
   );

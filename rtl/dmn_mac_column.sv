@@ -1,16 +1,21 @@
 // Registers of one column of the MAC array: the chip a, b, the accumulator
 // of the mirror terms that the fused pass sends to this column and the row
 // sum of this column's row from the tree. The finalize token turns the two
-// sums into b.
+// sums into b. Every register is kept per context, and each stage uses the set
+// of its own token's context.
 module dmn_mac_column
   import dmn_pkg::*;
 #(
   parameter int unsigned LANE = 0,
+  // Shadows the package value on purpose, so that a unit can be built for one context
+  // verilator lint_off VARHIDDEN
+  parameter int unsigned CONTEXTS = dmn_pkg::CONTEXTS,
+  // verilator lint_on VARHIDDEN
   localparam int unsigned MIRROR_W = SI_W + 1
 ) (
-  input  logic                            clk,
-  input  logic                            rst_n,
-  input  logic    [L_W-1:0]               num_rows,
+  input  logic                                         clk,
+  input  logic                                         rst_n,
+  input  logic    [CONTEXTS-1:0][L_W-1:0]              num_rows,
   // Tokens carry the fields of every unit, and a column reads a few of them
   // verilator lint_off UNUSEDSIGNAL
   input  token_t                          acc_token,
@@ -22,13 +27,14 @@ module dmn_mac_column
   input  logic    [    1:0][MIRROR_W-1:0] partner_mirror,
   input  logic                            partner_mirror_valid,
   // row sum from the tree
-  input  t_word_t                         row_sum,
-  output logic                            b_saturated,
+  input  t_word_t                                      row_sum,
+  output logic    [CONTEXTS-1:0]                       b_saturated,
   // next user's chip
-  input  logic                            a_load,
-  input  logic    [    1:0]               a_code,
-  output b_word_t                         col_b,
-  output logic    [    1:0]               col_code
+  input  logic                                         a_load,
+  input  ctx_t                                         a_ctx,
+  input  logic    [         1:0]                       a_code,
+  output b_word_t [CONTEXTS-1:0]                       col_b,
+  output logic    [CONTEXTS-1:0][    1:0]              col_code
 );
 
   localparam int unsigned PARTNER = LANES - 1 - LANE;
@@ -38,12 +44,45 @@ module dmn_mac_column
   localparam int unsigned B_SHIFT = SI_F - B_F;
   localparam int unsigned FINAL_W = ROWSUM_W + 1 - B_SHIFT;
 
-  logic    [1:0]               a_code_q;
-  b_word_t                     b_q;
-  logic    [1:0][   ACC_W-1:0] acc_q;
-  logic    [1:0][ROWSUM_W-1:0] rowsum_q;
+  function automatic logic of_context(ctx_t token_ctx, int unsigned ctx);
+    return (CONTEXTS > 1) ? int'(token_ctx) == ctx : 1'b1;
+  endfunction
 
-  // Mirror accumulator, cleared by the first token of the pass
+  logic    [CONTEXTS-1:0][1:0]               a_code_q;
+  b_word_t [CONTEXTS-1:0]                    b_q;
+  logic    [CONTEXTS-1:0][1:0][   ACC_W-1:0] acc_q;
+  logic    [CONTEXTS-1:0][1:0][ROWSUM_W-1:0] rowsum_q;
+
+  // Registers of the context of the accumulator stage and of the row-sum
+  // stage. The selects are spelled out, so that no index can run past the
+  // contexts of a one-context build.
+  logic    [CONTEXTS-1:0]                    acc_match;
+  logic    [CONTEXTS-1:0]                    sum_match;
+  logic    [1:0][   ACC_W-1:0]               acc_held;
+  logic    [1:0][   ACC_W-1:0]               final_acc;
+  logic    [1:0][ROWSUM_W-1:0]               final_rowsum;
+  logic    [       L_W-1:0]                  sum_rows;
+
+  always_comb begin
+    acc_held = acc_q[0];
+    final_acc = acc_q[0];
+    final_rowsum = rowsum_q[0];
+    sum_rows = num_rows[0];
+    for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
+      acc_match[ctx] = of_context(acc_token.ctx, ctx);
+      sum_match[ctx] = of_context(sum_token.ctx, ctx);
+      if (acc_match[ctx]) begin
+        acc_held = acc_q[ctx];
+      end
+      if (sum_match[ctx]) begin
+        final_acc = acc_q[ctx];
+        final_rowsum = rowsum_q[ctx];
+        sum_rows = num_rows[ctx];
+      end
+    end
+  end
+
+  // Mirror accumulator, loaded by the first token of the pass
   logic                        acc_fused;
   logic                        acc_load;
   logic    [1:0][   ACC_W-1:0] acc_next;
@@ -58,7 +97,7 @@ module dmn_mac_column
     logic [ACC_W-1:0] acc_sum;
     logic [ACC_W-1:0] acc_carry;
 
-    assign acc_base = acc_token.first ? '0 : acc_q[part];
+    assign acc_base = acc_token.first ? '0 : acc_held[part];
     assign own_term = own_mirror_valid ? ACC_W'($signed(own_mirror[part])) : '0;
     assign partner_term = partner_mirror_valid ? ACC_W'($signed(partner_mirror[part])) : '0;
     assign acc_sum = acc_base ^ own_term ^ partner_term;
@@ -75,48 +114,42 @@ module dmn_mac_column
     );
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      acc_q <= '0;
-    end else if (acc_load) begin
-      acc_q <= acc_next;
-    end
-  end
-
   // Row sum of this column's row from the tree
   logic rowsum_load;
 
   if (LOW_LANE) begin : g_rowsum_native
     assign rowsum_load = sum_token.valid && sum_token.mode == PASS_FUSED &&
         sum_token.native_present && sum_token.wordline == WL_W'(LANE);
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        rowsum_q <= '0;
-      end else if (rowsum_load) begin
-        rowsum_q <= {ROWSUM_W'(row_sum.im), ROWSUM_W'(row_sum.re)};
-      end
-    end
   end else begin : g_rowsum_reflected
     assign rowsum_load = sum_token.valid && sum_token.mode == PASS_FUSED &&
         sum_token.reflected_present && sum_token.wordline == WL_W'(PARTNER);
+  end
+
+  for (genvar ctx = 0; ctx < CONTEXTS; ctx++) begin : g_sums
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        rowsum_q <= '0;
-      end else if (rowsum_load) begin
-        rowsum_q <= {ROWSUM_W'(row_sum.im), ROWSUM_W'(row_sum.re)};
+        acc_q[ctx] <= '0;
+        rowsum_q[ctx] <= '0;
+      end else begin
+        if (acc_load && acc_match[ctx]) begin
+          acc_q[ctx] <= acc_next;
+        end
+        if (rowsum_load && sum_match[ctx]) begin
+          rowsum_q[ctx] <= {ROWSUM_W'(row_sum.im), ROWSUM_W'(row_sum.re)};
+        end
       end
     end
   end
 
   // b = sat(rnd(row sum + mirror sum, 11))
-  logic                      finalize;
-  logic signed [FINAL_W-1:0] final_part    [2];
-  logic        [        1:0] final_sat;
-  b_word_t                   b_next;
-  logic                      b_saturated_q;
+  logic                                     finalize;
+  logic signed      [ FINAL_W-1:0]          final_part    [2];
+  logic        [1:0]                        final_sat;
+  b_word_t                                  b_next;
+  logic        [CONTEXTS-1:0]               b_saturated_q;
 
   assign finalize = sum_token.valid && sum_token.mode == PASS_FINAL && sum_token.first &&
-      !sum_token.last && (L_W'(LANE) < num_rows);
+      !sum_token.last && (L_W'(LANE) < sum_rows);
 
   for (genvar part = 0; part < 2; part++) begin : g_final
     logic [ROWSUM_W:0] total_sum;
@@ -126,18 +159,18 @@ module dmn_mac_column
 
     // Row sum, mirror sum and the rounding half in one carry-select sum
     assign total_sum = (ROWSUM_W + 1)'($signed(
-        rowsum_q[part]
+        final_rowsum[part]
     )) ^ (ROWSUM_W + 1)'($signed(
-        acc_q[part]
+        final_acc[part]
     )) ^ (ROWSUM_W + 1)'(2 ** (B_SHIFT - 1));
     assign total_carry = (((ROWSUM_W + 1)'($signed(
-        rowsum_q[part]
+        final_rowsum[part]
     )) & (ROWSUM_W + 1)'($signed(
-        acc_q[part]
+        final_acc[part]
     ))) | ((ROWSUM_W + 1)'($signed(
-        rowsum_q[part]
+        final_rowsum[part]
     )) & (ROWSUM_W + 1)'(2 ** (B_SHIFT - 1))) | ((ROWSUM_W + 1)'($signed(
-        acc_q[part]
+        final_acc[part]
     )) & (ROWSUM_W + 1)'(2 ** (B_SHIFT - 1)))) << 1;
 
     dmn_add_select #(
@@ -170,18 +203,20 @@ module dmn_mac_column
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      b_q <= '0;
-      b_saturated_q <= 1'b0;
-      a_code_q <= '0;
-    end else begin
-      b_saturated_q <= finalize && (final_sat != 2'b00);
-      if (finalize) begin
-        b_q <= b_next;
-      end
-      if (a_load && (L_W'(LANE) < num_rows)) begin
-        a_code_q <= a_code;
+  for (genvar ctx = 0; ctx < CONTEXTS; ctx++) begin : g_ctx
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        b_q[ctx] <= '0;
+        b_saturated_q[ctx] <= 1'b0;
+        a_code_q[ctx] <= '0;
+      end else begin
+        b_saturated_q[ctx] <= finalize && sum_match[ctx] && (final_sat != 2'b00);
+        if (finalize && sum_match[ctx]) begin
+          b_q[ctx] <= b_next;
+        end
+        if (a_load && of_context(a_ctx, ctx) && (L_W'(LANE) < num_rows[ctx])) begin
+          a_code_q[ctx] <= a_code;
+        end
       end
     end
   end

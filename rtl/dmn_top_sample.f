@@ -3,6 +3,7 @@ rtl/macros/fakeram7_64x256.sv
 rtl/macros/fakeram7_256x256.sv
 rtl/macros/fakeram7_2048x39.sv
 rtl/macros/fakeregfile_64x64.sv
+rtl/macros/fakeregfile_128x64.sv
 rtl/dmn_ram_1rw.sv
 rtl/dmn_ram_1r1w.sv
 rtl/dmn_fifo.sv
@@ -21,14 +22,19 @@ rtl/dmn_mac_lane.sv
 rtl/dmn_mac_column.sv
 rtl/dmn_mac_array.sv
 rtl/dmn_tri_mem.sv
+rtl/dmn_pass_arbiter.sv
 rtl/dmn_sequencer.sv
 rtl/dmn_divider.sv
 rtl/dmn_scalar.sv
 rtl/dmn_engine.sv
 rtl/dmn_regs.sv
+rtl/dmn_job_fetch.sv
+rtl/dmn_job_seq.sv
+rtl/dmn_job_cpl.sv
 rtl/dmn_job_ctrl.sv
 rtl/dmn_dma_request.sv
 rtl/dmn_dma_burst_queue.sv
+rtl/dmn_dma_ctx_track.sv
 rtl/dmn_rr_arbiter.sv
 rtl/dmn_axi_dma_rd.sv
 rtl/dmn_axi_dma_wr.sv

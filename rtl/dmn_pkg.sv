@@ -119,6 +119,8 @@ package dmn_pkg;
   localparam int unsigned SAMPLE_SHIFT_W = 3;  // sample shift 0-7
   localparam int unsigned Y_ACC_W = 2 * SAMPLE_W + 1 + $clog2(M_MAX);
   localparam int unsigned FRAME_BEAT_W = $clog2(M_MAX * LANES) + 1;
+  // Cycles before the builder's next pass, up to L + 1
+  localparam int unsigned FRAME_WINDOW_W = L_W + 1;
 
   typedef logic signed [SAMPLE_W-1:0] y_part_t;
 

@@ -84,6 +84,9 @@ module dmn_core
   input  sy_line_t             source_sy_wr_line,
   output logic                 source_stream_enable,
   output logic                 source_job_end,
+  output logic                 source_frame_push,
+  output logic                 source_frame_push_drop,
+  output ctx_t                 source_frame_push_ctx,
   input  logic                 source_fill_error,
   input  token_t               source_token,
   input  y_line_t [1:0]        source_y_bank,
@@ -249,6 +252,25 @@ module dmn_core
   assign source_fill_start = ctrl_all_load_start;
   assign source_job_flush  = ctrl_all_job_flush;
   assign source_stream_enable = regs_ctrl_cfg.stream_enable;
+
+  // Frame owners. The job controller runs one job at a time in context 0:
+  // a job that starts its fill takes the next frame, and a job that ends
+  // without a fill (check or fetch failed) drops one.
+  logic ctrl_job_filled_q;
+
+  always_ff @(posedge ctrl_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctrl_job_filled_q <= 1'b0;
+    end else if (ctrl_all_load_start) begin
+      ctrl_job_filled_q <= 1'b1;
+    end else if (source_job_end) begin
+      ctrl_job_filled_q <= 1'b0;
+    end
+  end
+
+  assign source_frame_push      = ctrl_all_load_start || (source_job_end && !ctrl_job_filled_q);
+  assign source_frame_push_drop = !ctrl_all_load_start;
+  assign source_frame_push_ctx  = '0;
 
   // Σ_y source read client
   assign rd_req_valid[RD_SY]  = source_req_valid;
@@ -426,7 +448,7 @@ module dmn_core
                    || wr_data_valid[WR_COMPLETION] || source_job_end;
 
   // Events aimed at the source, the engine and the result writer
-  assign source_event = source_data_valid || source_job_end;
+  assign source_event = source_data_valid || source_job_end || source_frame_push;
   assign builder_event = source_write_last || source_saturated;
   assign engine_event = source_sy_wr_valid || source_token.valid || source_flags_clear;
   assign writer_engine_access = engine_gamma_rd_valid || engine_gamma_wr_valid

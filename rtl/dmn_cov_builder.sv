@@ -5,68 +5,95 @@
 // after an antenna's last sample lands we issue its BUILD pass, W tokens on
 // consecutive cycles, and after the engine has written the last wordline of
 // the M-th build pass we issue one SCALE pass. The fill is done when the
-// scale pass's last Σ_y write is reported.
+// scale pass's last Σ_y write is reported. One frame is built at a time: a
+// c's fill is armed at its fill start and builds once the front end
+// opens its frame, and we give the front end room for the next frame only
+// when no other c still builds antennas.
 module dmn_cov_builder
   import dmn_pkg::*;
-(
-  input  logic                  clk,
-  input  logic                  rst_n,
-  input  job_params_t           job_params,
-  input  logic                  fill_start,
-  input  logic                  job_flush,
-  input  logic                  sample_valid,
-  input  logic      [ROW_W-1:0] sample_row,
-  input  logic                  sample_antenna_end,
-  input  y_word_t               sample_word,
-  input  logic                  sample_saturated,
-  output token_t                src_token,
-  output y_line_t   [      1:0] src_y_bank,
-  output logic                  src_flags_clear,
-  input  logic                  src_write_last,
-  input  logic                  src_saturated,
-  output logic                  fill_done,
-  output logic                  fill_saturated,
-  output logic                  busy
+#(
+  // The parameter takes the package's value under the package's name
+  /* verilator lint_off VARHIDDEN */
+  parameter int unsigned CONTEXTS = dmn_pkg::CONTEXTS
+  /* verilator lint_on VARHIDDEN */
+) (
+  input  logic                                     clk,
+  input  logic                                     rst_n,
+  input  job_params_t         [CONTEXTS-1:0]       job_params,
+  input  logic                [CONTEXTS-1:0]       fill_start,
+  input  logic                [CONTEXTS-1:0]       job_flush,
+  input  logic                                     frame_open,
+  input  ctx_t                                     frame_ctx,
+  input  logic                [   ROW_W-1:0]       frame_row,
+  output logic                                     frame_room,
+  input  logic                                     sample_valid,
+  input  ctx_t                                     sample_ctx,
+  input  logic                [   ROW_W-1:0]       sample_row,
+  input  logic                                     sample_antenna_end,
+  input  y_word_t                                  sample_word,
+  input  logic                                     sample_saturated,
+  output token_t                                   src_token,
+  output y_line_t             [         1:0]       src_y_bank,
+  output logic                                     src_flags_clear,
+  output ctx_t                                     src_flags_ctx,
+  input  logic                                     src_write_last,
+  input  logic                                     src_saturated,
+  output logic                                     src_window_valid,
+  output logic                [FRAME_WINDOW_W-1:0] src_window,
+  output logic                [CONTEXTS-1:0]       fill_done,
+  output logic                [CONTEXTS-1:0]       fill_saturated,
+  output logic                                     busy
 );
 
-  typedef enum logic [1:0] {
-    BUILD_IDLE,
-    BUILD_ANTENNAS,
-    BUILD_SCALE
-  } build_state_e;
+  // Job shapes, taken at each c's fill start
+  logic       [CONTEXTS-1:0][L_W-1:0]  rows_q;
+  logic       [CONTEXTS-1:0][WL_W-1:0] last_wordline_q;
+  logic       [CONTEXTS-1:0][M_W-1:0]  last_antenna_q;
 
-  build_state_e            state_q;
-  logic         [WL_W-1:0] last_wordline_q;
-  logic         [ M_W-1:0] last_antenna_q;
-  logic         [ M_W-1:0] builds_done_q;
-  logic                    bank_fill_q;
-  logic                    flags_clear_q;
-  logic                    fill_done_q;
-  logic                    saturated_q;
-  y_line_t      [     1:0] y_bank_q;
+  // Fills: armed per c, one building antennas, one scaling
+  logic       [CONTEXTS-1:0]           armed_q;
+  logic                                build_q;
+  ctx_t                                build_ctx_q;
+  logic       [         M_W-1:0]       builds_done_q;
+  logic                                bank_fill_q;
+  logic                                scale_q;
+  ctx_t                                scale_ctx_q;
+  logic                                flags_clear_q;
+  ctx_t                                flags_ctx_q;
+  logic       [CONTEXTS-1:0]           fill_done_q;
+  logic       [CONTEXTS-1:0]           saturated_q;
+  y_line_t    [         1:0]           y_bank_q;
+  logic                                frame_begin;
+  logic                                frame_flows;
+  logic                                build_write_last;
+  logic                                last_build_write;
 
   // Pass generator
-  logic                    pass_active_q;
-  pass_mode_e              pass_mode_q;
-  logic         [WL_W-1:0] pass_wordline_q;
-  logic                    pass_bank_q;
-  token_t                  token_q;
-  logic                    build_start;
-  logic                    scale_start;
-  logic                    pass_start;
-  pass_mode_e              start_mode;
-  logic                    start_bank;
-  logic         [WL_W-1:0] next_wordline;
-  logic                    last_build_write;
+  logic                                pass_active_q;
+  pass_mode_e                          pass_mode_q;
+  ctx_t                                pass_ctx_q;
+  logic       [        WL_W-1:0]       pass_wordline_q;
+  logic                                pass_bank_q;
+  token_t                              token_q;
+  logic                                build_start;
+  logic                                scale_start;
+  logic                                pass_start;
+  pass_mode_e                          start_mode;
+  logic                                start_bank;
+  logic       [        WL_W-1:0]       next_wordline;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      last_wordline_q <= '0;
-      last_antenna_q  <= '0;
-    end else if (fill_start) begin
-      last_wordline_q <= (job_params.sig_len > L_W'(HALF)) ? WL_W'(HALF - 1)
-                                                         : WL_W'(job_params.sig_len - L_W'(1));
-      last_antenna_q <= job_params.num_antennas - M_W'(1);
+  for (genvar c = 0; c < CONTEXTS; c++) begin : g_shape
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        rows_q[c]          <= '0;
+        last_wordline_q[c] <= '0;
+        last_antenna_q[c]  <= '0;
+      end else if (fill_start[c]) begin
+        rows_q[c] <= job_params[c].sig_len;
+        last_wordline_q[c] <= (job_params[c].sig_len > L_W'(HALF))
+            ? WL_W'(HALF - 1) : WL_W'(job_params[c].sig_len - L_W'(1));
+        last_antenna_q[c] <= job_params[c].num_antennas - M_W'(1);
+      end
     end
   end
 
@@ -85,58 +112,85 @@ module dmn_cov_builder
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bank_fill_q <= 1'b0;
-    end else if (fill_start) begin
-      bank_fill_q <= 1'b0;
-    end else if (sample_valid && sample_antenna_end) begin
-      bank_fill_q <= !bank_fill_q;
+  // Frame hand-over. The front end takes the first beat of a frame in the
+  // cycle we arm its build, so the build is set up before the first sample.
+  assign frame_room  = !build_q || (build_ctx_q == frame_ctx);
+  assign frame_flows = frame_open && frame_room;
+  assign frame_begin = frame_flows && armed_q[frame_ctx] && !job_flush[frame_ctx];
+
+  for (genvar c = 0; c < CONTEXTS; c++) begin : g_armed
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        armed_q[c] <= 1'b0;
+      end else if (job_flush[c]) begin
+        armed_q[c] <= 1'b0;
+      end else if (fill_start[c]) begin
+        armed_q[c] <= 1'b1;
+      end else if (frame_begin && (frame_ctx == ctx_t'(c))) begin
+        armed_q[c] <= 1'b0;
+      end
     end
   end
 
-  // Build and scale sequence
-  assign last_build_write = (state_q == BUILD_ANTENNAS) && src_write_last
-                         && (builds_done_q == last_antenna_q);
-  assign build_start = (state_q == BUILD_ANTENNAS) && sample_valid && sample_antenna_end;
+  // Build and scale sequence. The scale pass of one c is issued before
+  // the next c's first build, so a write while a c scales is the
+  // end of its scale pass.
+  assign build_write_last = src_write_last && !scale_q;
+  assign last_build_write = build_q && build_write_last
+                         && (builds_done_q == last_antenna_q[build_ctx_q]);
+  assign build_start = build_q && sample_valid && sample_antenna_end;
   assign scale_start = last_build_write;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q       <= BUILD_IDLE;
+      build_q       <= 1'b0;
+      build_ctx_q   <= '0;
       builds_done_q <= '0;
-      fill_done_q   <= 1'b0;
+      bank_fill_q   <= 1'b0;
+    end else if (build_q && job_flush[build_ctx_q]) begin
+      build_q <= 1'b0;
+    end else if (frame_begin) begin
+      build_q       <= 1'b1;
+      build_ctx_q   <= frame_ctx;
+      builds_done_q <= '0;
+      bank_fill_q   <= 1'b0;
+    end else if (build_q) begin
+      if (last_build_write) begin
+        build_q <= 1'b0;
+      end else if (build_write_last) begin
+        builds_done_q <= builds_done_q + M_W'(1);
+      end
+      if (sample_valid && sample_antenna_end) begin
+        bank_fill_q <= !bank_fill_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scale_q     <= 1'b0;
+      scale_ctx_q <= '0;
+      fill_done_q <= '0;
     end else begin
-      fill_done_q <= 1'b0;
-      if (job_flush) begin
-        state_q <= BUILD_IDLE;
-      end else if (fill_start) begin
-        state_q       <= BUILD_ANTENNAS;
-        builds_done_q <= '0;
-      end else begin
-        unique case (state_q)
-          BUILD_ANTENNAS: begin
-            if (last_build_write) begin
-              state_q <= BUILD_SCALE;
-            end else if (src_write_last) begin
-              builds_done_q <= builds_done_q + M_W'(1);
-            end
-          end
-          BUILD_SCALE: begin
-            if (src_write_last) begin
-              state_q     <= BUILD_IDLE;
-              fill_done_q <= 1'b1;
-            end
-          end
-          default: ;
-        endcase
+      fill_done_q <= '0;
+      if (scale_q && job_flush[scale_ctx_q]) begin
+        scale_q <= 1'b0;
+      end else if (scale_start && !job_flush[build_ctx_q]) begin
+        scale_q     <= 1'b1;
+        scale_ctx_q <= build_ctx_q;
+      end else if (scale_q && src_write_last) begin
+        scale_q                  <= 1'b0;
+        fill_done_q[scale_ctx_q] <= 1'b1;
       end
     end
   end
 
   // Pass generator: a pass never starts while another is issuing, because
-  // an antenna takes at least L beats and a pass W <= L tokens
-  assign pass_start = (build_start || scale_start) && !job_flush;
+  // an antenna takes at least L beats and a pass W <= L tokens. The next
+  // frame may begin as the scale pass starts, and its first antenna lands
+  // after the scale pass has issued because both contexts have the same L.
+  // A context with another L runs only once the other holds no job.
+  assign pass_start = (build_start || scale_start) && !job_flush[build_ctx_q];
   assign start_mode = scale_start ? PASS_SCALE : PASS_BUILD;
   assign start_bank = scale_start ? 1'b0 : bank_fill_q;
   assign next_wordline = pass_wordline_q + WL_W'(1);
@@ -145,54 +199,88 @@ module dmn_cov_builder
     if (!rst_n) begin
       pass_active_q   <= 1'b0;
       pass_mode_q     <= PASS_NONE;
+      pass_ctx_q      <= '0;
       pass_wordline_q <= '0;
       pass_bank_q     <= 1'b0;
       token_q         <= '0;
-    end else if (job_flush) begin
-      pass_active_q <= 1'b0;
-      token_q.valid <= 1'b0;
     end else if (pass_start) begin
-      pass_active_q   <= (last_wordline_q != '0);
+      pass_active_q   <= (last_wordline_q[build_ctx_q] != '0);
       pass_mode_q     <= start_mode;
+      pass_ctx_q      <= build_ctx_q;
       pass_wordline_q <= '0;
       pass_bank_q     <= start_bank;
-      token_q <= wordline_token(start_mode, '0, last_wordline_q, job_params.sig_len, start_bank);
+      token_q <= wordline_token(start_mode, '0, last_wordline_q[build_ctx_q], rows_q[build_ctx_q],
+                                start_bank);
+      token_q.ctx <= build_ctx_q;
+    end else if (job_flush[pass_ctx_q]) begin
+      pass_active_q <= 1'b0;
+      token_q.valid <= 1'b0;
     end else if (pass_active_q) begin
-      pass_active_q   <= (next_wordline != last_wordline_q);
+      pass_active_q   <= (next_wordline != last_wordline_q[pass_ctx_q]);
       pass_wordline_q <= next_wordline;
-      token_q <= wordline_token(pass_mode_q, next_wordline, last_wordline_q, job_params.sig_len,
-                            pass_bank_q);
+      token_q <= wordline_token(pass_mode_q, next_wordline, last_wordline_q[pass_ctx_q],
+                                rows_q[pass_ctx_q], pass_bank_q);
+      token_q.ctx <= pass_ctx_q;
     end else begin
       token_q.valid <= 1'b0;
     end
   end
 
   // Written flags are cleared behind the fill start, long before the first
-  // build token
+  // build token. The job controller starts one fill a cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       flags_clear_q <= 1'b0;
+      flags_ctx_q   <= '0;
     end else begin
-      flags_clear_q <= fill_start;
+      flags_clear_q <= (fill_start != '0);
+      for (int unsigned c = 0; c < CONTEXTS; c++) begin
+        if (fill_start[c]) begin
+          flags_ctx_q <= ctx_t'(c);
+        end
+      end
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      saturated_q <= 1'b0;
-    end else if (fill_start) begin
-      saturated_q <= 1'b0;
-    end else if (sample_saturated || src_saturated) begin
-      saturated_q <= 1'b1;
+  for (genvar c = 0; c < CONTEXTS; c++) begin : g_saturated
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        saturated_q[c] <= 1'b0;
+      end else if (fill_start[c]) begin
+        saturated_q[c] <= 1'b0;
+      end else if ((sample_saturated && (sample_ctx == ctx_t'(c)))
+                   || (src_saturated && (scale_ctx_q == ctx_t'(c)))) begin
+        saturated_q[c] <= 1'b1;
+      end
+    end
+  end
+
+  // Window for the engine's pass arbiter: the cycles before our next token
+  // at the earliest, counting from this cycle. Zero while a pass issues, and
+  // zero from a frame's last beat until its scale pass has issued, because
+  // the scale pass follows the engine's last build write.
+  always_comb begin
+    src_window_valid = token_q.valid || build_q || frame_flows;
+    if (token_q.valid) begin
+      src_window = '0;
+    end else if (pass_start) begin
+      src_window = FRAME_WINDOW_W'(1);
+    end else if (build_q && !(frame_flows && (frame_ctx == build_ctx_q))) begin
+      src_window = '0;
+    end else begin
+      src_window = FRAME_WINDOW_W'(rows_q[frame_ctx]) - FRAME_WINDOW_W'(frame_row)
+                 + FRAME_WINDOW_W'(1);
     end
   end
 
   assign src_token       = token_q;
   assign src_y_bank      = y_bank_q;
   assign src_flags_clear = flags_clear_q;
+  assign src_flags_ctx   = flags_ctx_q;
   assign fill_done       = fill_done_q;
   assign fill_saturated  = saturated_q;
-  assign busy            = (state_q != BUILD_IDLE) || token_q.valid || flags_clear_q || fill_done_q;
+  assign busy            = (armed_q != '0) || build_q || scale_q || token_q.valid || flags_clear_q
+                        || (fill_done_q != '0);
 
   logic job_params_unused;
   assign job_params_unused = ^job_params;

@@ -1,38 +1,52 @@
 // AXI4-Stream front end of the sample top
 //
-// We take one complex sample a beat, antenna by antenna, while a job fills,
-// scale each part to S9.0 and hand the sample to the covariance builder with
-// its row and the antenna's end. Frames that no job will take are counted as
-// owed and dropped through their tlast, and while STREAM_ENABLE is clear every
-// beat is dropped without any clocked state. The frame position and the owed
-// count run on clk, the job shape and the beat data on fill_clk, which is
-// the builder's clock.
+// We take one complex sample a beat, antenna by antenna, scale each part to
+// S9.0 and hand the sample to the covariance builder with its c, row
+// and the antenna's end. A short queue of frame owners, pushed in job order,
+// says for every frame whether it goes to a c or is dropped through its
+// tlast; a run of drops shares one entry and its count. While STREAM_ENABLE is
+// clear every beat is dropped without any clocked state. The queue and the
+// frame position run on clk, the job shapes and the beat data on fill_clk,
+// which is the builder's clock.
 module dmn_stream_rx
   import dmn_pkg::*;
-(
-  input  logic                clk,
-  input  logic                fill_clk,
-  input  logic                rst_n,
-  input  logic                stream_enable,
-  input  job_params_t         job_params,
-  input  logic                fill_start,
-  input  logic                job_flush,
-  input  logic                job_end,
-  input  logic                smp_tvalid,
-  output logic                smp_tready,
-  input  logic [STREAM_W-1:0] smp_tdata,
-  input  logic                smp_tlast,
-  output logic                sample_valid,
-  output logic [   ROW_W-1:0] sample_row,
-  output logic                sample_antenna_end,
-  output y_word_t             sample_word,
-  output logic                sample_saturated,
-  output logic                fill_error,
-  output logic                busy,
-  output logic                fill_busy
+#(
+  // The parameter takes the package's value under the package's name
+  /* verilator lint_off VARHIDDEN */
+  parameter int unsigned CONTEXTS = dmn_pkg::CONTEXTS
+  /* verilator lint_on VARHIDDEN */
+) (
+  input  logic                               clk,
+  input  logic                               fill_clk,
+  input  logic                               rst_n,
+  input  logic                               stream_enable,
+  input  job_params_t         [CONTEXTS-1:0] job_params,
+  input  logic                [CONTEXTS-1:0] fill_start,
+  input  logic                [CONTEXTS-1:0] job_flush,
+  input  logic                [CONTEXTS-1:0] job_end,
+  input  logic                               frame_push,
+  input  logic                               frame_push_drop,
+  input  ctx_t                               frame_push_ctx,
+  input  logic                               frame_room,
+  output logic                               frame_open,
+  output ctx_t                               frame_ctx,
+  output logic                [   ROW_W-1:0] frame_row,
+  input  logic                               smp_tvalid,
+  output logic                               smp_tready,
+  input  logic                [STREAM_W-1:0] smp_tdata,
+  input  logic                               smp_tlast,
+  output logic                               sample_valid,
+  output ctx_t                               sample_ctx,
+  output logic                [   ROW_W-1:0] sample_row,
+  output logic                               sample_antenna_end,
+  output y_word_t                            sample_word,
+  output logic                               sample_saturated,
+  output logic                [CONTEXTS-1:0] fill_error,
+  output logic                               busy,
+  output logic                               fill_busy
 );
 
-  localparam int unsigned OWED_W = RING_IDX_W;
+  localparam int unsigned DROPS_W = RING_IDX_W;
   localparam int unsigned ROUND_W = STREAM_PART_W + 1;
 
   localparam logic signed [ROUND_W-1:0] SAMPLE_MAX = ROUND_W'(2 ** (SAMPLE_W - 1) - 1);
@@ -40,7 +54,14 @@ module dmn_stream_rx
 
   typedef logic signed [STREAM_PART_W-1:0] stream_part_t;
   typedef logic signed [ROUND_W-1:0] rounded_t;
-  typedef logic [OWED_W-1:0] owed_t;
+  typedef logic [DROPS_W-1:0] drops_t;
+
+  // A c that takes a frame, after the frames dropped ahead of it
+  typedef struct packed {
+    logic   valid;
+    ctx_t   ctx;
+    drops_t drops;
+  } owner_t;
 
   // rnd(x, shift), round half up
   function automatic rounded_t round_part(input stream_part_t part,
@@ -64,81 +85,197 @@ module dmn_stream_rx
     return (value > SAMPLE_MAX) || (value < SAMPLE_MIN);
   endfunction
 
-  // Job shape, taken at the start of the fill
-  logic     [         ROW_W-1:0] last_row_q;
-  logic     [           M_W-1:0] last_antenna_q;
-  logic     [SAMPLE_SHIFT_W-1:0] shift_q;
+  // Held at the maximum rather than wrap
+  function automatic drops_t drops_add(input drops_t drops, input drops_t count);
+    logic [DROPS_W:0] sum;
+    sum = {1'b0, drops} + {1'b0, count};
+    return sum[DROPS_W] ? '1 : sum[DROPS_W-1:0];
+  endfunction
 
-  // Frame position and owed frames
-  logic                          fill_q;
-  logic                          tlast_taken_q;
-  logic     [         ROW_W-1:0] row_q;
-  logic     [           M_W-1:0] antenna_q;
-  owed_t                         owed_q;
-  logic                          owed_any;
-  logic                          beat_accept;
-  logic                          beat_take;
-  logic                          beat_drop_last;
-  logic                          row_end;
-  logic                          frame_end;
-  logic                          frame_early;
-  logic                          frame_missing;
-  logic                          owed_add;
-  logic                          owed_change;
+  // Job shapes, taken at the start of each c's fill
+  logic   [CONTEXTS-1:0][         ROW_W-1:0] last_row_q;
+  logic   [CONTEXTS-1:0][           M_W-1:0] last_antenna_q;
+  logic   [CONTEXTS-1:0][SAMPLE_SHIFT_W-1:0] shift_q;
+
+  // Owner queue, frame position and the fills waiting for their frames
+  owner_t [CONTEXTS-1:0]                     owner_q;
+  owner_t [CONTEXTS-1:0]                     owner_next;
+  drops_t                                    tail_drops_q;
+  drops_t                                    tail_drops_next;
+  logic                                      head_removed;
+  logic   [CONTEXTS-1:0]                     fill_q;
+  logic   [         ROW_W-1:0]               row_q;
+  logic   [           M_W-1:0]               antenna_q;
+  ctx_t                                      head_ctx;
+  logic                                      head_drop;
+  logic                                      head_deliver;
+  logic                                      drops_any;
+  logic                                      beat_accept;
+  logic                                      beat_take;
+  logic                                      beat_drop_last;
+  logic                                      row_end;
+  logic                                      frame_end;
+  logic                                      frame_early;
+  logic                                      frame_missing;
+  logic                                      drop_change;
 
   // Beat stage
-  logic                          beat_valid_q;
-  logic     [         ROW_W-1:0] beat_row_q;
-  logic                          beat_antenna_end_q;
-  logic     [      STREAM_W-1:0] beat_data_q;
-  logic                          fill_error_q;
-  rounded_t                      beat_re;
-  rounded_t                      beat_im;
+  logic                                      beat_valid_q;
+  ctx_t                                      beat_ctx_q;
+  logic   [         ROW_W-1:0]               beat_row_q;
+  logic                                      beat_antenna_end_q;
+  logic   [      STREAM_W-1:0]               beat_data_q;
+  logic   [CONTEXTS-1:0]                     fill_error_q;
+  rounded_t                                  beat_re;
+  rounded_t                                  beat_im;
 
-  always_ff @(posedge fill_clk or negedge rst_n) begin
-    if (!rst_n) begin
-      last_row_q     <= '0;
-      last_antenna_q <= '0;
-      shift_q        <= '0;
-    end else if (fill_start) begin
-      last_row_q     <= ROW_W'(job_params.sig_len - L_W'(1));
-      last_antenna_q <= job_params.num_antennas - M_W'(1);
-      shift_q        <= job_params.sample_shift[SAMPLE_SHIFT_W-1:0];
+  for (genvar c = 0; c < CONTEXTS; c++) begin : g_shape
+    always_ff @(posedge fill_clk or negedge rst_n) begin
+      if (!rst_n) begin
+        last_row_q[c]     <= '0;
+        last_antenna_q[c] <= '0;
+        shift_q[c]        <= '0;
+      end else if (fill_start[c]) begin
+        last_row_q[c]     <= ROW_W'(job_params[c].sig_len - L_W'(1));
+        last_antenna_q[c] <= job_params[c].num_antennas - M_W'(1);
+        shift_q[c]        <= job_params[c].sample_shift[SAMPLE_SHIFT_W-1:0];
+      end
+    end
+  end
+
+  // Head of the queue: a run of drops, or the frame of the first owner
+  assign head_ctx     = owner_q[0].ctx;
+  assign head_drop    = owner_q[0].valid ? (owner_q[0].drops != '0) : (tail_drops_q != '0);
+  assign head_deliver = owner_q[0].valid && (owner_q[0].drops == '0);
+  assign frame_open   = head_deliver && fill_q[head_ctx];
+  assign frame_ctx    = head_ctx;
+  assign frame_row    = row_q;
+
+  always_comb begin
+    drops_any = (tail_drops_q != '0);
+    for (int unsigned index = 0; index < CONTEXTS; index++) begin
+      drops_any |= (owner_q[index].drops != '0);
     end
   end
 
   // Ready rules. With the stream disabled the ready is the register bit
   // alone, so beats are dropped even while our clock is stopped.
-  assign owed_any   = (owed_q != '0);
-  assign smp_tready = rst_n && (!stream_enable || owed_any || fill_q);
+  assign smp_tready = rst_n && (!stream_enable || head_drop || (frame_open && frame_room));
 
   assign beat_accept    = smp_tvalid && smp_tready;
-  assign beat_take      = beat_accept && stream_enable && !owed_any && fill_q;
-  assign beat_drop_last = beat_accept && stream_enable && owed_any && smp_tlast;
+  assign beat_take      = beat_accept && stream_enable && frame_open && frame_room;
+  assign beat_drop_last = beat_accept && stream_enable && head_drop && smp_tlast;
 
-  assign row_end        = (row_q == last_row_q);
-  assign frame_end      = row_end && (antenna_q == last_antenna_q);
+  assign row_end        = (row_q == last_row_q[head_ctx]);
+  assign frame_end      = row_end && (antenna_q == last_antenna_q[head_ctx]);
   assign frame_early    = smp_tlast && !frame_end;
   assign frame_missing  = frame_end && !smp_tlast;
 
-  // A job that ends without its tlast owes the rest of its frame
-  assign owed_add       = job_end && !tlast_taken_q;
+  // Queue update, in this order: the head's tlast, the ends of jobs, the
+  // push. A job that ends hands its place to a drop, merged with the drops
+  // ahead of it into the next owner or the tail.
+  always_comb begin
+    owner_t owners[CONTEXTS+1];
+    drops_t tail;
+    logic   removed;
+    logic   placed;
+
+    for (int unsigned index = 0; index < CONTEXTS; index++) begin
+      owners[index] = owner_q[index];
+    end
+    owners[CONTEXTS] = '0;
+    tail = tail_drops_q;
+    removed = 1'b0;
+    placed = 1'b0;
+    head_removed = 1'b0;
+
+    // Head
+    if (beat_drop_last) begin
+      if (owners[0].valid) begin
+        owners[0].drops = owners[0].drops - DROPS_W'(1);
+      end else begin
+        tail = tail - DROPS_W'(1);
+      end
+    end
+    if (beat_take && smp_tlast) begin
+      for (int unsigned index = 0; index < CONTEXTS; index++) begin
+        owners[index] = owners[index+1];
+      end
+      head_removed = 1'b1;
+    end
+
+    // Ends of jobs
+    for (int unsigned c = 0; c < CONTEXTS; c++) begin
+      removed = 1'b0;
+      for (int unsigned index = 0; index < CONTEXTS; index++) begin
+        if (!removed && job_end[c] && owners[index].valid
+            && (owners[index].ctx == ctx_t'(c))) begin
+          removed = 1'b1;
+          head_removed |= (index == 0);
+          if (owners[index+1].valid) begin
+            owners[index+1].drops = drops_add(owners[index+1].drops,
+                                              drops_add(owners[index].drops, DROPS_W'(1)));
+          end else begin
+            tail = drops_add(tail, drops_add(owners[index].drops, DROPS_W'(1)));
+          end
+        end
+        if (removed) begin
+          owners[index] = owners[index+1];
+        end
+      end
+    end
+
+    // Push
+    if (frame_push && stream_enable) begin
+      if (frame_push_drop) begin
+        tail = drops_add(tail, DROPS_W'(1));
+      end else begin
+        placed = 1'b0;
+        for (int unsigned index = 0; index < CONTEXTS; index++) begin
+          if (!placed && !owners[index].valid) begin
+            placed = 1'b1;
+            owners[index].valid = 1'b1;
+            owners[index].ctx = frame_push_ctx;
+            owners[index].drops = tail;
+            tail = '0;
+          end
+        end
+      end
+    end
+
+    // The drop counts are held at zero while the stream is disabled
+    if (!stream_enable) begin
+      for (int unsigned index = 0; index < CONTEXTS; index++) begin
+        owners[index].drops = '0;
+      end
+      tail = '0;
+    end
+
+    for (int unsigned index = 0; index < CONTEXTS; index++) begin
+      owner_next[index] = owners[index];
+    end
+    tail_drops_next = tail;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fill_q    <= 1'b0;
+      owner_q      <= '0;
+      tail_drops_q <= '0;
+    end else begin
+      owner_q      <= owner_next;
+      tail_drops_q <= tail_drops_next;
+    end
+  end
+
+  // Frame position of the head owner
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       row_q     <= '0;
       antenna_q <= '0;
-    end else if (job_flush) begin
-      fill_q <= 1'b0;
-    end else if (fill_start) begin
-      fill_q    <= stream_enable;
+    end else if (head_removed) begin
       row_q     <= '0;
       antenna_q <= '0;
     end else if (beat_take) begin
-      if (frame_end || smp_tlast) begin
-        fill_q <= 1'b0;
-      end
       if (row_end) begin
         row_q     <= '0;
         antenna_q <= antenna_q + M_W'(1);
@@ -148,30 +285,18 @@ module dmn_stream_rx
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tlast_taken_q <= 1'b0;
-    end else if (job_end || fill_start) begin
-      // A job that starts to fill with the stream disabled owes nothing
-      tlast_taken_q <= fill_start && !stream_enable;
-    end else if (beat_take && smp_tlast) begin
-      tlast_taken_q <= 1'b1;
-    end
-  end
-
-  // The count is held at zero while the stream is disabled, and holds at
-  // its maximum rather than wrap
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      owed_q <= '0;
-    end else if (!stream_enable) begin
-      owed_q <= '0;
-    end else if (owed_add && !beat_drop_last) begin
-      if (owed_q != '1) begin
-        owed_q <= owed_q + OWED_W'(1);
+  // A c takes beats from its fill start to its frame's last beat
+  for (genvar c = 0; c < CONTEXTS; c++) begin : g_fill
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        fill_q[c] <= 1'b0;
+      end else if (job_flush[c]) begin
+        fill_q[c] <= 1'b0;
+      end else if (fill_start[c]) begin
+        fill_q[c] <= stream_enable;
+      end else if (beat_take && (head_ctx == ctx_t'(c)) && (frame_end || smp_tlast)) begin
+        fill_q[c] <= 1'b0;
       end
-    end else if (beat_drop_last && !owed_add) begin
-      owed_q <= owed_q - OWED_W'(1);
     end
   end
 
@@ -180,16 +305,20 @@ module dmn_stream_rx
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       beat_valid_q <= 1'b0;
-      fill_error_q <= 1'b0;
+      fill_error_q <= '0;
     end else begin
-      beat_valid_q <= beat_take && !job_flush && !frame_early && !frame_missing;
-      fill_error_q <= (beat_take && !job_flush && (frame_early || frame_missing))
-                   || (fill_start && !stream_enable);
+      beat_valid_q <= beat_take && !job_flush[head_ctx] && !frame_early && !frame_missing;
+      for (int unsigned c = 0; c < CONTEXTS; c++) begin
+        fill_error_q[c] <= (beat_take && (head_ctx == ctx_t'(c))
+                                  && !job_flush[c] && (frame_early || frame_missing))
+                              || (fill_start[c] && !stream_enable);
+      end
     end
   end
 
   always_ff @(posedge fill_clk) begin
     if (beat_take) begin
+      beat_ctx_q         <= head_ctx;
       beat_row_q         <= row_q;
       beat_antenna_end_q <= row_end;
       beat_data_q        <= smp_tdata;
@@ -197,10 +326,11 @@ module dmn_stream_rx
   end
 
   // Scaling
-  assign beat_re = round_part(beat_data_q[STREAM_PART_W-1:0], shift_q);
-  assign beat_im = round_part(beat_data_q[STREAM_W-1:STREAM_PART_W], shift_q);
+  assign beat_re = round_part(beat_data_q[STREAM_PART_W-1:0], shift_q[beat_ctx_q]);
+  assign beat_im = round_part(beat_data_q[STREAM_W-1:STREAM_PART_W], shift_q[beat_ctx_q]);
 
   assign sample_valid = beat_valid_q;
+  assign sample_ctx = beat_ctx_q;
   assign sample_row = beat_row_q;
   assign sample_antenna_end = beat_antenna_end_q;
   assign sample_word.re = saturate_part(beat_re);
@@ -208,12 +338,12 @@ module dmn_stream_rx
   assign sample_saturated = beat_valid_q && (part_clips(beat_re) || part_clips(beat_im));
   assign fill_error = fill_error_q;
 
-  // Clock requests. While a frame is owed, only its tlast or a disabled
-  // stream changes the count, and the other beats are dropped on the held
-  // count.
-  assign owed_change = owed_any && (!stream_enable || (smp_tvalid && smp_tlast));
-  assign busy        = fill_q || beat_valid_q || fill_error_q || owed_change;
-  assign fill_busy   = fill_q || beat_valid_q;
+  // Clock requests. While a frame is dropped, only its tlast or a disabled
+  // stream changes the queue, and the other beats are dropped on the held
+  // count. Pushes and job ends come with their own requests.
+  assign drop_change = (drops_any && !stream_enable) || (head_drop && smp_tvalid && smp_tlast);
+  assign busy        = (fill_q != '0) || beat_valid_q || (fill_error_q != '0) || drop_change;
+  assign fill_busy   = (fill_q != '0) || beat_valid_q;
 
   logic job_params_unused;
   assign job_params_unused = ^job_params;

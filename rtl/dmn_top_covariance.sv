@@ -80,6 +80,9 @@ module dmn_top_covariance
   /* verilator lint_off UNUSEDSIGNAL */
   logic        stream_enable_unused;
   logic        job_end_unused;
+  logic        frame_push_unused;
+  logic        frame_push_drop_unused;
+  ctx_t        frame_push_ctx_unused;
   logic        write_last_unused;
   logic        saturated_unused;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -160,6 +163,9 @@ module dmn_top_covariance
     .source_sy_wr_line     (loader_sy_wr_line),
     .source_stream_enable  (stream_enable_unused),
     .source_job_end        (job_end_unused),
+    .source_frame_push     (frame_push_unused),
+    .source_frame_push_drop(frame_push_drop_unused),
+    .source_frame_push_ctx (frame_push_ctx_unused),
     .source_fill_error     (1'b0),
     .source_token          ('0),
     .source_y_bank         ('0),

@@ -1,7 +1,12 @@
 // Sample variant: the core with the stream front end and the covariance builder
 module dmn_top_sample
   import dmn_pkg::*;
-(
+#(
+  // The parameter takes the package's value under the package's name
+  /* verilator lint_off VARHIDDEN */
+  parameter int unsigned CONTEXTS = dmn_pkg::CONTEXTS
+  /* verilator lint_on VARHIDDEN */
+) (
   input  logic                 clk,
   input  logic                 rst_n,
   input  logic                 test_mode,
@@ -75,6 +80,9 @@ module dmn_top_sample
   logic        stream_enable;
   logic        job_end;
   logic        fill_error;
+  logic        frame_push;
+  logic        frame_push_drop;
+  ctx_t        frame_push_ctx;
 
   // The Σ_y read client and the Σ_y write port stay idle in this variant
   logic        source_req_valid;
@@ -111,11 +119,40 @@ module dmn_top_sample
   logic        stream_busy;
   logic        stream_fill_busy;
   logic        builder_busy;
+  logic        frame_open;
+  ctx_t        frame_ctx;
+  logic [ROW_W-1:0] frame_row;
+  logic        frame_room;
+  ctx_t        sample_ctx;
   token_t      builder_token;
   y_line_t [1:0] builder_y_bank;
   logic        builder_flags_clear;
   logic        engine_write_last;
   logic        engine_saturated;
+
+  // The job controller runs one job at a time, in context 0, and the engine
+  // has no pass arbiter yet, so the window and the context of the flag clear
+  // are not used
+  job_params_t [CONTEXTS-1:0] ctx_params;
+  logic [CONTEXTS-1:0] ctx_fill_start;
+  logic [CONTEXTS-1:0] ctx_job_flush;
+  logic [CONTEXTS-1:0] ctx_job_end;
+  logic [CONTEXTS-1:0] ctx_fill_done;
+  logic [CONTEXTS-1:0] ctx_fill_saturated;
+  logic [CONTEXTS-1:0] ctx_fill_error;
+  /* verilator lint_off UNUSEDSIGNAL */
+  ctx_t        builder_flags_ctx;
+  logic        builder_window_valid;
+  logic [FRAME_WINDOW_W-1:0] builder_window;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign ctx_params            = {CONTEXTS{job_params}};
+  assign ctx_fill_start        = CONTEXTS'(source_fill_start);
+  assign ctx_job_flush         = {CONTEXTS{source_job_flush}};
+  assign ctx_job_end           = CONTEXTS'(job_end);
+  assign source_fill_done      = (ctx_fill_done != '0);
+  assign source_fill_saturated = (ctx_fill_saturated != '0);
+  assign fill_error            = (ctx_fill_error != '0);
 
   dmn_reset_sync u_reset_sync (
     .clk         (clk),
@@ -193,6 +230,9 @@ module dmn_top_sample
     .source_sy_wr_line     (source_sy_wr_line),
     .source_stream_enable  (stream_enable),
     .source_job_end        (job_end),
+    .source_frame_push     (frame_push),
+    .source_frame_push_drop(frame_push_drop),
+    .source_frame_push_ctx (frame_push_ctx),
     .source_fill_error     (fill_error),
     .source_token          (builder_token),
     .source_y_bank         (builder_y_bank),
@@ -207,36 +247,53 @@ module dmn_top_sample
   assign front_clk   = source_clk[0];
   assign builder_clk = source_clk[1];
 
-  dmn_stream_rx u_stream_rx (
+  dmn_stream_rx #(
+      .CONTEXTS(CONTEXTS)
+  ) u_stream_rx (
     .clk                (front_clk),
     .fill_clk           (builder_clk),
     .rst_n              (rst_n_sync),
     .stream_enable      (stream_enable),
-    .job_params         (job_params),
-    .fill_start         (source_fill_start),
-    .job_flush          (source_job_flush),
-    .job_end            (job_end),
+    .job_params         (ctx_params),
+    .fill_start         (ctx_fill_start),
+    .job_flush          (ctx_job_flush),
+    .job_end            (ctx_job_end),
+    .frame_push         (frame_push),
+    .frame_push_drop    (frame_push_drop),
+    .frame_push_ctx     (frame_push_ctx),
+    .frame_room         (frame_room),
+    .frame_open         (frame_open),
+    .frame_ctx          (frame_ctx),
+    .frame_row          (frame_row),
     .smp_tvalid         (smp_tvalid),
     .smp_tready         (smp_tready),
     .smp_tdata          (smp_tdata),
     .smp_tlast          (smp_tlast),
     .sample_valid       (sample_valid),
+    .sample_ctx         (sample_ctx),
     .sample_row         (sample_row),
     .sample_antenna_end (sample_antenna_end),
     .sample_word        (sample_word),
     .sample_saturated   (sample_saturated),
-    .fill_error         (fill_error),
+    .fill_error         (ctx_fill_error),
     .busy               (stream_busy),
     .fill_busy          (stream_fill_busy)
   );
 
-  dmn_cov_builder u_cov_builder (
+  dmn_cov_builder #(
+      .CONTEXTS(CONTEXTS)
+  ) u_cov_builder (
     .clk                (builder_clk),
     .rst_n              (rst_n_sync),
-    .job_params         (job_params),
-    .fill_start         (source_fill_start),
-    .job_flush          (source_job_flush),
+    .job_params         (ctx_params),
+    .fill_start         (ctx_fill_start),
+    .job_flush          (ctx_job_flush),
+    .frame_open         (frame_open),
+    .frame_ctx          (frame_ctx),
+    .frame_row          (frame_row),
+    .frame_room         (frame_room),
     .sample_valid       (sample_valid),
+    .sample_ctx         (sample_ctx),
     .sample_row         (sample_row),
     .sample_antenna_end (sample_antenna_end),
     .sample_word        (sample_word),
@@ -244,10 +301,13 @@ module dmn_top_sample
     .src_token          (builder_token),
     .src_y_bank         (builder_y_bank),
     .src_flags_clear    (builder_flags_clear),
+    .src_flags_ctx      (builder_flags_ctx),
     .src_write_last     (engine_write_last),
     .src_saturated      (engine_saturated),
-    .fill_done          (source_fill_done),
-    .fill_saturated     (source_fill_saturated),
+    .src_window_valid   (builder_window_valid),
+    .src_window         (builder_window),
+    .fill_done          (ctx_fill_done),
+    .fill_saturated     (ctx_fill_saturated),
     .busy               (builder_busy)
   );
 

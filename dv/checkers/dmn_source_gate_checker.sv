@@ -16,6 +16,8 @@ module dmn_source_gate_checker (
   input logic stream_enable,
   input logic owed,
   input logic filling,
+  input logic beat_taken,
+  input logic owed_tlast,
   input logic sample_valid,
   input logic fill_error,
 
@@ -23,22 +25,17 @@ module dmn_source_gate_checker (
   input logic fill_start,
   input logic job_flush,
   input logic job_end,
+  input logic frame_push,
   input logic builder_busy,
   input logic engine_write_last,
   input logic engine_saturated
 );
 
-  logic beat_accepted;
-  logic beat_taken;
-  logic owed_tlast;
   logic job_event;
   logic front_work;
   logic builder_work;
 
-  assign beat_accepted = smp_tvalid && smp_tready;
-  assign beat_taken    = beat_accepted && stream_enable && !owed && filling;
-  assign owed_tlast    = beat_accepted && stream_enable && owed && smp_tlast;
-  assign job_event     = fill_start || job_flush || job_end;
+  assign job_event     = fill_start || job_flush || job_end || frame_push;
   assign front_work    = filling || sample_valid || fill_error;
   assign builder_work  = builder_busy || engine_write_last || engine_saturated;
 
@@ -56,7 +53,7 @@ module dmn_source_gate_checker (
     |-> builder_enable)
   else $error("dmn_source_gate_checker: builder event with its gate closed");
 
-  // A frame owed with no job on the source clocks nothing but its tlast
+  // A frame dropped with no job on the source clocks nothing but its tlast
   owed_frame_gated :
   assert property (@(posedge clk) disable iff (!rst_n)
     owed && stream_enable && !job_event && !front_work && !builder_work && !test_mode
@@ -82,13 +79,16 @@ bind dmn_top_sample dmn_source_gate_checker u_source_gate_checker (
   .smp_tready       (smp_tready),
   .smp_tlast        (smp_tlast),
   .stream_enable    (stream_enable),
-  .owed             (u_stream_rx.owed_q != '0),
-  .filling          (u_stream_rx.fill_q),
+  .owed             (u_stream_rx.drops_any),
+  .filling          (u_stream_rx.fill_q != '0),
+  .beat_taken       (u_stream_rx.beat_take),
+  .owed_tlast       (u_stream_rx.beat_drop_last),
   .sample_valid     (sample_valid),
   .fill_error       (fill_error),
   .fill_start       (source_fill_start),
   .job_flush        (source_job_flush),
   .job_end          (job_end),
+  .frame_push       (frame_push),
   .builder_busy     (builder_busy),
   .engine_write_last(engine_write_last),
   .engine_saturated (engine_saturated)

@@ -1,97 +1,212 @@
-// Stream front end rules: ready, owed frames and no beat lost while a job fills
+// Stream front end rules: frame owners in job order, ready, and no beat lost while a context fills
 /* verilator lint_off BLKSEQ */
 /* verilator lint_off PROCASSINIT */
 /* verilator lint_off SYNCASYNCNET */
 module dmn_stream_rx_checker
   import dmn_pkg::*;
-(
-  input logic        clk,
-  input logic        rst_n,
-  input logic        stream_enable,
-  input job_params_t job_params,
-  input logic        fill_start,
-  input logic        job_flush,
-  input logic        job_end,
-  input logic        smp_tvalid,
-  input logic        smp_tready,
-  input logic        smp_tlast,
-  input logic        sample_valid,
-  input logic        sample_antenna_end,
-  input logic        fill_error,
-  input logic [RING_IDX_W-1:0] owed
+#(
+  /* verilator lint_off VARHIDDEN */
+  parameter int unsigned CONTEXTS = dmn_pkg::CONTEXTS,
+  /* verilator lint_on VARHIDDEN */
+  localparam int unsigned DROPS_W = RING_IDX_W,
+  localparam int unsigned OWNER_W = 1 + CTX_W + DROPS_W
+) (
+  input logic                                clk,
+  input logic                                rst_n,
+  input logic                                stream_enable,
+  input job_params_t [CONTEXTS-1:0]          job_params,
+  input logic        [CONTEXTS-1:0]          fill_start,
+  input logic        [CONTEXTS-1:0]          job_flush,
+  input logic        [CONTEXTS-1:0]          job_end,
+  input logic                                frame_push,
+  input logic                                frame_push_drop,
+  input ctx_t                                frame_push_ctx,
+  input logic                                frame_room,
+  input logic                                smp_tvalid,
+  input logic                                smp_tready,
+  input logic                                smp_tlast,
+  input logic                                sample_valid,
+  input ctx_t                                sample_ctx,
+  input logic                                sample_antenna_end,
+  input logic        [CONTEXTS-1:0]          fill_error,
+  input logic        [CONTEXTS-1:0][OWNER_W-1:0] owners,
+  input logic        [DROPS_W-1:0]           tail_drops
 );
+
+  localparam int DROP = -1;
 
   // Failures seen, for testbenches that count them
   int unsigned failures = 0;
 
-  // Our own account of the owed frames and of the fill, by beat count
-  int unsigned owed_q;
-  logic        fill_q;
+  // Our own account: one entry a frame, in job order, each a context or a drop
+  int          frames_q[$];
+  logic        fill_q[CONTEXTS];
+  int unsigned frame_beats_q[CONTEXTS];
+  int unsigned rows_q[CONTEXTS];
   int unsigned beat_q;
-  int unsigned frame_beats_q;
-  int unsigned rows_q;
-  logic        tlast_taken_q;
+  int          head_q;
   logic        take_q;
+  int          take_ctx_q;
   logic        take_bad_q;
   logic        take_row_end_q;
+  logic        start_disabled_q[CONTEXTS];
 
+  int          head;
+  logic        head_fill;
   logic        accept;
   logic        take;
   logic        drop_last;
   logic        ready_expected;
   logic        frame_last;
+  int unsigned frame_beats;
+  int unsigned run_longest;
 
+  assign head           = head_q;
+  assign head_fill      = (head >= 0) && fill_q[head];
+  assign frame_beats    = (head >= 0) ? frame_beats_q[head] : 0;
+  assign ready_expected = !stream_enable || (head == DROP) || (head_fill && frame_room);
   assign accept         = smp_tvalid && smp_tready;
-  assign ready_expected = !stream_enable || (owed_q != 0) || fill_q;
-  assign take           = accept && stream_enable && (owed_q == 0) && fill_q;
-  assign drop_last      = accept && stream_enable && (owed_q != 0) && smp_tlast;
-  assign frame_last     = (beat_q + 1 == frame_beats_q);
+  assign take           = accept && stream_enable && head_fill && frame_room;
+  assign drop_last      = accept && stream_enable && (head == DROP) && smp_tlast;
+  assign frame_last     = (beat_q + 1 == frame_beats);
+
+  // Owners and drop counts as the front end keeps them
+  function automatic logic [CONTEXTS-1:0][OWNER_W-1:0] packed_owners(output int tail,
+                                                                     output int longest);
+    logic [CONTEXTS-1:0][OWNER_W-1:0] result;
+    int                               slot;
+    int                               run;
+    result  = '0;
+    slot    = 0;
+    run     = 0;
+    longest = 0;
+    foreach (frames_q[index]) begin
+      if (frames_q[index] == DROP) begin
+        run++;
+        longest = (run > longest) ? run : longest;
+      end else begin
+        if (slot < CONTEXTS) begin
+          result[slot] = {1'b1, ctx_t'(frames_q[index]), DROPS_W'(run)};
+        end
+        slot++;
+        run = 0;
+      end
+    end
+    tail = run;
+    return result;
+  endfunction
+
+  function automatic logic owns_frame(input int c);
+    foreach (frames_q[index]) begin
+      if (frames_q[index] == c) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  logic [CONTEXTS-1:0][OWNER_W-1:0] owners_expected;
+  int                               tail_expected;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      owed_q         <= 0;
-      fill_q         <= 1'b0;
-      beat_q         <= 0;
-      frame_beats_q  <= 0;
-      rows_q         <= 0;
-      tlast_taken_q  <= 1'b0;
-      take_q         <= 1'b0;
-      take_bad_q     <= 1'b0;
-      take_row_end_q <= 1'b0;
+      frames_q.delete();
+      for (int c = 0; c < CONTEXTS; c++) begin
+        fill_q[c]           = 1'b0;
+        frame_beats_q[c]    = 0;
+        rows_q[c]           = 1;
+        start_disabled_q[c] = 1'b0;
+      end
+      beat_q         = 0;
+      head_q         = DROP - 1;
+      owners_expected = '0;
+      tail_expected  = 0;
+      run_longest    = 0;
+      take_q         = 1'b0;
+      take_ctx_q     = 0;
+      take_bad_q     = 1'b0;
+      take_row_end_q = 1'b0;
     end else begin
-      if (!stream_enable) begin
-        owed_q <= 0;
-      end else begin
-        owed_q <= owed_q + ((job_end && !tlast_taken_q) ? 1 : 0) - (drop_last ? 1 : 0);
+      // Values of this cycle, before the account moves on
+      int   head_now;
+      logic take_now;
+      logic drop_last_now;
+      logic frame_last_now;
+      head_now       = head;
+      take_now       = take;
+      drop_last_now  = drop_last;
+      frame_last_now = frame_last;
+
+      take_q         = take_now && !job_flush[head_now];
+      take_ctx_q     = head_now;
+      take_bad_q     = smp_tlast != frame_last_now;
+      take_row_end_q = take_now && (((beat_q + 1) % rows_q[head_now]) == 0);
+
+      // Head frame
+      if (take_now) begin
+        beat_q++;
+        if (smp_tlast || frame_last_now) begin
+          fill_q[head_now] = 1'b0;
+        end
+        if (smp_tlast) begin
+          frames_q.pop_front();
+        end
+      end
+      if (drop_last_now) begin
+        frames_q.pop_front();
       end
 
-      if (job_flush) begin
-        fill_q <= 1'b0;
-      end else if (fill_start) begin
-        fill_q        <= stream_enable;
-        beat_q        <= 0;
-        rows_q        <= int'(job_params.sig_len);
-        frame_beats_q <= int'(job_params.sig_len) * int'(job_params.num_antennas);
-      end else if (take) begin
-        beat_q <= beat_q + 1;
-        if (smp_tlast || frame_last) begin
-          fill_q <= 1'b0;
+      // A job that ends turns its own frame into a drop
+      for (int c = 0; c < CONTEXTS; c++) begin
+        if (job_end[c]) begin
+          foreach (frames_q[index]) begin
+            if (frames_q[index] == c) begin
+              frames_q[index] = DROP;
+            end
+          end
         end
       end
 
-      if (job_end || fill_start) begin
-        tlast_taken_q <= fill_start && !stream_enable;
-      end else if (take && smp_tlast) begin
-        tlast_taken_q <= 1'b1;
+      // Each context owns at most one frame, pushed after its previous job ended
+      if (frame_push && stream_enable) begin
+        if (!frame_push_drop) begin
+          one_frame_each : assert (!owns_frame(int'(frame_push_ctx)))
+          else begin
+            failures++;
+            $error("dmn_stream_rx_checker: second frame pushed for context %0d", frame_push_ctx);
+          end
+        end
+        frames_q.push_back(frame_push_drop ? DROP : int'(frame_push_ctx));
       end
 
-      take_q         <= take && !job_flush;
-      take_bad_q     <= smp_tlast != frame_last;
-      take_row_end_q <= ((beat_q + 1) % rows_q) == 0;
+      // Nothing is dropped while the stream is disabled
+      if (!stream_enable) begin
+        for (int index = frames_q.size() - 1; index >= 0; index--) begin
+          if (frames_q[index] == DROP) begin
+            frames_q.delete(index);
+          end
+        end
+      end
+
+      for (int c = 0; c < CONTEXTS; c++) begin
+        start_disabled_q[c] = fill_start[c] && !stream_enable && !job_flush[c];
+        if (job_flush[c]) begin
+          fill_q[c] = 1'b0;
+        end else if (fill_start[c]) begin
+          fill_q[c]        = stream_enable;
+          rows_q[c]        = int'(job_params[c].sig_len);
+          frame_beats_q[c] = int'(job_params[c].sig_len) * int'(job_params[c].num_antennas);
+        end
+      end
+
+      // Beat count of the frame at the head
+      if (frames_q.size() == 0 || frames_q[0] != head_q) begin
+        beat_q = 0;
+      end
+      head_q = (frames_q.size() != 0) ? frames_q[0] : DROP - 1;
+      owners_expected = packed_owners(tail_expected, run_longest);
     end
   end
-
-  logic start_disabled_q;
 
   // smp_tready is low in reset and otherwise follows the ready rules
   always @(posedge clk) begin
@@ -110,72 +225,91 @@ module dmn_stream_rx_checker
     rst_n |-> smp_tready == ready_expected)
     else begin
       failures++;
-      $error("dmn_stream_rx_checker: smp_tready %0d, expected %0d (enable %0d, owed %0d, fill %0d)",
-             smp_tready, ready_expected, stream_enable, owed_q, fill_q);
+      $error("dmn_stream_rx_checker: smp_tready %0d, expected %0d (enable %0d, head %0d, room %0d)",
+             smp_tready, ready_expected, stream_enable, head, frame_room);
     end
 
-  // Every beat taken for a fill goes on to the builder, or ends the job
+  // One beat a clock while a frame flows to a context with room
+  ready_while_flowing: assert property (@(posedge clk) disable iff (!rst_n)
+    stream_enable && head_fill && frame_room |-> smp_tready)
+    else begin
+      failures++;
+      $error("dmn_stream_rx_checker: smp_tready low while the frame of context %0d flows", head);
+    end
+
+  // Every beat taken goes on to the builder with its owner's context, or
+  // ends that owner's job; no dropped beat reaches a context
   taken_beat_used: assert property (@(posedge clk) disable iff (!rst_n)
-    take_q |-> (take_bad_q ? (fill_error && !sample_valid)
-                           : (sample_valid && !fill_error
+    take_q |-> (take_bad_q ? (fill_error[take_ctx_q] && !sample_valid)
+                           : (sample_valid && (int'(sample_ctx) == take_ctx_q)
+                              && !fill_error[take_ctx_q]
                               && (sample_antenna_end == take_row_end_q))))
     else begin
       failures++;
-      $error("dmn_stream_rx_checker: taken beat gave sample %0d, error %0d", sample_valid,
-             fill_error);
-    end
-
-  // A fill that starts with the stream disabled ends at once with an error
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      start_disabled_q <= 1'b0;
-    end else begin
-      start_disabled_q <= fill_start && !stream_enable && !job_flush;
-    end
-  end
-
-  disabled_start_error: assert property (@(posedge clk) disable iff (!rst_n)
-    start_disabled_q |-> fill_error && !sample_valid)
-    else begin
-      failures++;
-      $error("dmn_stream_rx_checker: fill started with the stream disabled, no stream error");
+      $error("dmn_stream_rx_checker: beat taken for context %0d gave sample %0d of context %0d, error %b",
+             take_ctx_q, sample_valid, sample_ctx, fill_error);
     end
 
   sample_from_take: assert property (@(posedge clk) disable iff (!rst_n)
-    sample_valid || fill_error |-> take_q || start_disabled_q)
+    sample_valid |-> take_q)
     else begin
       failures++;
-      $error("dmn_stream_rx_checker: sample or stream error without a taken beat");
+      $error("dmn_stream_rx_checker: sample without a beat taken for its context");
     end
 
-  // A job's completion never meets its own fill
-  end_outside_fill: assert property (@(posedge clk) disable iff (!rst_n)
-    job_end |-> !fill_q)
+  for (genvar c = 0; c < CONTEXTS; c++) begin : g_context
+    // A fill that starts with the stream disabled ends at once with an error
+    disabled_start_error: assert property (@(posedge clk) disable iff (!rst_n)
+      start_disabled_q[c] |-> fill_error[c])
+      else begin
+        failures++;
+        $error("dmn_stream_rx_checker: context %0d filled with the stream disabled, no error", c);
+      end
+
+    error_from_take: assert property (@(posedge clk) disable iff (!rst_n)
+      fill_error[c] |-> start_disabled_q[c] || (take_q && (take_ctx_q == c)))
+      else begin
+        failures++;
+        $error("dmn_stream_rx_checker: stream error of context %0d without a bad beat", c);
+      end
+
+    // A job's completion never meets its own fill
+    end_outside_fill: assert property (@(posedge clk) disable iff (!rst_n)
+      job_end[c] |-> !fill_q[c])
+      else begin
+        failures++;
+        $error("dmn_stream_rx_checker: completion of context %0d while it still fills", c);
+      end
+
+  end
+
+  // The owner queue follows our account: owners in job order, the drops
+  // ahead of each, and the drops after the last, none held at the maximum
+  owner_queue: assert property (@(posedge clk) disable iff (!rst_n)
+    (owners == owners_expected) && (int'(tail_drops) == tail_expected)
+    && (run_longest < 2 ** DROPS_W - 1))
     else begin
       failures++;
-      $error("dmn_stream_rx_checker: completion while the job is still filling");
+      $error("dmn_stream_rx_checker: owners %h tail %0d, expected %h tail %0d", owners,
+             tail_drops, owners_expected, tail_expected);
     end
 
-  // Proved properties: the owed count follows our account and neither wraps
-  // nor goes below zero, also when a job adds a frame in the cycle an owed
-  // tlast is dropped, and a job takes at most M·L beats
-  owed_count: assert property (@(posedge clk) disable iff (!rst_n)
-    (owed_q < 2 ** RING_IDX_W) && (int'(owed) == owed_q))
+  one_fill_start: assert property (@(posedge clk) disable iff (!rst_n)
+    $onehot0(fill_start))
     else begin
       failures++;
-      $error("dmn_stream_rx_checker: %0d frames owed, expected %0d", owed, owed_q);
+      $error("dmn_stream_rx_checker: fills of two contexts started in one cycle");
     end
 
   beats_bounded: assert property (@(posedge clk) disable iff (!rst_n)
-    take |-> (beat_q < frame_beats_q))
+    take |-> (beat_q < frame_beats))
     else begin
       failures++;
-      $error("dmn_stream_rx_checker: beat %0d taken of a %0d-beat frame", beat_q + 1,
-             frame_beats_q);
+      $error("dmn_stream_rx_checker: beat %0d taken of a %0d-beat frame", beat_q + 1, frame_beats);
     end
 
   // Cover points
-  cover_owed_two : cover property (@(posedge clk) disable iff (!rst_n) owed_q >= 2);
+  cover_drops_two : cover property (@(posedge clk) disable iff (!rst_n) run_longest >= 2);
 
   cover_early_tlast : cover property (@(posedge clk) disable iff (!rst_n)
     take && smp_tlast && !frame_last);
@@ -184,6 +318,12 @@ module dmn_stream_rx_checker
     take && frame_last && !smp_tlast);
 
   cover_fill_disabled : cover property (@(posedge clk) disable iff (!rst_n)
-    fill_start && !stream_enable);
+    (fill_start != '0) && !stream_enable);
+
+  cover_owner_behind_drop : cover property (@(posedge clk) disable iff (!rst_n)
+    owners_expected[0][OWNER_W-1] && (owners_expected[0][DROPS_W-1:0] != '0));
+
+  cover_two_owners : cover property (@(posedge clk) disable iff (!rst_n)
+    owners_expected[CONTEXTS-1][OWNER_W-1]);
 
 endmodule

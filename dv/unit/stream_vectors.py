@@ -11,7 +11,8 @@ Writes three files into the output folder:
 
 Every descriptor is matched with one frame. A job that never fills, is
 aborted or misses its tlast owes its frame, which the front end drops. A job
-that sees an early tlast ends there and owes nothing.
+that sees an early tlast ends there and owes nothing. Pair steps queue two
+jobs, one in each context, with failed jobs between them.
 """
 
 import argparse
@@ -33,6 +34,12 @@ job ID KIND L M SHIFT ARG SYSAT RESULT SAT PASSES
                               samples; SYSAT makes the engine model report a
                               Σ_y clamp; RESULT 0 fill done, 1 stream error,
                               2 neither; PASSES -1 leaves the count open
+pair ID KIND L M0 SHIFT0 M1 SHIFT1 DROPS ARG
+                              jobs ID in context 0 and ID + 1 in context 1,
+                              DROPS failed jobs between them; KIND 0 both
+                              fill, 1 the first ends ARG cycles before its
+                              frame is released, 2 the first is aborted
+                              after ARG samples
 """
 
 KIND_NORMAL = 0
@@ -41,6 +48,10 @@ KIND_ABORT = 2
 KIND_DISABLED = 3
 KIND_FLUSH_SCALE = 4
 KIND_RESET = 5
+
+PAIR_BOTH = 0
+PAIR_END_BEFORE = 1
+PAIR_END_MIDFRAME = 2
 
 RESULT_DONE = 0
 RESULT_STREAM_ERROR = 1
@@ -183,7 +194,25 @@ class Scenario:
                   f"{saturated} {passes}")
 
 
-def build_scenario(lanes, rng, big):
+    def pair(self, kind, rows, antennas, shifts, drops, arg=0):
+        """Two jobs queued together, with the frames of DROPS failed jobs
+        between their frames."""
+        job = self.next_job
+        self.next_job += 2
+        if kind == PAIR_END_BEFORE:
+            self.hold()
+        parts = self.frame(rows, antennas[0], shifts[0])
+        if kind != PAIR_END_BEFORE:
+            self.expect_samples(job, parts, rows, antennas[0], shifts[0])
+        for index in range(drops):
+            self.junk_frame(rows * (antennas[0] + index))
+        parts = self.frame(rows, antennas[1], shifts[1])
+        self.expect_samples(job + 1, parts, rows, antennas[1], shifts[1])
+        self.step(f"pair {job} {kind} {rows} {antennas[0]} {shifts[0]} {antennas[1]} "
+                  f"{shifts[1]} {drops} {arg}")
+
+
+def build_scenario(lanes, rng, big, contexts):
     s = Scenario(lanes, rng)
     if lanes == 16:
         shapes = [8, 12, 16]
@@ -272,6 +301,20 @@ def build_scenario(lanes, rng, big):
     s.step("idle 30")
     s.step("go")
 
+    # Two contexts: frames go to their owners in job order, dropped frames
+    # between them, and a job that ends early, before or inside its frame,
+    # while the next one waits
+    if contexts > 1:
+        for drops in range(3):
+            s.pair(PAIR_BOTH, short, (antennas_min, antennas_min + 1), (2, 5), drops)
+        s.pair(PAIR_BOTH, shapes[-1], (antennas_min + 2, antennas_min), (7, 0), 1)
+        s.pair(PAIR_END_BEFORE, short, (antennas_min, antennas_min), (1, 3), 1, arg=20)
+        s.pair(PAIR_END_BEFORE, shapes[1], (antennas_min + 1, antennas_min), (0, 4), 0, arg=5)
+        s.pair(PAIR_END_MIDFRAME, short, (antennas_min, antennas_min + 3), (6, 2), 0,
+               arg=3 * short + 2)
+        s.pair(PAIR_END_MIDFRAME, shapes[1], (antennas_min, antennas_min), (3, 3), 2,
+               arg=shapes[1] * antennas_min - 1)
+
     # The largest frames
     if big:
         s.job(KIND_NORMAL, short, 256, 5, extremes=True)
@@ -286,11 +329,13 @@ def main():
     parser.add_argument("--lanes", type=int, choices=(16, 128), required=True)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--no-big", action="store_true", help="leave out the M = 256 frames")
+    parser.add_argument("--contexts", type=int, choices=(1, 2), default=2,
+                        help="job contexts of the build; one leaves out the pair steps")
     parser.add_argument("--out", type=Path, required=True)
     args = parser.parse_args()
 
     rng = random.Random(args.seed)
-    scenario = build_scenario(args.lanes, rng, not args.no_big)
+    scenario = build_scenario(args.lanes, rng, not args.no_big, args.contexts)
     args.out.mkdir(parents=True, exist_ok=True)
     (args.out / "beats.txt").write_text("\n".join(scenario.beats) + "\n")
     (args.out / "script.txt").write_text("\n".join(scenario.script) + "\nend\n")

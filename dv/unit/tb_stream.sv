@@ -31,29 +31,40 @@ module tb_stream;
 
   // Design under test
   logic                stream_enable = 1'b0;
-  job_params_t         job_params = '0;
-  logic                fill_start = 1'b0;
-  logic                job_flush = 1'b0;
-  logic                job_end = 1'b0;
+  job_params_t [CONTEXTS-1:0] job_params = '0;
+  logic [CONTEXTS-1:0] fill_start = '0;
+  logic [CONTEXTS-1:0] job_flush = '0;
+  logic [CONTEXTS-1:0] job_end = '0;
+  logic                frame_push = 1'b0;
+  logic                frame_push_drop = 1'b0;
+  ctx_t                frame_push_ctx = '0;
+  logic                frame_open;
+  ctx_t                frame_ctx;
+  logic [   ROW_W-1:0] frame_row;
+  logic                frame_room;
   logic                smp_tvalid = 1'b0;
   logic                smp_tready;
   logic [STREAM_W-1:0] smp_tdata = '0;
   logic                smp_tlast = 1'b0;
   logic                sample_valid;
+  ctx_t                sample_ctx;
   logic [   ROW_W-1:0] sample_row;
   logic                sample_antenna_end;
   y_word_t             sample_word;
   logic                sample_saturated;
-  logic                fill_error;
+  logic [CONTEXTS-1:0] fill_error;
   logic                rx_busy;
   logic                rx_fill_busy;
   token_t              src_token;
   y_line_t [1:0]       src_y_bank;
   logic                src_flags_clear;
+  ctx_t                src_flags_ctx;
   logic                src_write_last = 1'b0;
   logic                src_saturated = 1'b0;
-  logic                fill_done;
-  logic                fill_saturated;
+  logic                src_window_valid;
+  logic [FRAME_WINDOW_W-1:0] src_window;
+  logic [CONTEXTS-1:0] fill_done;
+  logic [CONTEXTS-1:0] fill_saturated;
   logic                builder_busy;
 
   dmn_stream_rx u_rx (
@@ -65,11 +76,19 @@ module tb_stream;
     .fill_start         (fill_start),
     .job_flush          (job_flush),
     .job_end            (job_end),
+    .frame_push         (frame_push),
+    .frame_push_drop    (frame_push_drop),
+    .frame_push_ctx     (frame_push_ctx),
+    .frame_room         (frame_room),
+    .frame_open         (frame_open),
+    .frame_ctx          (frame_ctx),
+    .frame_row          (frame_row),
     .smp_tvalid         (smp_tvalid),
     .smp_tready         (smp_tready),
     .smp_tdata          (smp_tdata),
     .smp_tlast          (smp_tlast),
     .sample_valid       (sample_valid),
+    .sample_ctx         (sample_ctx),
     .sample_row         (sample_row),
     .sample_antenna_end (sample_antenna_end),
     .sample_word        (sample_word),
@@ -85,7 +104,12 @@ module tb_stream;
     .job_params         (job_params),
     .fill_start         (fill_start),
     .job_flush          (job_flush),
+    .frame_open         (frame_open),
+    .frame_ctx          (frame_ctx),
+    .frame_row          (frame_row),
+    .frame_room         (frame_room),
     .sample_valid       (sample_valid),
+    .sample_ctx         (sample_ctx),
     .sample_row         (sample_row),
     .sample_antenna_end (sample_antenna_end),
     .sample_word        (sample_word),
@@ -93,8 +117,11 @@ module tb_stream;
     .src_token          (src_token),
     .src_y_bank         (src_y_bank),
     .src_flags_clear    (src_flags_clear),
+    .src_flags_ctx      (src_flags_ctx),
     .src_write_last     (src_write_last),
     .src_saturated      (src_saturated),
+    .src_window_valid   (src_window_valid),
+    .src_window         (src_window),
     .fill_done          (fill_done),
     .fill_saturated     (fill_saturated),
     .busy               (builder_busy)
@@ -243,6 +270,8 @@ module tb_stream;
   int                   pass_wordline = 0;
   bit                   pass_bank = 1'b0;
   longint               write_due[$];
+  int                   write_ctx[$];
+  bit                   pair_mode = 1'b0;
   longint               bank_start[2] = '{-1, -1};
   int                   bank_antenna[2] = '{0, 0};
 
@@ -301,8 +330,6 @@ module tb_stream;
     end
     if (token.last) begin
       pass_open = 1'b0;
-      write_due.push_back(cycle + longint'($urandom_range(WRITE_LATENCY_MAX,
-                                                          WRITE_LATENCY_MIN)));
     end
     pass_wordline++;
   endfunction
@@ -310,19 +337,40 @@ module tb_stream;
   always @(posedge clk) begin
     src_write_last <= 1'b0;
     src_saturated  <= 1'b0;
-    if (!rst_n || job_flush) begin
+    if (!rst_n) begin
       write_due.delete();
+      write_ctx.delete();
       pass_open = 1'b0;
       bank_start = '{-1, -1};
+    end else if (job_flush != '0) begin
+      // The engine drops the flushed context's passes
+      for (int index = write_due.size() - 1; index >= 0; index--) begin
+        if (job_flush[write_ctx[index]]) begin
+          write_due.delete(index);
+          write_ctx.delete(index);
+        end
+      end
+      if (job_flush[0]) begin
+        pass_open = 1'b0;
+        bank_start = '{-1, -1};
+      end
     end else begin
       if (src_token.valid) begin
-        check_token(src_token);
+        if (!pair_mode) begin
+          check_token(src_token);
+        end
         if (src_token.mode == PASS_SCALE && job_sysat && src_token.wordline == '0) begin
           src_saturated <= 1'b1;
+        end
+        if (src_token.last) begin
+          write_due.push_back(cycle + longint'($urandom_range(WRITE_LATENCY_MAX,
+                                                              WRITE_LATENCY_MIN)));
+          write_ctx.push_back(int'(src_token.ctx));
         end
       end
       if (write_due.size() != 0 && write_due[0] == cycle + 1) begin
         void'(write_due.pop_front());
+        void'(write_ctx.pop_front());
         src_write_last <= 1'b1;
       end
       if (src_write_last && pass_mode == PASS_BUILD) begin
@@ -368,7 +416,7 @@ module tb_stream;
       if (job_filling && !smp_tready) begin
         ready_low[cycle] = 1'b1;
       end
-      if (sample_valid) begin
+      if (sample_valid && !pair_mode) begin
         if (!job_filling || !stream_enable) begin
           tb_fail("sample taken outside an enabled fill");
         end
@@ -386,11 +434,11 @@ module tb_stream;
         job_last_sample = cycle;
         job_samples++;
       end
-      if (fill_done) begin
+      if (fill_done[0]) begin
         fill_done_seen = 1'b1;
-        fill_saturated_seen = fill_saturated;
+        fill_saturated_seen = fill_saturated[0];
       end
-      if (fill_error) begin
+      if (fill_error[0]) begin
         fill_error_seen = 1'b1;
       end
     end
@@ -400,28 +448,42 @@ module tb_stream;
   int unsigned owed_crossings = 0;
 
   always @(posedge clk) begin
-    if (rst_n && job_end && !job_filling && smp_tvalid && smp_tready && smp_tlast) begin
+    if (rst_n && job_end[0] && !job_filling && smp_tvalid && smp_tready && smp_tlast) begin
       owed_crossings++;
     end
   end
 
   // Steps
+  // Single jobs run in context 0, as the job controller of one context
+  // drives the queue: a job that starts its fill owns the next frame, and a
+  // job that ends without a fill drops one
+  bit job_filled = 1'b0;
+
   task automatic pulse_fill_start();
-    fill_start <= 1'b1;
+    fill_start[0]  <= 1'b1;
+    frame_push     <= 1'b1;
+    frame_push_drop <= 1'b0;
+    frame_push_ctx <= '0;
+    job_filled = 1'b1;
     @(posedge clk);
-    fill_start <= 1'b0;
+    fill_start <= '0;
+    frame_push <= 1'b0;
   endtask
 
   task automatic pulse_job_flush();
-    job_flush <= 1'b1;
+    job_flush[0] <= 1'b1;
     @(posedge clk);
-    job_flush <= 1'b0;
+    job_flush <= '0;
   endtask
 
   task automatic pulse_job_end();
-    job_end <= 1'b1;
+    job_end[0]      <= 1'b1;
+    frame_push      <= !job_filled;
+    frame_push_drop <= 1'b1;
+    job_filled = 1'b0;
     @(posedge clk);
-    job_end <= 1'b0;
+    job_end    <= '0;
+    frame_push <= 1'b0;
   endtask
 
   task automatic wait_cycles(int count);
@@ -440,9 +502,9 @@ module tb_stream;
   endtask
 
   task automatic start_fill(int rows, int antennas, int shift);
-    job_params.sig_len      <= L_W'(rows);
-    job_params.num_antennas <= M_W'(antennas);
-    job_params.sample_shift <= 4'(shift);
+    job_params[0].sig_len      <= L_W'(rows);
+    job_params[0].num_antennas <= M_W'(antennas);
+    job_params[0].sample_shift <= 4'(shift);
     @(posedge clk);
     job_rows = rows;
     job_antennas = antennas;
@@ -465,6 +527,7 @@ module tb_stream;
     stream_enable <= 1'b0;
     @(posedge clk);
     job_filling = 1'b0;
+    job_filled = 1'b0;
     wait_cycles(RESET_CYCLES - 1);
     rst_n <= 1'b1;
     @(posedge clk);
@@ -563,6 +626,162 @@ module tb_stream;
     finish_job(passes);
   endtask
 
+  // Two jobs queued together, one in each context, with dropped frames
+  // between them, or the first ending early while the second waits
+  localparam int PAIR_BOTH = 0;
+  localparam int PAIR_END_BEFORE = 1;
+  localparam int PAIR_END_MIDFRAME = 2;
+
+  int     pair_job[2];
+  int     pair_samples[2];
+  int     pair_antenna[2];
+  bit     pair_done[2];
+  bit     pair_error[2];
+  longint pair_last_sample[2];
+  longint pair_done_cycle[2];
+
+  always @(posedge clk) begin
+    if (rst_n && pair_mode) begin
+      if (sample_valid) begin
+        longint key;
+        int     c;
+        c = int'(sample_ctx);
+        key = sample_key(pair_job[c], pair_antenna[c], int'(sample_row));
+        checks++;
+        if (!expected_sample.exists(key)) begin
+          tb_fail($sformatf("context %0d took a sample of no frame it owns (antenna %0d row %0d)",
+                            c, pair_antenna[c], sample_row));
+        end else if (sample_word != expected_sample[key]) begin
+          tb_fail($sformatf("context %0d antenna %0d row %0d: (%0d, %0d), expected (%0d, %0d)", c,
+                            pair_antenna[c], sample_row, sample_word.re, sample_word.im,
+                            expected_sample[key].re, expected_sample[key].im));
+        end
+        pair_samples[c]++;
+        pair_last_sample[c] = cycle;
+        if (sample_antenna_end) begin
+          pair_antenna[c]++;
+        end
+      end
+      for (int c = 0; c < CONTEXTS; c++) begin
+        if (fill_done[c]) begin
+          pair_done[c] = 1'b1;
+          pair_done_cycle[c] = cycle;
+        end
+        if (fill_error[c]) begin
+          pair_error[c] = 1'b1;
+        end
+      end
+    end
+  end
+
+  task automatic push_frame(bit drop, int c);
+    frame_push      <= 1'b1;
+    frame_push_drop <= drop;
+    frame_push_ctx  <= ctx_t'(c);
+    @(posedge clk);
+    frame_push <= 1'b0;
+  endtask
+
+  task automatic pulse_context(int c, bit start, bit flush, bit finish);
+    fill_start[c] <= start;
+    job_flush[c]  <= flush;
+    job_end[c]    <= finish;
+    @(posedge clk);
+    fill_start <= '0;
+    job_flush  <= '0;
+    job_end    <= '0;
+  endtask
+
+  task automatic run_pair(int job, int kind, int rows, int antennas0, int shift0, int antennas1,
+                          int shift1, int drops, int arg);
+    int waited;
+    int antennas[2];
+    if (CONTEXTS < 2) begin
+      $fatal(1, "tb_stream: a two-context step in a build of one context");
+    end
+    current_job = job;
+    antennas = '{antennas0, antennas1};
+    for (int c = 0; c < 2; c++) begin
+      pair_job[c] = job + c;
+      pair_samples[c] = 0;
+      pair_antenna[c] = 0;
+      pair_done[c] = 1'b0;
+      pair_error[c] = 1'b0;
+      pair_last_sample[c] = -1;
+      pair_done_cycle[c] = -1;
+    end
+    pair_mode = 1'b1;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      job_params[c].sig_len      <= L_W'(rows);
+      job_params[c].num_antennas <= M_W'(antennas[c]);
+      job_params[c].sample_shift <= 4'((c == 0) ? shift0 : shift1);
+    end
+    @(posedge clk);
+
+    // Job order: context 0, the failed jobs, context 1
+    push_frame(1'b0, 0);
+    pulse_context(0, 1'b1, 1'b0, 1'b0);
+    repeat (drops) push_frame(1'b1, 0);
+    push_frame(1'b0, 1);
+    pulse_context(1, 1'b1, 1'b0, 1'b0);
+
+    if (kind == PAIR_END_BEFORE) begin
+      wait_cycles(arg);
+      pulse_context(0, 1'b0, 1'b1, 1'b0);
+      wait_cycles(3);
+      pulse_context(0, 1'b0, 1'b0, 1'b1);
+      source_releases++;
+    end else if (kind == PAIR_END_MIDFRAME) begin
+      waited = 0;
+      while (pair_samples[0] < arg && waited < RESULT_TIMEOUT) begin
+        @(posedge clk);
+        waited++;
+      end
+      pulse_context(0, 1'b0, 1'b1, 1'b0);
+      wait_cycles(4);
+      pulse_context(0, 1'b0, 1'b0, 1'b1);
+    end
+
+    waited = 0;
+    while (!(pair_done[1] && (pair_done[0] || kind != PAIR_BOTH)) && waited < RESULT_TIMEOUT) begin
+      @(posedge clk);
+      waited++;
+    end
+    wait_cycles(4);
+
+    checks++;
+    if (pair_error[0] || pair_error[1]) begin
+      tb_fail($sformatf("stream error in context 0 %0d, context 1 %0d", pair_error[0],
+                        pair_error[1]));
+    end
+    if (!pair_done[1] || pair_samples[1] != rows * antennas1) begin
+      tb_fail($sformatf("context 1: fill done %0d after %0d samples, expected %0d", pair_done[1],
+                        pair_samples[1], rows * antennas1));
+    end
+    if (kind == PAIR_BOTH) begin
+      if (!pair_done[0] || pair_samples[0] != rows * antennas0) begin
+        tb_fail($sformatf("context 0: fill done %0d after %0d samples, expected %0d",
+                          pair_done[0], pair_samples[0], rows * antennas0));
+      end else if (pair_done_cycle[0] > pair_done_cycle[1]) begin
+        tb_fail("context 1 filled before context 0");
+      end
+    end else begin
+      if (pair_done[0]) begin
+        tb_fail("context 0 filled after its job ended");
+      end
+      if (kind == PAIR_END_BEFORE && pair_samples[0] != 0) begin
+        tb_fail($sformatf("context 0 took %0d samples after its job ended", pair_samples[0]));
+      end
+    end
+
+    if (kind == PAIR_BOTH) begin
+      pulse_context(0, 1'b0, 1'b0, 1'b1);
+    end
+    pulse_context(1, 1'b0, 1'b0, 1'b1);
+    pair_mode = 1'b0;
+    job_filled = 1'b0;
+  endtask
+
   function automatic void split_words(string line, ref string words[$]);
     string word;
     words.delete();
@@ -652,6 +871,15 @@ module tb_stream;
           end
           @(posedge clk);
         end
+      end else if (command == "pair" && count == 10) begin
+        run_pair(fields[0], fields[1], fields[2], fields[3], fields[4], fields[5], fields[6],
+                 fields[7], fields[8]);
+        if (tb_errors + checker_failures() == errors_before) begin
+          jobs_passed += 2;
+        end else begin
+          jobs_failed += 2;
+        end
+        continue;
       end else if (command == "job" && count == 11) begin
         run_job(fields[0], fields[1], fields[2], fields[3], fields[4], fields[5], fields[6],
                 fields[7], fields[8], fields[9]);

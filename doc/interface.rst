@@ -365,42 +365,62 @@ sat_9(rnd(x, shift)) with the descriptor's sample shift, as the datapath
 chapter defines in section Sample variant. A part that saturates sets
 SATURATED.
 
-The front end keeps a count of frames owed. A job that ends without taking
-its own tlast adds one to the count when its completion is issued. This
-covers a parameter error, a bus error in any phase (the descriptor fetch
-included), an abort before the frame's tlast and a missing tlast. While the
-count is non-zero, the front end accepts beats and drops them up to and
-including the next tlast, and then decrements the count. No completion waits
-for the stream. A job that has taken its tlast owes nothing, whatever its
-status. A failed or aborted job stops taking beats when the job controller
-flushes it (STATUS.PHASE becomes 6), so it owes its frame exactly when its
-tlast was not taken before that cycle. The count goes up in the second cycle
-after the completion is issued, and it holds at 65,535 rather than wrap. If
-a job adds to the count in the cycle in which an owed tlast is dropped, the
-two cancel and the count stays as it was.
+The front end keeps a queue of frame owners in job order. When the job
+controller has checked a sample job, it pushes one entry for it: the job's
+context if the job runs, or a drop if it failed its check or its descriptor
+fetch. Each entry takes the next frame. A context's entry delivers the frame
+to that context, and a drop accepts the frame's beats and discards them up to
+and including its tlast. Consecutive drops share one entry with a count,
+which holds at 65,535 rather than wrap, so the queue never needs more than
+five entries with two contexts. No completion waits for the stream.
+
+A job that ends before its tlast was taken turns its own entry into a drop,
+or the rest of its frame if the frame has begun, and leaves the entries of
+the other context alone. This covers a bus error in any phase, an abort
+before the frame's tlast and a missing tlast. A failed or aborted job stops
+taking beats when the job controller flushes it (STATUS.PHASE becomes 6), so
+its frame is dropped exactly when its tlast was not taken before that cycle.
+The entry becomes a drop when the job's completion is issued, and a job that
+has taken its tlast owes nothing, whatever its status. For example, with job
+A in context 0 waiting for its frame, job B failing its check and job C in
+context 1, the queue holds A, a drop and C: frame 1 goes to A, frame 2 is
+dropped and frame 3 goes to C, even if A is aborted meanwhile (then frames 1
+and 2 form a run of two drops).
+
+With one context the queue reduces to the owed-frame count of release 1.0. A job that never started its fill adds a drop when its completion
+is issued, in the second cycle after it, and if that happens in the cycle in
+which a dropped tlast is taken, the two cancel and the count stays as it
+was.
 
 A tlast before beat M·L ends the job with STREAM_ERROR, and because the frame
 has ended, nothing is owed. A beat M·L without tlast also ends the job with
-STREAM_ERROR, and the job owes its frame, so the rest of that frame is
-dropped. ERROR.STREAM is set with the completion entry of such a job.
+STREAM_ERROR, and the rest of that frame is dropped. ERROR.STREAM is set
+with the completion entry of such a job. Either error ends only the job
+whose frame it was.
 
 smp_tready is high in exactly these cases:
 
-* CTRL.STREAM_ENABLE is 0. Every beat is accepted and dropped, and the owed
-  count is held at zero. Dropping keeps no state, so it needs no clock.
-* STREAM_ENABLE is 1 and the owed count is non-zero. Beats are dropped
+* CTRL.STREAM_ENABLE is 0. Every beat is accepted and dropped, and the drop
+  counts are held at zero. Dropping keeps no state, so it needs no clock.
+* STREAM_ENABLE is 1 and the entry at the head is a drop. Beats are dropped
   through the next tlast.
-* STREAM_ENABLE is 1, nothing is owed and a job is filling, from its fill
-  start to its last beat (beat M·L, or an early tlast). Beats are taken at
-  one per clock, with no bubble from the design at any L. The fill starts as
-  the job enters phase 3, so smp_tready rises in the second cycle of phase 3
-  and falls in the cycle after the last beat is taken.
+* STREAM_ENABLE is 1, the head entry is a context that is filling, from its
+  fill start to its last beat (beat M·L, or an early tlast), and the
+  covariance builder has room for the frame. Beats are taken at one per
+  clock, with no bubble from the design at any L. The fill starts as the job
+  enters phase 3, so with one context smp_tready rises in the second cycle
+  of phase 3 and falls in the cycle after the last beat is taken.
 
-Otherwise smp_tready is low: while the block is in reset, and between jobs
-with nothing owed (the source holds the next frame until its job starts to
-fill). A frame owed is dropped as soon as its beats arrive. smp_tready comes
-from the held owed count, so the front end's clock stays gated while the
-owed beats are dropped, and only the owed tlast opens it (section Power).
+Otherwise smp_tready is low: while the block is in reset, while the queue is
+empty (a job that has no context yet takes no beat, and the source holds the
+next frame until its job starts to fill), and while the head context has not
+yet started its fill. The builder works on one frame at a time, so it has
+room for the frame of one context only once the last build pass of the other
+context's frame has been written, about W + 10 cycles after that frame's
+last beat. A dropped frame is dropped as soon as its beats arrive.
+smp_tready comes from the held queue, so the front end's clock stays gated
+while the beats of a dropped frame pass, and only its tlast opens it
+(section Power).
 
 After reset, STREAM_ENABLE is 0, so the front end accepts and drops every
 beat from the first cycle after reset. Software stops the source at a frame
@@ -433,8 +453,10 @@ its beat is taken, and the build pass of an antenna starts in the next cycle,
 two cycles after the antenna's last beat was taken. At one beat per clock,
 sample r of a buffer is therefore overwritten exactly L + r cycles after the
 first token of the pass that reads it, and never earlier with gaps in the
-stream. The engine takes a pass's samples within that time. A checker
-asserts the bound.
+stream. The engine takes a pass's samples within that time. The next
+frame, of either context, starts again in buffer 0, and only after the
+engine has written the last build pass of the frame before, so no buffer is
+overwritten while a pass still reads it. A checker asserts the bound.
 
 Input level
 -----------

@@ -309,7 +309,7 @@ module dmn_stream_rx_checker
     end
 
   // Cover points
-  cover_drops_two : cover property (@(posedge clk) disable iff (!rst_n) run_longest >= 2);
+  cover_owed_two : cover property (@(posedge clk) disable iff (!rst_n) run_longest >= 2);
 
   cover_early_tlast : cover property (@(posedge clk) disable iff (!rst_n)
     take && smp_tlast && !frame_last);

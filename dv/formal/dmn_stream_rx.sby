@@ -1,12 +1,20 @@
+[tasks]
+one
+two
+
 [options]
 mode prove
-depth 6
+one: depth 6
+two: depth 6
 
 [engines]
 smtbmc yices
 
+# With one context the queue must follow the owed-frame count of the
+# single-job front end; with two, the frame-owner properties
 [script]
-read_slang --top dmn_stream_rx_formal -D DMN_SMALL dmn_pkg.sv dmn_formal_start.sv dmn_stream_rx.sv dmn_stream_rx_formal.sv
+one: read_slang --top dmn_stream_rx_formal -D DMN_SMALL -D DMN_ONE_CONTEXT dmn_pkg.sv dmn_formal_start.sv dmn_stream_rx.sv dmn_stream_rx_formal.sv
+two: read_slang --top dmn_stream_rx_formal -D DMN_SMALL dmn_pkg.sv dmn_formal_start.sv dmn_stream_rx.sv dmn_stream_rx_formal.sv
 prep -top dmn_stream_rx_formal
 memory_map
 opt -fast

@@ -1,51 +1,76 @@
-// Formal harness of dmn_stream_rx: ready in reset, the owed-frame count and
-// the beats a job takes
+// Formal harness of dmn_stream_rx: ready, the frame-owner queue and the
+// beats a job takes. With one context the queue is driven as the job
+// controller of one context drives it and must follow the owed-frame count.
 module dmn_stream_rx_formal
   import dmn_pkg::*;
 #(
-  localparam int unsigned OWED_W = RING_IDX_W,
+  localparam int unsigned DROPS_W = RING_IDX_W,
+  localparam int unsigned COUNT_W = DROPS_W + 2,
   localparam int unsigned FRAME_W = L_W + M_W
 ) (
-  input logic                clk,
-  input logic                rst_n,
-  input logic                stream_enable,
-  input job_params_t         job_params,
-  input logic                fill_start,
-  input logic                job_flush,
-  input logic                job_end,
-  input logic                smp_tvalid,
-  input logic [STREAM_W-1:0] smp_tdata,
-  input logic                smp_tlast
+  input logic                               clk,
+  input logic                               rst_n,
+  input logic                               stream_enable,
+  input job_params_t         [CONTEXTS-1:0] job_params,
+  input logic                [CONTEXTS-1:0] fill_start,
+  input logic                [CONTEXTS-1:0] job_flush,
+  input logic                [CONTEXTS-1:0] job_end,
+  input logic                               any_push,
+  input logic                               any_push_drop,
+  input ctx_t                               any_push_ctx,
+  input logic                               any_room,
+  input logic                               smp_tvalid,
+  input logic                [STREAM_W-1:0] smp_tdata,
+  input logic                               smp_tlast
 );
 
-  logic            smp_tready;
-  logic            sample_valid;
-  logic [ROW_W-1:0] sample_row;
-  logic            sample_antenna_end;
-  y_word_t         sample_word;
-  logic            sample_saturated;
-  logic            fill_error;
-  logic            busy;
+  logic                frame_push;
+  logic                frame_push_drop;
+  ctx_t                frame_push_ctx;
+  logic                frame_room;
+  logic                frame_open;
+  ctx_t                frame_ctx;
+  logic [   ROW_W-1:0] frame_row;
+  logic                smp_tready;
+  logic                sample_valid;
+  ctx_t                sample_ctx;
+  logic [   ROW_W-1:0] sample_row;
+  logic                sample_antenna_end;
+  y_word_t             sample_word;
+  logic                sample_saturated;
+  logic [CONTEXTS-1:0] fill_error;
+  logic                busy;
+  logic                fill_busy;
 
   dmn_stream_rx u_rx (
     .clk                (clk),
+    .fill_clk           (clk),
     .rst_n              (rst_n),
     .stream_enable      (stream_enable),
     .job_params         (job_params),
     .fill_start         (fill_start),
     .job_flush          (job_flush),
     .job_end            (job_end),
+    .frame_push         (frame_push),
+    .frame_push_drop    (frame_push_drop),
+    .frame_push_ctx     (frame_push_ctx),
+    .frame_room         (frame_room),
+    .frame_open         (frame_open),
+    .frame_ctx          (frame_ctx),
+    .frame_row          (frame_row),
     .smp_tvalid         (smp_tvalid),
     .smp_tready         (smp_tready),
     .smp_tdata          (smp_tdata),
     .smp_tlast          (smp_tlast),
     .sample_valid       (sample_valid),
+    .sample_ctx         (sample_ctx),
     .sample_row         (sample_row),
     .sample_antenna_end (sample_antenna_end),
     .sample_word        (sample_word),
     .sample_saturated   (sample_saturated),
     .fill_error         (fill_error),
-    .busy               (busy)
+    .busy               (busy),
+    .fill_busy          (fill_busy)
   );
 
   dmn_formal_start u_start (
@@ -53,74 +78,129 @@ module dmn_stream_rx_formal
     .rst_n (rst_n)
   );
 
-  // Job control starts a fill only with checked parameters, and never ends
-  // a job in the cycle its fill starts
-  always_comb begin
-    if (fill_start) begin
-      assume ((job_params.sig_len >= L_W'(1)) && (job_params.sig_len <= L_W'(L_MAX)));
-      assume ((job_params.num_antennas >= M_W'(1))
-              && (job_params.num_antennas <= M_W'(M_MAX)));
+  // Job control starts a fill only with checked parameters, one fill a
+  // cycle and one a job, and never ends a job in the cycle its fill starts
+  // or while it fills
+  logic [CONTEXTS-1:0] filled_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      filled_q <= '0;
+    end else begin
+      filled_q <= (filled_q | fill_start) & ~job_end;
     end
   end
 
-  // Our account of the fill and of the owed frames, from the ports
-  logic               tlast_taken_q;
-  logic               owed_add;
-  logic               owed_drop;
-  logic [OWED_W-1:0]  owed_q;
+  always_comb begin
+    if (rst_n) begin
+      fill_in_job : assert ((u_rx.fill_q & ~filled_q) == '0);
+    end
+    assume ((fill_start & (fill_start - 1'b1)) == '0);
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if (fill_start[c]) begin
+        assume (!filled_q[c]);
+        assume ((job_params[c].sig_len >= L_W'(1)) && (job_params[c].sig_len <= L_W'(L_MAX)));
+        assume ((job_params[c].num_antennas >= M_W'(1))
+                && (job_params[c].num_antennas <= M_W'(M_MAX)));
+        assume (!job_end[c]);
+      end
+      if (job_end[c]) begin
+        assume (!u_rx.fill_q[c]);
+      end
+    end
+  end
 
+  // Shape and beats of the frame at the head, from the ports
   logic               accept;
   logic               take;
-  logic               fill_q;
-  logic [L_W-1:0]     length_q;
-  logic [M_W-1:0]     antennas_q;
+  logic [L_W-1:0]     length_q   [CONTEXTS];
+  logic [M_W-1:0]     antennas_q [CONTEXTS];
   logic [FRAME_W-1:0] taken_q;
-
   logic [FRAME_W-1:0] frame_beats;
 
-  assign frame_beats = FRAME_W'(length_q) * FRAME_W'(antennas_q);
   assign accept = smp_tvalid && smp_tready;
-  assign take   = accept && stream_enable && (owed_q == '0) && fill_q;
+  assign take   = u_rx.beat_take;
+  assign frame_beats = FRAME_W'(length_q[frame_ctx]) * FRAME_W'(antennas_q[frame_ctx]);
+
+  always_comb begin
+    if (rst_n) begin
+      for (int c = 0; c < CONTEXTS; c++) begin
+        assert ((length_q[c] >= L_W'(1)) && (length_q[c] <= L_W'(L_MAX))
+                && (antennas_q[c] >= M_W'(1)) && (antennas_q[c] <= M_W'(M_MAX)));
+      end
+    end
+  end
 
   // The shape resets to one row of one antenna, as the front end's does
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fill_q     <= 1'b0;
-      length_q   <= L_W'(1);
-      antennas_q <= M_W'(1);
-      taken_q    <= '0;
+      for (int c = 0; c < CONTEXTS; c++) begin
+        length_q[c]   <= L_W'(1);
+        antennas_q[c] <= M_W'(1);
+      end
+      taken_q <= '0;
     end else begin
-      if (fill_start) begin
-        length_q   <= job_params.sig_len;
-        antennas_q <= job_params.num_antennas;
-        taken_q    <= '0;
+      for (int c = 0; c < CONTEXTS; c++) begin
+        if (fill_start[c]) begin
+          length_q[c]   <= job_params[c].sig_len;
+          antennas_q[c] <= job_params[c].num_antennas;
+        end
+      end
+      if (u_rx.head_removed) begin
+        taken_q <= '0;
       end else if (take) begin
         taken_q <= taken_q + 1'b1;
-      end
-
-      if (job_flush) begin
-        fill_q <= 1'b0;
-      end else if (fill_start) begin
-        fill_q <= stream_enable;
-      end else if (take && (smp_tlast || (taken_q + 1'b1 == frame_beats))) begin
-        fill_q <= 1'b0;
       end
     end
   end
 
-  // One owed frame for every job that ends before its tlast, one less for
-  // every tlast dropped while any is owed, held at the maximum
-  assign owed_add  = job_end && !tlast_taken_q;
-  assign owed_drop = accept && stream_enable && (owed_q != '0) && smp_tlast;
+`ifdef DMN_ONE_CONTEXT
+
+  // One context: a job that starts its fill pushes its frame, a job that
+  // ends without a fill pushes a drop, and the builder always has room
+  logic job_filled_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_filled_q <= 1'b0;
+    end else if (fill_start[0]) begin
+      job_filled_q <= 1'b1;
+    end else if (job_end[0]) begin
+      job_filled_q <= 1'b0;
+    end
+  end
+
+  assign frame_push      = fill_start[0] || (job_end[0] && !job_filled_q);
+  assign frame_push_drop = !fill_start[0];
+  assign frame_push_ctx  = '0;
+  assign frame_room      = 1'b1;
+
+  logic any_unused;
+  assign any_unused = ^{any_push, any_push_drop, any_push_ctx, any_room};
+
+  // The owed-frame count of the single-job front end: one owed frame for
+  // every job that ends before its tlast, one less for every tlast dropped
+  // while any is owed, held at the maximum and at zero while disabled
+  logic               tlast_taken_q;
+  logic               owed_add;
+  logic               owed_drop;
+  logic [DROPS_W-1:0] owed_q;
+  logic               fill_q;
+  logic               take_expected;
+
+  assign owed_add      = job_end[0] && !tlast_taken_q;
+  assign owed_drop     = accept && stream_enable && (owed_q != '0) && smp_tlast;
+  assign take_expected = accept && stream_enable && (owed_q == '0) && fill_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tlast_taken_q <= 1'b0;
       owed_q        <= '0;
+      fill_q        <= 1'b0;
     end else begin
-      if (job_end || fill_start) begin
-        tlast_taken_q <= fill_start && !stream_enable;
-      end else if (take && smp_tlast) begin
+      if (job_end[0] || fill_start[0]) begin
+        tlast_taken_q <= fill_start[0] && !stream_enable;
+      end else if (take_expected && smp_tlast) begin
         tlast_taken_q <= 1'b1;
       end
 
@@ -131,30 +211,207 @@ module dmn_stream_rx_formal
       end else if (owed_drop && !owed_add) begin
         owed_q <= owed_q - 1'b1;
       end
+
+      if (job_flush[0]) begin
+        fill_q <= 1'b0;
+      end else if (fill_start[0]) begin
+        fill_q <= stream_enable;
+      end else if (take_expected && (smp_tlast || (taken_q + 1'b1 == frame_beats))) begin
+        fill_q <= 1'b0;
+      end
     end
   end
 
-  // Properties
   always_comb begin
     if (!rst_n) begin
       ready_in_reset : assert (!smp_tready);
     end else begin
       ready_rules : assert (smp_tready == (!stream_enable || (owed_q != '0) || fill_q));
-      owed_count : assert (u_rx.owed_q == owed_q);
-      tlast_follows : assert (u_rx.tlast_taken_q == tlast_taken_q);
-      fill_follows : assert (u_rx.fill_q == fill_q);
+      take_follows : assert (take == take_expected);
+      owed_count : assert (u_rx.owner_q[0].drops + u_rx.tail_drops_q == owed_q);
+      tlast_in_job : assert (!tlast_taken_q || job_filled_q);
+      filled_alike : assert (job_filled_q == filled_q[0]);
+      fill_before_tlast : assert (!fill_q || !tlast_taken_q);
+      tail_alone : assert (!u_rx.owner_q[0].valid || (u_rx.tail_drops_q == '0));
+      owner_kept : assert (u_rx.owner_q[0].valid ? (u_rx.owner_q[0].ctx == '0)
+                                                 : (u_rx.owner_q[0] == '0));
+      fill_follows : assert (u_rx.fill_q[0] == fill_q);
+      owner_while_filling : assert (!fill_q || u_rx.owner_q[0].valid);
+      owner_untaken : assert (u_rx.owner_q[0].valid == (fill_q || (job_filled_q
+                                                                   && !tlast_taken_q)));
       beats_bounded : assert (taken_q <= frame_beats);
-      shape_legal : assert ((length_q >= L_W'(1)) && (length_q <= L_W'(L_MAX))
-                            && (antennas_q >= M_W'(1)) && (antennas_q <= M_W'(M_MAX)));
-      shape_kept : assert ((L_W'(u_rx.last_row_q) + 1'b1 == length_q)
-                           && (u_rx.last_antenna_q + 1'b1 == antennas_q));
+      if (!u_rx.owner_q[0].valid || (u_rx.owner_q[0].drops != '0)) begin
+        position_clear : assert ((u_rx.row_q == '0) && (u_rx.antenna_q == '0)
+                                 && (taken_q == '0));
+      end
       if (fill_q) begin
-        beats_at_position : assert (taken_q == FRAME_W'(u_rx.antenna_q) * FRAME_W'(length_q)
+        beats_at_position : assert (taken_q == FRAME_W'(u_rx.antenna_q) * FRAME_W'(length_q[0])
                                                + FRAME_W'(u_rx.row_q));
-        row_inside : assert (L_W'(u_rx.row_q) < length_q);
-        antenna_inside : assert (u_rx.antenna_q < antennas_q);
+        row_inside : assert (L_W'(u_rx.row_q) < length_q[0]);
+        antenna_inside : assert (u_rx.antenna_q < antennas_q[0]);
+        shape_kept : assert ((L_W'(u_rx.last_row_q[0]) + 1'b1 == length_q[0])
+                             && (u_rx.last_antenna_q[0] + 1'b1 == antennas_q[0]));
       end
     end
   end
+
+`else
+
+  // Two contexts: the job controller pushes a context's frame only while
+  // that context owns none, and the builder's room is free
+  assign frame_push      = any_push;
+  assign frame_push_drop = any_push_drop;
+  assign frame_push_ctx  = any_push_ctx;
+  assign frame_room      = any_room;
+
+  // Our account: which contexts own a frame and which was pushed first,
+  // and how many frames are dropped
+  logic [CONTEXTS-1:0] owns_q;
+  ctx_t                older_q;
+  logic [COUNT_W-1:0]  drops_q;
+  logic [CONTEXTS-1:0] tlast_take;
+  logic [CONTEXTS-1:0] ends;
+  logic [COUNT_W-1:0]  drops_next;
+  logic [COUNT_W-1:0]  drops_kept;
+  logic                dropped_q;
+  logic                taken_q_valid;
+  ctx_t                taken_ctx_q;
+
+  always_comb begin
+    for (int c = 0; c < CONTEXTS; c++) begin
+      tlast_take[c] = take && smp_tlast && (frame_ctx == ctx_t'(c));
+      ends[c] = job_end[c] && owns_q[c] && !tlast_take[c];
+    end
+    drops_next = drops_q;
+    if (accept && stream_enable && u_rx.head_drop && smp_tlast) begin
+      drops_next = drops_next - 1'b1;
+    end
+    for (int c = 0; c < CONTEXTS; c++) begin
+      drops_next = drops_next + COUNT_W'(ends[c]);
+    end
+    if (frame_push && frame_push_drop && stream_enable) begin
+      drops_next = drops_next + 1'b1;
+    end
+    drops_kept = stream_enable ? drops_next : '0;
+    assume (drops_q < COUNT_W'(2 ** DROPS_W - 4));
+    if (frame_push && !frame_push_drop) begin
+      assume (!owns_q[frame_push_ctx]);
+    end
+    // A job pushes its frame no later than its fill start
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if (fill_start[c] && stream_enable) begin
+        assume (owns_q[c] || (frame_push && !frame_push_drop && (frame_push_ctx == ctx_t'(c))));
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owns_q        <= '0;
+      older_q       <= '0;
+      drops_q       <= '0;
+      dropped_q     <= 1'b0;
+      taken_q_valid <= 1'b0;
+      taken_ctx_q   <= '0;
+    end else begin
+      for (int c = 0; c < CONTEXTS; c++) begin
+        if (tlast_take[c] || job_end[c]) begin
+          owns_q[c] <= 1'b0;
+        end
+      end
+      if (frame_push && !frame_push_drop && stream_enable) begin
+        owns_q[frame_push_ctx] <= 1'b1;
+        // The older owner is the other context if it keeps its frame
+        if (owns_q[!frame_push_ctx] && !tlast_take[!frame_push_ctx]
+            && !job_end[!frame_push_ctx]) begin
+          older_q <= !frame_push_ctx;
+        end else begin
+          older_q <= frame_push_ctx;
+        end
+      end else if (owns_q[older_q] && (tlast_take[older_q] || job_end[older_q])) begin
+        older_q <= !older_q;
+      end
+      drops_q       <= drops_kept;
+      dropped_q     <= accept && stream_enable && u_rx.head_drop;
+      taken_q_valid <= take && !job_flush[frame_ctx];
+      taken_ctx_q   <= frame_ctx;
+    end
+  end
+
+  logic [COUNT_W-1:0] drops_held;
+  logic [CONTEXTS-1:0] held;
+
+  always_comb begin
+    drops_held = COUNT_W'(u_rx.tail_drops_q);
+    held = '0;
+    for (int index = 0; index < CONTEXTS; index++) begin
+      drops_held = drops_held + COUNT_W'(u_rx.owner_q[index].drops);
+      if (u_rx.owner_q[index].valid) begin
+        held[u_rx.owner_q[index].ctx] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (!rst_n) begin
+      ready_in_reset : assert (!smp_tready);
+    end else begin
+      // No beat while no job holds a frame; one a clock while a frame
+      // flows to a context with room
+      if (stream_enable && (drops_held == '0) && !u_rx.owner_q[0].valid) begin
+        ready_empty : assert (!smp_tready);
+      end
+      if (stream_enable && u_rx.fill_q[frame_ctx] && u_rx.head_deliver && frame_room) begin
+        ready_flowing : assert (smp_tready);
+      end
+
+      // Owners in job order, each context at most once, drops counted
+      owners_held : assert (held == owns_q);
+      drops_count : assert (drops_held == drops_q);
+      owners_packed : assert (u_rx.owner_q[1].valid ? (u_rx.owner_q[0].valid
+                                 && (u_rx.owner_q[0].ctx != u_rx.owner_q[1].ctx))
+                                                     : (u_rx.owner_q[1] == '0));
+      if (!u_rx.owner_q[0].valid) begin
+        owner_empty : assert (u_rx.owner_q[0] == '0);
+      end
+      if ((owns_q == '1)) begin
+        head_is_older : assert (u_rx.owner_q[0].ctx == older_q);
+      end
+
+      // A frame feeds only the context at the head, one that has started
+      // its fill; a dropped frame feeds none
+      if (take) begin
+        take_by_owner : assert (owns_q[frame_ctx] && u_rx.fill_q[frame_ctx]);
+      end
+      if (sample_valid) begin
+        sample_of_take : assert (taken_q_valid && (sample_ctx == taken_ctx_q));
+      end
+      if (dropped_q) begin
+        drop_feeds_none : assert (!sample_valid && (fill_error == '0));
+      end
+
+      if (!u_rx.owner_q[0].valid || (u_rx.owner_q[0].drops != '0) || !filled_q[frame_ctx]) begin
+        position_clear : assert ((u_rx.row_q == '0) && (u_rx.antenna_q == '0)
+                                 && (taken_q == '0));
+      end
+      if (u_rx.head_deliver && u_rx.fill_q[frame_ctx]) begin
+        beats_at_position : assert (taken_q == FRAME_W'(u_rx.antenna_q)
+                                               * FRAME_W'(length_q[frame_ctx])
+                                               + FRAME_W'(u_rx.row_q));
+        row_inside : assert (L_W'(u_rx.row_q) < length_q[frame_ctx]);
+        antenna_inside : assert (u_rx.antenna_q < antennas_q[frame_ctx]);
+      end
+      // Labels are left off in loops, where they would repeat
+      for (int c = 0; c < CONTEXTS; c++) begin
+        if (u_rx.fill_q[c]) begin
+          assert (owns_q[c]);
+        end
+        assert ((L_W'(u_rx.last_row_q[c]) + 1'b1 == length_q[c])
+                && (u_rx.last_antenna_q[c] + 1'b1 == antennas_q[c]));
+      end
+    end
+  end
+
+`endif
 
 endmodule

@@ -2,7 +2,10 @@
 module dmn_top_sample
   import dmn_pkg::*;
 #(
+  // The parameter takes the package's value under the package's name
+  /* verilator lint_off VARHIDDEN */
   parameter int unsigned CONTEXTS = dmn_pkg::CONTEXTS
+  /* verilator lint_on VARHIDDEN */
 ) (
   input  logic                 clk,
   input  logic                 rst_n,
@@ -69,31 +72,14 @@ module dmn_top_sample
   logic       front_clk;
   logic       builder_clk;
 
-  job_params_t [CONTEXTS-1:0] ctx_params;
-  logic [CONTEXTS-1:0] ctx_fill_start;
-  logic [CONTEXTS-1:0] ctx_job_flush;
-  logic [CONTEXTS-1:0] ctx_fill_done;
-  logic [CONTEXTS-1:0] ctx_fill_saturated;
-  logic [CONTEXTS-1:0] ctx_fill_error;
-  logic [CONTEXTS-1:0] ctx_job_end;
-  job_params_t job_params;
-  logic        source_fill_start;
-  logic        source_job_flush;
-  logic        source_fill_done;
-  logic        source_fill_saturated;
   logic        stream_enable;
-  logic        job_end;
-  logic        fill_error;
-  ctx_t        fill_ctx;
-  ctx_t        fill_ctx_q;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic        frame_push_unused;
-  logic        frame_push_drop_unused;
-  ctx_t        frame_push_ctx_unused;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic        frame_push;
+  logic        frame_push_drop;
+  ctx_t        frame_push_ctx;
 
   // The Σ_y read client and the Σ_y write port stay idle in this variant
   logic        source_req_valid;
+  ctx_t        source_req_ctx;
   logic        source_req_ready;
   logic [ADDR_W-1:0]  source_req_addr;
   logic [BEATS_W-1:0] source_req_beats;
@@ -102,6 +88,7 @@ module dmn_top_sample
   logic [DATA_W-1:0]  source_data;
   logic        source_data_last;
   logic        source_sy_wr_valid;
+  ctx_t        source_sy_wr_ctx;
   logic [WL_W-1:0]    source_sy_wr_wordline;
   sy_line_t    source_sy_wr_line;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -109,10 +96,12 @@ module dmn_top_sample
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign source_req_valid      = 1'b0;
+  assign source_req_ctx        = '0;
   assign source_req_addr       = '0;
   assign source_req_beats      = '0;
   assign source_data_ready     = 1'b1;
   assign source_sy_wr_valid    = 1'b0;
+  assign source_sy_wr_ctx      = '0;
   assign source_sy_wr_wordline = '0;
   assign source_sy_wr_line     = '0;
   assign read_client_unused    = ^{source_req_ready, source_data_valid, source_data,
@@ -127,11 +116,28 @@ module dmn_top_sample
   logic        stream_busy;
   logic        stream_fill_busy;
   logic        builder_busy;
+  logic        frame_open;
+  ctx_t        frame_ctx;
+  logic [ROW_W-1:0] frame_row;
+  logic        frame_room;
+  ctx_t        sample_ctx;
   token_t      builder_token;
   y_line_t [1:0] builder_y_bank;
   logic        builder_flags_clear;
   logic        engine_write_last;
   logic        engine_saturated;
+
+  // Per-context job control
+  job_params_t [CONTEXTS-1:0] ctx_params;
+  logic [CONTEXTS-1:0] ctx_fill_start;
+  logic [CONTEXTS-1:0] ctx_job_flush;
+  logic [CONTEXTS-1:0] ctx_job_end;
+  logic [CONTEXTS-1:0] ctx_fill_done;
+  logic [CONTEXTS-1:0] ctx_fill_saturated;
+  logic [CONTEXTS-1:0] ctx_fill_error;
+  ctx_t        builder_flags_ctx;
+  logic        builder_window_valid;
+  logic [FRAME_WINDOW_W-1:0] builder_window;
 
   dmn_reset_sync u_reset_sync (
     .clk         (clk),
@@ -198,7 +204,7 @@ module dmn_top_sample
     .source_fill_done      (ctx_fill_done),
     .source_fill_saturated (ctx_fill_saturated),
     .source_req_valid      (source_req_valid),
-    .source_req_ctx        ('0),
+    .source_req_ctx        (source_req_ctx),
     .source_req_ready      (source_req_ready),
     .source_req_addr       (source_req_addr),
     .source_req_beats      (source_req_beats),
@@ -207,52 +213,24 @@ module dmn_top_sample
     .source_data           (source_data),
     .source_data_last      (source_data_last),
     .source_sy_wr_valid    (source_sy_wr_valid),
-    .source_sy_wr_ctx      ('0),
+    .source_sy_wr_ctx      (source_sy_wr_ctx),
     .source_sy_wr_wordline (source_sy_wr_wordline),
     .source_sy_wr_line     (source_sy_wr_line),
     .source_stream_enable  (stream_enable),
     .source_job_end        (ctx_job_end),
-    .source_frame_push     (frame_push_unused),
-    .source_frame_push_drop(frame_push_drop_unused),
-    .source_frame_push_ctx (frame_push_ctx_unused),
+    .source_frame_push     (frame_push),
+    .source_frame_push_drop(frame_push_drop),
+    .source_frame_push_ctx (frame_push_ctx),
     .source_fill_error     (ctx_fill_error),
     .source_token          (builder_token),
     .source_y_bank         (builder_y_bank),
     .source_flags_clear    (builder_flags_clear),
-    .source_flags_ctx      (fill_ctx_q),
+    .source_flags_ctx      (builder_flags_ctx),
     .source_write_last     (engine_write_last),
-    .source_saturated      (engine_saturated)
+    .source_saturated      (engine_saturated),
+    .source_window_valid   (builder_window_valid),
+    .source_window         (builder_window)
   );
-
-  // The front end and the builder serve one context at a time, the one whose
-  // fill started last, until they take a context per port
-  always_comb begin
-    fill_ctx = fill_ctx_q;
-    for (int unsigned index = 0; index < CONTEXTS; index++) begin
-      if (ctx_fill_start[index]) begin
-        fill_ctx = ctx_t'(index);
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n_sync) begin
-    if (!rst_n_sync) begin
-      fill_ctx_q <= '0;
-    end else begin
-      fill_ctx_q <= fill_ctx;
-    end
-  end
-
-  assign job_params        = ctx_params[fill_ctx];
-  assign source_fill_start = (ctx_fill_start != '0);
-  assign source_job_flush  = ctx_job_flush[fill_ctx_q];
-  assign job_end           = (ctx_job_end != '0);
-
-  for (genvar index = 0; index < CONTEXTS; index++) begin : g_fill_context
-    assign ctx_fill_done[index]      = source_fill_done && (fill_ctx_q == ctx_t'(index));
-    assign ctx_fill_saturated[index] = source_fill_saturated;
-    assign ctx_fill_error[index]     = fill_error && (fill_ctx_q == ctx_t'(index));
-  end
 
   // Two gates: the front end's frame position and owed count, and the
   // builder with the front end's job shape and beat data
@@ -260,36 +238,53 @@ module dmn_top_sample
   assign front_clk   = source_clk[0];
   assign builder_clk = source_clk[1];
 
-  dmn_stream_rx u_stream_rx (
+  dmn_stream_rx #(
+      .CONTEXTS(CONTEXTS)
+  ) u_stream_rx (
     .clk                (front_clk),
     .fill_clk           (builder_clk),
     .rst_n              (rst_n_sync),
     .stream_enable      (stream_enable),
-    .job_params         (job_params),
-    .fill_start         (source_fill_start),
-    .job_flush          (source_job_flush),
-    .job_end            (job_end),
+    .job_params         (ctx_params),
+    .fill_start         (ctx_fill_start),
+    .job_flush          (ctx_job_flush),
+    .job_end            (ctx_job_end),
+    .frame_push         (frame_push),
+    .frame_push_drop    (frame_push_drop),
+    .frame_push_ctx     (frame_push_ctx),
+    .frame_room         (frame_room),
+    .frame_open         (frame_open),
+    .frame_ctx          (frame_ctx),
+    .frame_row          (frame_row),
     .smp_tvalid         (smp_tvalid),
     .smp_tready         (smp_tready),
     .smp_tdata          (smp_tdata),
     .smp_tlast          (smp_tlast),
     .sample_valid       (sample_valid),
+    .sample_ctx         (sample_ctx),
     .sample_row         (sample_row),
     .sample_antenna_end (sample_antenna_end),
     .sample_word        (sample_word),
     .sample_saturated   (sample_saturated),
-    .fill_error         (fill_error),
+    .fill_error         (ctx_fill_error),
     .busy               (stream_busy),
     .fill_busy          (stream_fill_busy)
   );
 
-  dmn_cov_builder u_cov_builder (
+  dmn_cov_builder #(
+      .CONTEXTS(CONTEXTS)
+  ) u_cov_builder (
     .clk                (builder_clk),
     .rst_n              (rst_n_sync),
-    .job_params         (job_params),
-    .fill_start         (source_fill_start),
-    .job_flush          (source_job_flush),
+    .job_params         (ctx_params),
+    .fill_start         (ctx_fill_start),
+    .job_flush          (ctx_job_flush),
+    .frame_open         (frame_open),
+    .frame_ctx          (frame_ctx),
+    .frame_row          (frame_row),
+    .frame_room         (frame_room),
     .sample_valid       (sample_valid),
+    .sample_ctx         (sample_ctx),
     .sample_row         (sample_row),
     .sample_antenna_end (sample_antenna_end),
     .sample_word        (sample_word),
@@ -297,10 +292,13 @@ module dmn_top_sample
     .src_token          (builder_token),
     .src_y_bank         (builder_y_bank),
     .src_flags_clear    (builder_flags_clear),
+    .src_flags_ctx      (builder_flags_ctx),
     .src_write_last     (engine_write_last),
     .src_saturated      (engine_saturated),
-    .fill_done          (source_fill_done),
-    .fill_saturated     (source_fill_saturated),
+    .src_window_valid   (builder_window_valid),
+    .src_window         (builder_window),
+    .fill_done          (ctx_fill_done),
+    .fill_saturated     (ctx_fill_saturated),
     .busy               (builder_busy)
   );
 

@@ -72,6 +72,14 @@ def parse_arguments(argv):
     parser.add_argument("--param-rate", type=float, default=0.06)
     parser.add_argument("--hold-rate", type=float, default=0.2)
     parser.add_argument("--stall-max", type=int, default=40)
+    parser.add_argument("--reuse-rate", type=float, default=0.4,
+                        help="share of jobs that take an earlier signature set")
+    parser.add_argument("--error-kinds", choices=("any", "record"), default="any",
+                        help="record: bus errors only on one record write of the job, "
+                             "so that they fail that job alone with two jobs in flight")
+    parser.add_argument("--frame-error-rate", type=float, default=0.0,
+                        help="sample variant: share of frames with an early tlast or "
+                             "extra beats; such a job runs alone")
     return parser.parse_args(argv)
 
 
@@ -83,7 +91,7 @@ def update_cycles(build, sig_len):
 def pick_set(rng, args, spec, sets):
     """A signature set: (seed, K, L, tag, base). Reuse keeps the seed, K and L,
     so the chips in memory are the same."""
-    if sets and rng.random() < 0.4:
+    if sets and rng.random() < args.reuse_rate:
         chosen = sets[int(rng.integers(len(sets)))]
         choice = rng.random()
         if choice < 0.15:
@@ -116,6 +124,7 @@ def job_arguments(rng, args, index, ring, chosen, spec):
     region = JOB_REGION + JOB_STRIDE * index
     sweeps = int(rng.integers(1, args.max_sweeps + 1))
     pitch = (4 * sig_len + 15) // 16 * 16 + 16 * int(rng.integers(0, 4))
+    num_antennas = int(rng.integers(16, 257))
     job = ["--build", args.build, "--seed", str(chosen["seed"]),
            "--desc-index", str(slot), "--desc-wrap", str((index // ring) % 2),
            "--desc-addr", hex(RING_BASE + 64 * slot),
@@ -124,7 +133,7 @@ def job_arguments(rng, args, index, ring, chosen, spec):
            "--list-base", hex(region + LIST_OFFSET), "--conv-base", hex(region + CONV_OFFSET),
            "--tag", hex(0x5D00_0000 + (args.seed % 256) * 0x10000 + index),
            "--K", str(num_users), "--L", str(sig_len),
-           "--M", str(int(rng.integers(16, 257))),
+           "--M", str(num_antennas),
            "--activity", f"{rng.uniform(0.0, 0.35):.3f}",
            "--snr", f"{rng.uniform(5.0, 15.0):.2f}",
            "--agc-rms", f"{rng.uniform(8.0, 32.0):.2f}",
@@ -176,16 +185,32 @@ def job_arguments(rng, args, index, ring, chosen, spec):
         job += ["--list-capacity", str(int(rng.integers(0, num_users + 1)))]
     if rng.random() < 0.1:
         job += ["--override", f"inv_sigma2={int(2 ** rng.uniform(0, 32)) & 0xFFFFFFFF or 1}"]
-    return job, illegal
+
+    # A frame of the wrong length, on a job that passes its checks
+    frame_error = False
+    if args.variant == "sample" and args.frame_error_rate > 0 and not illegal and \
+            rng.random() < args.frame_error_rate:
+        frame_error = True
+        if rng.random() < 0.5:
+            job += ["--early-tlast", str(int(rng.integers(1, num_antennas * sig_len)))]
+        else:
+            job += ["--extra-beats", str(int(rng.integers(1, 40)))]
+    return job, illegal, frame_error
 
 
-def pick_events(rng, args, cycles):
-    """Events of one job: abort delay and stale flag, bus error, CQ hold, stalls."""
+def pick_events(rng, args, cycles, sweeps, quiet):
+    """Events of one job: abort delay and stale flag, bus error, CQ hold, stalls.
+
+    A quiet job gets no abort or error. With record errors, the error fails
+    the write of one sweep's record, which the model's job reaches."""
     events = {"abort": -1, "stale": 0, "error": "none", "error_id": 0, "error_skip": 0}
-    choice = rng.random()
+    choice = 1.0 if quiet else rng.random()
     if choice < args.abort_rate:
         events["abort"] = int(rng.integers(0, int(1.3 * cycles) + 1))
         events["stale"] = int(rng.random() < 0.25)
+    elif choice < args.abort_rate + args.error_rate and args.error_kinds == "record":
+        if sweeps > 0:
+            events.update(error="write", error_id=0, error_skip=int(rng.integers(0, sweeps)))
     elif choice < args.abort_rate + args.error_rate:
         channel, error_id, skip = ERROR_KINDS[int(rng.integers(len(ERROR_KINDS)))]
         events.update(error=channel, error_id=error_id, error_skip=int(rng.integers(0, skip + 1)))
@@ -226,7 +251,7 @@ def main(argv=None):
     outcomes = {}
     for index in range(args.count):
         chosen, _ = pick_set(rng, args, spec, sets)
-        job, illegal = job_arguments(rng, args, index, ring, chosen, spec)
+        job, illegal, frame_error = job_arguments(rng, args, index, ring, chosen, spec)
         folder = os.path.join(args.out, f"job{index}")
         if gen_job.main(job + ["--out", folder]) != 0:
             raise SystemExit(f"job {index} could not be generated")
@@ -238,12 +263,12 @@ def main(argv=None):
         # A set base whose chips change must not be loaded while an earlier
         # job may still read it, so the testbench drains the queue first
         content = (chosen["seed"], chosen["K"], chosen["L"])
-        barrier = int(contents.get(chosen["base"], content) != content)
+        barrier = int(contents.get(chosen["base"], content) != content or frame_error)
         contents[chosen["base"]] = content
 
         cycles = 200 + 3 * chosen["K"] + chosen["K"] * max(1, int(info["sweeps"])) * \
             update_cycles(args.build, chosen["L"])
-        events = pick_events(rng, args, cycles)
+        events = pick_events(rng, args, cycles, int(info["sweeps"]), frame_error)
         lines.append(f"job {index} stall {events['stall']} latency {events['latency']} "
                      f"hold {events['hold']} abort {events['abort']} stale {events['stale']} "
                      f"error {events['error']} {events['error_id']} {events['error_skip']} "
@@ -252,6 +277,8 @@ def main(argv=None):
                   f"status={info['status']} flags={info['flags']}"
         if illegal:
             comment += f" {illegal[0]}={illegal[1]:#x}"
+        if frame_error:
+            comment += " frame_error"
         lines.append(comment + "\n")
 
     with open(os.path.join(args.out, "stream.txt"), "w") as plan:

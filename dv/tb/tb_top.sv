@@ -2012,6 +2012,8 @@ module tb_top;
 
 `include "tb_tests_apb.svh"
 
+`include "tb_tests_ctx_sample.svh"
+
   initial begin
     test_name = arg_str("TEST", "jobs");
     test_mode = arg_int("TEST_MODE", 0) != 0;
@@ -2060,7 +2062,13 @@ module tb_top;
       "apb_reset_edge":   test_apb_reset_edge();
       "apb_walking":      test_apb_walking();
       "apb_random":       test_apb_random();
-      default:            fail({"unknown test ", test_name});
+      default: begin
+        bit known;
+        ctx_sample_dispatch(test_name, known);
+        if (!known) begin
+          fail({"unknown test ", test_name});
+        end
+      end
     endcase
 
     repeat (20) @(posedge clk);

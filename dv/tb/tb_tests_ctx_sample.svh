@@ -1,0 +1,837 @@
+// Two-context tests of the sample top (included inside tb_top)
+
+  // Descriptor fetches, completions and frames since the last reset
+  longint ctx_fetch_cycles[$];
+  longint ctx_completion_issues[$];
+  longint ctx_completion_cycles[$];
+  longint ctx_frame_first[$];
+  longint ctx_frame_end[$];
+  int     ctx_tlasts_taken = 0;
+  bit     ctx_frame_open = 1'b0;
+  bit     ctx_issue_open = 1'b0;
+  longint ctx_first_error = -1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_first_error = -1;
+      ctx_fetch_cycles.delete();
+      ctx_completion_issues.delete();
+      ctx_completion_cycles.delete();
+      ctx_issue_open = 1'b0;
+    end else begin
+      if (axi_arvalid && axi_arready && axi_arid == 2'(RD_DESC)) begin
+        ctx_fetch_cycles.push_back(cycle);
+      end
+      if (axi_awvalid && axi_awid == 2'(WR_COMPLETION) && !ctx_issue_open) begin
+        ctx_completion_issues.push_back(cycle);
+        ctx_issue_open = 1'b1;
+      end
+      if (axi_awvalid && axi_awready && axi_awid == 2'(WR_COMPLETION)) begin
+        ctx_issue_open = 1'b0;
+      end
+      if (axi_bvalid && axi_bready && axi_bid == 2'(WR_COMPLETION)) begin
+        ctx_completion_cycles.push_back(cycle);
+      end
+      if (ctx_first_error < 0 && (axi_bvalid && axi_bready && axi_bresp != AXI_RESP_OKAY ||
+                                  axi_rvalid && axi_rready && axi_rresp != AXI_RESP_OKAY)) begin
+        ctx_first_error = cycle;
+      end
+    end
+  end
+
+  // Σ_y writes, judged by frame. The scale pass of a frame runs two cycles
+  // after its last beat and ends long before the next frame can end, so a
+  // write belongs to the job whose frame ended last. The context of a job is
+  // the one whose Σ_y set it writes, and a γ̂ write of that context marks the
+  // job as sweeping, after which none of its Σ_y may be written.
+  typedef int ctx_counts_t[HALF];
+
+  bit          ctx_sy_on = 1'b0;
+  int          ctx_sy_current = -1;
+  int          ctx_holder[CONTEXTS_MAX];
+  ctx_counts_t ctx_sy_counts[int];
+  int          ctx_sy_values[int];
+  string       ctx_sy_reports[int];
+  longint      ctx_sy_first[int];
+  longint      ctx_sy_last[int];
+  int          ctx_sy_context[int];
+  int          ctx_sy_late[int];
+  bit          ctx_sweeping[int];
+  longint      ctx_sweep_start[int];
+  longint      ctx_abort_cycle[int];
+
+`ifndef DMN_TB_NO_PROBES
+  wire [CONTEXTS_MAX-1:0] ctx_probe_gamma_write =
+      CONTEXTS_MAX'(dut.u_core.u_engine.gamma_wr_valid);
+`else
+  wire [CONTEXTS_MAX-1:0] ctx_probe_gamma_write = '0;
+`endif
+  wire [CONTEXTS_MAX-1:0] ctx_probe_sy_write = CONTEXTS_MAX'(probe_sy_write);
+
+  function automatic int ctx_frame_owner(int tlasts);
+    foreach (jobs[i]) begin
+      if (jobs[i].frame_last == longint'(tlasts)) begin
+        return i;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic void ctx_sy_write(int context_index);
+    int owner;
+    owner = ctx_frame_owner(ctx_tlasts_taken);
+    if (owner < 0) begin
+      fail($sformatf("Σ_y written by context %0d before any job's frame ended", context_index));
+      return;
+    end
+    if (owner != ctx_sy_current) begin
+      if (ctx_sy_counts.exists(owner)) begin
+        fail($sformatf("Σ_y writes of job %0d resumed after those of job %0d", owner,
+                       ctx_sy_current));
+        return;
+      end
+      sy_open(owner);
+      ctx_sy_current = owner;
+      ctx_sy_first[owner] = cycle;
+      ctx_sy_context[owner] = context_index;
+      ctx_sy_late[owner] = 0;
+    end
+    if (ctx_sy_context[owner] != context_index) begin
+      fail($sformatf("job %0d: Σ_y written by context %0d and by context %0d", owner,
+                     ctx_sy_context[owner], context_index));
+    end
+    ctx_holder[context_index] = owner;
+    if (ctx_sweeping.exists(owner)) begin
+      ctx_sy_late[owner]++;
+    end
+    sy_write(int'(probe_sy_wordline), probe_sy_line);
+    ctx_sy_counts[owner] = sy_writes;
+    ctx_sy_values[owner] = sy_job_value_errors;
+    ctx_sy_reports[owner] = sy_value_report;
+    ctx_sy_last[owner] = cycle;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && ctx_sy_on) begin
+      for (int c = 0; c < int'(CONTEXTS_MAX); c++) begin
+        if (ctx_probe_gamma_write[c] && ctx_holder[c] >= 0 &&
+            !ctx_sweeping.exists(ctx_holder[c])) begin
+          ctx_sweeping[ctx_holder[c]] = 1'b1;
+          ctx_sweep_start[ctx_holder[c]] = cycle;
+        end
+      end
+      for (int c = 0; c < int'(CONTEXTS_MAX); c++) begin
+        if (ctx_probe_sy_write[c]) begin
+          ctx_sy_write(c);
+        end
+      end
+    end
+    if (smp_tvalid && smp_tready) begin
+      if (!ctx_frame_open) begin
+        ctx_frame_first.push_back(cycle);
+      end
+      ctx_frame_open = !smp_tlast;
+      if (smp_tlast) begin
+        ctx_frame_end.push_back(cycle);
+        ctx_tlasts_taken++;
+      end
+    end
+  end
+
+  // Completions matched by ring pointer
+  int     ctx_status[int];
+  longint ctx_done[int];
+  int     ctx_order[$];
+  longint ctx_seen_at[$];
+  int     ctx_hold[int];
+  bit     ctx_flexible[int];
+  int     ctx_read = 0;
+  int     ctx_popped = 0;
+  int     ctx_visible_at_clear = 0;
+
+  task automatic ctx_begin();
+    sy_check = 1'b0;
+    ctx_sy_on = 1'b1;
+    foreach (ctx_holder[c]) begin
+      ctx_holder[c] = -1;
+    end
+  endtask
+
+  task automatic ctx_submit(int index);
+    load_job(index);
+    submit(1);
+  endtask
+
+  function automatic int ctx_job_of(logic [16:0] pointer);
+    for (int j = 0; j < submitted; j++) begin
+      if (!ctx_status.exists(j) && ring_pointer(j % (2 * ring_size), ring_size) == pointer) begin
+        return j;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic int ctx_wordlines(int index);
+    return jobs[index].sig_len < int'(HALF) ? jobs[index].sig_len : int'(HALF);
+  endfunction
+
+  // An entry whose status depends on when an abort or error landed: a
+  // failed job carries no flags or counts, and its tag is zero only when it
+  // failed before its descriptor arrived
+  task automatic ctx_check_flexible(int index, int slot, logic [127:0] seen, bit abort_sent,
+                                    bit error_planted);
+    int status;
+    status = int'(seen[63:56]);
+    if (status == jobs[index].model_status) begin
+      check_completion(index, slot);
+      return;
+    end
+    if (!(status == int'(STATUS_ABORTED) && abort_sent ||
+          status == int'(STATUS_BUS_ERROR) && error_planted)) begin
+      fail($sformatf("job %0d ended with status %0d, model %0d, abort %0d, error %0d", index,
+                     status, jobs[index].model_status, abort_sent, error_planted));
+      return;
+    end
+    if (seen[127:64] !== '0 || seen[55:49] !== '0) begin
+      fail($sformatf("job %0d status %0d with flags or counts: %h", index, status, seen));
+    end
+    if (seen[31:0] !== jobs[index].tag && !(seen[31:0] === '0 && abort_sent)) begin
+      fail($sformatf("job %0d status %0d with tag %h", index, status, seen[31:0]));
+    end
+    jobs[index].forced_status = 8'(status);
+    $display("tb_top: job %0d completion %h (status %0d) accepted", index, seen, status);
+  endtask
+
+  bit ctx_abort_sent[int];
+  bit ctx_error_planted[int];
+
+  // Reads the new entries, checks each against the job that holds its ring
+  // pointer, and frees the entries whose hold has run out
+  task automatic ctx_poll();
+    logic [31:0] tail;
+    logic [31:0] int_status;
+    int visible;
+    reg_read(REG_CQ_TAIL, tail);
+    visible = (int'(tail[16]) * int'(cq_size) + int'(tail[15:0]) + 2 * int'(cq_size) -
+               ctx_read % (2 * int'(cq_size))) % (2 * int'(cq_size));
+    if (tail[15:0] >= cq_size || visible > int'(cq_size) - (ctx_read - ctx_popped)) begin
+      fail($sformatf("CQ_TAIL %h with %0d entries read and %0d freed", tail, ctx_read,
+                     ctx_popped));
+      return;
+    end
+    if (visible > 0 && ctx_read + visible > ctx_visible_at_clear) begin
+      reg_read(REG_INT_STATUS, int_status);
+      if (!int_status[0] || irq !== 1'b1) begin
+        fail($sformatf("INT_STATUS %h, irq %0d with a new completion", int_status, irq));
+      end
+    end
+    for (int k = ctx_read; k < ctx_read + visible; k++) begin
+      logic [127:0] seen;
+      int index;
+      seen = mem.read_beat(CQ_BASE_ADDR + 32'(16 * (k % cq_size)));
+      index = ctx_job_of(seen[48:32]);
+      if (index < 0) begin
+        fail($sformatf("completion %0d names ring pointer %h, which no job in flight holds", k,
+                       seen[48:32]));
+        continue;
+      end
+      if (ctx_flexible.exists(index)) begin
+        ctx_check_flexible(index, k % cq_size, seen, ctx_abort_sent.exists(index),
+                           ctx_error_planted.exists(index));
+      end else begin
+        check_completion(index, k % cq_size);
+      end
+      ctx_status[index] = int'(seen[63:56]);
+      ctx_done[index] = k < ctx_completion_cycles.size() ? ctx_completion_cycles[k] : cycle;
+      ctx_order.push_back(index);
+      ctx_seen_at.push_back(cycle);
+    end
+    ctx_read += visible;
+    completed = ctx_read;
+    if (visible > 0) begin
+      reg_write(REG_INT_STATUS, 32'h1);
+      reg_read(REG_CQ_TAIL, tail);
+      ctx_visible_at_clear = ctx_read + (int'(tail[16]) * int'(cq_size) + int'(tail[15:0]) +
+                                         2 * int'(cq_size) - ctx_read % (2 * int'(cq_size))) %
+                                        (2 * int'(cq_size));
+    end
+    while (ctx_popped < ctx_read &&
+           cycle >= ctx_seen_at[ctx_popped] +
+                    longint'(ctx_hold.exists(ctx_order[ctx_popped]) ?
+                             ctx_hold[ctx_order[ctx_popped]] : 0)) begin
+      ctx_popped++;
+    end
+    reg_write(REG_CQ_HEAD, 32'(ring_pointer(ctx_popped % (2 * cq_size), cq_size)));
+  endtask
+
+  // Waits for one job, at most limit cycles when limit is positive
+  task automatic ctx_wait_job(int index, longint limit, output bit done);
+    longint start;
+    start = cycle;
+    while (!ctx_status.exists(index) && !(limit > 0 && cycle > start + limit)) begin
+      ctx_poll();
+      repeat (16) @(posedge clk);
+    end
+    done = ctx_status.exists(index);
+  endtask
+
+  task automatic ctx_wait_all();
+    while (ctx_read < submitted || ctx_popped < ctx_read) begin
+      ctx_poll();
+      repeat (16) @(posedge clk);
+    end
+  endtask
+
+  // Waits until the job's context writes its first γ̂
+  task automatic ctx_wait_sweeping(int index);
+    while (!ctx_sweeping.exists(index)) begin
+      @(posedge clk);
+    end
+    $display("tb_top: job %0d sweeping from cycle %0d", index, ctx_sweep_start[index]);
+  endtask
+
+  // Waits for the n-th descriptor fetch since reset
+  task automatic ctx_wait_fetch(int count, longint limit, string what, output bit done);
+    longint start;
+    start = cycle;
+    while (ctx_fetch_cycles.size() < count && cycle < start + limit) begin
+      @(posedge clk);
+    end
+    done = ctx_fetch_cycles.size() >= count;
+    if (!done) begin
+      fail($sformatf("descriptor %0d not fetched within %0d cycles: %s", count - 1, limit, what));
+    end
+  endtask
+
+  function automatic longint ctx_beats_before(int index);
+    longint beats;
+    beats = 0;
+    for (int i = 0; i < index; i++) begin
+      beats += jobs[i].frame_beats;
+    end
+    return beats;
+  endfunction
+
+  task automatic ctx_abort(int index);
+    reg_write(REG_ABORT, abort_request(index));
+    ctx_abort_cycle[index] = apb.last_done_cycle;
+    ctx_abort_sent[index] = 1'b1;
+    $display("tb_top: abort of job %0d accepted at cycle %0d", index, apb.last_done_cycle);
+  endtask
+
+  // Record write of one sweep of a job fails with SLVERR
+  function automatic void ctx_plan_record_error(int index, int record);
+    logic [31:0] address;
+    address = jobs[index].conv_base + 32'(16 * record);
+    mem.add_write_error_range(address, address + 32'd15, AXI_RESP_SLVERR);
+    ctx_error_planted[index] = 1'b1;
+  endfunction
+
+  // Σ_y of every job by its status: none for a job that was not run, every
+  // present wordline exactly once for one that ended well, at most once for
+  // a failed one, all before the job's first γ̂ write and none later than
+  // the cycle after an abort acted
+  task automatic ctx_finish();
+    int jobs_checked;
+    ctx_sy_on = 1'b0;
+    jobs_checked = 0;
+    foreach (jobs[j]) begin
+      int status;
+      int written;
+      int wordlines;
+      string name;
+      if (!ctx_status.exists(j)) begin
+        continue;
+      end
+      status = ctx_status[j];
+      name = $sformatf("job %0d (status %0d)", j, status);
+      wordlines = ctx_wordlines(j);
+      written = 0;
+      if (ctx_sy_counts.exists(j)) begin
+        for (int w = 0; w < int'(HALF); w++) begin
+          written += ctx_sy_counts[j][w];
+        end
+      end
+      $display("MEASURE ctx_sigma_y job=%0d status=%0d context=%0d writes=%0d wordlines=%0d first=%0d last=%0d sweep_start=%0d late=%0d",
+               j, status, ctx_sy_context.exists(j) ? ctx_sy_context[j] : -1, written, wordlines,
+               ctx_sy_first.exists(j) ? ctx_sy_first[j] : -1,
+               ctx_sy_last.exists(j) ? ctx_sy_last[j] : -1,
+               ctx_sweep_start.exists(j) ? ctx_sweep_start[j] : -1,
+               ctx_sy_late.exists(j) ? ctx_sy_late[j] : 0);
+      if (status == int'(STATUS_STREAM_ERROR)) begin
+        continue;
+      end
+      jobs_checked++;
+      if (status == int'(STATUS_PARAM_ERROR)) begin
+        if (written != 0) begin
+          fail($sformatf("%s was not run but wrote Σ_y %0d times", name, written));
+        end
+        continue;
+      end
+      if (ctx_sy_values.exists(j) && ctx_sy_values[j] != 0) begin
+        errors += ctx_sy_values[j];
+        $error("tb_top: %s has %0d Σ_y values unlike the model's triangle:%s", name,
+               ctx_sy_values[j], ctx_sy_reports[j]);
+      end
+      for (int w = 0; w < int'(HALF); w++) begin
+        int count;
+        int limit;
+        count = ctx_sy_counts.exists(j) ? ctx_sy_counts[j][w] : 0;
+        limit = w < wordlines ? 1 : 0;
+        if (count > limit || status == int'(STATUS_OK) && count != limit) begin
+          fail($sformatf("%s: Σ_y wordline %0d written %0d times, expected %0s%0d", name, w,
+                         count, status == int'(STATUS_OK) ? "" : "at most ", limit));
+        end
+      end
+      if (ctx_sy_late.exists(j) && ctx_sy_late[j] != 0) begin
+        fail($sformatf("%s: %0d Σ_y writes after its first γ̂ write", name, ctx_sy_late[j]));
+      end
+      if (status == int'(STATUS_ABORTED) && ctx_abort_cycle.exists(j) && ctx_sy_last.exists(j) &&
+          ctx_sy_last[j] > ctx_abort_cycle[j] + 1 + SY_ABORT_SLACK) begin
+        fail($sformatf("%s: Σ_y written in cycle %0d, after the abort acted in cycle %0d", name,
+                       ctx_sy_last[j], ctx_abort_cycle[j] + 1));
+      end
+    end
+    $display("MEASURE ctx_sigma_y_check jobs=%0d", jobs_checked);
+    if (jobs_checked == 0 && jobs.size() > 0) begin
+      fail("the Σ_y check judged no job");
+    end
+  endtask
+
+  // Frame of a job as taken: first beat, tlast and cycles between them
+  function automatic string ctx_frame_text(int index);
+    int frame;
+    frame = int'(jobs[index].frame_last) - 1;
+    if (frame < 0 || frame >= ctx_frame_end.size()) begin
+      return "frame not taken";
+    end
+    return $sformatf("frame_start=%0d frame_end=%0d frame_cycles=%0d beats=%0d",
+                     ctx_frame_first[frame], ctx_frame_end[frame],
+                     ctx_frame_end[frame] - ctx_frame_first[frame] + 1, jobs[index].frame_beats);
+  endfunction
+
+  // The second job's frame arrives during the first job's sweeps. The
+  // source holds after the first frame and is released FRAME_DELAY cycles
+  // after the first job's first γ̂ write.
+  task automatic test_ctx_second_frame();
+    longint base;
+    int frame;
+    ctx_begin();
+    set_budget(1);
+    base = src.beats_sent;
+    src.hold_at_beat = base + jobs[0].frame_beats;
+    for (int i = 0; i < jobs.size(); i++) begin
+      ctx_submit(i);
+    end
+    ctx_wait_sweeping(0);
+    repeat (arg_int("FRAME_DELAY", 200)) @(posedge clk);
+    src.hold = 1'b0;
+    ctx_wait_all();
+
+    frame = int'(jobs[1].frame_last) - 1;
+    $display("MEASURE ctx_second_frame L=%0d K=%0d first_sweep_start=%0d first_done=%0d second_done=%0d %s",
+             jobs[0].sig_len, jobs[0].num_users, ctx_sweep_start[0], ctx_done[0], ctx_done[1],
+             ctx_frame_text(1));
+    if (frame >= ctx_frame_end.size() || ctx_frame_end[frame] >= ctx_done[0]) begin
+      fail($sformatf("the second frame did not arrive during the first job's sweeps (%s, first job done at %0d)",
+                     ctx_frame_text(1), ctx_done[0]));
+    end
+    ctx_finish();
+  endtask
+
+  // Job 1 fails while job 0 runs (CTX_WHEN=running), waits for its frame
+  // (waiting) or is in the middle of it (in_frame); CTX_FAIL names a
+  // parameter error, which the generator plants, or an abort. Job 0 must
+  // complete on its own frame, job 1's frame is dropped and job 2 takes its
+  // own frame.
+  task automatic test_ctx_drop();
+    string kind;
+    string moment;
+    longint base;
+    longint limit;
+    bit done;
+    kind = arg_str("CTX_FAIL", "param");
+    moment = arg_str("CTX_WHEN", "waiting");
+    limit = arg_int("CTX_LIMIT", 20000);
+    ctx_begin();
+    set_budget(2);
+    if (jobs.size() != 3) begin
+      fail("the drop test needs three jobs");
+      return;
+    end
+    if (kind == "abort") begin
+      jobs[1].forced_status = 8'(STATUS_ABORTED);
+    end else if (jobs[1].model_status != int'(STATUS_PARAM_ERROR)) begin
+      fail("job 1 of the drop test must fail its checks");
+    end
+    base = src.beats_sent;
+
+    case (moment)
+      "running": begin
+        if (kind == "abort") begin
+          src.hold_at_beat = base + jobs[0].frame_beats;
+        end
+        ctx_submit(0);
+        ctx_wait_sweeping(0);
+        ctx_submit(1);
+        ctx_submit(2);
+      end
+      "waiting": begin
+        src.hold = 1'b1;
+        for (int i = 0; i < 3; i++) begin
+          ctx_submit(i);
+        end
+      end
+      "in_frame": begin
+        src.hold_at_beat = base + jobs[0].frame_beats / 2;
+        for (int i = 0; i < 3; i++) begin
+          ctx_submit(i);
+        end
+        while (!src.held()) begin
+          @(posedge clk);
+        end
+      end
+      default: fail({"unknown CTX_WHEN ", moment});
+    endcase
+
+    if (kind == "abort") begin
+      ctx_wait_fetch(2, limit, "job 1 while job 0 holds the other context", done);
+      if (done) begin
+        repeat (arg_int("ABORT_DELAY", 300)) @(posedge clk);
+        ctx_abort(1);
+      end
+    end
+    ctx_wait_job(1, limit, done);
+    if (!done) begin
+      fail($sformatf("job 1 not complete within %0d cycles while job 0 held its frame", limit));
+    end
+    $display("MEASURE ctx_drop kind=%s when=%s beats_before_release=%0d job1_done=%0d", kind,
+             moment, src.beats_sent - base, done ? ctx_done[1] : -1);
+    src.hold = 1'b0;
+    src.hold_at_beat = -1;
+    ctx_wait_all();
+    $display("MEASURE ctx_drop_frames job0 %s ; job2 %s", ctx_frame_text(0), ctx_frame_text(2));
+    if (ctx_fetch_cycles.size() < 2 || ctx_fetch_cycles[1] >= ctx_done[0]) begin
+      fail("job 1 was fetched only after job 0 had ended");
+    end
+    ctx_finish();
+  endtask
+
+  // Jobs 0 and 1 hold both contexts, so job 2 must take no beat of its
+  // frame before a completion is issued. With nothing queued, the stream
+  // is not taken at all.
+  int ctx_early_beats = 0;
+  int ctx_watch_frame = -1;
+
+  always @(posedge clk) begin
+    if (rst_n && ctx_watch_frame >= 0 && smp_tvalid && smp_tready &&
+        ctx_tlasts_taken == ctx_watch_frame && ctx_completion_issues.size() == 0) begin
+      ctx_early_beats++;
+    end
+  end
+
+  task automatic test_ctx_no_context();
+    int frame;
+    ctx_begin();
+    set_budget(1);
+    if (jobs.size() != 3) begin
+      fail("the no-context test needs three jobs");
+      return;
+    end
+    expect_ready(1'b0, 64, "STREAM_ENABLE set with no job queued");
+    for (int i = 0; i < 3; i++) begin
+      ctx_submit(i);
+    end
+    ctx_watch_frame = int'(jobs[2].frame_last) - 1;
+    ctx_wait_all();
+    ctx_watch_frame = -1;
+    frame = int'(jobs[1].frame_last) - 1;
+    $display("MEASURE ctx_no_context early_beats=%0d first_issue=%0d job1 %s ; job2 %s",
+             ctx_early_beats, ctx_completion_issues.size() > 0 ? ctx_completion_issues[0] : -1,
+             ctx_frame_text(1), ctx_frame_text(2));
+    if (ctx_early_beats != 0) begin
+      fail($sformatf("%0d beats of job 2's frame taken while both contexts held a job",
+                     ctx_early_beats));
+    end
+    if (frame >= ctx_frame_end.size() || ctx_completion_issues.size() == 0 ||
+        ctx_frame_end[frame] >= ctx_completion_issues[0]) begin
+      fail("job 1 did not take its frame while job 0 held the other context");
+    end
+    expect_ready(1'b0, 64, "all jobs complete and nothing owed");
+    ctx_finish();
+  endtask
+
+  // One of two running jobs fails while the other fills or sweeps.
+  // CTX_LEAD=1 puts a short job ahead, so that job A lands in context 1
+  // and job B in context 0. CTX_TARGET names the failing job (a or b),
+  // CTX_KIND the failure (abort, or bus for an SLVERR on record CTX_RECORD
+  // of the target), CTX_B_STATE where job B is then (fill: in the middle of
+  // its frame, held there by the source unless FLOWING=1; sweep). Job C
+  // follows on its own frame.
+  task automatic test_ctx_fail_other();
+    int lead;
+    int a;
+    int b;
+    int c;
+    int target;
+    int other;
+    string kind;
+    string b_state;
+    bit flowing;
+    bit done;
+    int frame;
+    longint base;
+    longint frame_b;
+    longint failed_at;
+    lead = arg_int("CTX_LEAD", 0) != 0 ? 1 : 0;
+    a = lead;
+    b = lead + 1;
+    c = lead + 2;
+    kind = arg_str("CTX_KIND", "abort");
+    b_state = arg_str("CTX_B_STATE", "fill");
+    flowing = arg_int("FLOWING", 0) != 0;
+    target = arg_str("CTX_TARGET", "a") == "a" ? a : b;
+    other = target == a ? b : a;
+    ctx_begin();
+    set_budget(2);
+    if (jobs.size() != lead + 3) begin
+      fail("the failure test needs jobs A, B and C, after the lead job if any");
+      return;
+    end
+    base = src.beats_sent;
+    frame_b = base + ctx_beats_before(b);
+    src.hold_at_beat = frame_b;
+    for (int i = 0; i <= b; i++) begin
+      ctx_submit(i);
+    end
+    if (kind == "bus") begin
+      ctx_plan_record_error(target, arg_int("CTX_RECORD", 0));
+      jobs[target].forced_status = 8'(STATUS_BUS_ERROR);
+    end else begin
+      jobs[target].forced_status = 8'(STATUS_ABORTED);
+    end
+    ctx_wait_sweeping(a);
+
+    if (b_state == "fill") begin
+      src.hold_at_beat = frame_b + jobs[b].frame_beats / 2;
+      src.hold = 1'b0;
+      if (flowing) begin
+        while (src.beats_sent < frame_b + jobs[b].frame_beats / 3) begin
+          @(posedge clk);
+        end
+      end else begin
+        while (!src.held()) begin
+          @(posedge clk);
+        end
+      end
+    end else begin
+      src.hold_at_beat = -1;
+      src.hold = 1'b0;
+      ctx_wait_sweeping(b);
+      repeat (arg_int("ABORT_DELAY", 100)) @(posedge clk);
+    end
+    $display("MEASURE ctx_fail target=%0d kind=%s b_state=%s beats_of_b=%0d at cycle %0d", target,
+             kind, b_state, src.beats_sent - frame_b, cycle);
+    if (kind == "abort") begin
+      ctx_abort(target);
+      failed_at = ctx_abort_cycle[target];
+    end
+    ctx_wait_job(target, 0, done);
+    if (kind == "bus") begin
+      failed_at = ctx_first_error;
+    end
+    src.hold = 1'b0;
+    src.hold_at_beat = -1;
+    ctx_submit(c);
+    ctx_wait_all();
+
+    // Both jobs were where the test meant them when the failure landed
+    frame = int'(jobs[b].frame_last) - 1;
+    $display("MEASURE ctx_fail_landed cycle=%0d other_done=%0d a_sweeps_from=%0d b_sweeps_from=%0d b_%s",
+             failed_at, ctx_done[other], ctx_sweep_start.exists(a) ? ctx_sweep_start[a] : -1,
+             ctx_sweep_start.exists(b) ? ctx_sweep_start[b] : -1, ctx_frame_text(b));
+    if (failed_at < 0 || ctx_done[other] <= failed_at) begin
+      fail($sformatf("job %0d had ended before the failure of job %0d landed", other, target));
+    end else if (!ctx_sweep_start.exists(a) || ctx_sweep_start[a] > failed_at) begin
+      fail("job A was not sweeping when the failure landed");
+    end else if (b_state == "sweep" &&
+                 (!ctx_sweep_start.exists(b) || ctx_sweep_start[b] > failed_at)) begin
+      fail("job B was not sweeping when the failure landed");
+    end else if (b_state == "fill" &&
+                 (frame >= ctx_frame_first.size() || ctx_frame_first[frame] > failed_at ||
+                  frame < ctx_frame_end.size() && ctx_frame_end[frame] < failed_at &&
+                  target != b)) begin
+      fail("job B was not in its frame when the failure landed");
+    end
+    if (kind == "bus" && mem.wr_errors == 0) begin
+      fail("the planned record error was never given");
+    end
+    ctx_finish();
+  endtask
+
+  // Jobs queued together with the source running. SIG_TOTAL checks the
+  // signature beats of the whole run, SET_WAIT=1 that job 2 is fetched only
+  // after job 0's completion is issued (job 1 waits for a set change), and
+  // PAIR_LIMIT bounds the cycles from the first descriptor fetch to the
+  // last completion's write response.
+  task automatic test_ctx_queue();
+    int sig_total;
+    longint span;
+    ctx_begin();
+    set_budget(1);
+    for (int i = 0; i < jobs.size(); i++) begin
+      ctx_submit(i);
+    end
+    ctx_wait_all();
+    sig_total = arg_int("SIG_TOTAL", -1);
+    $display("MEASURE ctx_queue jobs=%0d signature_beats=%0d expected=%0d", jobs.size(),
+             mem.rd_beats[RD_SIG], sig_total);
+    if (sig_total >= 0 && mem.rd_beats[RD_SIG] != longint'(sig_total)) begin
+      fail($sformatf("%0d signature beats read, expected %0d", mem.rd_beats[RD_SIG], sig_total));
+    end
+    if (arg_int("SET_WAIT", 0) != 0) begin
+      if (ctx_fetch_cycles.size() < 3 || ctx_completion_issues.size() == 0 ||
+          ctx_fetch_cycles[2] < ctx_completion_issues[0]) begin
+        fail("descriptor 2 fetched while job 1 waited for its signature set");
+      end
+    end
+    foreach (jobs[i]) begin
+      $display("MEASURE ctx_job job=%0d done=%0d %s", i, ctx_done.exists(i) ? ctx_done[i] : -1,
+               ctx_frame_text(i));
+    end
+    if (ctx_fetch_cycles.size() > 0 && ctx_completion_cycles.size() > 0) begin
+      span = ctx_completion_cycles[ctx_completion_cycles.size() - 1] - ctx_fetch_cycles[0];
+      $display("MEASURE ctx_pair_cycles cycles=%0d target=%0d", span, arg_int("PAIR_LIMIT", 0));
+      if (arg_int("PAIR_LIMIT", 0) > 0 && span > longint'(arg_int("PAIR_LIMIT", 0))) begin
+        fail($sformatf("%0d cycles from the first fetch to the last completion, target %0d",
+                       span, arg_int("PAIR_LIMIT", 0)));
+      end
+    end
+    ctx_finish();
+  endtask
+
+  // Random job stream with several jobs in flight. Bus errors are planted
+  // on one record write of a job, so that they fail that job alone. A job
+  // with a frame of the wrong length runs alone, and software then waits
+  // for the frame boundary and sets STREAM_ENABLE again.
+  bit ctx_stream_enabled[int];
+
+  task automatic ctx_stream_submit(int index);
+    stream_job_t plan;
+    plan = stream_plan[index];
+    mem.set_stalls(plan.stall, plan.stall, plan.stall, plan.stall, plan.stall);
+    mem.set_latency(1, plan.latency, 1, plan.latency);
+    load_job(index);
+    if (plan.error == "write") begin
+      ctx_plan_record_error(index, plan.error_skip);
+      ctx_flexible[index] = 1'b1;
+    end
+    ctx_hold[index] = plan.hold;
+    submit(1);
+  endtask
+
+  task automatic ctx_stream_aborts(int last);
+    for (int j = 0; j < last; j++) begin
+      if (stream_plan[j].abort_delay < 0 || stream_plan[j].abort_sent || ctx_status.exists(j) ||
+          ctx_fetch_cycles.size() <= j ||
+          cycle < ctx_fetch_cycles[j] + stream_plan[j].abort_delay) begin
+        continue;
+      end
+      stream_plan[j].abort_sent = 1'b1;
+      if (stream_plan[j].stale) begin
+        // A stale pointer must name no job that is queued or running
+        if (ctx_job_of(abort_request(j, 1'b1)) < 0) begin
+          reg_write(REG_ABORT, abort_request(j, 1'b1));
+        end
+      end else begin
+        ctx_flexible[j] = 1'b1;
+        ctx_abort(j);
+      end
+    end
+  endtask
+
+  task automatic test_ctx_stream();
+    int next;
+    int in_flight;
+    int overlapped;
+    longint total;
+    read_stream_plan();
+    if (errors > 0) begin
+      return;
+    end
+    configure_rings();
+    ctx_begin();
+    total = 100000;
+    foreach (jobs[i]) begin
+      total += job_budget(jobs[i]) * (1 + stream_plan[i].stall / 10) + stream_plan[i].hold;
+    end
+    budget = cycle + total;
+    $display("tb_top: two-context stream of %0d jobs, ring %0d, queue %0d, window %0d",
+             jobs.size(), ring_size, cq_size, stream_window);
+
+    next = 0;
+    while (ctx_status.num() < jobs.size()) begin
+      in_flight = submitted - ctx_status.num();
+      while (next < jobs.size() && in_flight < stream_window &&
+             !(stream_plan[next].barrier && in_flight > 0) &&
+             !(next > 0 && stream_plan[next - 1].barrier && !ctx_status.exists(next - 1))) begin
+        ctx_stream_submit(next);
+        next++;
+        in_flight++;
+      end
+      ctx_stream_aborts(next);
+      ctx_poll();
+
+      // A stream error clears STREAM_ENABLE: the rest of the frame is
+      // dropped, then the stream is set going again for the next job
+      if (next > 0 && ctx_status.exists(next - 1) &&
+          ctx_status[next - 1] == int'(STATUS_STREAM_ERROR) &&
+          !ctx_stream_enabled.exists(next - 1)) begin
+        ctx_stream_enabled[next - 1] = 1'b1;
+        ctrl_run = 32'h1;
+        drop_all_expected = 1'b1;
+        while (!src.idle()) begin
+          @(posedge clk);
+        end
+        enable_stream();
+      end
+      repeat (8) @(posedge clk);
+    end
+    ctx_wait_all();
+
+    repeat (50) @(posedge clk);
+    reg_expect(REG_STATUS, 32'h0001_0000, 32'h0001_0001, "STATUS at the end of the stream");
+    foreach (ctx_status[j]) begin
+      stream_status_count[ctx_status[j]]++;
+    end
+
+    // Jobs fetched while the job ahead still held its context
+    overlapped = 0;
+    for (int j = 1; j < jobs.size() && j < ctx_fetch_cycles.size(); j++) begin
+      if (ctx_fetch_cycles[j] < ctx_done[j - 1]) begin
+        overlapped++;
+      end
+    end
+    $display("MEASURE ctx_stream jobs=%0d ok=%0d param=%0d bus=%0d aborted=%0d stream=%0d overlapped=%0d cycles=%0d",
+             jobs.size(), stream_status_count[STATUS_OK], stream_status_count[STATUS_PARAM_ERROR],
+             stream_status_count[STATUS_BUS_ERROR], stream_status_count[STATUS_ABORTED],
+             stream_status_count[STATUS_STREAM_ERROR], overlapped, cycle);
+    if (overlapped < arg_int("MIN_OVERLAP", 0)) begin
+      fail($sformatf("%0d jobs fetched while the job ahead held its context, expected at least %0d",
+                     overlapped, arg_int("MIN_OVERLAP", 0)));
+    end
+    ctx_finish();
+  endtask
+
+  task automatic ctx_sample_dispatch(string name, output bit known);
+    known = 1'b1;
+    case (name)
+      "ctx_second_frame": test_ctx_second_frame();
+      "ctx_drop":         test_ctx_drop();
+      "ctx_no_context":   test_ctx_no_context();
+      "ctx_fail_other":   test_ctx_fail_other();
+      "ctx_queue":        test_ctx_queue();
+      "ctx_stream":       test_ctx_stream();
+      default:            known = 1'b0;
+    endcase
+  endtask

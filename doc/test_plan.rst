@@ -356,6 +356,103 @@ power                  no signal outside the register file changes over 10,000
                        sample_bitexact_a (``sample_gate_fill_l128``)
 =====================  ========================================================
 
+Sample top with two job contexts
+--------------------------------
+
+With two contexts, the sample top can hold one job that sweeps while the
+next job takes its frame. The tests rely on the following behaviour of the
+interface chapter (sections Sample stream and Two job contexts):
+
+* Frames arrive in ring order, one for each descriptor the engine consumes.
+  The front end keeps a queue of frame owners in job order, and each entry
+  either delivers the next frame to a context or drops it.
+* A job whose set equals the one the other context holds or loads starts its
+  fill at once. Only one fill runs at a time, so the second job's frame can
+  start only after the first job's last beat.
+* While a frame flows to a context, smp_tready is high in every cycle, at
+  every L, whatever the other context does. At L = 100 the sweeping context
+  pauses for most of the other's fill to make this possible.
+* A job that has no context yet takes no beat. With no job queued and
+  nothing owed, smp_tready is low.
+* A job that fails turns only its own entry, or the rest of its own frame,
+  into a drop. A parameter error or an abort of the second job never takes
+  the first job's frame away, and the job after it takes its own frame.
+* Completions are written in the order the jobs end, so the testbench
+  matches each entry to its job by ring index and wrap bit.
+
+The testbench judges the Σ_y writes of each job by frame. The scale pass of
+a frame starts two cycles after its last beat and ends long before the next
+frame can end, so every Σ_y write belongs to the job whose frame ended last.
+The context of a job is the one whose Σ_y set it writes, and the first γ̂
+write of that context marks the job as sweeping. The rules are those of the
+table above: every present wordline exactly once, with the model's value,
+before the job sweeps, for a job that ends well; at most once for a failed
+job; none for a job that was not run; and none after the cycle following an
+abort of the job. Stream errors are counted only.
+
+All tests below use jobs of K = 64 and L = 16 on the 16-lane build unless
+the table says otherwise. Jobs that are meant to run together share one
+signature set (seed, base and tag) and differ in activity, level and M, so
+that a frame delivered to the wrong job cannot match the model.
+
+================================  ==================================================
+test                              case
+================================  ==================================================
+``sample_ctx_second_frame_*``     two jobs queued together; the source holds after
+                                  the first frame and sends the second one with no
+                                  gaps once the first job sweeps, at L = 16 and, on
+                                  the full build with K = 256 and one sweep, at
+                                  L = 32, 100 and 128. The second frame must end
+                                  before the first job's completion, with no
+                                  smp_tready bubble, and both jobs must match.
+``sample_ctx_param_*``            job B fails its check while job A sweeps
+                                  (``running``), waits for its frame (``waiting``,
+                                  source held) or is in the middle of it
+                                  (``in_frame``), and job C follows
+``sample_ctx_abort_running``,     job B is aborted in its context while A sweeps,
+``_waiting``, ``_in_frame``       waits for its frame or is in the middle of it
+``sample_ctx_no_context``         A and B hold both contexts, so C may take no beat
+                                  before a completion is issued. smp_tready must
+                                  be low with nothing queued and at the end.
+``sample_ctx_abort_*``,           abort or record-write error of job A (sweeping)
+``sample_ctx_bus_*``              while B is in the middle of its frame or sweeps,
+                                  and abort or record-write error of B while A
+                                  sweeps. The ``_lead`` variants run a short job
+                                  first, so that A is in context 1 and B in
+                                  context 0. The test checks that the failure
+                                  landed while both jobs were where it meant them.
+``sample_ctx_set_change``,        A on set S1, then B and C on S2 (or C back on
+``sample_ctx_set_change_back``    S1): signature beats of the whole run, and C
+                                  fetched only after A's completion
+``sample_ctx_two_from_reset``     two jobs on one set from reset with no resident
+                                  set, which is loaded once
+``sample_ctx_random_a``, ``_b``   fixed-seed random streams of 16 jobs, up to
+                                  three in flight, with aborts, record-write errors,
+                                  parameter errors, frames of the wrong length and
+                                  completion-queue holds. At least two jobs must be
+                                  fetched while the job ahead holds its context.
+================================  ==================================================
+
+``make random-long`` runs two longer streams of the same kind
+(``random_long_sample_ctx_1`` and ``_2``, 80 jobs each). ``make fullsize``
+runs ``fullsize_sample_two_contexts``, two default sample jobs (K = 2048,
+L = 100, M = 196, six sweeps) on one set, queued together from reset. Its
+target is 3,450,000 cycles from the first descriptor fetch to the second
+completion's write response, with both jobs bit-exact and the set loaded
+once.
+
+Some cases are left out or weakened on purpose:
+
+* In the random streams a bus error is planted on one record write of the
+  job, so that it fails that job alone. Errors on signature and descriptor
+  reads, whose addresses a later job may share, and completion-write errors,
+  which halt both contexts, are tested with one job at a time only.
+* A job with a frame of the wrong length runs alone, because its stream
+  error clears STREAM_ENABLE for every later job.
+* After an abort in the middle of a frame, smp_tready may drop for a few
+  cycles before the rest of the frame is dropped, so the tests that abort a
+  job in its frame do not fail on bubbles.
+
 Formal proofs of the control units
 ----------------------------------
 

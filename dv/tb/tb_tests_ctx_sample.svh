@@ -1,5 +1,8 @@
 // Two-context tests of the sample top (included inside tb_top)
 
+  localparam logic [11:0] REG_CTX_BANK0 = 12'h100;
+  localparam logic [11:0] REG_CTX_BANK1 = 12'h140;
+
   // Descriptor fetches, completions and frames since the last reset
   longint ctx_fetch_cycles[$];
   longint ctx_completion_issues[$];
@@ -312,6 +315,16 @@
     return beats;
   endfunction
 
+  // Register bank of a context that holds a job in a known phase
+  task automatic ctx_expect_held(int context_index, int index, job_phase_e phase);
+    logic [11:0] bank;
+    bank = context_index == 0 ? REG_CTX_BANK0 : REG_CTX_BANK1;
+    reg_expect(bank, {24'd0, 4'(phase), 4'd1}, 32'hf1,
+               $sformatf("CTX_STATUS of context %0d holding job %0d", context_index, index));
+    reg_expect(bank + 12'h004, 32'(ring_pointer(index % (2 * ring_size), ring_size)), 32'h1_ffff,
+               $sformatf("CTX_JOB_INDEX of context %0d holding job %0d", context_index, index));
+  endtask
+
   task automatic ctx_abort(int index);
     reg_write(REG_ABORT, abort_request(index));
     ctx_abort_cycle[index] = apb.last_done_cycle;
@@ -498,6 +511,9 @@
       ctx_wait_fetch(2, limit, "job 1 while job 0 holds the other context", done);
       if (done) begin
         repeat (arg_int("ABORT_DELAY", 300)) @(posedge clk);
+        if (moment != "running") begin
+          ctx_expect_held(1, 1, PHASE_LOAD);
+        end
         ctx_abort(1);
       end
     end
@@ -665,6 +681,14 @@
     end
     if (kind == "bus" && mem.wr_errors == 0) begin
       fail("the planned record error was never given");
+    end
+
+    // Context 0 takes a descriptor when both are free, a free one otherwise
+    if (ctx_sy_context.exists(a) && ctx_sy_context[a] != lead ||
+        ctx_sy_context.exists(b) && ctx_sy_context[b] != 1 - lead) begin
+      fail($sformatf("jobs A and B wrote Σ_y in contexts %0d and %0d, expected %0d and %0d",
+                     ctx_sy_context.exists(a) ? ctx_sy_context[a] : -1,
+                     ctx_sy_context.exists(b) ? ctx_sy_context[b] : -1, lead, 1 - lead));
     end
     ctx_finish();
   endtask

@@ -108,10 +108,16 @@
       ctx_sy_late[owner]++;
     end
     sy_write(int'(probe_sy_wordline), probe_sy_line);
-    ctx_sy_counts[owner] = sy_writes;
+    for (int w = 0; w < int'(HALF); w++) begin
+      ctx_sy_counts[owner][w] = sy_writes[w];
+    end
     ctx_sy_values[owner] = sy_job_value_errors;
     ctx_sy_reports[owner] = sy_value_report;
     ctx_sy_last[owner] = cycle;
+    if (int'(probe_sy_wordline) == ctx_wordlines(owner) - 1) begin
+      $display("tb_top: job %0d wrote its Σ_y in context %0d, cycles %0d to %0d", owner,
+               context_index, ctx_sy_first[owner], cycle);
+    end
   endfunction
 
   always @(posedge clk) begin
@@ -121,6 +127,7 @@
             !ctx_sweeping.exists(ctx_holder[c])) begin
           ctx_sweeping[ctx_holder[c]] = 1'b1;
           ctx_sweep_start[ctx_holder[c]] = cycle;
+          $display("tb_top: job %0d sweeps in context %0d from cycle %0d", ctx_holder[c], c, cycle);
         end
       end
       for (int c = 0; c < int'(CONTEXTS_MAX); c++) begin
@@ -290,7 +297,6 @@
     while (!ctx_sweeping.exists(index)) begin
       @(posedge clk);
     end
-    $display("tb_top: job %0d sweeping from cycle %0d", index, ctx_sweep_start[index]);
   endtask
 
   // Waits for the n-th descriptor fetch since reset

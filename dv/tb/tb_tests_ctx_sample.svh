@@ -60,13 +60,39 @@
   longint      sample_sweep_start[int];
   longint      sample_abort_cycle[int];
 
+  // Σ_y write port and γ̂ write of each context. Context 0 takes the
+  // testbench's Σ_y probe. The other context's Σ_y set is reached only with
+  // DMN_TB_SY_CONTEXTS, which is to be defined where the engine holds one
+  // Σ_y set per context (g_sy_mem); without it a job in context 1 shows no
+  // Σ_y writes and fails the check.
+  logic [CONTEXTS_MAX-1:0]                        sample_probe_sy_write;
+  logic [CONTEXTS_MAX-1:0][WL_W-1:0]              sample_probe_sy_wordline;
+  logic [CONTEXTS_MAX-1:0][LANES-1:0][1:0][SY_W-1:0] sample_probe_sy_line;
+  logic [CONTEXTS_MAX-1:0]                        sample_probe_gamma_write;
+
+  assign sample_probe_sy_write[0] = probe_sy_write;
+  assign sample_probe_sy_wordline[0] = probe_sy_wordline;
+  assign sample_probe_sy_line[0] = probe_sy_line;
 `ifndef DMN_TB_NO_PROBES
-  wire [CONTEXTS_MAX-1:0] sample_probe_gamma_write =
-      CONTEXTS_MAX'(dut.u_core.u_engine.gamma_wr_valid);
+  assign sample_probe_gamma_write = CONTEXTS_MAX'(dut.u_core.u_engine.gamma_wr_valid);
 `else
-  wire [CONTEXTS_MAX-1:0] sample_probe_gamma_write = '0;
+  assign sample_probe_gamma_write = '0;
 `endif
-  wire [CONTEXTS_MAX-1:0] sample_probe_sy_write = CONTEXTS_MAX'(probe_sy_write);
+`ifdef DMN_TB_SY_CONTEXTS
+  if (CONTEXTS > 1) begin : g_sample_sy_probe
+    assign sample_probe_sy_write[1] = dut.u_core.u_engine.g_sy_mem[1].u_sy_mem.wr_valid;
+    assign sample_probe_sy_wordline[1] = dut.u_core.u_engine.g_sy_mem[1].u_sy_mem.wr_wordline;
+    assign sample_probe_sy_line[1] = dut.u_core.u_engine.g_sy_mem[1].u_sy_mem.wr_line;
+  end else begin : g_sample_sy_idle
+    assign sample_probe_sy_write[1] = 1'b0;
+    assign sample_probe_sy_wordline[1] = '0;
+    assign sample_probe_sy_line[1] = '0;
+  end
+`else
+  assign sample_probe_sy_write[1] = 1'b0;
+  assign sample_probe_sy_wordline[1] = '0;
+  assign sample_probe_sy_line[1] = '0;
+`endif
 
   function automatic int sample_frame_owner(int tlasts);
     foreach (jobs[i]) begin
@@ -104,14 +130,15 @@
     if (sample_sweeping.exists(owner)) begin
       sample_sy_late[owner]++;
     end
-    sy_write(int'(probe_sy_wordline), probe_sy_line);
+    sy_write(int'(sample_probe_sy_wordline[context_index]),
+             sample_probe_sy_line[context_index]);
     for (int w = 0; w < int'(HALF); w++) begin
       sample_sy_counts[owner][w] = sy_writes[w];
     end
     sample_sy_values[owner] = sy_job_value_errors;
     sample_sy_reports[owner] = sy_value_report;
     sample_sy_last[owner] = cycle;
-    if (int'(probe_sy_wordline) == sample_wordlines(owner) - 1) begin
+    if (int'(sample_probe_sy_wordline[context_index]) == sample_wordlines(owner) - 1) begin
       $display("tb_top: job %0d wrote its Σ_y in context %0d, cycles %0d to %0d", owner,
                context_index, sample_sy_first[owner], cycle);
     end

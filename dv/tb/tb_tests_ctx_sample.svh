@@ -276,6 +276,7 @@
         check_completion(index, k % cq_size);
       end
       sample_status[index] = int'(seen[63:56]);
+      jobs[index].pending = 1'b0;
       sample_done[index] = k < sample_completion_cycles.size() ? sample_completion_cycles[k] : cycle;
       sample_order.push_back(index);
       sample_seen_at.push_back(cycle);
@@ -452,9 +453,21 @@
                      sample_frame_end[frame] - sample_frame_first[frame] + 1, jobs[index].frame_beats);
   endfunction
 
+  // Beats offered and refused while a test watches the stream
+  bit     sample_ready_watch = 1'b0;
+  longint sample_refused = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && sample_ready_watch && smp_tvalid && !smp_tready) begin
+      sample_refused++;
+    end
+  end
+
   // The second job's frame arrives during the first job's sweeps. The
   // source holds after the first frame and is released FRAME_DELAY cycles
-  // after the first job's first γ̂ write.
+  // after the first job's first γ̂ write. The second job has had its
+  // context and its fill since then, so every beat offered from the release
+  // to the frame's tlast must be taken in its cycle.
   task automatic test_sample_second_frame();
     longint base;
     int frame;
@@ -467,13 +480,23 @@
     end
     sample_wait_sweeping(0);
     repeat (arg_int("FRAME_DELAY", 200)) @(posedge clk);
+    sample_ready_watch = 1'b1;
     src.hold = 1'b0;
+    while (sample_tlasts_taken < jobs[1].frame_last) begin
+      @(posedge clk);
+    end
+    sample_ready_watch = 1'b0;
     sample_wait_all();
 
     frame = int'(jobs[1].frame_last) - 1;
     $display("MEASURE sample_second_frame L=%0d K=%0d first_sweep_start=%0d first_done=%0d second_done=%0d %s",
              jobs[0].sig_len, jobs[0].num_users, sample_sweep_start[0], sample_done[0], sample_done[1],
              sample_frame_text(1));
+    $display("MEASURE sample_second_frame_refused cycles=%0d", sample_refused);
+    if (sample_refused != 0) begin
+      fail($sformatf("smp_tready low in %0d cycles with a beat of the second frame offered",
+                     sample_refused));
+    end
     if (frame >= sample_frame_end.size() || sample_frame_end[frame] >= sample_done[0]) begin
       fail($sformatf("the second frame did not arrive during the first job's sweeps (%s, first job done at %0d)",
                      sample_frame_text(1), sample_done[0]));

@@ -348,9 +348,9 @@
 
   // Register bank of a context that holds a job in a known phase
   task automatic sample_expect_held(int context_index, int index, job_phase_e phase);
-    reg_expect(ctx_reg(context_index, CTX_STATUS), {24'd0, 4'(phase), 4'd1}, 32'hf1,
+    reg_expect(ctx_reg(context_index, BANK_STATUS), {24'd0, 4'(phase), 4'd1}, 32'hf1,
                $sformatf("CTX_STATUS of context %0d holding job %0d", context_index, index));
-    reg_expect(ctx_reg(context_index, CTX_JOB_INDEX),
+    reg_expect(ctx_reg(context_index, BANK_JOB_INDEX),
                32'(ring_pointer(index % (2 * ring_size), ring_size)), 32'h1_ffff,
                $sformatf("CTX_JOB_INDEX of context %0d holding job %0d", context_index, index));
   endtask

@@ -747,9 +747,10 @@
 
   // Jobs queued together with the source running. SIG_TOTAL checks the
   // signature beats of the whole run, SET_WAIT=1 that job 2 is fetched only
-  // after job 0's completion is issued (job 1 waits for a set change), and
-  // PAIR_LIMIT bounds the cycles from the first descriptor fetch to the
-  // last completion's write response.
+  // after job 0's completion is issued (job 1 waits for a set change),
+  // SAME_SET_OVERLAP=1 that a job on the set of the job ahead is fetched
+  // while that job runs, and PAIR_LIMIT bounds the cycles from the first
+  // descriptor fetch to the last completion's write response.
   task automatic test_sample_queue();
     int sig_total;
     longint span;
@@ -774,6 +775,19 @@
     foreach (jobs[i]) begin
       $display("MEASURE sample_job job=%0d done=%0d %s", i, sample_done.exists(i) ? sample_done[i] : -1,
                sample_frame_text(i));
+    end
+
+    // A job on the set of the job ahead starts while that job still runs
+    if (arg_int("SAME_SET_OVERLAP", 0) != 0) begin
+      for (int j = 1; j < jobs.size(); j++) begin
+        if (jobs[j].sig_tag == jobs[j - 1].sig_tag && jobs[j].sig_base == jobs[j - 1].sig_base &&
+            jobs[j].num_users == jobs[j - 1].num_users && jobs[j].sig_len == jobs[j - 1].sig_len &&
+            (j >= sample_fetch_cycles.size() || !sample_done.exists(j - 1) ||
+             sample_fetch_cycles[j] >= sample_done[j - 1])) begin
+          fail($sformatf("job %0d, on the set of job %0d, was fetched only after that job ended",
+                         j, j - 1));
+        end
+      end
     end
     if (sample_fetch_cycles.size() > 0 && sample_completion_cycles.size() > 0) begin
       span = sample_completion_cycles[sample_completion_cycles.size() - 1] - sample_fetch_cycles[0];

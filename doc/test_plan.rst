@@ -496,7 +496,10 @@ write of that context marks the job as sweeping. The rules are those of the
 table above: every present wordline exactly once, with the model's value,
 before the job sweeps, for a job that ends well; at most once for a failed
 job; none for a job that was not run; and none after the cycle following an
-abort of the job. Stream errors are counted only.
+abort of the job. Stream errors are counted only. The probe of context 1's
+Σ_y set is compiled with ``DMN_TB_SY_CONTEXTS``, to be defined once the
+engine holds one Σ_y set per context. Without it, a job that runs in
+context 1 shows no Σ_y writes and fails the check.
 
 All tests below use jobs of K = 64 and L = 16 on the 16-lane build unless
 the table says otherwise. Jobs that are meant to run together share one

@@ -32,8 +32,9 @@
       if (axi_bvalid && axi_bready && axi_bid == 2'(WR_COMPLETION)) begin
         sample_completion_cycles.push_back(cycle);
       end
-      if (sample_first_error < 0 && (axi_bvalid && axi_bready && axi_bresp != AXI_RESP_OKAY ||
-                                  axi_rvalid && axi_rready && axi_rresp != AXI_RESP_OKAY)) begin
+      if (sample_first_error < 0 &&
+          (axi_bvalid && axi_bready && axi_bresp != AXI_RESP_OKAY ||
+           axi_rvalid && axi_rready && axi_rresp != AXI_RESP_OKAY)) begin
         sample_first_error = cycle;
       end
     end
@@ -46,29 +47,29 @@
   // job as sweeping, after which none of its Σ_y may be written.
   typedef int sample_counts_t[HALF];
 
-  bit          sample_sy_on = 1'b0;
-  int          sample_sy_current = -1;
-  int          sample_holder[CONTEXTS_MAX];
+  bit             sample_sy_on = 1'b0;
+  int             sample_sy_current = -1;
+  int             sample_holder[CONTEXTS_MAX];
   sample_counts_t sample_sy_counts[int];
-  int          sample_sy_values[int];
-  string       sample_sy_reports[int];
-  longint      sample_sy_first[int];
-  longint      sample_sy_last[int];
-  int          sample_sy_context[int];
-  int          sample_sy_late[int];
-  bit          sample_sweeping[int];
-  longint      sample_sweep_start[int];
-  longint      sample_abort_cycle[int];
+  int             sample_sy_values[int];
+  string          sample_sy_reports[int];
+  longint         sample_sy_first[int];
+  longint         sample_sy_last[int];
+  int             sample_sy_context[int];
+  int             sample_sy_late[int];
+  bit             sample_sweeping[int];
+  longint         sample_sweep_start[int];
+  longint         sample_abort_cycle[int];
 
   // Σ_y write port and γ̂ write of each context. Context 0 takes the
   // testbench's Σ_y probe. The other context's Σ_y set is reached only with
   // DMN_TB_SY_CONTEXTS, which is to be defined where the engine holds one
   // Σ_y set per context (g_sy_mem); without it a job in context 1 shows no
   // Σ_y writes and fails the check.
-  logic [CONTEXTS_MAX-1:0]                        sample_probe_sy_write;
-  logic [CONTEXTS_MAX-1:0][WL_W-1:0]              sample_probe_sy_wordline;
+  logic [CONTEXTS_MAX-1:0]                           sample_probe_sy_write;
+  logic [CONTEXTS_MAX-1:0][WL_W-1:0]                 sample_probe_sy_wordline;
   logic [CONTEXTS_MAX-1:0][LANES-1:0][1:0][SY_W-1:0] sample_probe_sy_line;
-  logic [CONTEXTS_MAX-1:0]                        sample_probe_gamma_write;
+  logic [CONTEXTS_MAX-1:0]                           sample_probe_gamma_write;
 
   assign sample_probe_sy_write[0] = probe_sy_write;
   assign sample_probe_sy_wordline[0] = probe_sy_wordline;
@@ -151,7 +152,8 @@
             !sample_sweeping.exists(sample_holder[c])) begin
           sample_sweeping[sample_holder[c]] = 1'b1;
           sample_sweep_start[sample_holder[c]] = cycle;
-          $display("tb_top: job %0d sweeps in context %0d from cycle %0d", sample_holder[c], c, cycle);
+          $display("tb_top: job %0d sweeps in context %0d from cycle %0d", sample_holder[c], c,
+                   cycle);
         end
       end
       for (int c = 0; c < int'(CONTEXTS_MAX); c++) begin
@@ -213,7 +215,7 @@
   // failed job carries no flags or counts, and its tag is zero only when it
   // failed before its descriptor arrived
   task automatic sample_check_flexible(int index, int slot, logic [127:0] seen, bit abort_sent,
-                                    bit error_planted);
+                                       bit error_planted);
     int status;
     status = int'(seen[63:56]);
     if (status == jobs[index].model_status) begin
@@ -271,13 +273,14 @@
       end
       if (sample_flexible.exists(index)) begin
         sample_check_flexible(index, k % cq_size, seen, sample_abort_sent.exists(index),
-                           sample_error_planted.exists(index));
+                              sample_error_planted.exists(index));
       end else begin
         check_completion(index, k % cq_size);
       end
       sample_status[index] = int'(seen[63:56]);
       jobs[index].pending = 1'b0;
-      sample_done[index] = k < sample_completion_cycles.size() ? sample_completion_cycles[k] : cycle;
+      sample_done[index] = k < sample_completion_cycles.size() ? sample_completion_cycles[k] :
+                                                                 cycle;
       sample_order.push_back(index);
       sample_seen_at.push_back(cycle);
     end
@@ -286,9 +289,10 @@
     if (visible > 0) begin
       reg_write(REG_INT_STATUS, 32'h1);
       reg_read(REG_CQ_TAIL, tail);
-      sample_visible_at_clear = sample_read + (int'(tail[16]) * int'(cq_size) + int'(tail[15:0]) +
-                                         2 * int'(cq_size) - sample_read % (2 * int'(cq_size))) %
-                                        (2 * int'(cq_size));
+      sample_visible_at_clear = sample_read +
+                                (int'(tail[16]) * int'(cq_size) + int'(tail[15:0]) +
+                                 2 * int'(cq_size) - sample_read % (2 * int'(cq_size))) %
+                                (2 * int'(cq_size));
     end
     while (sample_popped < sample_read &&
            cycle >= sample_seen_at[sample_popped] +
@@ -396,7 +400,8 @@
         end
       end
       $display("MEASURE sample_sigma_y job=%0d status=%0d context=%0d writes=%0d wordlines=%0d first=%0d last=%0d sweep_start=%0d late=%0d",
-               j, status, sample_sy_context.exists(j) ? sample_sy_context[j] : -1, written, wordlines,
+               j, status, sample_sy_context.exists(j) ? sample_sy_context[j] : -1, written,
+               wordlines,
                sample_sy_first.exists(j) ? sample_sy_first[j] : -1,
                sample_sy_last.exists(j) ? sample_sy_last[j] : -1,
                sample_sweep_start.exists(j) ? sample_sweep_start[j] : -1,
@@ -429,7 +434,8 @@
       if (sample_sy_late.exists(j) && sample_sy_late[j] != 0) begin
         fail($sformatf("%s: %0d Σ_y writes after its first γ̂ write", name, sample_sy_late[j]));
       end
-      if (status == int'(STATUS_ABORTED) && sample_abort_cycle.exists(j) && sample_sy_last.exists(j) &&
+      if (status == int'(STATUS_ABORTED) && sample_abort_cycle.exists(j) &&
+          sample_sy_last.exists(j) &&
           sample_sy_last[j] > sample_abort_cycle[j] + 1 + SY_ABORT_SLACK) begin
         fail($sformatf("%s: Σ_y written in cycle %0d, after the abort acted in cycle %0d", name,
                        sample_sy_last[j], sample_abort_cycle[j] + 1));
@@ -450,7 +456,8 @@
     end
     return $sformatf("frame_start=%0d frame_end=%0d frame_cycles=%0d beats=%0d",
                      sample_frame_first[frame], sample_frame_end[frame],
-                     sample_frame_end[frame] - sample_frame_first[frame] + 1, jobs[index].frame_beats);
+                     sample_frame_end[frame] - sample_frame_first[frame] + 1,
+                     jobs[index].frame_beats);
   endfunction
 
   // Beats offered and refused while a test watches the stream
@@ -490,7 +497,8 @@
 
     frame = int'(jobs[1].frame_last) - 1;
     $display("MEASURE sample_second_frame L=%0d K=%0d first_sweep_start=%0d first_done=%0d second_done=%0d %s",
-             jobs[0].sig_len, jobs[0].num_users, sample_sweep_start[0], sample_done[0], sample_done[1],
+             jobs[0].sig_len, jobs[0].num_users, sample_sweep_start[0], sample_done[0],
+             sample_done[1],
              sample_frame_text(1));
     $display("MEASURE sample_second_frame_refused cycles=%0d", sample_refused);
     if (sample_refused != 0) begin
@@ -578,7 +586,8 @@
     src.hold = 1'b0;
     src.hold_at_beat = -1;
     sample_wait_all();
-    $display("MEASURE sample_drop_frames job0 %s ; job2 %s", sample_frame_text(0), sample_frame_text(2));
+    $display("MEASURE sample_drop_frames job0 %s ; job2 %s", sample_frame_text(0),
+             sample_frame_text(2));
     if (sample_fetch_cycles.size() < 2 || sample_fetch_cycles[1] >= sample_done[0]) begin
       fail("job 1 was fetched only after job 0 had ended");
     end
@@ -615,7 +624,8 @@
     sample_watch_frame = -1;
     frame = int'(jobs[1].frame_last) - 1;
     $display("MEASURE sample_no_context early_beats=%0d first_issue=%0d job1 %s ; job2 %s",
-             sample_early_beats, sample_completion_issues.size() > 0 ? sample_completion_issues[0] : -1,
+             sample_early_beats,
+             sample_completion_issues.size() > 0 ? sample_completion_issues[0] : -1,
              sample_frame_text(1), sample_frame_text(2));
     if (sample_early_beats != 0) begin
       fail($sformatf("%0d beats of job 2's frame taken while both contexts held a job",
@@ -698,8 +708,8 @@
       sample_wait_sweeping(b);
       repeat (arg_int("ABORT_DELAY", 100)) @(posedge clk);
     end
-    $display("MEASURE sample_fail target=%0d kind=%s b_state=%s beats_of_b=%0d at cycle %0d", target,
-             kind, b_state, src.beats_sent - frame_b, cycle);
+    $display("MEASURE sample_fail target=%0d kind=%s b_state=%s beats_of_b=%0d at cycle %0d",
+             target, kind, b_state, src.beats_sent - frame_b, cycle);
     if (kind == "abort") begin
       sample_abort(target);
       failed_at = sample_abort_cycle[target];
@@ -716,7 +726,8 @@
     // Both jobs were where the test meant them when the failure landed
     frame = int'(jobs[b].frame_last) - 1;
     $display("MEASURE sample_fail_landed cycle=%0d other_done=%0d a_sweeps_from=%0d b_sweeps_from=%0d b_%s",
-             failed_at, sample_done[other], sample_sweep_start.exists(a) ? sample_sweep_start[a] : -1,
+             failed_at, sample_done[other],
+             sample_sweep_start.exists(a) ? sample_sweep_start[a] : -1,
              sample_sweep_start.exists(b) ? sample_sweep_start[b] : -1, sample_frame_text(b));
     if (failed_at < 0 || sample_done[other] <= failed_at) begin
       fail($sformatf("job %0d had ended before the failure of job %0d landed", other, target));
@@ -773,8 +784,8 @@
       end
     end
     foreach (jobs[i]) begin
-      $display("MEASURE sample_job job=%0d done=%0d %s", i, sample_done.exists(i) ? sample_done[i] : -1,
-               sample_frame_text(i));
+      $display("MEASURE sample_job job=%0d done=%0d %s", i,
+               sample_done.exists(i) ? sample_done[i] : -1, sample_frame_text(i));
     end
 
     // A job on the set of the job ahead starts while that job still runs

@@ -557,6 +557,12 @@ target is 3,450,000 cycles from the first descriptor fetch to the second
 completion's write response, with both jobs bit-exact and the set loaded
 once.
 
+No build runs two jobs at once yet. On the release-1.0 RTL, and on the
+designers' branches that could be merged so far, all of these tests fail but
+``sample_ctx_set_change_back``, whose jobs run one after the other in any
+case, so the list carries them as known issues until the two-context job
+controller, engine and stream front end land together.
+
 Some cases are left out or weakened on purpose:
 
 * In the random streams a bus error is planted on one record write of the

@@ -524,7 +524,10 @@ test                              case
 ``sample_ctx_param_*``            job B fails its check while job A sweeps
                                   (``running``), waits for its frame (``waiting``,
                                   source held) or is in the middle of it
-                                  (``in_frame``), and job C follows
+                                  (``in_frame``), and job C follows. In the
+                                  ``_abort_first`` variants A is aborted as well,
+                                  so frames 1 and 2 are dropped as one run and C
+                                  takes frame 3.
 ``sample_ctx_abort_running``,     job B is aborted in its context while A sweeps,
 ``_waiting``, ``_in_frame``       waits for its frame or is in the middle of it
 ``sample_ctx_no_context``         A and B hold both contexts, so C may take no beat

@@ -516,15 +516,19 @@
   // (waiting) or is in the middle of it (in_frame); CTX_FAIL names a
   // parameter error, which the generator plants, or an abort. Job 0 must
   // complete on its own frame, job 1's frame is dropped and job 2 takes its
-  // own frame.
+  // own frame. With CTX_ABORT_FIRST=1 job 0 is then aborted as well, before
+  // the source is released, so that its frame and job 1's are dropped as one
+  // run and job 2 still takes the third frame.
   task automatic test_sample_drop();
     string kind;
     string moment;
+    bit first_aborted;
     longint base;
     longint limit;
     bit done;
     kind = arg_str("CTX_FAIL", "param");
     moment = arg_str("CTX_WHEN", "waiting");
+    first_aborted = arg_int("CTX_ABORT_FIRST", 0) != 0;
     limit = arg_int("CTX_LIMIT", 20000);
     sample_begin();
     set_budget(2);
@@ -580,6 +584,11 @@
     sample_wait_job(1, limit, done);
     if (!done) begin
       fail($sformatf("job 1 not complete within %0d cycles while job 0 held its frame", limit));
+    end
+    if (first_aborted) begin
+      jobs[0].forced_status = 8'(STATUS_ABORTED);
+      sample_abort(0);
+      sample_wait_job(0, limit, done);
     end
     $display("MEASURE sample_drop kind=%s when=%s beats_before_release=%0d job1_done=%0d", kind,
              moment, src.beats_sent - base, done ? sample_done[1] : -1);

@@ -540,6 +540,10 @@ test                              case
                                   first, so that A is in context 1 and B in
                                   context 0. The test checks that the failure
                                   landed while both jobs were where it meant them.
+``sample_ctx_early_tlast_b``,     job B's frame ends early or lacks its tlast while
+``sample_ctx_missing_tlast_b``    A sweeps: B ends with a stream error, A must
+                                  match the model, and C takes its own frame once
+                                  software has set STREAM_ENABLE again
 ``sample_ctx_set_change``,        A on set S1, then B and C on S2 (or C back on
 ``sample_ctx_set_change_back``    S1): signature beats of the whole run, and C
                                   fetched only after A's completion

@@ -651,10 +651,11 @@
   // One of two running jobs fails while the other fills or sweeps.
   // CTX_LEAD=1 puts a short job ahead, so that job A lands in context 1
   // and job B in context 0. CTX_TARGET names the failing job (a or b),
-  // CTX_KIND the failure (abort, or bus for an SLVERR on record CTX_RECORD
-  // of the target), CTX_B_STATE where job B is then (fill: in the middle of
-  // its frame, held there by the source unless FLOWING=1; sweep). Job C
-  // follows on its own frame.
+  // CTX_KIND the failure (abort; bus for an SLVERR on record CTX_RECORD of
+  // the target; stream for job B's frame of the wrong length, from the
+  // generator), CTX_B_STATE where job B is then (fill: in the middle of its
+  // frame, held there by the source unless FLOWING=1; sweep). Job C follows
+  // on its own frame.
   task automatic test_sample_fail_other();
     int lead;
     int a;
@@ -694,12 +695,19 @@
     if (kind == "bus") begin
       sample_plan_record_error(target, arg_int("CTX_RECORD", 0));
       jobs[target].forced_status = 8'(STATUS_BUS_ERROR);
+    end else if (kind == "stream") begin
+      if (target != b || jobs[b].model_status != int'(STATUS_STREAM_ERROR)) begin
+        fail("a stream error needs job B with a frame of the wrong length");
+      end
     end else begin
       jobs[target].forced_status = 8'(STATUS_ABORTED);
     end
     sample_wait_sweeping(a);
 
-    if (b_state == "fill") begin
+    if (kind == "stream") begin
+      src.hold_at_beat = -1;
+      src.hold = 1'b0;
+    end else if (b_state == "fill") begin
       src.hold_at_beat = frame_b + jobs[b].frame_beats / 2;
       src.hold = 1'b0;
       if (flowing) begin
@@ -729,6 +737,20 @@
     end
     src.hold = 1'b0;
     src.hold_at_beat = -1;
+
+    // The stream error clears STREAM_ENABLE: the rest of B's frame is
+    // dropped, and software sets the stream going again for job C
+    if (kind == "stream") begin
+      frame = int'(jobs[b].frame_last) - 1;
+      failed_at = frame < sample_frame_end.size() ? sample_frame_end[frame] : -1;
+      reg_expect(REG_CTRL, 0, 32'h2, "CTRL.STREAM_ENABLE after the stream error");
+      ctrl_run = 32'h1;
+      drop_all_expected = 1'b1;
+      while (!src.idle()) begin
+        @(posedge clk);
+      end
+      enable_stream();
+    end
     sample_submit(c);
     sample_wait_all();
 

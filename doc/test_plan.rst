@@ -576,8 +576,9 @@ Some cases are left out or weakened on purpose:
   job, so that it fails that job alone. Errors on signature and descriptor
   reads, whose addresses a later job may share, and completion-write errors,
   which halt both contexts, are tested with one job at a time only.
-* A job with a frame of the wrong length runs alone, because its stream
-  error clears STREAM_ENABLE for every later job.
+* In the random streams a job with a frame of the wrong length runs alone,
+  because its stream error clears STREAM_ENABLE for every later job. Only
+  the two directed tests put such a frame beside a sweeping job.
 * After an abort in the middle of a frame, smp_tready may drop for a few
   cycles before the rest of the frame is dropped, so the tests that abort a
   job in its frame do not fail on bubbles.

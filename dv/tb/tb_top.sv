@@ -2267,6 +2267,8 @@ module tb_top;
 
 `include "tb_tests_ctx.svh"
 
+`include "tb_tests_ctx_sample.svh"
+
   initial begin
     test_name = arg_str("TEST", "jobs");
     test_mode = arg_int("TEST_MODE", 0) != 0;
@@ -2318,6 +2320,9 @@ module tb_top;
       default: begin
         bit known;
         run_ctx_test(test_name, known);
+        if (!known) begin
+          run_sample_ctx_test(test_name, known);
+        end
         if (!known) begin
           fail({"unknown test ", test_name});
         end

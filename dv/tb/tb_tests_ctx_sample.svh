@@ -1,0 +1,969 @@
+// Two-context tests of the sample top (included inside tb_top)
+
+  // Descriptor fetches, completions and frames since the last reset
+  longint sample_fetch_cycles[$];
+  longint sample_completion_issues[$];
+  longint sample_completion_cycles[$];
+  longint sample_frame_first[$];
+  longint sample_frame_end[$];
+  int     sample_tlasts_taken = 0;
+  bit     sample_frame_open = 1'b0;
+  bit     sample_issue_open = 1'b0;
+  longint sample_first_error = -1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sample_first_error = -1;
+      sample_fetch_cycles.delete();
+      sample_completion_issues.delete();
+      sample_completion_cycles.delete();
+      sample_issue_open = 1'b0;
+    end else begin
+      if (axi_arvalid && axi_arready && axi_arid == 2'(RD_DESC)) begin
+        sample_fetch_cycles.push_back(cycle);
+      end
+      if (axi_awvalid && axi_awid == 2'(WR_COMPLETION) && !sample_issue_open) begin
+        sample_completion_issues.push_back(cycle);
+        sample_issue_open = 1'b1;
+      end
+      if (axi_awvalid && axi_awready && axi_awid == 2'(WR_COMPLETION)) begin
+        sample_issue_open = 1'b0;
+      end
+      if (axi_bvalid && axi_bready && axi_bid == 2'(WR_COMPLETION)) begin
+        sample_completion_cycles.push_back(cycle);
+      end
+      if (sample_first_error < 0 &&
+          (axi_bvalid && axi_bready && axi_bresp != AXI_RESP_OKAY ||
+           axi_rvalid && axi_rready && axi_rresp != AXI_RESP_OKAY)) begin
+        sample_first_error = cycle;
+      end
+    end
+  end
+
+  // Σ_y writes, judged by frame. The scale pass of a frame runs two cycles
+  // after its last beat and ends long before the next frame can end, so a
+  // write belongs to the job whose frame ended last. The context of a job is
+  // the one whose Σ_y set it writes, and a γ̂ write of that context marks the
+  // job as sweeping, after which none of its Σ_y may be written.
+  typedef int sample_counts_t[HALF];
+
+  bit             sample_sy_on = 1'b0;
+  int             sample_sy_current = -1;
+  int             sample_holder[CONTEXTS_MAX];
+  sample_counts_t sample_sy_counts[int];
+  int             sample_sy_values[int];
+  string          sample_sy_reports[int];
+  longint         sample_sy_first[int];
+  longint         sample_sy_last[int];
+  int             sample_sy_context[int];
+  int             sample_sy_late[int];
+  bit             sample_sweeping[int];
+  longint         sample_sweep_start[int];
+  longint         sample_abort_cycle[int];
+
+  // Σ_y write port and γ̂ write of each context. Context 0 takes the
+  // testbench's Σ_y probe. The other context's Σ_y set is reached only with
+  // DMN_TB_SY_CONTEXTS, which is to be defined where the engine holds one
+  // Σ_y set per context (g_sy_mem); without it a job in context 1 shows no
+  // Σ_y writes and fails the check.
+  logic [CONTEXTS_MAX-1:0]                           sample_probe_sy_write;
+  logic [CONTEXTS_MAX-1:0][WL_W-1:0]                 sample_probe_sy_wordline;
+  logic [CONTEXTS_MAX-1:0][LANES-1:0][1:0][SY_W-1:0] sample_probe_sy_line;
+  logic [CONTEXTS_MAX-1:0]                           sample_probe_gamma_write;
+
+  assign sample_probe_sy_write[0] = probe_sy_write;
+  assign sample_probe_sy_wordline[0] = probe_sy_wordline;
+  assign sample_probe_sy_line[0] = probe_sy_line;
+`ifndef DMN_TB_NO_PROBES
+  assign sample_probe_gamma_write = CONTEXTS_MAX'(dut.u_core.u_engine.gamma_wr_valid);
+`else
+  assign sample_probe_gamma_write = '0;
+`endif
+`ifdef DMN_TB_SY_CONTEXTS
+  if (CONTEXTS > 1) begin : g_sample_sy_probe
+    assign sample_probe_sy_write[1] = dut.u_core.u_engine.g_sy_mem[1].u_sy_mem.wr_valid;
+    assign sample_probe_sy_wordline[1] = dut.u_core.u_engine.g_sy_mem[1].u_sy_mem.wr_wordline;
+    assign sample_probe_sy_line[1] = dut.u_core.u_engine.g_sy_mem[1].u_sy_mem.wr_line;
+  end else begin : g_sample_sy_idle
+    assign sample_probe_sy_write[1] = 1'b0;
+    assign sample_probe_sy_wordline[1] = '0;
+    assign sample_probe_sy_line[1] = '0;
+  end
+`else
+  assign sample_probe_sy_write[1] = 1'b0;
+  assign sample_probe_sy_wordline[1] = '0;
+  assign sample_probe_sy_line[1] = '0;
+`endif
+
+  function automatic int sample_frame_owner(int tlasts);
+    foreach (jobs[i]) begin
+      if (jobs[i].frame_last == longint'(tlasts)) begin
+        return i;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic void sample_sy_write(int context_index);
+    int owner;
+    owner = sample_frame_owner(sample_tlasts_taken);
+    if (owner < 0) begin
+      fail($sformatf("Σ_y written by context %0d before any job's frame ended", context_index));
+      return;
+    end
+    if (owner != sample_sy_current) begin
+      if (sample_sy_counts.exists(owner)) begin
+        fail($sformatf("Σ_y writes of job %0d resumed after those of job %0d", owner,
+                       sample_sy_current));
+        return;
+      end
+      sy_open(owner);
+      sample_sy_current = owner;
+      sample_sy_first[owner] = cycle;
+      sample_sy_context[owner] = context_index;
+      sample_sy_late[owner] = 0;
+    end
+    if (sample_sy_context[owner] != context_index) begin
+      fail($sformatf("job %0d: Σ_y written by context %0d and by context %0d", owner,
+                     sample_sy_context[owner], context_index));
+    end
+    sample_holder[context_index] = owner;
+    if (sample_sweeping.exists(owner)) begin
+      sample_sy_late[owner]++;
+    end
+    sy_write(int'(sample_probe_sy_wordline[context_index]),
+             sample_probe_sy_line[context_index]);
+    for (int w = 0; w < int'(HALF); w++) begin
+      sample_sy_counts[owner][w] = sy_writes[w];
+    end
+    sample_sy_values[owner] = sy_job_value_errors;
+    sample_sy_reports[owner] = sy_value_report;
+    sample_sy_last[owner] = cycle;
+    if (int'(sample_probe_sy_wordline[context_index]) == sample_wordlines(owner) - 1) begin
+      $display("tb_top: job %0d wrote its Σ_y in context %0d, cycles %0d to %0d", owner,
+               context_index, sample_sy_first[owner], cycle);
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && sample_sy_on) begin
+      for (int c = 0; c < int'(CONTEXTS_MAX); c++) begin
+        if (sample_probe_gamma_write[c] && sample_holder[c] >= 0 &&
+            !sample_sweeping.exists(sample_holder[c])) begin
+          sample_sweeping[sample_holder[c]] = 1'b1;
+          sample_sweep_start[sample_holder[c]] = cycle;
+          $display("tb_top: job %0d sweeps in context %0d from cycle %0d", sample_holder[c], c,
+                   cycle);
+        end
+      end
+      for (int c = 0; c < int'(CONTEXTS_MAX); c++) begin
+        if (sample_probe_sy_write[c]) begin
+          sample_sy_write(c);
+        end
+      end
+    end
+    if (smp_tvalid && smp_tready) begin
+      if (!sample_frame_open) begin
+        sample_frame_first.push_back(cycle);
+      end
+      sample_frame_open = !smp_tlast;
+      if (smp_tlast) begin
+        sample_frame_end.push_back(cycle);
+        sample_tlasts_taken++;
+      end
+    end
+  end
+
+  // Completions matched by ring pointer
+  int     sample_status[int];
+  longint sample_done[int];
+  int     sample_order[$];
+  longint sample_seen_at[$];
+  int     sample_hold[int];
+  bit     sample_flexible[int];
+  int     sample_read = 0;
+  int     sample_popped = 0;
+  int     sample_visible_at_clear = 0;
+
+  task automatic sample_begin();
+    sy_check = 1'b0;
+    sample_sy_on = 1'b1;
+    foreach (sample_holder[c]) begin
+      sample_holder[c] = -1;
+    end
+  endtask
+
+  task automatic sample_submit(int index);
+    load_job(index);
+    submit(1);
+  endtask
+
+  function automatic int sample_job_of(logic [16:0] pointer);
+    for (int j = 0; j < submitted; j++) begin
+      if (!sample_status.exists(j) && ring_pointer(j % (2 * ring_size), ring_size) == pointer) begin
+        return j;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic int sample_wordlines(int index);
+    return jobs[index].sig_len < int'(HALF) ? jobs[index].sig_len : int'(HALF);
+  endfunction
+
+  // An entry whose status depends on when an abort or error landed: a
+  // failed job carries no flags or counts, and its tag is zero only when it
+  // failed before its descriptor arrived
+  task automatic sample_check_flexible(int index, int slot, logic [127:0] seen, bit abort_sent,
+                                       bit error_planted);
+    int status;
+    status = int'(seen[63:56]);
+    if (status == jobs[index].model_status) begin
+      check_completion(index, slot);
+      return;
+    end
+    if (!(status == int'(STATUS_ABORTED) && abort_sent ||
+          status == int'(STATUS_BUS_ERROR) && error_planted)) begin
+      fail($sformatf("job %0d ended with status %0d, model %0d, abort %0d, error %0d", index,
+                     status, jobs[index].model_status, abort_sent, error_planted));
+      return;
+    end
+    if (seen[127:64] !== '0 || seen[55:49] !== '0) begin
+      fail($sformatf("job %0d status %0d with flags or counts: %h", index, status, seen));
+    end
+    if (seen[31:0] !== jobs[index].tag && !(seen[31:0] === '0 && abort_sent)) begin
+      fail($sformatf("job %0d status %0d with tag %h", index, status, seen[31:0]));
+    end
+    jobs[index].forced_status = 8'(status);
+    $display("tb_top: job %0d completion %h (status %0d) accepted", index, seen, status);
+  endtask
+
+  bit sample_abort_sent[int];
+  bit sample_error_planted[int];
+
+  // Reads the new entries, checks each against the job that holds its ring
+  // pointer, and frees the entries whose hold has run out
+  task automatic sample_poll();
+    logic [31:0] tail;
+    logic [31:0] int_status;
+    int visible;
+    reg_read(REG_CQ_TAIL, tail);
+    visible = (int'(tail[16]) * int'(cq_size) + int'(tail[15:0]) + 2 * int'(cq_size) -
+               sample_read % (2 * int'(cq_size))) % (2 * int'(cq_size));
+    if (tail[15:0] >= cq_size || visible > int'(cq_size) - (sample_read - sample_popped)) begin
+      fail($sformatf("CQ_TAIL %h with %0d entries read and %0d freed", tail, sample_read,
+                     sample_popped));
+      return;
+    end
+    if (visible > 0 && sample_read + visible > sample_visible_at_clear) begin
+      reg_read(REG_INT_STATUS, int_status);
+      if (!int_status[0] || irq !== 1'b1) begin
+        fail($sformatf("INT_STATUS %h, irq %0d with a new completion", int_status, irq));
+      end
+    end
+    for (int k = sample_read; k < sample_read + visible; k++) begin
+      logic [127:0] seen;
+      int index;
+      seen = mem.read_beat(CQ_BASE_ADDR + 32'(16 * (k % cq_size)));
+      index = sample_job_of(seen[48:32]);
+      if (index < 0) begin
+        fail($sformatf("completion %0d names ring pointer %h, which no job in flight holds", k,
+                       seen[48:32]));
+        continue;
+      end
+      if (sample_flexible.exists(index)) begin
+        sample_check_flexible(index, k % cq_size, seen, sample_abort_sent.exists(index),
+                              sample_error_planted.exists(index));
+      end else begin
+        check_completion(index, k % cq_size);
+      end
+      sample_status[index] = int'(seen[63:56]);
+      jobs[index].pending = 1'b0;
+      sample_done[index] = k < sample_completion_cycles.size() ? sample_completion_cycles[k] :
+                                                                 cycle;
+      sample_order.push_back(index);
+      sample_seen_at.push_back(cycle);
+    end
+    sample_read += visible;
+    completed = sample_read;
+    if (visible > 0) begin
+      reg_write(REG_INT_STATUS, 32'h1);
+      reg_read(REG_CQ_TAIL, tail);
+      sample_visible_at_clear = sample_read +
+                                (int'(tail[16]) * int'(cq_size) + int'(tail[15:0]) +
+                                 2 * int'(cq_size) - sample_read % (2 * int'(cq_size))) %
+                                (2 * int'(cq_size));
+    end
+    while (sample_popped < sample_read &&
+           cycle >= sample_seen_at[sample_popped] +
+                    longint'(sample_hold.exists(sample_order[sample_popped]) ?
+                             sample_hold[sample_order[sample_popped]] : 0)) begin
+      sample_popped++;
+    end
+    reg_write(REG_CQ_HEAD, 32'(ring_pointer(sample_popped % (2 * cq_size), cq_size)));
+  endtask
+
+  // Waits for one job, at most limit cycles when limit is positive
+  task automatic sample_wait_job(int index, longint limit, output bit done);
+    longint start;
+    start = cycle;
+    while (!sample_status.exists(index) && !(limit > 0 && cycle > start + limit)) begin
+      sample_poll();
+      repeat (16) @(posedge clk);
+    end
+    done = sample_status.exists(index);
+  endtask
+
+  task automatic sample_wait_all();
+    while (sample_read < submitted || sample_popped < sample_read) begin
+      sample_poll();
+      repeat (16) @(posedge clk);
+    end
+  endtask
+
+  // Waits until the job's context writes its first γ̂
+  task automatic sample_wait_sweeping(int index);
+    while (!sample_sweeping.exists(index)) begin
+      @(posedge clk);
+    end
+  endtask
+
+  // Waits for the n-th descriptor fetch since reset
+  task automatic sample_wait_fetch(int count, longint limit, string what, output bit done);
+    longint start;
+    start = cycle;
+    while (sample_fetch_cycles.size() < count && cycle < start + limit) begin
+      @(posedge clk);
+    end
+    done = sample_fetch_cycles.size() >= count;
+    if (!done) begin
+      fail($sformatf("descriptor %0d not fetched within %0d cycles: %s", count - 1, limit, what));
+    end
+  endtask
+
+  function automatic longint sample_beats_before(int index);
+    longint beats;
+    beats = 0;
+    for (int i = 0; i < index; i++) begin
+      beats += jobs[i].frame_beats;
+    end
+    return beats;
+  endfunction
+
+  // Register bank of a context that holds a job in a known phase
+  task automatic sample_expect_held(int context_index, int index, job_phase_e phase);
+    reg_expect(ctx_reg(context_index, BANK_STATUS), {24'd0, 4'(phase), 4'd1}, 32'hf1,
+               $sformatf("CTX_STATUS of context %0d holding job %0d", context_index, index));
+    reg_expect(ctx_reg(context_index, BANK_JOB_INDEX),
+               32'(ring_pointer(index % (2 * ring_size), ring_size)), 32'h1_ffff,
+               $sformatf("CTX_JOB_INDEX of context %0d holding job %0d", context_index, index));
+  endtask
+
+  task automatic sample_abort(int index);
+    reg_write(REG_ABORT, abort_request(index));
+    sample_abort_cycle[index] = apb.last_done_cycle;
+    sample_abort_sent[index] = 1'b1;
+    $display("tb_top: abort of job %0d accepted at cycle %0d", index, apb.last_done_cycle);
+  endtask
+
+  // Record write of one sweep of a job fails with SLVERR
+  function automatic void sample_plan_record_error(int index, int record);
+    logic [31:0] address;
+    address = jobs[index].conv_base + 32'(16 * record);
+    mem.add_write_error_range(address, address + 32'd15, AXI_RESP_SLVERR);
+    sample_error_planted[index] = 1'b1;
+  endfunction
+
+  // Σ_y of every job by its status: none for a job that was not run, every
+  // present wordline exactly once for one that ended well, at most once for
+  // a failed one, all before the job's first γ̂ write and none later than
+  // the cycle after an abort acted
+  task automatic sample_finish();
+    int jobs_checked;
+    sample_sy_on = 1'b0;
+    jobs_checked = 0;
+    foreach (jobs[j]) begin
+      int status;
+      int written;
+      int wordlines;
+      string name;
+      if (!sample_status.exists(j)) begin
+        continue;
+      end
+      status = sample_status[j];
+      name = $sformatf("job %0d (status %0d)", j, status);
+      wordlines = sample_wordlines(j);
+      written = 0;
+      if (sample_sy_counts.exists(j)) begin
+        for (int w = 0; w < int'(HALF); w++) begin
+          written += sample_sy_counts[j][w];
+        end
+      end
+      $display("MEASURE sample_sigma_y job=%0d status=%0d context=%0d writes=%0d wordlines=%0d first=%0d last=%0d sweep_start=%0d late=%0d",
+               j, status, sample_sy_context.exists(j) ? sample_sy_context[j] : -1, written,
+               wordlines,
+               sample_sy_first.exists(j) ? sample_sy_first[j] : -1,
+               sample_sy_last.exists(j) ? sample_sy_last[j] : -1,
+               sample_sweep_start.exists(j) ? sample_sweep_start[j] : -1,
+               sample_sy_late.exists(j) ? sample_sy_late[j] : 0);
+      if (status == int'(STATUS_STREAM_ERROR)) begin
+        continue;
+      end
+      jobs_checked++;
+      if (status == int'(STATUS_PARAM_ERROR)) begin
+        if (written != 0) begin
+          fail($sformatf("%s was not run but wrote Σ_y %0d times", name, written));
+        end
+        continue;
+      end
+      if (sample_sy_values.exists(j) && sample_sy_values[j] != 0) begin
+        errors += sample_sy_values[j];
+        $error("tb_top: %s has %0d Σ_y values unlike the model's triangle:%s", name,
+               sample_sy_values[j], sample_sy_reports[j]);
+      end
+      for (int w = 0; w < int'(HALF); w++) begin
+        int count;
+        int limit;
+        count = sample_sy_counts.exists(j) ? sample_sy_counts[j][w] : 0;
+        limit = w < wordlines ? 1 : 0;
+        if (count > limit || status == int'(STATUS_OK) && count != limit) begin
+          fail($sformatf("%s: Σ_y wordline %0d written %0d times, expected %0s%0d", name, w,
+                         count, status == int'(STATUS_OK) ? "" : "at most ", limit));
+        end
+      end
+      if (sample_sy_late.exists(j) && sample_sy_late[j] != 0) begin
+        fail($sformatf("%s: %0d Σ_y writes after its first γ̂ write", name, sample_sy_late[j]));
+      end
+      if (status == int'(STATUS_ABORTED) && sample_abort_cycle.exists(j) &&
+          sample_sy_last.exists(j) &&
+          sample_sy_last[j] > sample_abort_cycle[j] + 1 + SY_ABORT_SLACK) begin
+        fail($sformatf("%s: Σ_y written in cycle %0d, after the abort acted in cycle %0d", name,
+                       sample_sy_last[j], sample_abort_cycle[j] + 1));
+      end
+    end
+    $display("MEASURE sample_sigma_y_check jobs=%0d", jobs_checked);
+    if (jobs_checked == 0 && jobs.size() > 0) begin
+      fail("the Σ_y check judged no job");
+    end
+  endtask
+
+  // Frame of a job as taken: first beat, tlast and cycles between them
+  function automatic string sample_frame_text(int index);
+    int frame;
+    frame = int'(jobs[index].frame_last) - 1;
+    if (frame < 0 || frame >= sample_frame_end.size()) begin
+      return "frame not taken";
+    end
+    return $sformatf("frame_start=%0d frame_end=%0d frame_cycles=%0d beats=%0d",
+                     sample_frame_first[frame], sample_frame_end[frame],
+                     sample_frame_end[frame] - sample_frame_first[frame] + 1,
+                     jobs[index].frame_beats);
+  endfunction
+
+  // Beats offered and refused while a test watches the stream
+  bit     sample_ready_watch = 1'b0;
+  longint sample_refused = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && sample_ready_watch && smp_tvalid && !smp_tready) begin
+      sample_refused++;
+    end
+  end
+
+  // The second job's frame arrives during the first job's sweeps. The
+  // source holds after the first frame and is released FRAME_DELAY cycles
+  // after the first job's first γ̂ write. The second job has had its
+  // context and its fill since then, so every beat offered from the release
+  // to the frame's tlast must be taken in its cycle.
+  task automatic test_sample_second_frame();
+    longint base;
+    int frame;
+    sample_begin();
+    set_budget(1);
+    base = src.beats_sent;
+    src.hold_at_beat = base + jobs[0].frame_beats;
+    for (int i = 0; i < jobs.size(); i++) begin
+      sample_submit(i);
+    end
+    sample_wait_sweeping(0);
+    repeat (arg_int("FRAME_DELAY", 200)) @(posedge clk);
+    sample_ready_watch = 1'b1;
+    src.hold = 1'b0;
+    while (sample_tlasts_taken < jobs[1].frame_last) begin
+      @(posedge clk);
+    end
+    sample_ready_watch = 1'b0;
+    sample_wait_all();
+
+    frame = int'(jobs[1].frame_last) - 1;
+    $display("MEASURE sample_second_frame L=%0d K=%0d first_sweep_start=%0d first_done=%0d second_done=%0d %s",
+             jobs[0].sig_len, jobs[0].num_users, sample_sweep_start[0], sample_done[0],
+             sample_done[1],
+             sample_frame_text(1));
+    $display("MEASURE sample_second_frame_refused cycles=%0d", sample_refused);
+    if (sample_refused != 0) begin
+      fail($sformatf("smp_tready low in %0d cycles with a beat of the second frame offered",
+                     sample_refused));
+    end
+    if (frame >= sample_frame_end.size() || sample_frame_end[frame] >= sample_done[0]) begin
+      fail($sformatf("the second frame did not arrive during the first job's sweeps (%s, first job done at %0d)",
+                     sample_frame_text(1), sample_done[0]));
+    end
+    sample_finish();
+  endtask
+
+  // Job 1 fails while job 0 runs (CTX_WHEN=running), waits for its frame
+  // (waiting) or is in the middle of it (in_frame); CTX_FAIL names a
+  // parameter error, which the generator plants, or an abort. Job 0 must
+  // complete on its own frame, job 1's frame is dropped and job 2 takes its
+  // own frame. With CTX_ABORT_FIRST=1 job 0 is then aborted as well, before
+  // the source is released, so that its frame and job 1's are dropped as one
+  // run and job 2 still takes the third frame.
+  task automatic test_sample_drop();
+    string kind;
+    string moment;
+    bit first_aborted;
+    longint base;
+    longint limit;
+    bit done;
+    kind = arg_str("CTX_FAIL", "param");
+    moment = arg_str("CTX_WHEN", "waiting");
+    first_aborted = arg_int("CTX_ABORT_FIRST", 0) != 0;
+    limit = arg_int("CTX_LIMIT", 20000);
+    sample_begin();
+    set_budget(2);
+    if (jobs.size() != 3) begin
+      fail("the drop test needs three jobs");
+      return;
+    end
+    if (kind == "abort") begin
+      jobs[1].forced_status = 8'(STATUS_ABORTED);
+    end else if (jobs[1].model_status != int'(STATUS_PARAM_ERROR)) begin
+      fail("job 1 of the drop test must fail its checks");
+    end
+    base = src.beats_sent;
+
+    case (moment)
+      "running": begin
+        if (kind == "abort") begin
+          src.hold_at_beat = base + jobs[0].frame_beats;
+        end
+        sample_submit(0);
+        sample_wait_sweeping(0);
+        sample_submit(1);
+        sample_submit(2);
+      end
+      "waiting": begin
+        src.hold = 1'b1;
+        for (int i = 0; i < 3; i++) begin
+          sample_submit(i);
+        end
+      end
+      "in_frame": begin
+        src.hold_at_beat = base + jobs[0].frame_beats / 2;
+        for (int i = 0; i < 3; i++) begin
+          sample_submit(i);
+        end
+        while (!src.held()) begin
+          @(posedge clk);
+        end
+      end
+      default: fail({"unknown CTX_WHEN ", moment});
+    endcase
+
+    if (kind == "abort") begin
+      sample_wait_fetch(2, limit, "job 1 while job 0 holds the other context", done);
+      if (done) begin
+        repeat (arg_int("ABORT_DELAY", 300)) @(posedge clk);
+        if (moment != "running") begin
+          sample_expect_held(1, 1, PHASE_LOAD);
+        end
+        sample_abort(1);
+      end
+    end
+    sample_wait_job(1, limit, done);
+    if (!done) begin
+      fail($sformatf("job 1 not complete within %0d cycles while job 0 held its frame", limit));
+    end
+    if (first_aborted) begin
+      jobs[0].forced_status = 8'(STATUS_ABORTED);
+      sample_abort(0);
+      sample_wait_job(0, limit, done);
+    end
+    $display("MEASURE sample_drop kind=%s when=%s beats_before_release=%0d job1_done=%0d", kind,
+             moment, src.beats_sent - base, done ? sample_done[1] : -1);
+    src.hold = 1'b0;
+    src.hold_at_beat = -1;
+    sample_wait_all();
+    $display("MEASURE sample_drop_frames job0 %s ; job2 %s", sample_frame_text(0),
+             sample_frame_text(2));
+    if (sample_fetch_cycles.size() < 2 || sample_fetch_cycles[1] >= sample_done[0]) begin
+      fail("job 1 was fetched only after job 0 had ended");
+    end
+    sample_finish();
+  endtask
+
+  // Jobs 0 and 1 hold both contexts, so job 2 must take no beat of its
+  // frame before a completion is issued. With nothing queued, the stream
+  // is not taken at all.
+  int sample_early_beats = 0;
+  int sample_watch_frame = -1;
+
+  always @(posedge clk) begin
+    if (rst_n && sample_watch_frame >= 0 && smp_tvalid && smp_tready &&
+        sample_tlasts_taken == sample_watch_frame && sample_completion_issues.size() == 0) begin
+      sample_early_beats++;
+    end
+  end
+
+  task automatic test_sample_no_context();
+    int frame;
+    sample_begin();
+    set_budget(1);
+    if (jobs.size() != 3) begin
+      fail("the no-context test needs three jobs");
+      return;
+    end
+    expect_ready(1'b0, 64, "STREAM_ENABLE set with no job queued");
+    for (int i = 0; i < 3; i++) begin
+      sample_submit(i);
+    end
+    sample_watch_frame = int'(jobs[2].frame_last) - 1;
+    sample_wait_all();
+    sample_watch_frame = -1;
+    frame = int'(jobs[1].frame_last) - 1;
+    $display("MEASURE sample_no_context early_beats=%0d first_issue=%0d job1 %s ; job2 %s",
+             sample_early_beats,
+             sample_completion_issues.size() > 0 ? sample_completion_issues[0] : -1,
+             sample_frame_text(1), sample_frame_text(2));
+    if (sample_early_beats != 0) begin
+      fail($sformatf("%0d beats of job 2's frame taken while both contexts held a job",
+                     sample_early_beats));
+    end
+    if (frame >= sample_frame_end.size() || sample_completion_issues.size() == 0 ||
+        sample_frame_end[frame] >= sample_completion_issues[0]) begin
+      fail("job 1 did not take its frame while job 0 held the other context");
+    end
+    expect_ready(1'b0, 64, "all jobs complete and nothing owed");
+    sample_finish();
+  endtask
+
+  // One of two running jobs fails while the other fills or sweeps.
+  // CTX_LEAD=1 puts a short job ahead, so that job A lands in context 1
+  // and job B in context 0. CTX_TARGET names the failing job (a or b),
+  // CTX_KIND the failure (abort; bus for an SLVERR on record CTX_RECORD of
+  // the target; stream for job B's frame of the wrong length, from the
+  // generator), CTX_B_STATE where job B is then (fill: in the middle of its
+  // frame, held there by the source unless FLOWING=1; sweep). Job C follows
+  // on its own frame.
+  task automatic test_sample_fail_other();
+    int lead;
+    int a;
+    int b;
+    int c;
+    int target;
+    int other;
+    string kind;
+    string b_state;
+    bit flowing;
+    bit done;
+    int frame;
+    longint base;
+    longint frame_b;
+    longint failed_at;
+    lead = arg_int("CTX_LEAD", 0) != 0 ? 1 : 0;
+    a = lead;
+    b = lead + 1;
+    c = lead + 2;
+    kind = arg_str("CTX_KIND", "abort");
+    b_state = arg_str("CTX_B_STATE", "fill");
+    flowing = arg_int("FLOWING", 0) != 0;
+    target = arg_str("CTX_TARGET", "a") == "a" ? a : b;
+    other = target == a ? b : a;
+    sample_begin();
+    set_budget(2);
+    if (jobs.size() != lead + 3) begin
+      fail("the failure test needs jobs A, B and C, after the lead job if any");
+      return;
+    end
+    base = src.beats_sent;
+    frame_b = base + sample_beats_before(b);
+    src.hold_at_beat = frame_b;
+    for (int i = 0; i <= b; i++) begin
+      sample_submit(i);
+    end
+    if (kind == "bus") begin
+      sample_plan_record_error(target, arg_int("CTX_RECORD", 0));
+      jobs[target].forced_status = 8'(STATUS_BUS_ERROR);
+    end else if (kind == "stream") begin
+      if (target != b || jobs[b].model_status != int'(STATUS_STREAM_ERROR)) begin
+        fail("a stream error needs job B with a frame of the wrong length");
+      end
+    end else begin
+      jobs[target].forced_status = 8'(STATUS_ABORTED);
+    end
+    sample_wait_sweeping(a);
+
+    if (kind == "stream") begin
+      src.hold_at_beat = -1;
+      src.hold = 1'b0;
+    end else if (b_state == "fill") begin
+      src.hold_at_beat = frame_b + jobs[b].frame_beats / 2;
+      src.hold = 1'b0;
+      if (flowing) begin
+        while (src.beats_sent < frame_b + jobs[b].frame_beats / 3) begin
+          @(posedge clk);
+        end
+      end else begin
+        while (!src.held()) begin
+          @(posedge clk);
+        end
+      end
+    end else begin
+      src.hold_at_beat = -1;
+      src.hold = 1'b0;
+      sample_wait_sweeping(b);
+      repeat (arg_int("ABORT_DELAY", 100)) @(posedge clk);
+    end
+    $display("MEASURE sample_fail target=%0d kind=%s b_state=%s beats_of_b=%0d at cycle %0d",
+             target, kind, b_state, src.beats_sent - frame_b, cycle);
+    if (kind == "abort") begin
+      sample_abort(target);
+      failed_at = sample_abort_cycle[target];
+    end
+    sample_wait_job(target, 0, done);
+    if (kind == "bus") begin
+      failed_at = sample_first_error;
+    end
+    src.hold = 1'b0;
+    src.hold_at_beat = -1;
+
+    // The stream error clears STREAM_ENABLE: the rest of B's frame is
+    // dropped, and software sets the stream going again for job C
+    if (kind == "stream") begin
+      frame = int'(jobs[b].frame_last) - 1;
+      failed_at = frame < sample_frame_end.size() ? sample_frame_end[frame] : -1;
+      reg_expect(REG_CTRL, 0, 32'h2, "CTRL.STREAM_ENABLE after the stream error");
+      ctrl_run = 32'h1;
+      drop_all_expected = 1'b1;
+      while (!src.idle()) begin
+        @(posedge clk);
+      end
+      enable_stream();
+    end
+    sample_submit(c);
+    sample_wait_all();
+
+    // Both jobs were where the test meant them when the failure landed
+    frame = int'(jobs[b].frame_last) - 1;
+    $display("MEASURE sample_fail_landed cycle=%0d other_done=%0d a_sweeps_from=%0d b_sweeps_from=%0d b_%s",
+             failed_at, sample_done[other],
+             sample_sweep_start.exists(a) ? sample_sweep_start[a] : -1,
+             sample_sweep_start.exists(b) ? sample_sweep_start[b] : -1, sample_frame_text(b));
+    if (failed_at < 0 || sample_done[other] <= failed_at) begin
+      fail($sformatf("job %0d had ended before the failure of job %0d landed", other, target));
+    end else if (!sample_sweep_start.exists(a) || sample_sweep_start[a] > failed_at) begin
+      fail("job A was not sweeping when the failure landed");
+    end else if (b_state == "sweep" &&
+                 (!sample_sweep_start.exists(b) || sample_sweep_start[b] > failed_at)) begin
+      fail("job B was not sweeping when the failure landed");
+    end else if (b_state == "fill" &&
+                 (frame >= sample_frame_first.size() || sample_frame_first[frame] > failed_at ||
+                  frame < sample_frame_end.size() && sample_frame_end[frame] < failed_at &&
+                  target != b)) begin
+      fail("job B was not in its frame when the failure landed");
+    end
+    if (kind == "bus" && mem.wr_errors == 0) begin
+      fail("the planned record error was never given");
+    end
+
+    // Context 0 takes a descriptor when both are free, a free one otherwise
+    if (sample_sy_context.exists(a) && sample_sy_context[a] != lead ||
+        sample_sy_context.exists(b) && sample_sy_context[b] != 1 - lead) begin
+      fail($sformatf("jobs A and B wrote Σ_y in contexts %0d and %0d, expected %0d and %0d",
+                     sample_sy_context.exists(a) ? sample_sy_context[a] : -1,
+                     sample_sy_context.exists(b) ? sample_sy_context[b] : -1, lead, 1 - lead));
+    end
+    sample_finish();
+  endtask
+
+  // Jobs queued together with the source running. SIG_TOTAL checks the
+  // signature beats of the whole run, SET_WAIT=1 that job 2 is fetched only
+  // after job 0's completion is issued (job 1 waits for a set change),
+  // SAME_SET_OVERLAP=1 that a job on the set of the job ahead is fetched
+  // while that job runs, and PAIR_LIMIT bounds the cycles from the first
+  // descriptor fetch to the last completion's write response.
+  task automatic test_sample_queue();
+    int sig_total;
+    longint span;
+    sample_begin();
+    set_budget(1);
+    for (int i = 0; i < jobs.size(); i++) begin
+      sample_submit(i);
+    end
+    sample_wait_all();
+    sig_total = arg_int("SIG_TOTAL", -1);
+    $display("MEASURE sample_queue jobs=%0d signature_beats=%0d expected=%0d", jobs.size(),
+             mem.rd_beats[RD_SIG], sig_total);
+    if (sig_total >= 0 && mem.rd_beats[RD_SIG] != longint'(sig_total)) begin
+      fail($sformatf("%0d signature beats read, expected %0d", mem.rd_beats[RD_SIG], sig_total));
+    end
+    if (arg_int("SET_WAIT", 0) != 0) begin
+      if (sample_fetch_cycles.size() < 3 || sample_completion_issues.size() == 0 ||
+          sample_fetch_cycles[2] < sample_completion_issues[0]) begin
+        fail("descriptor 2 fetched while job 1 waited for its signature set");
+      end
+    end
+    foreach (jobs[i]) begin
+      $display("MEASURE sample_job job=%0d done=%0d %s", i,
+               sample_done.exists(i) ? sample_done[i] : -1, sample_frame_text(i));
+    end
+
+    // A job on the set of the job ahead starts while that job still runs
+    if (arg_int("SAME_SET_OVERLAP", 0) != 0) begin
+      for (int j = 1; j < jobs.size(); j++) begin
+        if (jobs[j].sig_tag == jobs[j - 1].sig_tag && jobs[j].sig_base == jobs[j - 1].sig_base &&
+            jobs[j].num_users == jobs[j - 1].num_users && jobs[j].sig_len == jobs[j - 1].sig_len &&
+            (j >= sample_fetch_cycles.size() || !sample_done.exists(j - 1) ||
+             sample_fetch_cycles[j] >= sample_done[j - 1])) begin
+          fail($sformatf("job %0d, on the set of job %0d, was fetched only after that job ended",
+                         j, j - 1));
+        end
+      end
+    end
+    if (sample_fetch_cycles.size() > 0 && sample_completion_cycles.size() > 0) begin
+      span = sample_completion_cycles[sample_completion_cycles.size() - 1] - sample_fetch_cycles[0];
+      $display("MEASURE sample_pair_cycles cycles=%0d target=%0d", span, arg_int("PAIR_LIMIT", 0));
+      if (arg_int("PAIR_LIMIT", 0) > 0 && span > longint'(arg_int("PAIR_LIMIT", 0))) begin
+        fail($sformatf("%0d cycles from the first fetch to the last completion, target %0d",
+                       span, arg_int("PAIR_LIMIT", 0)));
+      end
+    end
+    sample_finish();
+  endtask
+
+  // Random job stream with several jobs in flight. Bus errors are planted
+  // on one record write of a job, so that they fail that job alone. A job
+  // with a frame of the wrong length runs alone, and software then waits
+  // for the frame boundary and sets STREAM_ENABLE again.
+  bit sample_stream_enabled[int];
+
+  task automatic sample_stream_submit(int index);
+    stream_job_t plan;
+    plan = stream_plan[index];
+    mem.set_stalls(plan.stall, plan.stall, plan.stall, plan.stall, plan.stall);
+    mem.set_latency(1, plan.latency, 1, plan.latency);
+    load_job(index);
+    if (plan.error == "write") begin
+      sample_plan_record_error(index, plan.error_skip);
+      sample_flexible[index] = 1'b1;
+    end
+    sample_hold[index] = plan.hold;
+    submit(1);
+  endtask
+
+  task automatic sample_stream_aborts(int last);
+    for (int j = 0; j < last; j++) begin
+      if (stream_plan[j].abort_delay < 0 || stream_plan[j].abort_sent || sample_status.exists(j) ||
+          sample_fetch_cycles.size() <= j ||
+          cycle < sample_fetch_cycles[j] + stream_plan[j].abort_delay) begin
+        continue;
+      end
+      stream_plan[j].abort_sent = 1'b1;
+      if (stream_plan[j].stale) begin
+        // A stale pointer must name no job that is queued or running
+        if (sample_job_of(abort_request(j, 1'b1)) < 0) begin
+          reg_write(REG_ABORT, abort_request(j, 1'b1));
+        end
+      end else begin
+        sample_flexible[j] = 1'b1;
+        sample_abort(j);
+      end
+    end
+  endtask
+
+  task automatic test_sample_stream();
+    int next;
+    int in_flight;
+    int overlapped;
+    longint total;
+    read_stream_plan();
+    if (errors > 0) begin
+      return;
+    end
+    configure_rings();
+    sample_begin();
+    total = 100000;
+    foreach (jobs[i]) begin
+      total += job_budget(jobs[i]) * (1 + stream_plan[i].stall / 10) + stream_plan[i].hold;
+    end
+    budget = cycle + total;
+    $display("tb_top: two-context stream of %0d jobs, ring %0d, queue %0d, window %0d",
+             jobs.size(), ring_size, cq_size, stream_window);
+
+    next = 0;
+    while (sample_status.num() < jobs.size()) begin
+      in_flight = submitted - sample_status.num();
+      while (next < jobs.size() && in_flight < stream_window &&
+             !(stream_plan[next].barrier && in_flight > 0) &&
+             !(next > 0 && stream_plan[next - 1].barrier && !sample_status.exists(next - 1))) begin
+        sample_stream_submit(next);
+        next++;
+        in_flight++;
+      end
+      sample_stream_aborts(next);
+      sample_poll();
+
+      // A stream error clears STREAM_ENABLE: the rest of the frame is
+      // dropped, then the stream is set going again for the next job
+      if (next > 0 && sample_status.exists(next - 1) &&
+          sample_status[next - 1] == int'(STATUS_STREAM_ERROR) &&
+          !sample_stream_enabled.exists(next - 1)) begin
+        sample_stream_enabled[next - 1] = 1'b1;
+        ctrl_run = 32'h1;
+        drop_all_expected = 1'b1;
+        while (!src.idle()) begin
+          @(posedge clk);
+        end
+        enable_stream();
+      end
+      repeat (8) @(posedge clk);
+    end
+    sample_wait_all();
+
+    repeat (50) @(posedge clk);
+    reg_expect(REG_STATUS, 32'h0001_0000, 32'h0001_0001, "STATUS at the end of the stream");
+    foreach (sample_status[j]) begin
+      stream_status_count[sample_status[j]]++;
+    end
+
+    // Jobs fetched while the job ahead still held its context
+    overlapped = 0;
+    for (int j = 1; j < jobs.size() && j < sample_fetch_cycles.size(); j++) begin
+      if (sample_fetch_cycles[j] < sample_done[j - 1]) begin
+        overlapped++;
+      end
+    end
+    $display("MEASURE sample_stream jobs=%0d ok=%0d param=%0d bus=%0d aborted=%0d stream=%0d overlapped=%0d cycles=%0d",
+             jobs.size(), stream_status_count[STATUS_OK], stream_status_count[STATUS_PARAM_ERROR],
+             stream_status_count[STATUS_BUS_ERROR], stream_status_count[STATUS_ABORTED],
+             stream_status_count[STATUS_STREAM_ERROR], overlapped, cycle);
+    if (overlapped < arg_int("MIN_OVERLAP", 0)) begin
+      fail($sformatf("%0d jobs fetched while the job ahead held its context, expected at least %0d",
+                     overlapped, arg_int("MIN_OVERLAP", 0)));
+    end
+    sample_finish();
+  endtask
+
+  task automatic run_sample_ctx_test(string name, output bit known);
+    known = 1'b1;
+    case (name)
+      "sample_second_frame": test_sample_second_frame();
+      "sample_drop":         test_sample_drop();
+      "sample_no_context":   test_sample_no_context();
+      "sample_fail_other":   test_sample_fail_other();
+      "sample_queue":        test_sample_queue();
+      "sample_stream":       test_sample_stream();
+      default:            known = 1'b0;
+    endcase
+  endtask

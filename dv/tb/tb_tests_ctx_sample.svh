@@ -62,10 +62,7 @@
   longint         sample_abort_cycle[int];
 
   // Σ_y write port and γ̂ write of each context. Context 0 takes the
-  // testbench's Σ_y probe. The other context's Σ_y set is reached only with
-  // DMN_TB_SY_CONTEXTS, which is to be defined where the engine holds one
-  // Σ_y set per context (g_sy_mem); without it a job in context 1 shows no
-  // Σ_y writes and fails the check.
+  // testbench's Σ_y probe, the other context its own Σ_y set's write port.
   logic [CONTEXTS_MAX-1:0]                           sample_probe_sy_write;
   logic [CONTEXTS_MAX-1:0][WL_W-1:0]                 sample_probe_sy_wordline;
   logic [CONTEXTS_MAX-1:0][LANES-1:0][1:0][SY_W-1:0] sample_probe_sy_line;
@@ -79,7 +76,7 @@
 `else
   assign sample_probe_gamma_write = '0;
 `endif
-`ifdef DMN_TB_SY_CONTEXTS
+`ifndef DMN_TB_NO_PROBES
   if (CONTEXTS > 1) begin : g_sample_sy_probe
     assign sample_probe_sy_write[1] = dut.u_core.u_engine.g_sy_mem[1].u_sy_mem.wr_valid;
     assign sample_probe_sy_wordline[1] = dut.u_core.u_engine.g_sy_mem[1].u_sy_mem.wr_wordline;

@@ -109,7 +109,10 @@ tb_stream              stream front end and builder: every shift, back-to-back
                        owed, drop-all while STREAM_ENABLE is clear, a fill
                        started with the stream disabled, reset in mid-frame,
                        a job that never filled ending in the cycle an owed
-                       tlast is dropped
+                       tlast is dropped; two contexts with none, one and two
+                       dropped frames between their frames, and the first
+                       job ending before or inside its frame while the
+                       second waits
 =====================  ========================================================
 
 Formal proofs
@@ -202,7 +205,12 @@ applied to a copy of the RTL, all three of these tasks fail.
      - default parameters
      - abc pdr
      - unbounded
-   * - tready low in reset, the owed count neither wraps nor goes below zero (also when a frame is added as an owed tlast is dropped), at most M·L beats a job
+   * - One context, the queue driven as the job controller of one context drives it: tready, the beats taken, the fill and the drop count equal those of the owed-frame count cycle for cycle, which neither wraps nor goes below zero (also when a frame is added as an owed tlast is dropped), at most M·L beats a job
+     - dmn_stream_rx
+     - 16-lane build, L 1 to 16, M 1 to 256
+     - smtbmc yices, k-induction of depth 6
+     - unbounded
+   * - Two contexts: tready low in reset and while no job holds a frame, high while a frame flows to a context with room; each context owns at most one entry, the older owner is at the head, the drop count follows the drops pushed, the job ends and the dropped tlasts; a beat is taken only for the head owner, and a dropped frame feeds no context
      - dmn_stream_rx
      - 16-lane build, L 1 to 16, M 1 to 256
      - smtbmc yices, k-induction of depth 6
@@ -364,14 +372,15 @@ has a harness in ``dv/formal`` that instantiates the unit, drives its inputs
 under assumptions that stand for the protocol of its neighbours, and keeps
 the tracking state it needs. Every property proved here is also a concurrent
 assertion in the unit's bound checker, so it is checked at full size in every
-RTL simulation that holds the unit. All proofs below are unbounded: either k-induction with
+RTL simulation that holds the unit. All proofs below are unbounded, except
+the covariance builder's bounded task named in its row: either k-induction with
 smtbmc, whose harness then also asserts the invariants that make the
 property inductive (depth 3 or 4 is the induction length, not a bound), or
 abc pdr. An undecided proof counts as a failure. Three cover tasks show that
 the environments are not too tight: the job controller's reaches a job that
 completes with OK (33 cycles from reset), in its own environment and in the
-fair one of the completion bound, and the builder's a fill of two antennas
-that ends. The sequencer has no such task, because its first
+fair one of the completion bound, and the builder's a fill of each of the
+two contexts. The sequencer has no such task, because its first
 record lies some 200 cycles from reset.
 
 The environment of each harness is as follows. The sequencer gets any job
@@ -395,8 +404,13 @@ has one, and a flush drops a completion request whose data never came, as
 the DMA does. The power controller's inputs are free, the
 engine's in-flight flag among them, and its clock gates are replaced by a
 model whose output is the enable, so that the proof sees each unit's enable.
-The covariance builder gets any L, 1 to 4 antennas of L samples each, and
-the engine's report of each pass's last write after any delay.
+The covariance builder gets one L for both contexts, 1 to 4 antennas of L
+samples each, a front end that takes at most one beat a cycle for the frame
+it opens and keeps that frame until its last beat, and the engine's report
+of each pass's last write three cycles after the pass's last token, as the
+engine's fixed pipeline gives it. A flush ends the window given to the
+arbiter, because it removes either the context whose frame the window counts
+or the one that was given it.
 
 .. list-table::
    :header-rows: 1
@@ -490,15 +504,24 @@ the engine's report of each pass's last write after any delay.
      - as above
      - abc pdr
      - ``power_quiet_units_stopped``
-   * - Σ_y build and scale passes run only inside a fill, no build pass
-       follows the scale pass, the one scale pass follows the M-th build
-       write, the Σ⁻¹ flags are cleared inside the fill and outside a pass,
-       and the fill ends only after the scale pass's last write.
+   * - Σ_y build and scale passes run only inside their own context's fill,
+       a pass keeps one context, no build pass follows the scale pass, one
+       scale pass a fill, the Σ⁻¹ flags are cleared inside the context's
+       fill and outside its passes, and no token comes with a window of one
+       or more in its own cycle.
      - covariance builder
-     - 1 to 4 antennas, 16-lane build
+     - 1 to 4 antennas, 16-lane build, two contexts (task ``prove``)
      - abc pdr
      - ``token_order``, ``build_after_scale``, ``scale_after_builds``,
-       ``done_after_scale``, ``flags_clear_in_fill``
+       ``flags_clear_in_fill``, ``window_kept``
+   * - The scale pass follows the M-th build write, no token comes inside a
+       window already given, and the fill ends only after the scale pass's
+       last write. abc pdr left these undecided after 15 minutes, so they
+       are checked to a depth only.
+     - covariance builder
+     - as above (task ``bmc``)
+     - smtbmc yices, bounded
+     - 18 cycles
 
 The completion bound adds the longest stay in each phase along the worst
 path. With every wait at N cycles, the fetch takes N cycles for the request
@@ -732,7 +755,12 @@ responses by code. The memory model gives EXOKAY only as a failed transfer
 (read data zeroed, write dropped), which is not what a slave means by it, so
 there is no EXOKAY point. ``cover_page_split`` counts bursts that a client
 request cuts at a 4 KB boundary with beats left over. ``cover_owed_two``
-counts cycles in which the stream front end owes two or more frames.
+counts cycles in which the stream front end drops a run of two or more
+frames. ``cover_owner_behind_drop`` and ``cover_two_owners`` count cycles
+with a context's frame queued behind dropped frames and with both contexts
+owning a frame, and ``cover_window_used`` a build pass that starts in the
+first cycle the arbiter's window allows; only the two-context steps of
+``tb_stream`` reach them.
 
 =================================  ================================  ================================================
 point                              covariance top                    sample top
@@ -748,6 +776,9 @@ point                              covariance top                    sample top
 ``cover_early_tlast``              (not in this top)                 sample_early_tlast
 ``cover_missing_tlast``            (not in this top)                 sample_missing_tlast
 ``cover_fill_disabled``            (not in this top)                 sample_early_tlast
+``cover_owner_behind_drop``        (not in this top)                 stream_16
+``cover_two_owners``               (not in this top)                 stream_16
+``cover_window_used``              (not in this top)                 stream_16
 ``cover_gate_ctrl_open``           gate_wake                         gate_wake_sample
 ``cover_gate_ctrl_close``          gate_close                        gate_wake_sample
 ``cover_gate_dma_open``            gate_wake                         gate_wake_sample

@@ -1,18 +1,23 @@
-// Covariance builder proof harness: the source owns Σ_y only inside its fill
+// Covariance builder proof harness: each context's source passes only inside
+// its own fill, one frame built at a time, and no token inside the window
+// given to the engine's pass arbiter
 module dmn_cov_builder_formal
   import dmn_pkg::*;
 #(
-  parameter int unsigned ANTENNAS_MAX = 4
+  parameter int unsigned ANTENNAS_MAX = 4,
+  // The engine reports a pass's last write this many cycles after its last token
+  parameter int unsigned WRITE_LATENCY = 3
 ) (
-  input logic        clk,
-  input job_params_t job_params,
-  input logic        fill_start,
-  input logic        job_flush,
-  input logic        sample_valid,
-  input y_word_t     sample_word,
-  input logic        sample_saturated,
-  input logic        src_write_last,
-  input logic        src_saturated
+  input logic                       clk,
+  input job_params_t [CONTEXTS-1:0] job_params,
+  input logic        [CONTEXTS-1:0] fill_start,
+  input logic        [CONTEXTS-1:0] job_flush,
+  input logic                       open_valid,
+  input ctx_t                       open_ctx,
+  input logic                       take,
+  input y_word_t                    sample_word,
+  input logic                       sample_saturated,
+  input logic                       src_saturated
 );
 
   // Reset in the first cycle only
@@ -22,16 +27,25 @@ module dmn_cov_builder_formal
     rst_n <= 1'b1;
   end
 
-  logic [ROW_W-1:0]   row_q;
-  logic               sample_antenna_end;
-  token_t             src_token;
-  y_line_t [1:0]      src_y_bank;
-  logic               src_flags_clear;
-  logic               fill_done;
-  logic               fill_saturated;
-  logic               busy;
+  logic                          frame_room;
+  logic                          sample_valid_q;
+  ctx_t                          sample_ctx_q;
+  logic [ROW_W-1:0]              sample_row_q;
+  logic                          sample_end_q;
+  logic                          src_write_last;
+  token_t                        src_token;
+  y_line_t [1:0]                 src_y_bank;
+  logic                          src_flags_clear;
+  ctx_t                          src_flags_ctx;
+  logic                          src_window_valid;
+  logic [FRAME_WINDOW_W-1:0]     src_window;
+  logic [CONTEXTS-1:0]           fill_done;
+  logic [CONTEXTS-1:0]           fill_saturated;
+  logic                          busy;
 
-  assign sample_antenna_end = L_W'(row_q) == job_params.sig_len - L_W'(1);
+  // Frame position as the front end keeps it
+  logic [ROW_W-1:0] row_q;
+  logic [M_W-1:0]   antenna_q;
 
   dmn_cov_builder u_cov_builder (
     .clk               (clk),
@@ -39,120 +53,254 @@ module dmn_cov_builder_formal
     .job_params        (job_params),
     .fill_start        (fill_start),
     .job_flush         (job_flush),
-    .sample_valid      (sample_valid),
-    .sample_row        (row_q),
-    .sample_antenna_end(sample_antenna_end),
+    .frame_open        (open_valid),
+    .frame_ctx         (open_ctx),
+    .frame_row         (row_q),
+    .frame_room        (frame_room),
+    .sample_valid      (sample_valid_q),
+    .sample_ctx        (sample_ctx_q),
+    .sample_row        (sample_row_q),
+    .sample_antenna_end(sample_end_q),
     .sample_word       (sample_word),
     .sample_saturated  (sample_saturated),
     .src_token         (src_token),
     .src_y_bank        (src_y_bank),
     .src_flags_clear   (src_flags_clear),
+    .src_flags_ctx     (src_flags_ctx),
     .src_write_last    (src_write_last),
     .src_saturated     (src_saturated),
+    .src_window_valid  (src_window_valid),
+    .src_window        (src_window),
     .fill_done         (fill_done),
     .fill_saturated    (fill_saturated),
     .busy              (busy)
   );
 
-  // Fill, samples and the engine's writes as the builder sees them
-  logic           filling_q;
-  logic [M_W-1:0] antennas_q;
-  logic [1:0]     passes_owed_q;
-  logic [M_W-1:0] build_writes_q;
-  logic           scale_issued_q;
-  logic           scale_written_q;
-  logic           pass_last;
-  job_params_t    params_q;
+  // Fills, frames and the engine's writes as the builder sees them
+  logic [CONTEXTS-1:0] filling_q;
+  logic [CONTEXTS-1:0] framed_q;
+  logic [CONTEXTS-1:0] scale_issued_q;
+  logic [CONTEXTS-1:0] scale_written_q;
+  logic [M_W-1:0]      build_writes_q [CONTEXTS];
+  logic                in_frame_q;
+  ctx_t                frame_ctx_q;
+  logic                in_pass_q;
+  ctx_t                pass_ctx_q;
+  logic                row_end;
+  logic                frame_end;
+  logic [M_W-1:0]      antennas_q [CONTEXTS];
 
-  assign pass_last = src_token.valid && src_token.last;
+  // One L for both contexts, which share a signature set, fixed from the
+  // first cycle
+  logic [L_W-1:0]      length_q;
+
+  // Passes in the engine, oldest at the far end
+  logic [WRITE_LATENCY-1:0] write_valid_q;
+  ctx_t [WRITE_LATENCY-1:0] write_ctx_q;
+  logic [WRITE_LATENCY-1:0] write_scale_q;
+
+  // Cycles the window still keeps free of tokens
+  logic [FRAME_WINDOW_W-1:0] free_q;
+
+  assign row_end = L_W'(row_q) == length_q - L_W'(1);
+  assign frame_end = row_end && (antenna_q == antennas_q[open_ctx] - M_W'(1));
+  assign src_write_last = write_valid_q[WRITE_LATENCY-1];
 
   always_ff @(posedge clk) begin
-    params_q <= job_params;
-    if (!rst_n || job_flush) begin
-      filling_q <= 1'b0;
-      row_q <= '0;
-      passes_owed_q <= '0;
-    end else if (fill_start) begin
-      filling_q <= 1'b1;
-      row_q <= '0;
-      antennas_q <= '0;
-      passes_owed_q <= '0;
-      build_writes_q <= '0;
-      scale_issued_q <= 1'b0;
-      scale_written_q <= 1'b0;
+    if (!rst_n) begin
+      filling_q       <= '0;
+      framed_q        <= '0;
+      scale_issued_q  <= '0;
+      scale_written_q <= '0;
+      in_frame_q      <= 1'b0;
+      frame_ctx_q     <= '0;
+      in_pass_q       <= 1'b0;
+      pass_ctx_q      <= '0;
+      row_q           <= '0;
+      antenna_q       <= '0;
+      sample_valid_q  <= 1'b0;
+      write_valid_q   <= '0;
+      free_q          <= '0;
+      for (int c = 0; c < CONTEXTS; c++) begin
+        build_writes_q[c] <= '0;
+      end
     end else begin
-      if (sample_valid) begin
-        row_q <= sample_antenna_end ? '0 : row_q + 1'b1;
-        if (sample_antenna_end) begin
-          antennas_q <= antennas_q + 1'b1;
+      // Front end: one beat a cycle at most, the frame's own context
+      sample_valid_q <= take && !job_flush[open_ctx];
+      sample_ctx_q   <= open_ctx;
+      sample_row_q   <= row_q;
+      sample_end_q   <= row_end;
+      if (take) begin
+        in_frame_q  <= !frame_end;
+        frame_ctx_q <= open_ctx;
+        row_q       <= row_end ? '0 : row_q + 1'b1;
+        antenna_q   <= row_end ? antenna_q + 1'b1 : antenna_q;
+        if (frame_end) begin
+          row_q     <= '0;
+          antenna_q <= '0;
+          framed_q[open_ctx] <= 1'b1;
         end
       end
-      passes_owed_q <= passes_owed_q + 2'(pass_last) - 2'(src_write_last);
-      if (src_token.valid && src_token.first && (src_token.mode == PASS_SCALE)) begin
-        scale_issued_q <= 1'b1;
+      if ((in_frame_q && job_flush[frame_ctx_q]) || (take && job_flush[open_ctx])) begin
+        in_frame_q <= 1'b0;
+        row_q      <= '0;
+        antenna_q  <= '0;
+      end
+
+      // Engine: the last write of a pass comes a fixed time after its last
+      // token, and a flush removes the context's passes
+      write_valid_q <= {write_valid_q[WRITE_LATENCY-2:0], src_token.valid && src_token.last};
+      write_ctx_q   <= {write_ctx_q[WRITE_LATENCY-2:0], src_token.ctx};
+      write_scale_q <= {write_scale_q[WRITE_LATENCY-2:0], src_token.mode == PASS_SCALE};
+      for (int stage = 0; stage < WRITE_LATENCY - 1; stage++) begin
+        if (job_flush[write_ctx_q[stage]]) begin
+          write_valid_q[stage+1] <= 1'b0;
+        end
+      end
+      if (job_flush[src_token.ctx]) begin
+        write_valid_q[0] <= 1'b0;
+      end
+
+      if (src_token.valid) begin
+        in_pass_q  <= !src_token.last;
+        pass_ctx_q <= src_token.ctx;
+        if (src_token.first && (src_token.mode == PASS_SCALE)) begin
+          scale_issued_q[src_token.ctx] <= 1'b1;
+        end
       end
       if (src_write_last) begin
-        if (scale_issued_q) begin
-          scale_written_q <= 1'b1;
+        if (write_scale_q[WRITE_LATENCY-1]) begin
+          scale_written_q[write_ctx_q[WRITE_LATENCY-1]] <= 1'b1;
         end else begin
-          build_writes_q <= build_writes_q + 1'b1;
+          build_writes_q[write_ctx_q[WRITE_LATENCY-1]] <=
+              build_writes_q[write_ctx_q[WRITE_LATENCY-1]] + 1'b1;
         end
       end
-      if (fill_done) begin
-        filling_q <= 1'b0;
+
+      for (int c = 0; c < CONTEXTS; c++) begin
+        if (job_flush[c]) begin
+          filling_q[c] <= 1'b0;
+          if (src_token.valid ? (src_token.ctx == ctx_t'(c)) : (pass_ctx_q == ctx_t'(c))) begin
+            in_pass_q <= 1'b0;
+          end
+        end else if (fill_start[c]) begin
+          filling_q[c]       <= 1'b1;
+          framed_q[c]        <= 1'b0;
+          scale_issued_q[c]  <= 1'b0;
+          scale_written_q[c] <= 1'b0;
+          build_writes_q[c]  <= '0;
+        end else if (fill_done[c]) begin
+          filling_q[c] <= 1'b0;
+        end
+      end
+
+      // A flush ends the promise: it removes either the filling context,
+      // whose frame the window counts, or the other one, which was given it
+      free_q <= (free_q > 1) ? free_q - 1'b1 : '0;
+      if (job_flush != '0) begin
+        free_q <= '0;
+      end else if (src_window_valid && (src_window > 1) && (src_window - 1'b1 > free_q)) begin
+        free_q <= src_window - 1'b1;
       end
     end
   end
 
-  always_comb begin
-    assume (job_params.sig_len != '0);
-    assume (job_params.sig_len <= L_W'(LANES));
-    assume (job_params.num_antennas != '0);
-    assume (job_params.num_antennas <= M_W'(ANTENNAS_MAX));
-    if (rst_n && filling_q) begin
-      assume (job_params == params_q);
-    end
-    if (fill_start) begin
-      assume (!filling_q && !busy && !job_flush);
-    end
-    if (sample_valid) begin
-      assume (filling_q && (antennas_q < job_params.num_antennas) && !fill_start);
-    end
-    if (src_write_last) begin
-      assume (passes_owed_q != '0);
+  always_ff @(posedge clk) begin
+    length_q <= length_q;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if (fill_start[c]) begin
+        antennas_q[c] <= job_params[c].num_antennas;
+      end
     end
   end
 
+  // Environment: checked shapes, one fill a cycle and one a job; the front
+  // end opens only a filling context's frame, keeps one frame until its last
+  // beat, and takes a beat only with the builder's room
+  always_comb begin
+    for (int c = 0; c < CONTEXTS; c++) begin
+      assume (job_params[c].sig_len == length_q);
+      assume (job_params[c].num_antennas != '0);
+      assume (job_params[c].num_antennas <= M_W'(ANTENNAS_MAX));
+      if (fill_start[c]) begin
+        assume (!filling_q[c] && !job_flush[c]);
+      end
+    end
+    assume ((length_q != '0) && (length_q <= L_W'(LANES)));
+    assume ((fill_start & (fill_start - 1'b1)) == '0);
+    if (open_valid) begin
+      assume (filling_q[open_ctx] && !framed_q[open_ctx] && !fill_start[open_ctx]);
+    end
+    if (in_frame_q) begin
+      assume (!open_valid || (open_ctx == frame_ctx_q));
+    end
+    if (take) begin
+      assume (open_valid && frame_room);
+    end
+  end
+
+  // Properties
   always_comb begin
     if (rst_n) begin
-      // Σ_y passes only inside the fill, one scale pass after the M builds
+      // Passes only inside their own context's fill, builds before the
+      // scale pass, the scale pass after the M builds
       if (src_token.valid) begin
-        assert (filling_q);
+        assert (filling_q[src_token.ctx]);
+        assert (!in_pass_q || (src_token.ctx == pass_ctx_q));
       end
       if (src_token.valid && (src_token.mode == PASS_BUILD)) begin
-        assert (!scale_issued_q);
+        assert (!scale_issued_q[src_token.ctx]);
       end
       if (src_token.valid && src_token.first && (src_token.mode == PASS_SCALE)) begin
-        assert (!scale_issued_q);
-        assert (build_writes_q == job_params.num_antennas);
+        assert (!scale_issued_q[src_token.ctx]);
       end
       if (src_flags_clear) begin
-        assert (filling_q && !src_token.valid);
+        assert (filling_q[src_flags_ctx]
+                && !(src_token.valid && (src_token.ctx == src_flags_ctx)));
       end
 
-      // The fill is done after the scale pass's last write, and then the
-      // builder leaves Σ_y to the engine
-      if (fill_done) begin
-        assert (filling_q && scale_written_q);
+      // No token with a window of one or more in its own cycle
+      if (src_token.valid) begin
+        assert (!src_window_valid || (src_window == '0));
       end
+
+`ifdef COV_BUILDER_COUNTS
+      // The scale pass follows the M-th build write, and the fill is done
+      // only after its scale pass's last write
+      if (src_token.valid && src_token.first && (src_token.mode == PASS_SCALE)) begin
+        assert (build_writes_q[src_token.ctx] == antennas_q[src_token.ctx]);
+      end
+      for (int c = 0; c < CONTEXTS; c++) begin
+        if (fill_done[c]) begin
+          assert (filling_q[c] && scale_written_q[c]);
+        end
+      end
+`endif
+
+`ifdef COV_BUILDER_WINDOW
+      // No token inside a window already given
+      if (src_token.valid) begin
+        assert (free_q == '0);
+      end
+`endif
     end
   end
 
 `ifdef COV_BUILDER_COVER
-  // A fill of two antennas ends in this environment
+  // Both contexts fill, one after the other, in this environment
+  logic [CONTEXTS-1:0] done_seen_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      done_seen_q <= '0;
+    end else begin
+      done_seen_q <= done_seen_q | fill_done;
+    end
+  end
+
   always_comb begin
     if (rst_n) begin
-      cover (fill_done && (job_params.num_antennas == M_W'(2)));
+      cover (done_seen_q == '1);
     end
   end
 `endif

@@ -674,11 +674,16 @@ module tb_stream;
     end
   end
 
-  task automatic push_frame(bit drop, int c);
+  // Pushes on consecutive cycles are one held pulse, so that no simulator
+  // can merge the release of one push with the start of the next
+  task automatic push_frames(bit drop, int c, int count);
+    if (count == 0) begin
+      return;
+    end
     frame_push      <= 1'b1;
     frame_push_drop <= drop;
     frame_push_ctx  <= ctx_t'(c);
-    @(posedge clk);
+    repeat (count) @(posedge clk);
     frame_push <= 1'b0;
   endtask
 
@@ -696,6 +701,7 @@ module tb_stream;
                           int shift1, int drops, int arg);
     int waited;
     int antennas[2];
+    job_params_t [CONTEXTS-1:0] params;
     if (CONTEXTS < 2) begin
       $fatal(1, "tb_stream: a two-context step in a build of one context");
     end
@@ -711,18 +717,22 @@ module tb_stream;
       pair_done_cycle[c] = -1;
     end
     pair_mode = 1'b1;
+    // One nonblocking write of the whole array, because a loop index in a
+    // nonblocking write is not kept by every simulator
+    params = job_params;
     for (int c = 0; c < CONTEXTS; c++) begin
-      job_params[c].sig_len      <= L_W'(rows);
-      job_params[c].num_antennas <= M_W'(antennas[c]);
-      job_params[c].sample_shift <= 4'((c == 0) ? shift0 : shift1);
+      params[c].sig_len      = L_W'(rows);
+      params[c].num_antennas = M_W'(antennas[c]);
+      params[c].sample_shift = 4'((c == 0) ? shift0 : shift1);
     end
+    job_params <= params;
     @(posedge clk);
 
     // Job order: context 0, the failed jobs, context 1
-    push_frame(1'b0, 0);
+    push_frames(1'b0, 0, 1);
     pulse_context(0, 1'b1, 1'b0, 1'b0);
-    repeat (drops) push_frame(1'b1, 0);
-    push_frame(1'b0, 1);
+    push_frames(1'b1, 0, drops);
+    push_frames(1'b0, 1, 1);
     pulse_context(1, 1'b1, 1'b0, 1'b0);
 
     if (kind == PAIR_END_BEFORE) begin

@@ -7,6 +7,8 @@
   longint sample_frame_first[$];
   longint sample_frame_end[$];
   int     sample_tlasts_taken = 0;
+  int     sample_early_beats = 0;
+  int     sample_watch_frame = -1;
   bit     sample_frame_open = 1'b0;
   bit     sample_issue_open = 1'b0;
   longint sample_first_error = -1;
@@ -160,6 +162,12 @@
       end
     end
     if (smp_tvalid && smp_tready) begin
+      // Counted here, ahead of the tlast count below, so that the tlast of
+      // the frame before is never taken for a beat of the watched frame
+      if (rst_n && sample_watch_frame >= 0 && sample_tlasts_taken == sample_watch_frame &&
+          sample_completion_issues.size() == 0) begin
+        sample_early_beats++;
+      end
       if (!sample_frame_open) begin
         sample_frame_first.push_back(cycle);
       end
@@ -603,16 +611,6 @@
   // Jobs 0 and 1 hold both contexts, so job 2 must take no beat of its
   // frame before a completion is issued. With nothing queued, the stream
   // is not taken at all.
-  int sample_early_beats = 0;
-  int sample_watch_frame = -1;
-
-  always @(posedge clk) begin
-    if (rst_n && sample_watch_frame >= 0 && smp_tvalid && smp_tready &&
-        sample_tlasts_taken == sample_watch_frame && sample_completion_issues.size() == 0) begin
-      sample_early_beats++;
-    end
-  end
-
   task automatic test_sample_no_context();
     int frame;
     sample_begin();

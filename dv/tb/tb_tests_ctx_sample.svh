@@ -63,35 +63,22 @@
   longint         sample_sweep_start[int];
   longint         sample_abort_cycle[int];
 
-  // Σ_y write port and γ̂ write of each context. Context 0 takes the
-  // testbench's Σ_y probe, the other context its own Σ_y set's write port.
+  // Σ_y write port and γ̂ write of each context
   logic [CONTEXTS_MAX-1:0]                           sample_probe_sy_write;
   logic [CONTEXTS_MAX-1:0][WL_W-1:0]                 sample_probe_sy_wordline;
   logic [CONTEXTS_MAX-1:0][LANES-1:0][1:0][SY_W-1:0] sample_probe_sy_line;
   logic [CONTEXTS_MAX-1:0]                           sample_probe_gamma_write;
 
-  assign sample_probe_sy_write[0] = probe_sy_write;
-  assign sample_probe_sy_wordline[0] = probe_sy_wordline;
-  assign sample_probe_sy_line[0] = probe_sy_line;
 `ifndef DMN_TB_NO_PROBES
+  assign sample_probe_sy_write = CONTEXTS_MAX'(probe_sy_ctx_write);
+  assign sample_probe_sy_wordline = (CONTEXTS_MAX * WL_W)'(probe_sy_ctx_wordline);
+  assign sample_probe_sy_line = (CONTEXTS_MAX * LANES * 2 * SY_W)'(probe_sy_ctx_line);
   assign sample_probe_gamma_write = CONTEXTS_MAX'(dut.u_core.u_engine.gamma_wr_valid);
 `else
+  assign sample_probe_sy_write = '0;
+  assign sample_probe_sy_wordline = '0;
+  assign sample_probe_sy_line = '0;
   assign sample_probe_gamma_write = '0;
-`endif
-`ifndef DMN_TB_NO_PROBES
-  if (CONTEXTS > 1) begin : g_sample_sy_probe
-    assign sample_probe_sy_write[1] = dut.u_core.u_engine.g_sy_mem[1].u_sy_mem.wr_valid;
-    assign sample_probe_sy_wordline[1] = dut.u_core.u_engine.g_sy_mem[1].u_sy_mem.wr_wordline;
-    assign sample_probe_sy_line[1] = dut.u_core.u_engine.g_sy_mem[1].u_sy_mem.wr_line;
-  end else begin : g_sample_sy_idle
-    assign sample_probe_sy_write[1] = 1'b0;
-    assign sample_probe_sy_wordline[1] = '0;
-    assign sample_probe_sy_line[1] = '0;
-  end
-`else
-  assign sample_probe_sy_write[1] = 1'b0;
-  assign sample_probe_sy_wordline[1] = '0;
-  assign sample_probe_sy_line[1] = '0;
 `endif
 
   function automatic int sample_frame_owner(int tlasts);

@@ -1516,15 +1516,43 @@ module tb_top;
 
 `ifndef DMN_TB_NO_PROBES
   localparam bit SY_PROBES = 1'b1;
-  wire                            probe_sy_write = dut.u_core.u_engine.g_sy_mem[0].u_sy_mem.wr_valid;
-  wire [WL_W-1:0]                 probe_sy_wordline = dut.u_core.u_engine.g_sy_mem[0].u_sy_mem.wr_wordline;
-  wire [LANES-1:0][1:0][SY_W-1:0] probe_sy_line = dut.u_core.u_engine.g_sy_mem[0].u_sy_mem.wr_line;
-  wire                            probe_sy_sweeping = |dut.u_core.u_engine.gamma_wr_valid;
+  logic [CONTEXTS-1:0]                           probe_sy_ctx_write;
+  logic [CONTEXTS-1:0][WL_W-1:0]                 probe_sy_ctx_wordline;
+  logic [CONTEXTS-1:0][LANES-1:0][1:0][SY_W-1:0] probe_sy_ctx_line;
+  logic                                          probe_sy_write;
+  logic [WL_W-1:0]                               probe_sy_wordline;
+  logic [LANES-1:0][1:0][SY_W-1:0]               probe_sy_line;
+  wire [CONTEXTS-1:0]             probe_sy_ctx_sweeping = dut.u_core.u_engine.gamma_wr_valid;
+  wire                            probe_sy_sweeping = |probe_sy_ctx_sweeping;
+
+  // Σ_y write port of every context
+  for (genvar c = 0; c < CONTEXTS; c++) begin : g_sy_probe
+    assign probe_sy_ctx_write[c]    = dut.u_core.u_engine.g_sy_mem[c].u_sy_mem.wr_valid;
+    assign probe_sy_ctx_wordline[c] = dut.u_core.u_engine.g_sy_mem[c].u_sy_mem.wr_wordline;
+    assign probe_sy_ctx_line[c]     = dut.u_core.u_engine.g_sy_mem[c].u_sy_mem.wr_line;
+  end
+
+  // One fill runs at a time, so the writing context is taken alone; two
+  // contexts writing in one cycle fail the check below
+  always_comb begin
+    probe_sy_write    = 1'b0;
+    probe_sy_wordline = '0;
+    probe_sy_line     = '0;
+    for (int c = 0; c < int'(CONTEXTS); c++) begin
+      if (probe_sy_ctx_write[c] && !probe_sy_write) begin
+        probe_sy_write    = 1'b1;
+        probe_sy_wordline = probe_sy_ctx_wordline[c];
+        probe_sy_line     = probe_sy_ctx_line[c];
+      end
+    end
+  end
 `else
   localparam bit SY_PROBES = 1'b0;
+  wire [CONTEXTS-1:0]             probe_sy_ctx_write = '0;
   wire                            probe_sy_write = 1'b0;
   wire [WL_W-1:0]                 probe_sy_wordline = '0;
   wire [LANES-1:0][1:0][SY_W-1:0] probe_sy_line = '0;
+  wire [CONTEXTS-1:0]             probe_sy_ctx_sweeping = '0;
   wire                            probe_sy_sweeping = 1'b0;
 `endif
 
@@ -1557,6 +1585,26 @@ module tb_top;
   longint sy_abort_lag = -1;
   longint tlast_cycles[$];
 
+  // With two contexts in the sample top, the next job's frame can be built
+  // while the job ahead still sweeps, and completions leave ring order. The
+  // writes then go to the job whose frame ended last, and a completion closes
+  // the job with its ring pointer. A job's counts are parked while another
+  // job writes, and its context is the one whose Σ_y set it wrote.
+  typedef struct {
+    int     writes[HALF];
+    bit     sweeping;
+    int     late;
+    int     value_errors;
+    string  report;
+    longint first_write;
+    longint last_write;
+  } sy_parked_t;
+
+  sy_parked_t sy_parked[int];
+  bit         sy_closed[int];
+  int         sy_context[int];
+  int         sy_holder[CONTEXTS];
+
   function automatic void sy_open(int index);
     int fd;
     int row;
@@ -1571,9 +1619,6 @@ module tb_top;
     sy_value_report = "";
     sy_first_write_cycle = -1;
     sy_last_write_cycle = -1;
-    sy_error_cycle = -1;
-    sy_abort_cycles.delete();
-    sy_abort_pointers.delete();
     foreach (sy_writes[w]) begin
       sy_writes[w] = 0;
     end
@@ -1595,6 +1640,61 @@ module tb_top;
     sy_loaded = 1'b1;
   endfunction
 
+  // Make a job the one the Σ_y state belongs to, parking the job before
+  function automatic void sy_select(int index);
+    if (index == sy_job) begin
+      return;
+    end
+    if (sy_job >= 0) begin
+      sy_parked[sy_job] = '{sy_writes, sy_sweeping, sy_late, sy_job_value_errors,
+                            sy_value_report, sy_first_write_cycle, sy_last_write_cycle};
+    end
+    sy_open(index);
+    if (sy_parked.exists(index)) begin
+      sy_writes = sy_parked[index].writes;
+      sy_sweeping = sy_parked[index].sweeping;
+      sy_late = sy_parked[index].late;
+      sy_job_value_errors = sy_parked[index].value_errors;
+      sy_value_report = sy_parked[index].report;
+      sy_first_write_cycle = sy_parked[index].first_write;
+      sy_last_write_cycle = sy_parked[index].last_write;
+      sy_parked.delete(index);
+    end
+  endfunction
+
+  // Job of the frame that ended last, or the open job
+  function automatic int sy_writer();
+    foreach (jobs[i]) begin
+      if (jobs[i].frame_last > 0 && jobs[i].frame_last == longint'(tlast_cycles.size())) begin
+        return i;
+      end
+    end
+    return sy_job;
+  endfunction
+
+  // Oldest job not yet closed whose ring pointer the entry carries
+  function automatic int sy_job_of(logic [127:0] entry);
+    foreach (jobs[i]) begin
+      if (!sy_closed.exists(i) && jobs[i].completion[48:32] == entry[48:32]) begin
+        return i;
+      end
+    end
+    foreach (jobs[i]) begin
+      if (!sy_closed.exists(i)) begin
+        return i;
+      end
+    end
+    return jobs.size();
+  endfunction
+
+  function automatic void sy_mark_sweeping(int index);
+    if (index == sy_job) begin
+      sy_sweeping = 1'b1;
+    end else if (sy_parked.exists(index)) begin
+      sy_parked[index].sweeping = 1'b1;
+    end
+  endfunction
+
   task automatic sy_start(int first);
     sy_check = arg_int("SY_CHECK", int'(SAMPLE_TOP)) != 0;
     if (sy_check && !SY_PROBES) begin
@@ -1605,6 +1705,15 @@ module tb_top;
     foreach (sy_status_count[i]) begin
       sy_status_count[i] = 0;
     end
+    sy_parked.delete();
+    sy_closed.delete();
+    sy_context.delete();
+    foreach (sy_holder[c]) begin
+      sy_holder[c] = -1;
+    end
+    sy_error_cycle = -1;
+    sy_abort_cycles.delete();
+    sy_abort_pointers.delete();
     sy_open(first);
   endtask
 
@@ -1789,11 +1898,31 @@ module tb_top;
       bus_w_inside = 1'b0;
     end else begin
       if (sy_check) begin
+        if ($countones(probe_sy_ctx_write) > 1) begin
+          fail($sformatf("Σ_y written by two contexts in one cycle (%b)", probe_sy_ctx_write));
+        end
+        if (SAMPLE_TOP && CONTEXTS > 1) begin
+          for (int c = 0; c < int'(CONTEXTS); c++) begin
+            if (probe_sy_ctx_sweeping[c] && sy_holder[c] >= 0) begin
+              sy_mark_sweeping(sy_holder[c]);
+            end
+          end
+          for (int c = 0; c < int'(CONTEXTS); c++) begin
+            if (probe_sy_ctx_write[c]) begin
+              sy_select(sy_writer());
+              if (sy_context.exists(sy_job) && sy_context[sy_job] != c) begin
+                fail($sformatf("job %0d: Σ_y written by context %0d and by context %0d", sy_job,
+                               sy_context[sy_job], c));
+              end
+              sy_context[sy_job] = c;
+              sy_holder[c] = sy_job;
+            end
+          end
+        end else if (probe_sy_sweeping) begin
+          sy_sweeping = 1'b1;
+        end
         if (probe_sy_write) begin
           sy_write(int'(probe_sy_wordline), probe_sy_line);
-        end
-        if (probe_sy_sweeping) begin
-          sy_sweeping = 1'b1;
         end
         if (apb_psel && apb_penable && apb_pready && apb_pwrite && apb_paddr == REG_ABORT &&
             apb_pstrb == 4'hf && apb_pwdata[31]) begin
@@ -1822,8 +1951,25 @@ module tb_top;
         id = bus_aw_ids.pop_front();
         data = bus_w_first.pop_front();
         if (sy_check && id == 2'(WR_COMPLETION)) begin
-          sy_close(data);
-          sy_open(sy_job + 1);
+          if (SAMPLE_TOP && CONTEXTS > 1) begin
+            // The other context's job may still be aborted, so only the
+            // aborts naming this entry's ring pointer are dropped
+            sy_select(sy_job_of(data));
+            sy_close(data);
+            sy_closed[sy_job] = 1'b1;
+            for (int i = sy_abort_pointers.size() - 1; i >= 0; i--) begin
+              if (sy_abort_pointers[i] == data[48:32]) begin
+                sy_abort_pointers.delete(i);
+                sy_abort_cycles.delete(i);
+              end
+            end
+          end else begin
+            sy_close(data);
+            sy_open(sy_job + 1);
+            sy_abort_cycles.delete();
+            sy_abort_pointers.delete();
+          end
+          sy_error_cycle = -1;
         end
       end
     end

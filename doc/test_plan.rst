@@ -118,7 +118,10 @@ tb_stream              stream front end and builder: every shift, back-to-back
                        owed, drop-all while STREAM_ENABLE is clear, a fill
                        started with the stream disabled, reset in mid-frame,
                        a job that never filled ending in the cycle an owed
-                       tlast is dropped
+                       tlast is dropped; two contexts with none, one and two
+                       dropped frames between their frames, and the first
+                       job ending before or inside its frame while the
+                       second waits
 =====================  ========================================================
 
 Formal proofs
@@ -211,7 +214,12 @@ applied to a copy of the RTL, all three of these tasks fail.
      - default parameters
      - abc pdr
      - unbounded
-   * - tready low in reset, the owed count neither wraps nor goes below zero (also when a frame is added as an owed tlast is dropped), at most M·L beats a job
+   * - One context, the queue driven as the job controller of one context drives it: tready, the beats taken, the fill and the drop count equal those of the owed-frame count cycle for cycle, which neither wraps nor goes below zero (also when a frame is added as an owed tlast is dropped), at most M·L beats a job
+     - dmn_stream_rx
+     - 16-lane build, L 1 to 16, M 1 to 256
+     - smtbmc yices, k-induction of depth 6
+     - unbounded
+   * - Two contexts: tready low in reset and while no job holds a frame, high while a frame flows to a context with room; each context owns at most one entry, the older owner is at the head, the drop count follows the drops pushed, the job ends and the dropped tlasts; a beat is taken only for the head owner, and a dropped frame feeds no context
      - dmn_stream_rx
      - 16-lane build, L 1 to 16, M 1 to 256
      - smtbmc yices, k-induction of depth 6
@@ -436,12 +444,6 @@ While two jobs run, each bank must show its own job's shadow parameters,
 JOB_TAG shows the job checked last, and STATUS.PHASE shows the phase of the
 older job's context. After a completion no bank may still hold the job.
 
-The pair of updates is timed from the first Σ⁻¹ read (wordline 0) of one
-context's fused pass to the same read of its next fused pass. The γ̂ write is
-not used as the marker because it comes at the end of the scalar tail, which
-is shorter when the second division is skipped (d = 0), so intervals between
-γ̂ writes swing around the pair time. The test prints them without a limit.
-
 Tests
 ~~~~~
 
@@ -458,10 +460,9 @@ set change             a ring of three with a new set in the middle: the
                        second waits, the third shares its set, is fetched
                        only after the first ends and sweeps with the second;
                        two signature loads in all
-pair of updates        two jobs at L = 100, full build: while both sweep,
-                       each interval between one context's fused passes
-                       holds exactly one fused pass of the other and takes
-                       at most 270 cycles
+pair of updates        two jobs at L = 100, full build: each context's
+                       update interval while both sweep holds exactly one
+                       update of the other, at most 270 cycles
 abort by phase         each context in fetch, check, waiting for its set,
                        signature load (the other waiting on that load), Σ_y
                        fill, sweeps, results, drain and completion-queue wait
@@ -485,12 +486,110 @@ reset and idle         reset while both contexts sweep with an APB read in
                        reload the set; 10,000 idle cycles after two jobs
 =====================  ========================================================
 
-The random two-context streams (``ctx_stream_*``, and longer ones in
-``dv/tests/random_long.txt``) take their jobs and plans from the stream
-generator, with up to six jobs queued at a time. Each entry is checked against
-its own job: the model's entry and results when neither an abort nor an
-error of its own reached it, else one of the statuses its causes allow.
+Sample top with two job contexts
+--------------------------------
 
+With two contexts, the sample top can hold one job that sweeps while the
+next job takes its frame. The tests rely on the following behaviour of the
+interface chapter (sections Sample stream and Two job contexts):
+
+* Frames arrive in ring order, one for each descriptor the engine consumes.
+  The front end keeps a queue of frame owners in job order, and each entry
+  either delivers the next frame to a context or drops it.
+* A job whose set equals the one the other context holds or loads starts its
+  fill at once. Only one fill runs at a time, so the second job's frame can
+  start only after the first job's last beat.
+* While a frame flows to a context, smp_tready is high in every cycle, at
+  every L, whatever the other context does. At L = 100 the sweeping context
+  pauses for most of the other's fill to make this possible.
+* A job that has no context yet takes no beat. With no job queued and
+  nothing owed, smp_tready is low.
+* A job that fails turns only its own entry, or the rest of its own frame,
+  into a drop. A parameter error or an abort of the second job never takes
+  the first job's frame away, and the job after it takes its own frame.
+* Completions are written in the order the jobs end, so the testbench
+  matches each entry to its job by ring index and wrap bit.
+
+The testbench judges the Σ_y writes of each job by frame. The scale pass of
+a frame starts two cycles after its last beat and ends long before the next
+frame can end, so every Σ_y write belongs to the job whose frame ended last.
+The context of a job is the one whose Σ_y set it writes, and the first γ̂
+write of that context marks the job as sweeping. The rules are those of the
+table above: every present wordline exactly once, with the model's value,
+before the job sweeps, for a job that ends well; at most once for a failed
+job; none for a job that was not run; and none after the cycle following an
+abort of the job. Stream errors are counted only.
+
+All tests below use jobs of K = 64 and L = 16 on the 16-lane build unless
+the table says otherwise. Jobs that are meant to run together share one
+signature set (seed, base and tag) and differ in activity, level and M, so
+that a frame delivered to the wrong job cannot match the model.
+
+================================  ==================================================
+test                              case
+================================  ==================================================
+``sample_ctx_second_frame_*``     two jobs queued together; the source holds after
+                                  the first frame and sends the second one with no
+                                  gaps once the first job sweeps, at L = 16 and, on
+                                  the full build with K = 256 and one sweep, at
+                                  L = 32, 100 and 128. The second frame must end
+                                  before the first job's completion, with no
+                                  smp_tready bubble, and both jobs must match.
+``sample_ctx_param_*``            job B fails its check while job A sweeps
+                                  (``running``), waits for its frame (``waiting``,
+                                  source held) or is in the middle of it
+                                  (``in_frame``), and job C follows. In the
+                                  ``_abort_first`` variants A is aborted as well,
+                                  so frames 1 and 2 are dropped as one run and C
+                                  takes frame 3.
+``sample_ctx_abort_running``,     job B is aborted in its context while A sweeps,
+``_waiting``, ``_in_frame``       waits for its frame or is in the middle of it
+``sample_ctx_no_context``         A and B hold both contexts, so C may take no beat
+                                  before a completion is issued. smp_tready must
+                                  be low with nothing queued and at the end.
+``sample_ctx_abort_*``,           abort or record-write error of job A (sweeping)
+``sample_ctx_bus_*``              while B is in the middle of its frame or sweeps,
+                                  and abort or record-write error of B while A
+                                  sweeps. The ``_lead`` variants run a short job
+                                  first, so that A is in context 1 and B in
+                                  context 0. The test checks that the failure
+                                  landed while both jobs were where it meant them.
+``sample_ctx_early_tlast_b``,     job B's frame ends early or lacks its tlast while
+``sample_ctx_missing_tlast_b``    A sweeps: B ends with a stream error, A must
+                                  match the model, and C takes its own frame once
+                                  software has set STREAM_ENABLE again
+``sample_ctx_set_change``,        A on set S1, then B and C on S2 (or C back on
+``sample_ctx_set_change_back``    S1): signature beats of the whole run, and C
+                                  fetched only after A's completion
+``sample_ctx_two_from_reset``     two jobs on one set from reset with no resident
+                                  set, which is loaded once
+``sample_ctx_random_a``, ``_b``   fixed-seed random streams of 16 jobs, up to
+                                  three in flight, with aborts, record-write errors,
+                                  parameter errors, frames of the wrong length and
+                                  completion-queue holds. At least two jobs must be
+                                  fetched while the job ahead holds its context.
+================================  ==================================================
+
+``make random-long`` runs two longer streams of the same kind
+(``random_long_sample_ctx_1`` and ``_2``, 80 jobs each). ``make fullsize``
+runs ``fullsize_sample_two_contexts``, two default sample jobs (K = 2048,
+L = 100, M = 196, six sweeps) on one set, queued together from reset. Its
+target is 3,450,000 cycles from the first descriptor fetch to the second
+completion's write response, with both jobs bit-exact and the set loaded
+once.
+
+Some cases are left out or weakened on purpose:
+
+* In the random streams a bus error is planted on one record write of the
+  job, so that it fails that job alone. Errors on signature and descriptor
+  reads, whose addresses a later job may share, and completion-write errors,
+  which halt both contexts, are tested with one job at a time only.
+* In the random streams a job with a frame of the wrong length runs alone,
+  because its stream error clears STREAM_ENABLE for every later job. Only
+  the two directed tests put such a frame beside a sweeping job.
+* After an abort in the middle of a frame, smp_tready may drop for a few
+  cycles before the rest of the frame is dropped, so the tests that abort a
+  job in its frame do not fail on bubbles.
 
 Formal proofs of the control units
 ----------------------------------
@@ -500,14 +599,15 @@ has a harness in ``dv/formal`` that instantiates the unit, drives its inputs
 under assumptions that stand for the protocol of its neighbours, and keeps
 the tracking state it needs. Every property proved here is also a concurrent
 assertion in the unit's bound checker, so it is checked at full size in every
-RTL simulation that holds the unit. All proofs below are unbounded: either k-induction with
+RTL simulation that holds the unit. All proofs below are unbounded, except
+the covariance builder's bounded task named in its row: either k-induction with
 smtbmc, whose harness then also asserts the invariants that make the
 property inductive (depth 3 or 4 is the induction length, not a bound), or
 abc pdr. An undecided proof counts as a failure. Three cover tasks show that
 the environments are not too tight: the job controller's reaches a job that
 completes with OK (33 cycles from reset), in its own environment and in the
-fair one of the completion bound, and the builder's a fill of two antennas
-that ends. The sequencer has no such task, because its first
+fair one of the completion bound, and the builder's a fill of each of the
+two contexts. The sequencer has no such task, because its first
 record lies some 200 cycles from reset.
 
 The environment of each harness is as follows. The sequencer gets any job
@@ -531,8 +631,13 @@ has one, and a flush drops a completion request whose data never came, as
 the DMA does. The power controller's inputs are free, the
 engine's in-flight flag among them, and its clock gates are replaced by a
 model whose output is the enable, so that the proof sees each unit's enable.
-The covariance builder gets any L, 1 to 4 antennas of L samples each, and
-the engine's report of each pass's last write after any delay.
+The covariance builder gets one L for both contexts, 1 to 4 antennas of L
+samples each, a front end that takes at most one beat a cycle for the frame
+it opens and keeps that frame until its last beat, and the engine's report
+of each pass's last write three cycles after the pass's last token, as the
+engine's fixed pipeline gives it. A flush ends the window given to the
+arbiter, because it removes either the context whose frame the window counts
+or the one that was given it.
 
 .. list-table::
    :header-rows: 1

@@ -10,8 +10,10 @@ baseband chip: 128 complex MAC lanes, one 360 MHz clock, APB4 registers, a
 `dmn_top_covariance` fetches a precomputed Σ_y triangle over AXI4, and
 `dmn_top_sample` builds Σ_y from an AXI4-Stream of antenna samples.
 
-This is release 1.0 of the block. Its ID register reads 0x444D4E10 on both
-tops, with the revision in bits 7:0 (major 1, minor 0).
+This is release 1.0 of the block with the second job context added since:
+two jobs can run at once, interleaved on the one datapath. The ID register
+still reads 0x444D4E10 on both tops, with the revision in bits 7:0 (major 1,
+minor 0), until the release that closes the second context.
 
 ```
             APB4                          AXI4 master (128 bit)
@@ -29,14 +31,25 @@ tops, with the revision in bits 7:0 (major 1, minor 0).
            | job control             |          | or stream_rx |  +-------^-------+
         +--v-------------------------v---+      | and builder  |          |
         |          dmn_engine            |<-----+ (sample top) |          |
-        | sequencer, Σ⁻¹ and Σ_y         |      +------^-------+          |
-        | triangles, MAC array, adder    |             |                  |
+        | two contexts, pass arbiter,    |      +------^-------+          |
+        | Σ⁻¹ and Σ_y, MAC array, adder  |             |                  |
         | tree, scalar                   +---- γ̂, records ----------------+
         +--------------------------------+        smp_t* (sample top)
 ```
 
 ## Features
 
+- Two job contexts (CONTEXTS = 2 in both tops; a build with one context is
+  the release-1.0 engine). Two jobs on one signature set run at once, and a
+  pass arbiter interleaves their passes on the one MAC array, adder tree and
+  Σ⁻¹ port, so that one context's drain and scalar tail run under the
+  other's passes. Each context has its own sequencer, scalar element,
+  column registers, Σ_y set, γ̂ store and half of one double-depth Σ⁻¹
+  memory. Descriptors are taken in ring order with a wait for the other
+  context before a signature-set change, completions are written in the
+  order jobs end, an abort names its job by ring pointer, and a bus error
+  fails only its own context's job. The sample stream keeps a queue of
+  frame owners in job order.
 - Folded triangular storage of Σ⁻¹ (37+37 bits) and Σ_y (15+15 bits): each
   triangle takes 50% of the full-matrix bits.
 - Fused pass: the rank-1 write-back of one user and the b product of the
@@ -79,9 +92,9 @@ commands.
 
 | target | what it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on both tops, full and small build |
+| `make lint` | Verilator `-Wall` and slang on both tops, full and small build, with two job contexts and with one |
 | `make test` | unit testbenches, the top-level tests of both tops on the simulator of record, and a subset under Verilator, side by side on every core |
-| `make elab` | each top and build read by synthesis: no latch, loop, undriven or multiply driven net |
+| `make elab` | each top and build, with two contexts and with one, read by synthesis: no latch, loop, undriven or multiply driven net |
 | `make formal` | formal proofs at small sizes of the FIFO, the DMA units, the stream front end, the sequencer, the job controller with the register file, the power controller and the covariance builder, every task side by side |
 | `make mutants` | deliberate one-line test bugs, each applied to a copy of the RTL and run against its test |
 | `make synth`, `make synth-sample` | full-size synthesis of either top at the ASAP7 slow corner, 360 MHz |
@@ -98,11 +111,15 @@ The small build (`+define+DMN_SMALL`: 16 lanes, 256 users) is used for the
 fast bit-exact tests and for the layout, which has over 500,000 cells even at
 this size. It is the full-size design with only that define changed, laid
 out from one configuration (`syn/config.mk`, with the top as `DMN_TOP`) and
-one set of constraints (`syn/constraints.sdc`) on ASAP7. The RAM wrappers
-place the Σ⁻¹ triangle in 19 fakeregfile_64x64 macros and the signatures and
-γ̂ in one fakeram7_256x256 each, and the Σ_y triangle (8 wordlines of 480
-bits) in two fakeram7_64x256. The wrappers build only arrays of up to 1,024
-bits from flops. The RTL is formatted with Verible's formatter and the flags in
+one set of constraints (`syn/constraints.sdc`) on ASAP7. The layout was
+last run with one job context, whose RAM wrappers place the Σ⁻¹ triangle in
+19 fakeregfile_64x64 macros, the signatures and γ̂ in one fakeram7_256x256
+each, and the Σ_y triangle (8 wordlines of 480 bits) in two
+fakeram7_64x256. With two contexts the small build has both Σ⁻¹ triangles
+in the same 19 macros (16 of their 64 words), and a γ̂ store and a Σ_y
+triangle per context. At full size both Σ⁻¹ triangles sit in 148
+fakeregfile_128x64 macros, where one context takes 148 fakeregfile_64x64.
+The wrappers build only arrays of up to 1,024 bits from flops. The RTL is formatted with Verible's formatter and the flags in
 `rtl/verible_format.flags`.
 
 ## Measured results

@@ -75,6 +75,7 @@ axi_dma         | tb_axi_dma  | full  |                                         
 axi_dma_deep    | tb_axi_dma  | full  |                                                    | +deep
 axi_dma_one_context | tb_axi_dma | one |                                                  |
 result_writer   | tb_result_writer | small |                                           |
+cov_loader      | tb_cov_loader | small |                                              |
 endef
 export UNIT_RUNS
 

@@ -87,6 +87,7 @@ job_ctrl_2      | tb_job_ctrl | small |                                         
 axi_dma_deep    | tb_axi_dma  | full  |                                                    | +deep
 axi_dma_one_context | tb_axi_dma | full1 |                                                  |
 result_writer   | tb_result_writer | small |                                           |
+cov_loader      | tb_cov_loader | small |                                              |
 endef
 export UNIT_RUNS
 

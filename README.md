@@ -126,15 +126,17 @@ The wrappers build only arrays of up to 1,024 bits from flops. The RTL is format
 
 | target | requirement | measured | make target |
 | --- | --- | --- | --- |
-| cycles per steady-state update, L = 100 (full build, K = 256, one sweep) | at most 2L + 25 = 225 | 183 (median and maximum over 256 updates, minimum 160) | `make test` (perf_update_l100) |
-| default sample job, K = 2048, L = 100, M = 196, six sweeps | at most 2,850,000 cycles from descriptor fetch to completion | 2,068,643 and 2,066,540, both bit-exact | `make fullsize` (fullsize_sample) |
+| cycles per steady-state update, L = 100 (full build, K = 256, one sweep), a job alone | at most 2L + 25 = 225 | 183 (median and maximum over 256 updates, minimum 160), the same with two contexts built in and with one | `make test` (perf_update_l100, perf_update_l100_one_context) |
+| two contexts in steady state, L = 100 (full build, K = 256): cycles for a pair of updates, one of each context | at most 270 | 260 in every one of 501 pairs, timed from the first Σ⁻¹ read of one context's fused pass to that of its next; the interval between one context's γ̂ writes ranges from 237 to 283 (median 260), because the γ̂ write comes at the end of a scalar tail whose length varies | `make test` (ctx_perf_pair_l100) |
+| default sample job, K = 2048, L = 100, M = 196, six sweeps | at most 2,850,000 cycles from descriptor fetch to completion | 2,068,643 and 2,066,540, both bit-exact, on the release-1.0 RTL; not rerun with two contexts | `make fullsize` (fullsize_sample) |
+| two default sample jobs queued together from reset | at most 3,450,000 cycles from the first descriptor fetch to the second completion, both bit-exact | not run | `make fullsize` (fullsize_sample_two_contexts) |
 | Σ⁻¹ accesses per update, L = 128 (full build, two sweeps) | each wordline read once; written once when the rank-1 term is non-zero, never otherwise | 64 reads in every one of 512 updates; writes in exactly the 410 updates whose rank-1 term the model says is non-zero; never two | `make test` (perf_access_l128) |
-| Σ⁻¹ storage at L = 128 | at most 55% of the full matrix | 606,208 bits, 50% | memory parameters |
-| idle: no flop outside the register file toggles over 10,000 cycles | none | no value change of any signal outside the register file (about 14,700 signals on the small build, 101,082 on the full build) after reset, after a completed job, after a bus-error job and after an aborted job, in both tops | `make test` (idle_after_*) |
+| Σ⁻¹ storage at L = 128 | at most 55% of the full matrix, for each context | 606,208 bits a context, 50%; both contexts in one double-depth set of 148 fakeregfile_128x64 at full size | memory parameters |
+| idle: no flop outside the register file toggles over 10,000 cycles | none | no value change of any signal outside the register file (about 14,700 signals on the small build, 101,082 on the full build) after reset, after a completed job, after a bus-error job and after an aborted job, in both tops, and after two jobs that ran at once | `make test` (idle_after_*) |
 | equal-error probability, 100 default trials | at most 1.10 × the double model | 1.013 (0.01791 against 0.01769) | `make roc` |
 | equal-error probability at input levels of 8, 16, 32 and 64 LSB RMS a part (50 default trials each) | at most 1.10 × the double model | 1.021, 1.021, 0.982 and 0.993 (double model 0.01863); at 64 LSB the samples clip in 46 of 50 jobs | `make wordlength-input` |
 | equal-error probability at the corners (K = 256 and 2048, L = 32, 100 and 128, 50 trials each) | at most 1.10 × the double model | 0.998, 1.021 and 1.018 at K = 2048; at K = 256 neither model makes an error | `make wordlength-corners` |
-| bit-exact against the model | K = 64, L = 16 and two full-size jobs | equal on every bit-exact test of both tops on the small build, at K = 256 and L = 100 on the full build, and on the two full-size jobs of each top (covariance top: 2,054,300 and 2,052,576 cycles) | `make test`, `make fullsize` |
+| bit-exact against the model | K = 64, L = 16 and two full-size jobs | equal on every bit-exact test of both tops on the small build, at K = 256 and L = 100 on the full build, and on the two full-size jobs of each top (covariance top: 2,054,300 and 2,052,576 cycles, release-1.0 RTL); with two contexts, each of two interleaved jobs equal to the model's run of that job alone at K = 64, L = 16 and at L = 100 and 128 on the full build, in both tops | `make test` (ctx_pair_*, sample_ctx_second_frame_*), `make fullsize` |
 | engine clock during the fill, sample top, L = 128 (full build, K = 256, M = 32, 20% stream gaps) | as little power as the algorithm allows (no figure) | runs in 48.5% (2,535) of the 5,226 fill cycles, and the gate closes 14 cycles after a pass's last token; with the former 32-cycle drain count the same test gave 60.4% (3,156) and 33 cycles | `make test` (sample_gate_fill_l128) |
 | operand isolation, L = 32 (full build) | lanes beyond L hold their operands | no operand register of the 96 absent lanes changes over a whole job | `make test` (isolation_l32) |
 | synthesis, full size, slow corner, covariance top (release RTL and constraints) | 360 MHz | worst slack +414 ps with ideal clocks (the synthesis tool times with ideal clocks only; the six clock gates, all the kit's ICGx1 cell, are in the netlist), period 1,713 ps by its layout estimate with a clock tree, set by the path from the captured APB address to PRDATA; 3,233,028 cells, 330,925 registers, 524,487 µm² | `make synth` |
@@ -208,6 +210,53 @@ an arm of a function that ends in `return`.
 ## Known issues
 
 Each item is listed with its reason. None of them fails CI.
+
+- Sample top, full build, L up to 64: while a frame flows to one context,
+  the builder's window before its next pass is L − row + 1 cycles, and the
+  other context's fused pass (W + 1 tokens, with W = L) and Σ_y pass never
+  fit it with the four-cycle lead of a scale pass. A source that holds a
+  frame therefore holds the sweeping job too, and when it holds the frame
+  until the other job completes, both wait for good. The test
+  `sample_ctx_second_frame_l32` does exactly that and hangs. The fix needs
+  a rule in the specification for how far a build pass may slip into the y
+  buffers' slack, and was not made.
+- `sample_random_stream` and `sample_random_failures` fail at two
+  contexts, because their stream checker needs one job at a time (each
+  descriptor fetched only after the previous completion, entries in ring
+  order, signature beats counted per job), while two contexts fetch early
+  and may complete out of order. Their one-context runs pass. The
+  two-context sample streams (`sample_ctx_random_a` and `_b`) plant record
+  errors only, and no halts, descriptor or signature errors.
+- No test counts Σ⁻¹ reads and writes per update for each context while
+  both run. `perf_access_l128` counts them for a job alone.
+- `make fullsize` was not run with two contexts, neither the two default
+  jobs queued together against 3.45 million cycles nor the one-job figures.
+  `make synth`, `make pnr` and `make gate` were not run either, so the
+  figures above are those of the release-1.0 RTL, and the timing of the
+  context selects added to the datapath is unchecked.
+- A build with one context keeps release 1.0's behaviour, cycle counts and
+  memories, shown by the tests, but not its exact area: the q path's b
+  select has registers of its own (2 × 64 bits at full size), and a few
+  control flops were added. It was not checked for equivalence with the
+  release.
+- Some properties of the two contexts are bounded, not proved: the job
+  controller's two-context rules to 24 cycles from reset, and three of the
+  covariance builder's (scale pass after the M-th build write, fill done
+  after the scale pass, no token inside a given window) to 18 cycles. The
+  read and write DMA engines are proved at one context only, and which
+  context an error is charged to is checked in simulation only.
+- A job that waits for a signature set whose load then fails loads the set
+  itself. No test fails when that restart is removed, because the next
+  job's load or an abort always rescues the waiting job in the tests.
+- A completion-write error halts both contexts. The other job stops with no
+  completion entry, and its descriptor counts as consumed, as the interface
+  chapter says.
+- The builder reserves its window cautiously (none from a frame's last beat
+  until its scale pass), and the arbiter adds the scale pass's four-cycle
+  lead before build passes too, which do not need it.
+- Netlist runs have no probes, so the memory model charges every error
+  response to context 0 there, and a two-context error stream would fail
+  on a netlist.
 
 - Quiet SRAM mode holds the macros' enables low. Their address and data
   pins hold because the units that drive them are stopped; there are no

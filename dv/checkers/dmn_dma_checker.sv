@@ -405,8 +405,16 @@ module dmn_axi_dma_checker
                 rd_bursts[id][index].discard = 1'b1;
               end
             end
-            expected[id] = expected[id].find(item) with (item.ctx != ctx_t'(ctx));
-            requests[id] = requests[id].find(item) with (item.ctx != ctx_t'(ctx));
+            for (int index = expected[id].size() - 1; index >= 0; index--) begin
+              if (expected[id][index].ctx == ctx_t'(ctx)) begin
+                expected[id].delete(index);
+              end
+            end
+            for (int index = requests[id].size() - 1; index >= 0; index--) begin
+              if (requests[id][index].ctx == ctx_t'(ctx)) begin
+                requests[id].delete(index);
+              end
+            end
           end
         end
       end
@@ -718,7 +726,11 @@ module dmn_axi_dma_wr_checker
               end
             end
             pushed[client] = kept;
-            owed[client] = owed[client].find(item) with (item.ctx != ctx_t'(ctx));
+            for (int index = owed[client].size() - 1; index >= 0; index--) begin
+              if (owed[client][index].ctx == ctx_t'(ctx)) begin
+                owed[client].delete(index);
+              end
+            end
           end
         end
       end

@@ -418,7 +418,11 @@ module dmn_result_writer_checker
           pending.push_back('{list: 1'b1, ctx: ctx_t'(ctx), sweep: '0});
         end
         if (job_flush[ctx]) begin
-          pending = pending.find(item) with (item.ctx != ctx_t'(ctx));
+          for (int index = pending.size() - 1; index >= 0; index--) begin
+            if (pending[index].ctx == ctx_t'(ctx)) begin
+              pending.delete(index);
+            end
+          end
         end
       end
 

@@ -630,17 +630,41 @@ module tb_axi_dma #(
   // A flush drops what the clients hold for the flushed contexts
   function automatic void drop_read_state(logic [CONTEXTS-1:0] contexts = '1);
     for (int client = 0; client < NUM_RD; client++) begin
-      rd_req_q[client] = rd_req_q[client].find(item) with (!contexts[item.ctx]);
-      rd_expect_q[client] = rd_expect_q[client].find(item) with (!contexts[item.ctx]);
-      ar_expect_q[client] = ar_expect_q[client].find(item) with (!contexts[item.ctx]);
+      for (int index = rd_req_q[client].size() - 1; index >= 0; index--) begin
+        if (contexts[rd_req_q[client][index].ctx]) begin
+          rd_req_q[client].delete(index);
+        end
+      end
+      for (int index = rd_expect_q[client].size() - 1; index >= 0; index--) begin
+        if (contexts[rd_expect_q[client][index].ctx]) begin
+          rd_expect_q[client].delete(index);
+        end
+      end
+      for (int index = ar_expect_q[client].size() - 1; index >= 0; index--) begin
+        if (contexts[ar_expect_q[client][index].ctx]) begin
+          ar_expect_q[client].delete(index);
+        end
+      end
     end
   endfunction
 
   function automatic void drop_write_state(logic [CONTEXTS-1:0] contexts = '1);
     for (int client = 0; client < NUM_WR; client++) begin
-      wr_req_q[client] = wr_req_q[client].find(item) with (!contexts[item.ctx]);
-      wr_beat_q[client] = wr_beat_q[client].find(item) with (!contexts[item.ctx]);
-      aw_expect_q[client] = aw_expect_q[client].find(item) with (!contexts[item.ctx]);
+      for (int index = wr_req_q[client].size() - 1; index >= 0; index--) begin
+        if (contexts[wr_req_q[client][index].ctx]) begin
+          wr_req_q[client].delete(index);
+        end
+      end
+      for (int index = wr_beat_q[client].size() - 1; index >= 0; index--) begin
+        if (contexts[wr_beat_q[client][index].ctx]) begin
+          wr_beat_q[client].delete(index);
+        end
+      end
+      for (int index = aw_expect_q[client].size() - 1; index >= 0; index--) begin
+        if (contexts[aw_expect_q[client][index].ctx]) begin
+          aw_expect_q[client].delete(index);
+        end
+      end
     end
   endfunction
 

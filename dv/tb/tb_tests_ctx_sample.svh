@@ -568,7 +568,8 @@
       if (done) begin
         repeat (arg_int("ABORT_DELAY", 300)) @(posedge clk);
         if (moment != "running") begin
-          sample_expect_held(1, 1, PHASE_LOAD);
+          sample_expect_held(1, 1, arg_str("CTX_HELD", "load") == "set_wait" ? PHASE_SET_WAIT :
+                                                                               PHASE_LOAD);
         end
         sample_abort(1);
       end

@@ -141,9 +141,9 @@ The wrappers build only arrays of up to 1,024 bits from flops. The RTL is format
 | operand isolation, L = 32 (full build) | lanes beyond L hold their operands | no operand register of the 96 absent lanes changes over a whole job | `make test` (isolation_l32) |
 | synthesis, full size, slow corner, covariance top (release RTL and constraints) | 360 MHz | worst slack +414 ps with ideal clocks (the synthesis tool times with ideal clocks only; the six clock gates, all the kit's ICGx1 cell, are in the netlist), period 1,713 ps by its layout estimate with a clock tree, set by the path from the captured APB address to PRDATA; 3,233,028 cells, 330,925 registers, 524,487 µm² | `make synth` |
 | synthesis, full size, slow corner, sample top (release RTL and constraints) | 360 MHz | worst slack +403 ps with ideal clocks, period 1,734 ps by the layout estimate, set by the same PRDATA path; 3,285,775 cells, 328,304 registers, 531,802 µm²; seven ICGx1 gates | `make synth-sample` |
-| deliberate one-line test bugs (mutants), 61 rows | every scored row killed by its test, proved equivalent by eqy or mcy, or one of at most two waived | 51 scored: 45 killed, 4 proved equivalent by eqy (M04, M47, M58, M60), 2 waived (M08, M57); 7 rows whose line is gone and 3 whose copy does not build are not scored, each replaced by a top-up row | `make mutants` |
-| formal proofs at small sizes | every task proved | 39 tasks pass in 219 s: unbounded proofs of the FIFO, burst queue, arbiter, DMA request cut, DMA bus rules, the DMA engines' delivery to their clients and to the W channel, stream front end, sequencer, job controller with the register file (order, queue, abort, and exactly one completion or halt for every fetched descriptor within 16N + 2 cycles when every wait of its surroundings ends within N, at N = 2, 4 and 6), power controller and covariance builder; the read engine's last flag to a depth of 12 cycles; three cover tasks | `make formal` |
-| line and branch coverage of the RTL (rtl/ without the macro models), small build under Verilator, and the cover points of the bound checkers | at least 90% of lines and 90% of branches in each top; every cover point hit | covariance top: 99.1% of lines (2,126 of 2,145) and 97.7% of branches (918 of 940); sample top: 99.3% (2,119 of 2,135) and 97.7% (922 of 944); one unit below 90% in branches, dmn_sum_tree (16 of 18), for the reason in the test plan; all 50 cover points of the covariance top and all 60 of the sample top hit | `make coverage` |
+| deliberate one-line test bugs (mutants), 61 rows | every scored row killed by its test, proved equivalent by eqy or mcy, or one of at most two waived | 39 scored: 35 killed, 3 proved equivalent by eqy (M47, M58, M60), 1 waived (M08); 19 rows whose line is gone with the two-context changes and 3 whose copy does not build are not scored, and no new rows have been drawn on the changed lines yet | `make mutants` |
+| formal proofs at small sizes | every task proved | 51 tasks pass in 293 s: unbounded proofs of the FIFO, burst queue, arbiter, DMA request cut, DMA bus rules (at one context and at two), the DMA engines' delivery to their clients and to the W channel (one context), stream front end (the owed count at one context, the owner queue at two), sequencer with its grants, pass arbiter (no overlapping passes, a granted pass inside the source window, turns), job controller with the register file at one context (order, queue, abort, and exactly one completion or halt for every fetched descriptor within 16N + 2 cycles when every wait of its surroundings ends within N, at N = 2, 4 and 6), power controller and covariance builder; bounded: the read engine's last flag to 12 cycles, three covariance-builder properties to 18 cycles and the job controller's two-context rules to 24 cycles; four cover tasks | `make formal` |
+| line and branch coverage of the RTL (rtl/ without the macro models), small build under Verilator, and the cover points of the bound checkers | at least 90% of lines and 90% of branches in each top; every cover point hit | covariance top: 98.4% of lines (2,559 of 2,600) and 96.0% of branches (1,123 of 1,170); sample top: 98.6% (2,636 of 2,674) and 96.2% (1,150 of 1,195); below 90% in branches: dmn_sum_tree in both tops (16 of 18), for the reason in the test plan, and dmn_sequencer in the covariance top (62 of 71), whose missed arms were not examined; all 53 cover points of the covariance top and all 66 of the sample top hit | `make coverage` |
 | layout, covariance top, small build | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corner, 360 MHz | met: 634,102 of 634,102 nets routed, no DRC violation; WC setup +303.9 ps, hold +48.5 ps; BC setup +448.9 ps, hold +11.0 ps; 593,028 standard cells and 23 macros, 89,597 µm² of cells, 41.9% of a 215,843 µm² die | `make pnr` |
 | layout, sample top, small build | as above | met: 625,896 of 625,896 nets routed, no DRC violation; WC setup +293.4 ps, hold +34.1 ps; BC setup +458.8 ps, hold +10.2 ps; 585,334 standard cells and 23 macros, 88,255 µm² of cells, 41.9% of a 212,780 µm² die | `make pnr` |
 | synthesized netlists, one bit-exact test each | pass | pass: `bitexact_k64_l16_a` (covariance top, 24,727 cycles) and `sample_bitexact_d` (25,002 cycles) | `make gate` |
@@ -155,57 +155,64 @@ it: a read served from a wordline's written flag counts as its read, and a
 wordline is not written in an update whose rank-1 term is zero, which saves
 that share of the Σ⁻¹ write energy.
 
-Coverage by file, from `make coverage`. Only `dmn_sum_tree` is below 90%,
-in branches: the `else` of `stage == 1` is taken only by the second
-compression stage of the 128-lane build, which is not measured, and the
-false side of `count > 1` is taken in neither build, because no group holds
-a single vector. The exclusions and the rules of the count are in the
-test plan. The wrap arm of `next_ptr` in `dmn_fifo` is counted as missed
-although the FIFOs wrap, because Verilator emits no counter increment for
-an arm of a function that ends in `return`.
+Coverage by file, from `make coverage`. Two units are below 90% in
+branches. In dmn_sum_tree the `else` of `stage == 1` is taken only by the
+second compression stage of the 128-lane build, which is not measured, and
+the false side of `count > 1` is taken in neither build, because no group
+holds a single vector. dmn_sequencer of the covariance top misses 9 of
+71 branches. Most runs of the coverage plan hold one job at a time, and the
+missed arms were not examined one by one. The exclusions and the rules of
+the count are in the test plan. The wrap arm of `next_ptr` in `dmn_fifo` is
+counted as missed although the FIFOs wrap, because Verilator emits no
+counter increment for an arm of a function that ends in `return`.
 
 | file | covariance top, lines | covariance top, branches | sample top, lines | sample top, branches |
 | --- | --- | --- | --- | --- |
 | dmn_add_select.sv | 2/2 (100.0%) | 4/4 (100.0%) | 2/2 (100.0%) | 4/4 (100.0%) |
 | dmn_adder_tree.sv | 70/70 (100.0%) | 28/28 (100.0%) | 70/70 (100.0%) | 28/28 (100.0%) |
-| dmn_axi_dma.sv | 5/5 (100.0%) | 2/2 (100.0%) | 5/5 (100.0%) | 2/2 (100.0%) |
-| dmn_axi_dma_rd.sv | 52/52 (100.0%) | 24/24 (100.0%) | 52/52 (100.0%) | 24/24 (100.0%) |
-| dmn_axi_dma_wr.sv | 65/65 (100.0%) | 34/34 (100.0%) | 65/65 (100.0%) | 34/34 (100.0%) |
+| dmn_axi_dma.sv | 12/12 (100.0%) | 4/4 (100.0%) | 12/12 (100.0%) | 4/4 (100.0%) |
+| dmn_axi_dma_rd.sv | 70/70 (100.0%) | 34/35 (97.1%) | 70/70 (100.0%) | 34/35 (97.1%) |
+| dmn_axi_dma_wr.sv | 93/93 (100.0%) | 52/53 (98.1%) | 93/93 (100.0%) | 52/53 (98.1%) |
 | dmn_clock_gate.sv | 3/3 (100.0%) | 2/2 (100.0%) | 3/3 (100.0%) | 2/2 (100.0%) |
-| dmn_core.sv | no procedural code |  | no procedural code |  |
-| dmn_cov_builder.sv | not in this top |  | 81/81 (100.0%) | 39/39 (100.0%) |
-| dmn_cov_loader.sv | 159/161 (98.8%) | 63/65 (96.9%) | not in this top |  |
+| dmn_core.sv | no procedural code |   | no procedural code |   |
+| dmn_cov_builder.sv | not in this top |   | 120/120 (100.0%) | 49/49 (100.0%) |
+| dmn_cov_loader.sv | 174/176 (98.9%) | 69/71 (97.2%) | not in this top |   |
 | dmn_divider.sv | 39/39 (100.0%) | 13/13 (100.0%) | 39/39 (100.0%) | 13/13 (100.0%) |
-| dmn_dma_burst_queue.sv | 23/23 (100.0%) | 13/13 (100.0%) | 23/23 (100.0%) | 13/13 (100.0%) |
-| dmn_dma_request.sv | 25/25 (100.0%) | 13/13 (100.0%) | 25/25 (100.0%) | 13/13 (100.0%) |
-| dmn_engine.sv | 34/34 (100.0%) | 12/12 (100.0%) | 34/34 (100.0%) | 12/12 (100.0%) |
+| dmn_dma_burst_queue.sv | 45/45 (100.0%) | 21/21 (100.0%) | 45/45 (100.0%) | 21/21 (100.0%) |
+| dmn_dma_ctx_track.sv | 18/18 (100.0%) | 15/15 (100.0%) | 18/18 (100.0%) | 15/15 (100.0%) |
+| dmn_dma_request.sv | 30/30 (100.0%) | 16/16 (100.0%) | 30/30 (100.0%) | 16/16 (100.0%) |
+| dmn_engine.sv | 58/58 (100.0%) | 24/24 (100.0%) | 58/58 (100.0%) | 24/24 (100.0%) |
 | dmn_fifo.sv | 18/19 (94.7%) | 13/14 (92.9%) | 18/19 (94.7%) | 13/14 (92.9%) |
-| dmn_job_ctrl.sv | 283/292 (96.9%) | 135/142 (95.1%) | 284/292 (97.3%) | 134/142 (94.4%) |
+| dmn_job_cpl.sv | 63/63 (100.0%) | 30/32 (93.8%) | 63/63 (100.0%) | 30/32 (93.8%) |
+| dmn_job_ctrl.sv | 54/55 (98.2%) | 27/28 (96.4%) | 54/55 (98.2%) | 27/28 (96.4%) |
+| dmn_job_fetch.sv | 77/77 (100.0%) | 26/26 (100.0%) | 77/77 (100.0%) | 26/26 (100.0%) |
+| dmn_job_seq.sv | 204/214 (95.3%) | 110/120 (91.7%) | 206/214 (96.3%) | 111/120 (92.5%) |
 | dmn_lane_role.sv | 17/17 (100.0%) | 5/5 (100.0%) | 17/17 (100.0%) | 5/5 (100.0%) |
-| dmn_mac_array.sv | 25/25 (100.0%) | 10/10 (100.0%) | 25/25 (100.0%) | 10/10 (100.0%) |
-| dmn_mac_column.sv | 40/40 (100.0%) | 24/24 (100.0%) | 40/40 (100.0%) | 24/24 (100.0%) |
-| dmn_mac_lane.sv | 213/213 (100.0%) | 92/92 (100.0%) | 213/213 (100.0%) | 92/92 (100.0%) |
+| dmn_mac_array.sv | 38/38 (100.0%) | 13/14 (92.9%) | 38/38 (100.0%) | 13/14 (92.9%) |
+| dmn_mac_column.sv | 52/52 (100.0%) | 26/27 (96.3%) | 52/52 (100.0%) | 26/27 (96.3%) |
+| dmn_mac_lane.sv | 215/215 (100.0%) | 93/94 (98.9%) | 215/215 (100.0%) | 93/94 (98.9%) |
 | dmn_mult_pipe.sv | 48/48 (100.0%) | 17/18 (94.4%) | 48/48 (100.0%) | 17/18 (94.4%) |
 | dmn_multiplier.sv | 56/56 (100.0%) | 9/9 (100.0%) | 56/56 (100.0%) | 9/9 (100.0%) |
-| dmn_pkg.sv | no procedural code |  | no procedural code |  |
+| dmn_pass_arbiter.sv | 28/28 (100.0%) | 10/10 (100.0%) | 28/28 (100.0%) | 10/10 (100.0%) |
+| dmn_pkg.sv | no procedural code |   | no procedural code |   |
 | dmn_power_ctrl.sv | 10/10 (100.0%) | 4/4 (100.0%) | 10/10 (100.0%) | 4/4 (100.0%) |
 | dmn_ram_1r1w.sv | 1/1 (100.0%) | none | 1/1 (100.0%) | none |
 | dmn_ram_1rw.sv | 1/1 (100.0%) | none | 1/1 (100.0%) | none |
-| dmn_regs.sv | 200/204 (98.0%) | 90/93 (96.8%) | 203/204 (99.5%) | 92/93 (98.9%) |
+| dmn_regs.sv | 230/234 (98.3%) | 107/110 (97.3%) | 233/234 (99.6%) | 109/110 (99.1%) |
 | dmn_reset_sync.sv | 5/5 (100.0%) | 2/2 (100.0%) | 5/5 (100.0%) | 2/2 (100.0%) |
-| dmn_result_writer.sv | 141/141 (100.0%) | 76/78 (97.4%) | 141/141 (100.0%) | 76/78 (97.4%) |
-| dmn_row_bcast.sv | 26/26 (100.0%) | 12/12 (100.0%) | 26/26 (100.0%) | 12/12 (100.0%) |
+| dmn_result_writer.sv | 177/184 (96.2%) | 85/91 (93.4%) | 177/184 (96.2%) | 85/91 (93.4%) |
+| dmn_row_bcast.sv | 33/33 (100.0%) | 15/16 (93.8%) | 33/33 (100.0%) | 15/16 (93.8%) |
 | dmn_rr_arbiter.sv | 29/29 (100.0%) | 13/13 (100.0%) | 29/29 (100.0%) | 13/13 (100.0%) |
 | dmn_scalar.sv | 188/188 (100.0%) | 72/72 (100.0%) | 188/188 (100.0%) | 72/72 (100.0%) |
-| dmn_sequencer.sv | 168/169 (99.4%) | 50/52 (96.2%) | 168/169 (99.4%) | 50/52 (96.2%) |
-| dmn_sig_store.sv | 71/73 (97.3%) | 37/39 (94.9%) | 71/73 (97.3%) | 37/39 (94.9%) |
-| dmn_stream_rx.sv | not in this top |  | 67/70 (95.7%) | 27/30 (90.0%) |
+| dmn_sequencer.sv | 191/202 (94.6%) | 62/71 (87.3%) | 193/202 (95.5%) | 64/71 (90.1%) |
+| dmn_sig_store.sv | 95/99 (96.0%) | 49/52 (94.2%) | 92/99 (92.9%) | 47/52 (90.4%) |
+| dmn_stream_rx.sv | not in this top |   | 127/130 (97.7%) | 44/47 (93.6%) |
 | dmn_sum_tree.sv | 41/41 (100.0%) | 16/18 (88.9%) | 41/41 (100.0%) | 16/18 (88.9%) |
-| dmn_token_pipe.sv | 28/28 (100.0%) | 9/9 (100.0%) | 28/28 (100.0%) | 9/9 (100.0%) |
-| dmn_top_covariance.sv | no procedural code |  | not in this top |  |
-| dmn_top_sample.sv | not in this top |  | no procedural code |  |
-| dmn_tri_mem.sv | 40/40 (100.0%) | 24/24 (100.0%) | 40/40 (100.0%) | 24/24 (100.0%) |
-| **total** | 2126/2145 (99.1%) | 918/940 (97.7%) | 2119/2135 (99.3%) | 922/944 (97.7%) |
+| dmn_token_pipe.sv | 28/28 (100.0%) | 10/10 (100.0%) | 28/28 (100.0%) | 10/10 (100.0%) |
+| dmn_top_covariance.sv | no procedural code |   | not in this top |   |
+| dmn_top_sample.sv | not in this top |   | no procedural code |   |
+| dmn_tri_mem.sv | 46/47 (97.9%) | 27/28 (96.4%) | 46/47 (97.9%) | 27/28 (96.4%) |
+| **total** | 2559/2600 (98.4%) | 1123/1170 (96.0%) | 2636/2674 (98.6%) | 1150/1195 (96.2%) |
 
 ## Known issues
 

@@ -273,7 +273,7 @@ Findings
        awaited load fails loads the set itself.
      - ``ctx_set_change_ring``, ``sample_ctx_set_change``,
        ``ctx_from_reset_k256``, ``sample_ctx_two_from_reset``,
-       ``ctx_abort_set_wait_job1`` and ``_job2``,
+       ``ctx_abort_set_wait_job1`` and ``_job2``, ``sample_ctx_abort_set_wait``,
        ``ctx_abort_signatures_job0`` and ``_job1``,
        ``ctx_bus_error_signatures_job0``; unit runs ``job_ctrl_1`` and
        ``job_ctrl_2``; the job controller's bounded two-context proof

@@ -543,7 +543,8 @@ test                              case
                                   so frames 1 and 2 are dropped as one run and C
                                   takes frame 3.
 ``sample_ctx_abort_running``,     job B is aborted in its context while A sweeps,
-``_waiting``, ``_in_frame``       waits for its frame or is in the middle of it
+``_waiting``, ``_in_frame``,      waits for its frame or is in the middle of it,
+``_set_wait``                     or, on a set of its own, waits in phase 10
 ``sample_ctx_no_context``         A and B hold both contexts, so C may take no beat
                                   before a completion is issued. smp_tready must
                                   be low with nothing queued and at the end.

@@ -24,9 +24,9 @@ module dmn_pass_arbiter
   localparam int unsigned FIT_W = (PASS_LEN_W > FRAME_WINDOW_W ? PASS_LEN_W : FRAME_WINDOW_W) + 1;
   localparam int unsigned OWNER_W = CONTEXTS > 1 ? $clog2(CONTEXTS) : 1;
 
-  // Issue slots still held by the granted pass, this cycle's included
+  // Issue slots still held by the granted pass, this cycle's included, and
+  // the context granted last, which owns that pass
   logic [PASS_LEN_W-1:0] remain_q;
-  logic [   OWNER_W-1:0] owner_q;
   logic [   OWNER_W-1:0] last_q;
   logic                  free;
 
@@ -70,14 +70,12 @@ module dmn_pass_arbiter
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       remain_q <= '0;
-      owner_q <= '0;
       last_q <= '0;
     end else begin
       if (free && pick_valid) begin
         remain_q <= pass_len[pick];
-        owner_q <= pick;
         last_q <= pick;
-      end else if (job_flush[owner_q]) begin
+      end else if (job_flush[last_q]) begin
         remain_q <= '0;
       end else if (remain_q != '0) begin
         remain_q <= remain_q - PASS_LEN_W'(1);

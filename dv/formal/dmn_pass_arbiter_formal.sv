@@ -113,12 +113,10 @@ module dmn_pass_arbiter_formal
       if (slots_q != '0) begin
         assert (owner_q != '0);
       end
-      assert (int'(u_arbiter.owner_q) < CONTEXTS);
       assert (int'(u_arbiter.last_q) < CONTEXTS);
       assert ((owner_q & (owner_q - 1'b1)) == '0);
       if (owner_q != '0) begin
-        assert (owner_q[u_arbiter.owner_q]);
-        assert (u_arbiter.last_q == u_arbiter.owner_q);
+        assert (owner_q[u_arbiter.last_q]);
       end
 `ifdef ARBITER_TURNS
       for (int ctx = 0; ctx < CONTEXTS; ctx++) begin

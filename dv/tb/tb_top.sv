@@ -2417,6 +2417,8 @@ module tb_top;
 
 `include "tb_tests_ctx_sample.svh"
 
+`include "tb_tests_ctx_extra.svh"
+
   initial begin
     test_name = arg_str("TEST", "jobs");
     test_mode = arg_int("TEST_MODE", 0) != 0;
@@ -2470,6 +2472,9 @@ module tb_top;
         run_ctx_test(test_name, known);
         if (!known) begin
           run_sample_ctx_test(test_name, known);
+        end
+        if (!known) begin
+          run_ctx_extra_test(test_name, known);
         end
         if (!known) begin
           fail({"unknown test ", test_name});

@@ -180,7 +180,7 @@
     end
     $display("MEASURE sig_retry error_cycle=%0d beats_before=%0d beats_after=%0d expected_after=%0d first_retry=%0d frame_beats_taken=%0d",
              sig_error_cycle, beats_before, beats_after, 2 * users,
-             first_retry < 0 ? -1 : sig_ar_cycles[first_retry], frame_beats_at_error);
+             first_retry < 0 ? -1 : sig_ar_cycles[first_retry], SAMPLE_TOP ? frame_beats_at_error : -1);
     if (beats_before >= 2 * users) begin
       fail("job 0 read the whole set before its error, so job 1 never waited on a failed load");
     end
@@ -229,6 +229,7 @@
   int ctx_access_reads_min[2];
   int ctx_access_reads_max[2];
   bit ctx_access_expected[2][$];
+  longint ctx_access_starts[2][$];
 
   // Updates whose fused pass must write, from the model's trace of a job:
   // update u + 1 applies the term that update u leaves, which is non-zero
@@ -354,6 +355,7 @@
             ctx_access_close(c);
           end
           ctx_access_update[c]++;
+          ctx_access_starts[c].push_back(cycle);
         end
         if (ctx_access_update[c] < 0) begin
           ctx_access_stray[c]++;
@@ -424,6 +426,7 @@
       ctx_access_read_total[c] = 0;
       ctx_access_reads_min[c] = W_MAX + 1;
       ctx_access_reads_max[c] = 0;
+      ctx_access_starts[c].delete();
       for (int mode = 0; mode < 8; mode++) begin
         ctx_access_mode_reads[c][mode] = 0;
       end
@@ -442,11 +445,27 @@
 
     // Job c runs in context c
     for (int c = 0; c < 2; c++) begin
-      int updates;
       if (ctx_access_update[c] >= 0) begin
         ctx_access_close(c);
       end
+    end
+    for (int c = 0; c < 2; c++) begin
+      int updates;
+      int beside;
       updates = ctx_access_update[c] + 1;
+      beside = 0;
+      for (int i = 0; i < ctx_access_starts[c].size(); i++) begin
+        if (ctx_access_starts[1 - c].size() > 0 &&
+            ctx_access_starts[c][i] > ctx_access_starts[1 - c][0] &&
+            ctx_access_starts[c][i] < ctx_access_starts[1 - c][ctx_access_starts[1 - c].size() - 1]) begin
+          beside++;
+        end
+      end
+      $display("MEASURE sigma_inv_context_overlap context=%0d updates_while_other_sweeps=%0d", c,
+               beside);
+      if (beside == 0) begin
+        fail($sformatf("no update of context %0d ran while the other context swept", c));
+      end
       $display("MEASURE sigma_inv_context context=%0d job=%0d W=%0d updates=%0d model_updates=%0d reads_per_update=%0d..%0d with_writes=%0d expected_writes=%0d writes=%0d faults=%0d mismatches=%0d stray=%0d other_mode_reads=%0d",
                c, c, ctx_access_wordlines, updates, ctx_access_expected[c].size(), ctx_access_reads_min[c],
                ctx_access_reads_max[c], ctx_access_with_writes[c], ctx_access_expected_writes[c],

@@ -484,6 +484,29 @@ completion queue       a queue of one held with one context finished while
 reset and idle         reset while both contexts sweep with an APB read in
                        the first cycle after it, then two jobs that must
                        reload the set; 10,000 idle cycles after two jobs
+Σ⁻¹ accesses           ``ctx_perf_access_l128``: two jobs at L = 128 on the
+                       full build (K = 256, two sweeps and one) queued
+                       together. Each context's updates are counted apart,
+                       from one read of wordline 0 by its fused pass to the
+                       next. Every update must read each of the 64 wordlines
+                       exactly once, from the macro or from its written flag,
+                       and write all 64 exactly when the model's trace of that
+                       job leaves a non-zero rank-1 term for it (the term of
+                       update u is written in update u + 1). The width and
+                       depth of the Σ⁻¹ RAM give each context's share of the
+                       full matrix, which must be at most 55%.
+signature retry        ``ctx_sig_retry``: job A loads set S1 and job B, also
+                       on S1, waits in phase 3 on that load. The signature
+                       data are held until B shows phase 3, and the fourth
+                       signature burst that A issues after that fails.
+                       Nothing else is queued, so B can only complete by
+                       loading S1 itself. B must match the model, and
+                       exactly one whole set must be read after the cycle
+                       that follows the error response.
+port-level pair        ``ctx_port_pair_k64_l16``: two jobs on one set that
+                       must both show phase 4 in their banks at one time.
+                       Only ports and registers are read, so the test runs
+                       on a netlist (section Netlists).
 =====================  ========================================================
 
 Sample top with two job contexts
@@ -569,6 +592,13 @@ test                              case
                                   parameter errors, frames of the wrong length and
                                   completion-queue holds. At least two jobs must be
                                   fetched while the job ahead holds its context.
+``sample_ctx_sig_retry``          ``ctx_sig_retry`` in the sample top, at K = 256.
+                                  The source stops halfway through A's frame before
+                                  A's signature read fails, and runs on once A's
+                                  completion is written. The rest of A's frame must
+                                  be dropped, and B must reload the set and take
+                                  its own frame, with its Σ_y checked.
+``sample_ctx_port_pair_l16``      ``ctx_port_pair_k64_l16`` in the sample top
 ================================  ==================================================
 
 ``make random-long`` runs two longer streams of the same kind
@@ -1055,3 +1085,10 @@ every AXI VALID and READY, ``smp_tready`` and ``irq`` are known from the
 second cycle of reset to 200 cycles after its release. Both targets were
 run end to end on the release RTL, ``make gate`` with each equivalence job
 limited to 900 s.
+
+With two contexts, the tests for the netlists are ``ctx_port_pair_k64_l16``
+and ``sample_ctx_port_pair_l16``. Each runs two jobs on one set that sweep
+together, bit-exact, and reads only ports and registers. They pass on the RTL
+in the mode that ``make gate`` uses (a design list in place of the top's
+file list, so without probes and bound checkers, and the cell models' timing
+off), but they have not yet been run on a netlist.

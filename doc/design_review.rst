@@ -95,7 +95,9 @@ Findings
        is written once in an update whose rank-1 term is non-zero and never
        otherwise, which saves that share of Σ⁻¹ write energy.
      - ``perf_access_l128`` (one read per wordline per update, writes
-       exactly in the updates the model says carry a term, never two).
+       exactly in the updates the model says carry a term, never two);
+       ``ctx_perf_access_l128`` (the same for each context while both
+       run).
    * - 8
      - Abort arriving while the job's completion write is in flight could
        give a duplicate entry or abort the next job.
@@ -275,7 +277,10 @@ Findings
        ``ctx_from_reset_k256``, ``sample_ctx_two_from_reset``,
        ``ctx_abort_set_wait_job1`` and ``_job2``, ``sample_ctx_abort_set_wait``,
        ``ctx_abort_signatures_job0`` and ``_job1``,
-       ``ctx_bus_error_signatures_job0``; unit runs ``job_ctrl_1`` and
+       ``ctx_bus_error_signatures_job0``, ``ctx_sig_retry`` and
+       ``sample_ctx_sig_retry`` (the waiting job reloads the set after the
+       loading job's load fails, with nothing queued to rescue it); unit
+       runs ``job_ctrl_1`` and
        ``job_ctrl_2``; the job controller's bounded two-context proof
        (``make formal``); ``make fullsize`` (two default sample jobs from
        reset).

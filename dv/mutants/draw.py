@@ -6,6 +6,7 @@ the same RTL and seed give the same draw. Rows are only ever appended, and a
 top-up draw (here 2 control and 1 datapath rows in named units) takes a seed
 of its own:
   dv/mutants/draw.py --add 2 1 --units dmn_dma_request --seed "dominica-aud mutants, DMA top-up"
+With --since, only lines added or changed after that revision are drawn.
 """
 
 import argparse
@@ -63,18 +64,19 @@ grant fire free found stall hold tag beat beats len burst head tail id flag flag
 clear stop sweep sweeps user wordline issue take seen idle halt halted reset rst sync step
 pass token mode fused legal check fetch ring cq cpl work running failed complete ok wait
 waiting draining emit hit phase client active overflow push pop credit outstanding cycle
-cycles limit run exit write read we load launch finish shift role present setup access""".split())
+cycles limit run exit write read we load launch finish shift role present setup access
+ctx context drain live holds job request fill own older quiet""".split())
 CONTROL_SUFFIXES = ("ready", "valid", "fire", "done", "busy", "empty", "full")
 
-# First test named for a row, by unit and class
+# First test named for a row, by unit and class: a unit run where the unit has one
 TESTS = [(r"dmn_(scalar|divider|multiplier) ", "scalar_full"),
          (r"dmn_(axi_dma|dma_|fifo|rr_arbiter)", "axi_dma"), (r"dmn_regs ", "registers"),
-         (r"dmn_reset_sync ", "reset_mid_traffic"), (r"dmn_sig_store ", "signature_reuse"),
-         (r"dmn_(job_ctrl|sequencer control)", "back_to_back"),
-         (r"dmn_cov_loader control", "bitexact_k64_l12"),
-         (r"dmn_result_writer ", "corner_list_overflow"), (r"dmn_stream_rx ", "stream_16"),
-         (r"dmn_cov_builder ", "sample_bitexact_a"), (r"dmn_power_ctrl ", "idle_after_job"),
-         (r"", "bitexact_k64_l16_a")]
+         (r"dmn_reset_sync ", "reset_mid_traffic"),
+         (r"dmn_(job_ctrl|job_fetch|job_seq|job_cpl|sig_store) ", "job_ctrl_2"),
+         (r"dmn_(engine|sequencer) ", "engine_16_k64"),
+         (r"dmn_cov_loader ", "cov_loader"), (r"dmn_result_writer ", "result_writer"),
+         (r"dmn_stream_rx ", "stream_16"), (r"dmn_cov_builder ", "sample_bitexact_a"),
+         (r"dmn_power_ctrl ", "idle_after_two_jobs"), (r"", "datapath_pair_16_16")]
 
 IF_HEADER = re.compile(r"(end\s+)?(else\s+)?if\s*\((?P<region>.*)\)(\s*begin)?")
 ASSIGNMENT = re.compile(r"(assign\s+)?([A-Z][A-Z0-9_]*\s*:\s*)?"
@@ -100,22 +102,46 @@ def mutant(file, line, code, match, is_if):
     return None, None
 
 
-def candidates(units):
+def changed_lines(revision):
+    """Numbers of the lines of rtl/ in the working tree that were added or
+    changed after the revision, by file."""
+    diff = subprocess.run(["git", "diff", "-U0", "--no-color", "--no-renames", revision, "--",
+                           "rtl/"], cwd=ROOT, capture_output=True, text=True, check=True).stdout
+    changed = collections.defaultdict(set)
+    file = None
+    for line in diff.splitlines():
+        if line.startswith("+++ "):
+            file = None if line == "+++ /dev/null" else line[len("+++ b/"):]
+        hunk = re.match(r"@@ -\S+ \+(\d+)(?:,(\d+))? @@", line)
+        if hunk and file:
+            first, count = int(hunk[1]), int(hunk[2] if hunk[2] is not None else 1)
+            changed[file].update(range(first, first + count))
+    return changed
+
+
+def candidates(units, left_out=(), since=None):
     """Lines holding one if header or one assignment, that occur once in
     their file and take an operator. A line in a generate branch that no
     build elaborates is not told apart, so its row survives until proved
     equivalent."""
     found = []
+    changed = changed_lines(since) if since else None
     for path in sorted((ROOT / "rtl").glob("dmn_*.sv")):
-        if re.match(EXCLUDED_UNITS, path.stem) or (units and path.stem not in units):
+        if re.match(EXCLUDED_UNITS, path.stem) or (units and path.stem not in units) \
+                or path.stem in left_out:
             continue
         file = path.relative_to(ROOT).as_posix()
         lines = [line.strip() for line in path.read_text().splitlines()]
         counts = collections.Counter(lines)
         for number, line in enumerate(lines, 1):
+            if changed is not None and number not in changed[file]:
+                continue
             code = line.split("//")[0].rstrip()
             match = IF_HEADER.fullmatch(code) or ASSIGNMENT.fullmatch(code)
             if not match or counts[line] != 1:
+                continue
+            # A lint sink is read by nothing, so a fault there cannot be seen
+            if match.re is ASSIGNMENT and re.match(r"\w*_unused\b", match["driven"]):
                 continue
             region = match["region"]
             depth = [0, *itertools.accumulate((char == "(") - (char == ")") for char in region)]
@@ -141,6 +167,8 @@ def main():
     parser.add_argument("--add", nargs=2, type=int, required=True, metavar=("CONTROL", "DATAPATH"),
                         help="rows of control and of datapath logic to append")
     parser.add_argument("--units", nargs="+", default=[], help="draw only in these units or files")
+    parser.add_argument("--leave-out", nargs="+", default=[], help="units or files not drawn from")
+    parser.add_argument("--since", help="draw only lines added or changed after this revision")
     parser.add_argument("--seed", required=True, help="seed string of this draw, used once")
     parser.add_argument("--table", type=Path, default=TABLE)
     options = parser.parse_args()
@@ -151,7 +179,8 @@ def main():
     if f"--seed {shlex.quote(options.seed)}" in text:
         sys.exit(f"the seed {options.seed!r} was used by an earlier draw")
     pool = {f"{row['file']}:{row['line']}": row
-            for row in candidates({Path(name).stem for name in options.units})}
+            for row in candidates({Path(name).stem for name in options.units},
+                                  {Path(name).stem for name in options.leave_out}, options.since)}
 
     # shuf reads its random bytes from a file, here a SHA-256 chain of the seed
     with tempfile.NamedTemporaryFile() as source:
@@ -173,7 +202,9 @@ def main():
     # The draw's own command heads its rows, so that it can be made again
     first = 1 + max(int(row["id"][1:]) for row in existing)
     command = ["dv/mutants/draw.py", "--add", *map(str, options.add), "--seed", options.seed]
+    command += ["--since", options.since] if options.since else []
     command += ["--units", *options.units] if options.units else []
+    command += ["--leave-out", *options.leave_out] if options.leave_out else []
     lines = [f"# M{first:02d} to M{first + len(drawn) - 1:02d}: {shlex.join(command)}"]
     lines += ["\t".join([f"M{number:02d}"] + [row[column] for column in COLUMNS[1:-1]] + [""])
               for number, row in enumerate(drawn, first)]

@@ -70,10 +70,15 @@ def apply(text, row):
     return "".join(lines)
 
 
+def defines(build):
+    """Macros of a build as the Makefile names it: small or full, with a 1 for one context."""
+    return ["DMN_SMALL"] * build.startswith("small") + ["DMN_ONE_CONTEXT"] * build.endswith("1")
+
+
 def builds(tree, build, log, file=None):
     """Whether every top whose file list names the file (or every top) elaborates."""
-    small = "-D DMN_SMALL " if build == "small" else ""
-    return all(run(f"slang --quiet --top {top.stem} {small}-f rtl/{top.name}", log, tree, 600) == 0
+    macros = "".join(f"-D {macro} " for macro in defines(build))
+    return all(run(f"slang --quiet --top {top.stem} {macros}-f rtl/{top.name}", log, tree, 600) == 0
                for top in sorted((tree / "rtl").glob("dmn_top_*.f"))
                if file is None or file in top.read_text().split())
 
@@ -84,7 +89,7 @@ def run_test(tree, test, folder, timeout, units, lists):
     if test in units:
         bench, build, generator, plusargs = (field.replace("{out}", str(folder))
                                              for field in units[test])
-        files = ["+define+DMN_SMALL"] * (build == "small") + \
+        files = [f"+define+{macro}" for macro in defines(build)] + \
             (tree / "dv" / "unit" / f"{bench}.f").read_text().split()
         (folder / "files.f").write_text("\n".join(files) + "\n")
         if generator.strip() and \
@@ -164,7 +169,7 @@ def main():
     lists = {}
     for path in sorted((snapshot / "dv" / "tests").glob("tests*.txt")):
         for test in parse_list(path):
-            build_of[test.name] = test.build
+            build_of[test.name] = test.build + "1" * test.one_context
             lists[test.name] = path.relative_to(snapshot).as_posix()
 
     # Each test must build and pass on the product before it can kill

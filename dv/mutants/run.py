@@ -131,8 +131,10 @@ def prove(row, snapshot, folder, jobs):
     folder.mkdir(parents=True)
     if not config.exists():
         return False
-    for path in [config, snapshot / "rtl" / "dmn_pkg.sv", *config.parent.glob("*.sv")]:
-        shutil.copy(path, folder)
+    # The other RTL files come along, for proofs that read a unit's submodules
+    for path in [config, *(snapshot / "rtl").glob("dmn_*.sv"), *config.parent.glob("*.sv")]:
+        if path.name != Path(row["file"]).name:
+            shutil.copy(path, folder)
     (folder / "gold.sv").write_text(source)
     (folder / "gate.sv").write_text(apply(source, row))
     status = run(f"eqy -f -j {jobs} {config.name}", folder / "eqy.log", folder, 1800)
@@ -232,14 +234,23 @@ def main():
               f"{elapsed:.0f} s)" + (f": {reason}" if reason else "")
               + (f" [waived: {waiver}]" if waiver else ""))
         failed += outcome in ("survived", "timeout", "no-run", "error") and not waiver
-    for row, (outcome, _, _) in zip(rows, results):
-        if row["waiver"].startswith(PROVED) and outcome in ("survived", "killed"):
-            try:
-                proved = prove(row, snapshot, build_dir / "eqy" / row["id"], options.jobs)
-            except OSError:
-                proved = False
-            print(f"{row['id']} equivalence {'proved' if proved else 'not proved'} by eqy")
-            failed += not proved
+
+    # Proofs side by side, one solver process each
+    def proof(row):
+        begun = time.time()
+        try:
+            return prove(row, snapshot, build_dir / "eqy" / row["id"], 1), time.time() - begun
+        except OSError:
+            return False, time.time() - begun
+
+    claimed = [row for row, (outcome, _, _) in zip(rows, results)
+               if row["waiver"].startswith(PROVED) and outcome in ("survived", "killed")]
+    with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
+        proofs = list(pool.map(proof, claimed))
+    for row, (proved, elapsed) in zip(claimed, proofs):
+        print(f"{row['id']} equivalence {'proved' if proved else 'not proved'} by eqy "
+              f"({elapsed:.0f} s)")
+        failed += not proved
     scored = len(rows) - counts["no-build"] - counts["line gone"]
     print(", ".join(f"{name} {counts[name]}" for name in sorted(counts))
           + f"; {scored} scored; {len(waived)} waived in the table, at most {WAIVERS_MAX}; "

@@ -57,12 +57,14 @@ datapath_16_16_k64      | tb_datapath | small | dv/unit/datapath_vectors.py --la
 datapath_16_16_stress   | tb_datapath | small | dv/unit/datapath_vectors.py --lanes 16 --rows 16 --users 16 --sweeps 3 --seed 22 --inv-sigma2 4294967295 --random-sigma-y 16000 --out {out} | +vectors={out}
 datapath_16_13_big      | tb_datapath | small | dv/unit/datapath_vectors.py --lanes 16 --rows 13 --users 16 --sweeps 3 --seed 6 --inv-sigma2 4294967295 --sigma2 4000 --power 20 --out {out} | +vectors={out}
 datapath_16_12_im_sat   | tb_datapath | small | dv/unit/datapath_vectors.py --lanes 16 --rows 12 --users 16 --sweeps 3 --seed 53 --inv-sigma2 4294967295 --random-sigma-y 16000 --im-saturation 20 --out {out} | +vectors={out}
+datapath_16_16_h_first  | tb_datapath | small | dv/unit/datapath_vectors.py --lanes 16 --rows 16 --users 16 --sweeps 3 --seed 5 --inv-sigma2 4294967295 --random-sigma-y 1000 --out {out} | +vectors={out}
 datapath_16_16_flush    | tb_datapath | small | dv/unit/datapath_vectors.py --lanes 16 --rows 16 --out {out} | +vectors={out} +runs=2 +flush_cycle=300
 datapath_128_100_random | tb_datapath | full  | dv/unit/datapath_vectors.py --lanes 128 --rows 100 --random-sigma-y 16000 --inv-sigma2 4294967295 --out {out} | +vectors={out}
 datapath_128_100_flush  | tb_datapath | full  | dv/unit/datapath_vectors.py --lanes 128 --rows 100 --out {out} | +vectors={out} +runs=2 +flush_cycle=300
 datapath_pair_16_16          | tb_datapath | small | dv/unit/datapath_vectors.py --lanes 16 --rows 16 --contexts 2 --out {out} | +vectors={out} +contexts
 datapath_pair_16_12_flush    | tb_datapath | small | dv/unit/datapath_vectors.py --lanes 16 --rows 12 --users 16 --sweeps 3 --seed 4 --contexts 2 --out {out} | +vectors={out} +contexts +pair_flush=300
 datapath_pair_16_12_im_sat   | tb_datapath | small | dv/unit/datapath_vectors.py --lanes 16 --rows 12 --users 16 --sweeps 3 --seed 53 --inv-sigma2 4294967295 --random-sigma-y 16000 --im-saturation 20 --contexts 2 --out {out} | +vectors={out} +contexts
+datapath_pair_16_12_si_clamp | tb_datapath | small | dv/unit/datapath_vectors.py --lanes 16 --rows 12 --users 16 --sweeps 3 --seed 24 --inv-sigma2 4294967295 --random-sigma-y 16000 --contexts 2 --out {out} | +vectors={out} +contexts
 datapath_pair_128_100        | tb_datapath | full  | dv/unit/datapath_vectors.py --lanes 128 --rows 100 --contexts 2 --out {out} | +vectors={out} +contexts
 datapath_pair_128_65_flush   | tb_datapath | full  | dv/unit/datapath_vectors.py --lanes 128 --rows 65 --contexts 2 --out {out} | +vectors={out} +contexts +pair_flush=700
 datapath_build_16_8_m16          | tb_datapath | small | dv/unit/datapath_vectors.py --lanes 16 --rows 8 --antennas 16 --amplitude 100 --extremes 0.1 --seed 11 --out {out} | +vectors={out} +build

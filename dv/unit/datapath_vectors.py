@@ -5,8 +5,9 @@ A full-matrix implementation of the coordinate update in the datapath
 specification, section "One update, exactly", written without the folded
 layout. It writes the job inputs (input.txt) and, event by event, the values
 the engine must produce (expect.txt) into the folder given by --out, among
-them the Σ⁻¹ elements that each update clamps and the SATURATED flag after
-each update.
+them the Σ⁻¹ elements that each update clamps, the SATURATED flag after
+each update, and whether the update clamped a value that the datapath flags
+itself (h, b or a Σ⁻¹ element).
 
 With --antennas, Σ_y is built from antenna samples as section "Sample
 variant" defines it, and build.txt holds the samples, the accumulator after
@@ -45,6 +46,9 @@ def rnd(value, shift):
 
 # Clamps that changed a value, by node
 SATURATIONS = {}
+# Nodes whose clamps the datapath itself flags, the others being the scalar element's
+DATAPATH_NODES = ("h", "b", "diagonal", "off-diagonal", "off-diagonal im high",
+                  "off-diagonal im low")
 
 
 def in_range(value, width):
@@ -338,6 +342,8 @@ def run_job(args, seed, context=0):
             gamma_old = 0 if sweep == 1 else gamma[user]
             d, g, gamma_new, rejected = scalar(c, q, gamma_old)
             lines.append(f"R {user} {d} {g} {gamma_new} {int(rejected)} {int(bool(SATURATIONS))}")
+            lines.append("F %d" % any(SATURATIONS.get(node, 0) != clamps_before.get(node, 0)
+                                      for node in DATAPATH_NODES))
             if first_clamps is None and SATURATIONS:
                 first_clamps = {node for node, count in SATURATIONS.items()
                                 if count != clamps_before.get(node, 0)}

@@ -122,6 +122,7 @@ module tb_datapath;
   longint user_queue[$];
   longint k_queue[$];
   longint z_queue[$];
+  longint f_queue[$];
 
   int num_rows;
   int num_users;
@@ -198,6 +199,7 @@ module tb_datapath;
     user_queue.delete();
     k_queue.delete();
     z_queue.delete();
+    f_queue.delete();
     fd = $fopen({folder, "/expect.txt"}, "r");
     if (fd == 0) begin
       $fatal(1, "cannot open %s/expect.txt", folder);
@@ -218,6 +220,9 @@ module tb_datapath;
         count = $fscanf(fd, "%d %d", r, j);
         z_queue.push_back(longint'(r));
         z_queue.push_back(longint'(j));
+      end else if (tag == "F") begin
+        count = $fscanf(fd, "%d", value[0]);
+        f_queue.push_back(value[0]);
       end else if (tag == "B") begin
         count = $fscanf(fd, "%d %d %d", r, value[0], value[1]);
         b_queue.push_back(value[0]);
@@ -851,6 +856,7 @@ module tb_datapath;
   longint    pair_r_all            [PAIR][$];
   longint    pair_k_all            [PAIR][$];
   longint    pair_z_all            [PAIR][$];
+  longint    pair_f_all            [PAIR][$];
 
   // Expected values still to come, per context
   longint    pair_b_queue          [PAIR][$];
@@ -867,6 +873,7 @@ module tb_datapath;
   int        pair_updates_seen     [PAIR];
   int        pair_wordline_seen    [PAIR];
   int        pair_chips_user       [PAIR];
+  logic      [PAIR-1:0]             pair_flag_seen = '0;
   logic [LANES-1:0][1:0][SI_W-1:0] pair_shadow[PAIR][HALF];
   logic [HALF-1:0][LANES-1:0]      pair_clamp_seen[PAIR];
 
@@ -886,6 +893,7 @@ module tb_datapath;
     pair_r_all[ctx] = r_queue;
     pair_k_all[ctx] = k_queue;
     pair_z_all[ctx] = z_queue;
+    pair_f_all[ctx] = f_queue;
   endtask
 
   task automatic pair_restart_checks(int ctx);
@@ -899,6 +907,7 @@ module tb_datapath;
     pair_writes[ctx] = 0;
     pair_updates_seen[ctx] = 0;
     pair_wordline_seen[ctx] = 0;
+    pair_flag_seen[ctx] = 1'b0;
   endtask
 
   // Chips of the next user, read by the chip-load stage of a c or load token
@@ -1038,6 +1047,32 @@ module tb_datapath;
               longint'(pair_row_b_reflected), longint'(pair_col_b[ctx][LANES-1-w]));
       end
       pair_wordline_seen[ctx] = pair_sum_token.last ? 0 : w + 1;
+    end
+  end
+
+  // Saturation flags of each context. Every flag of an update (h, the Σ⁻¹
+  // terms, b) is raised by the end of its Σ_y pass, and the next update's
+  // fused pass starts only after it.
+  always @(posedge clk) begin
+    for (int ctx = 0; ctx < PAIR; ctx++) begin
+      if (rst_n && pair_checking[ctx] && pair_saturated[ctx]) begin
+        pair_flag_seen[ctx] = 1'b1;
+      end
+    end
+    if (rst_n && pair_sum_token.valid && pair_checking[pair_sum_token.ctx] &&
+        pair_sum_token.mode == PASS_SY && pair_sum_token.last) begin
+      int ctx;
+      int update;
+      ctx = int'(pair_sum_token.ctx);
+      update = pair_updates_seen[ctx] - 1;
+      if (update < 0 || update >= pair_f_all[ctx].size()) begin
+        failed++;
+        $error("context %0d update %0d: no expected saturation flag", ctx, update);
+      end else begin
+        check($sformatf("context %0d update %0d datapath saturated", ctx, update),
+              longint'(pair_flag_seen[ctx]), pair_f_all[ctx][update]);
+      end
+      pair_flag_seen[ctx] = 1'b0;
     end
   end
 

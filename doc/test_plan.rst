@@ -1034,6 +1034,91 @@ point                              covariance top                    sample top
 ``cover_gate_builder_close``       (not in this top)                 gate_wake_sample
 =================================  ================================  ================================================
 
+Mutants
+-------
+
+A mutant is a one-line fault planted in a copy of the RTL, to see whether the
+tests notice it. The table ``dv/mutants/mutants.tsv`` gives for each row the
+file, the old and the new line, the unit, the class (control or datapath) and
+the test that should catch it. ``make mutants`` copies the tree once for each
+row, replaces the line, elaborates every top that reads the file in the
+test's build and runs the test, ``MUTANT_JOBS`` rows at a time. Chosen rows
+run with ``make mutants MUTANTS="M62 M63"``. Each test must first pass on the
+unchanged tree, and the RTL of the product is never changed.
+
+A row is killed when its test fails after the testbench, a checker or a bus
+model has reported, and the testbench's cycle watchdog counts as such a
+report. A build error, a wall-clock time-out or a simulator stop before the
+testbench has reported is no kill. A row whose line no longer occurs exactly
+once, or whose copy does not elaborate, is left out of the score. Every
+scored row must be killed, proved equivalent by eqy, or waived with its
+reason, and the whole table allows two waivers at most. Each proof has its
+own configuration in ``dv/mutants/eqy``, named after the row, and
+``make mutants`` runs it every time, so a row that claims a proof fails when
+the proof does.
+
+Rows are drawn by ``dv/mutants/draw.py``. It orders the eligible lines with
+shuf from a named seed, takes the requested number of control and datapath
+lines in that order, and changes each with the first operator of a fixed list
+that applies, starting at a place in the list chosen by a hash of the line. A
+line is control logic when a word of the name it drives (of the condition,
+for an if) names control, such as a state, a valid, a count, a context or a
+request. Lint sinks (names ending in ``_unused``) are never drawn, because
+nothing reads them. Draws only append rows, and each draw writes its own
+command and seed above its rows, so it can be made again on the same RTL.
+
+Draw on the two job contexts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Rows M62 to M91 come only from the lines of ``rtl/`` added or changed after
+release 1.0 (``--since fbed94c``), 15 in control logic and 15 in the
+datapath. The covariance builder, the stream front end and the pass arbiter
+are left out while a design fix is still changing them, so they have no rows
+in this draw yet. Each row first named the fastest unit run of its unit. Rows
+on a saturation flag were then pointed at a run that saturates, the build
+pass row at a build run, and rows in a one-context branch at the
+one-context DMA run.
+
+The first run of the 30 rows killed 18. We closed the 12 survivors as
+follows, and none of them showed a fault in the design:
+
+=============  ==================================  ===============================================
+rows           change                              resolution
+=============  ==================================  ===============================================
+M62, M90       one-context branches of the burst   ``axi_dma_one_context`` kills both; the
+               queue and of the write engine       two-context DMA run never builds them
+M69            a flushed signature load is never   ``job_ctrl_1`` kills it, and so do
+               restarted for the context still     ``ctx_abort_signatures_job0`` and
+               waiting on it                       ``ctx_bus_error_signatures_job0``;
+                                                   ``job_ctrl_2`` aborts too rarely
+M85            b flag raised for the wrong clamp   ``datapath_16_16_stress`` kills it
+               codes
+M77, M82       h flag given to the context of the  the pair runs of ``tb_datapath`` did not
+               previous token; b flag never        check the flags. They now check, at the end
+               raised                              of each update's Σ_y pass, that a context's
+                                                   flag rose exactly when the model clamped h,
+                                                   b or a Σ⁻¹ element of that context in that
+                                                   update. ``datapath_pair_16_12_im_sat`` kills
+                                                   both
+M83            the engine reports datapath         no run had a job whose first clamp was h,
+               saturation only when h and the      because q clamps first in every stress job.
+               array saturate in one cycle         ``datapath_16_16_h_first`` is such a job
+                                                   (found by drawing seeds with the model) and
+                                                   kills it
+M88            Σ⁻¹ write clamps never raise the    every Σ⁻¹ clamp of the pair runs came with a
+               flag                                clamp of h or b in the same update.
+                                                   ``datapath_pair_16_12_si_clamp`` has an
+                                                   update of context 0 that clamps Σ⁻¹ elements
+                                                   alone, and kills it
+M86, M87, M89  defaults of the column's context    proved equivalent by eqy: the context bit
+               selects                             always matches one context, whose value
+                                                   overrides the default
+M91            reset value of a column's b flag    proved equivalent by eqy with the flag
+                                                   hidden in the first cycle after reset; the
+                                                   sequencer counts the flag only outside IDLE,
+                                                   which no job reaches in that cycle
+=============  ==================================  ===============================================
+
 Netlists
 --------
 

@@ -70,10 +70,15 @@ def apply(text, row):
     return "".join(lines)
 
 
+def defines(build):
+    """Macros of a build as the Makefile names it: small or full, with a 1 for one context."""
+    return ["DMN_SMALL"] * build.startswith("small") + ["DMN_ONE_CONTEXT"] * build.endswith("1")
+
+
 def builds(tree, build, log, file=None):
     """Whether every top whose file list names the file (or every top) elaborates."""
-    small = "-D DMN_SMALL " if build == "small" else ""
-    return all(run(f"slang --quiet --top {top.stem} {small}-f rtl/{top.name}", log, tree, 600) == 0
+    macros = "".join(f"-D {macro} " for macro in defines(build))
+    return all(run(f"slang --quiet --top {top.stem} {macros}-f rtl/{top.name}", log, tree, 600) == 0
                for top in sorted((tree / "rtl").glob("dmn_top_*.f"))
                if file is None or file in top.read_text().split())
 
@@ -84,7 +89,7 @@ def run_test(tree, test, folder, timeout, units, lists):
     if test in units:
         bench, build, generator, plusargs = (field.replace("{out}", str(folder))
                                              for field in units[test])
-        files = ["+define+DMN_SMALL"] * (build == "small") + \
+        files = [f"+define+{macro}" for macro in defines(build)] + \
             (tree / "dv" / "unit" / f"{bench}.f").read_text().split()
         (folder / "files.f").write_text("\n".join(files) + "\n")
         if generator.strip() and \
@@ -126,8 +131,10 @@ def prove(row, snapshot, folder, jobs):
     folder.mkdir(parents=True)
     if not config.exists():
         return False
-    for path in [config, snapshot / "rtl" / "dmn_pkg.sv", *config.parent.glob("*.sv")]:
-        shutil.copy(path, folder)
+    # The other RTL files come along, for proofs that read a unit's submodules
+    for path in [config, *(snapshot / "rtl").glob("dmn_*.sv"), *config.parent.glob("*.sv")]:
+        if path.name != Path(row["file"]).name:
+            shutil.copy(path, folder)
     (folder / "gold.sv").write_text(source)
     (folder / "gate.sv").write_text(apply(source, row))
     status = run(f"eqy -f -j {jobs} {config.name}", folder / "eqy.log", folder, 1800)
@@ -164,7 +171,7 @@ def main():
     lists = {}
     for path in sorted((snapshot / "dv" / "tests").glob("tests*.txt")):
         for test in parse_list(path):
-            build_of[test.name] = test.build
+            build_of[test.name] = test.build + "1" * test.one_context
             lists[test.name] = path.relative_to(snapshot).as_posix()
 
     # Each test must build and pass on the product before it can kill
@@ -227,14 +234,23 @@ def main():
               f"{elapsed:.0f} s)" + (f": {reason}" if reason else "")
               + (f" [waived: {waiver}]" if waiver else ""))
         failed += outcome in ("survived", "timeout", "no-run", "error") and not waiver
-    for row, (outcome, _, _) in zip(rows, results):
-        if row["waiver"].startswith(PROVED) and outcome in ("survived", "killed"):
-            try:
-                proved = prove(row, snapshot, build_dir / "eqy" / row["id"], options.jobs)
-            except OSError:
-                proved = False
-            print(f"{row['id']} equivalence {'proved' if proved else 'not proved'} by eqy")
-            failed += not proved
+
+    # Proofs side by side, one solver process each
+    def proof(row):
+        begun = time.time()
+        try:
+            return prove(row, snapshot, build_dir / "eqy" / row["id"], 1), time.time() - begun
+        except OSError:
+            return False, time.time() - begun
+
+    claimed = [row for row, (outcome, _, _) in zip(rows, results)
+               if row["waiver"].startswith(PROVED) and outcome in ("survived", "killed")]
+    with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
+        proofs = list(pool.map(proof, claimed))
+    for row, (proved, elapsed) in zip(claimed, proofs):
+        print(f"{row['id']} equivalence {'proved' if proved else 'not proved'} by eqy "
+              f"({elapsed:.0f} s)")
+        failed += not proved
     scored = len(rows) - counts["no-build"] - counts["line gone"]
     print(", ".join(f"{name} {counts[name]}" for name in sorted(counts))
           + f"; {scored} scored; {len(waived)} waived in the table, at most {WAIVERS_MAX}; "

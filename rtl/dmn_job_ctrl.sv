@@ -81,6 +81,7 @@ module dmn_job_ctrl
   logic        [CONTEXTS-1:0] owns_fetch;
   logic        [CONTEXTS-1:0] set_waiting;
   logic        [CONTEXTS-1:0] params_valid;
+  logic        [CONTEXTS-1:0] job_failing;
   logic        [CONTEXTS-1:0] fill_request;
   logic        [CONTEXTS-1:0] fill_active;
   job_phase_e  [CONTEXTS-1:0] phase;
@@ -179,7 +180,7 @@ module dmn_job_ctrl
   if (CONTEXTS == 1) begin : g_one_context
     logic rules_unused;
 
-    assign rules_unused    = ^{params_valid, fill_request, fill_active, halt_start};
+    assign rules_unused    = ^{params_valid, job_failing, fill_request, fill_active, halt_start};
     assign older_ctx       = '0;
     assign other_holds_job = '0;
     assign other_same_set  = '0;
@@ -209,7 +210,10 @@ module dmn_job_ctrl
       localparam int unsigned OTHER = 1 - index;
 
       assign other_holds_job[index] = holds_job[OTHER];
+      // A job that fails in this cycle flushes its signature load in the
+      // next, the cycle our load start would join it, so we wait for it to end
       assign other_same_set[index]  = holds_job[OTHER] && params_valid[OTHER]
+                                     && !job_failing[OTHER]
                                      && (ctx_params[OTHER].sig_tag == desc_params.sig_tag)
                                      && (ctx_params[OTHER].sig_base == desc_params.sig_base)
                                      && (ctx_params[OTHER].num_users == desc_params.num_users)
@@ -224,6 +228,13 @@ module dmn_job_ctrl
     assign fill_grant[1]  = !fill_active[0] && !fill_request[0];
     assign request_unused = fill_request[1];
   end
+
+  // A halt clear acts only once every context has halted. A context that
+  // halted from idle must not start a job while the other still drains its
+  // failed completion write, or the engine would never reach the halt.
+  logic halt_release;
+
+  assign halt_release = halt_clear && (halted == '1);
 
   // Context sequencers
   for (genvar index = 0; index < CONTEXTS; index++) begin : g_context
@@ -243,7 +254,7 @@ module dmn_job_ctrl
       .abort_valid          (abort_valid),
       .abort_ptr            (abort_ptr),
       .halt_request         (halt_request[index]),
-      .halt_clear           (halt_clear),
+      .halt_clear           (halt_release),
       .sig_load_done        (sig_load_done[index]),
       .fill_done            (fill_done[index]),
       .fill_saturated       (fill_saturated[index]),
@@ -266,6 +277,7 @@ module dmn_job_ctrl
       .owns_fetch           (owns_fetch[index]),
       .set_waiting          (set_waiting[index]),
       .params_valid         (params_valid[index]),
+      .job_failing          (job_failing[index]),
       .fill_request         (fill_request[index]),
       .fill_active          (fill_active[index]),
       .phase                (phase[index]),

@@ -49,6 +49,7 @@ module dmn_job_seq
   output logic                owns_fetch,
   output logic                set_waiting,
   output logic                params_valid,
+  output logic                job_failing,
   output logic                fill_request,
   output logic                fill_active,
   output job_phase_e          phase,
@@ -141,6 +142,7 @@ module dmn_job_seq
   assign error_take = job_running && !job_failed && (dma_error || fill_error);
   assign fail_take  = abort_take || error_take;
   assign fetch_stop = fail_take || halt_request;
+  assign job_failing = fail_take;
 
   // Shadow parameters
   job_params_t seq_params_q;

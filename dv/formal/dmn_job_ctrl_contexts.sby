@@ -1,21 +1,52 @@
 [tasks]
-bmc
+fetch
+abort
+bound_n2 bound
+bound_n6 bound
+bound_n10 bound
+ring_n2 ring
 cover
+bound_cover
 
 [options]
-bmc: mode bmc
-bmc: depth 24
+fetch: mode prove
+fetch: depth 4
+abort: mode prove
+abort: depth 4
+bound: mode prove
+bound: depth 6
+ring: mode prove
+ring: depth 6
 cover: mode cover
 cover: depth 24
+bound_cover: mode cover
+bound_cover: depth 26
 
 [engines]
 smtbmc yices
 
-# Bounded from reset only: these properties carry no inductive invariants yet
+# Every proving task is a k-induction of the length given in depth, over
+# invariants that the harness asserts alongside its properties. The bound
+# tasks answer every wait of the surroundings within N = 2, 6 or 10 cycles
+# (WAIT_MAX) and prove that every fetched descriptor ends within 49N + 34
+# cycles of its request. N = 10 is the smallest of these at which a
+# signature load outlasts the fetch and check of the next descriptor. The
+# ring task takes the three jobs of the review's set-change ring at N = 2.
+# The cover tasks show that two jobs run at once, that a job waits for its
+# set and that a job completes with OK, in the free surroundings and in the
+# fair ones at N = 2, and in the free ones an abort of a job in its set wait.
 [script]
-read_slang -D DMN_SMALL --top dmn_job_ctrl_contexts_formal dmn_pkg.sv dmn_job_fetch.sv dmn_job_seq.sv dmn_job_cpl.sv dmn_job_ctrl.sv dmn_formal_start.sv dmn_job_ctrl_contexts_formal.sv
+fetch: read_slang -D DMN_SMALL -D CTX_FETCH -D CTX_INVARIANTS --top dmn_job_ctrl_contexts_formal dmn_pkg.sv dmn_job_fetch.sv dmn_job_seq.sv dmn_job_cpl.sv dmn_job_ctrl.sv dmn_job_ctrl_contexts_formal.sv
+abort: read_slang -D DMN_SMALL -D CTX_ABORT -D CTX_INVARIANTS --top dmn_job_ctrl_contexts_formal dmn_pkg.sv dmn_job_fetch.sv dmn_job_seq.sv dmn_job_cpl.sv dmn_job_ctrl.sv dmn_job_ctrl_contexts_formal.sv
+bound_n2: read_slang -D DMN_SMALL -D CTX_BOUND -D CTX_RANKING -D CTX_INVARIANTS -G WAIT_MAX=2 --top dmn_job_ctrl_contexts_formal dmn_pkg.sv dmn_job_fetch.sv dmn_job_seq.sv dmn_job_cpl.sv dmn_job_ctrl.sv dmn_job_ctrl_contexts_formal.sv
+bound_n6: read_slang -D DMN_SMALL -D CTX_BOUND -D CTX_RANKING -D CTX_INVARIANTS -G WAIT_MAX=6 --top dmn_job_ctrl_contexts_formal dmn_pkg.sv dmn_job_fetch.sv dmn_job_seq.sv dmn_job_cpl.sv dmn_job_ctrl.sv dmn_job_ctrl_contexts_formal.sv
+bound_n10: read_slang -D DMN_SMALL -D CTX_BOUND -D CTX_RANKING -D CTX_INVARIANTS -G WAIT_MAX=10 --top dmn_job_ctrl_contexts_formal dmn_pkg.sv dmn_job_fetch.sv dmn_job_seq.sv dmn_job_cpl.sv dmn_job_ctrl.sv dmn_job_ctrl_contexts_formal.sv
+ring_n2: read_slang -D DMN_SMALL -D CTX_BOUND -D CTX_RANKING -D CTX_INVARIANTS -D CTX_RING -G WAIT_MAX=2 --top dmn_job_ctrl_contexts_formal dmn_pkg.sv dmn_job_fetch.sv dmn_job_seq.sv dmn_job_cpl.sv dmn_job_ctrl.sv dmn_job_ctrl_contexts_formal.sv
+cover: read_slang -D DMN_SMALL -D CTX_ABORT -D CTX_COVER --top dmn_job_ctrl_contexts_formal dmn_pkg.sv dmn_job_fetch.sv dmn_job_seq.sv dmn_job_cpl.sv dmn_job_ctrl.sv dmn_job_ctrl_contexts_formal.sv
+bound_cover: read_slang -D DMN_SMALL -D CTX_BOUND -D CTX_COVER -G WAIT_MAX=2 --top dmn_job_ctrl_contexts_formal dmn_pkg.sv dmn_job_fetch.sv dmn_job_seq.sv dmn_job_cpl.sv dmn_job_ctrl.sv dmn_job_ctrl_contexts_formal.sv
 prep -top dmn_job_ctrl_contexts_formal
 flatten
+techmap t:$shiftx
 memory_map
 opt_clean
 setundef -anyseq
@@ -26,5 +57,4 @@ setundef -anyseq
 ../../rtl/dmn_job_seq.sv
 ../../rtl/dmn_job_cpl.sv
 ../../rtl/dmn_job_ctrl.sv
-dmn_formal_start.sv
 dmn_job_ctrl_contexts_formal.sv

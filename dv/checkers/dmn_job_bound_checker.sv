@@ -77,7 +77,18 @@ module dmn_job_bound_checker
   ring_ptr_t [CONTEXTS-1:0]  job_ptr;
   logic [CONTEXTS-1:0]       cpl_issued;
   logic [CONTEXTS-1:0][31:0] wait_max;
+  logic [CONTEXTS-1:0][31:0] wait_now;
   logic [CONTEXTS-1:0]       completes;
+  logic [31:0]               wait_now_all;
+
+  always_comb begin
+    wait_now_all = 32'd2;
+    for (int unsigned ctx = 0; ctx < CONTEXTS; ctx++) begin
+      if (wait_now[ctx] > wait_now_all) begin
+        wait_now_all = wait_now[ctx];
+      end
+    end
+  end
 
   for (genvar ctx = 0; ctx < CONTEXTS; ctx++) begin : g_ctx
     logic [2:0]                 env_beats_q;
@@ -98,6 +109,9 @@ module dmn_job_bound_checker
     logic                       cpl_issued_q;
     logic                       fetch_new;
     logic [31:0]                job_age_q;
+    logic [31:0]                job_life_q;
+    logic [31:0]                both_wait_max_q;
+    logic [31:0]                both_wait_max;
     logic                       own_desc;
     logic                       own_cpl;
 
@@ -210,6 +224,8 @@ module dmn_job_bound_checker
         job_ptr_q <= '0;
         cpl_issued_q <= 1'b0;
         job_age_q <= '0;
+        job_life_q <= '0;
+        both_wait_max_q <= 32'd2;
       end else begin
         for (int unsigned index = 0; index < ENV_WAITS; index++) begin
           if (!env_owed[index] || env_answer[index]) begin
@@ -229,7 +245,9 @@ module dmn_job_bound_checker
           job_open_q <= 1'b1;
           job_ptr_q <= host_status.ring_head;
           job_age_q <= 32'd1;
+          job_life_q <= 32'd1;
           env_wait_max_q <= env_wait_now;
+          both_wait_max_q <= wait_now_all;
         end else begin
           if (completes[ctx] || host_events.halt) begin
             job_open_q <= 1'b0;
@@ -237,7 +255,11 @@ module dmn_job_bound_checker
           if (job_open_q && !other_wait[ctx] && (job_age_q != '1)) begin
             job_age_q <= job_age_q + 1'b1;
           end
+          if (job_open_q && (job_life_q != '1)) begin
+            job_life_q <= job_life_q + 1'b1;
+          end
           env_wait_max_q <= env_wait_max;
+          both_wait_max_q <= both_wait_max;
         end
       end
     end
@@ -246,11 +268,20 @@ module dmn_job_bound_checker
     assign job_ptr[ctx]    = job_ptr_q;
     assign cpl_issued[ctx] = cpl_issued_q;
     assign wait_max[ctx]   = env_wait_max;
+    assign wait_now[ctx]   = env_wait_now;
+    assign both_wait_max   = (wait_now_all > both_wait_max_q) ? wait_now_all : both_wait_max_q;
 
     job_ends_in_bound: assert property (@(posedge clk) disable iff (!rst_n)
       job_open_q |-> job_age_q <= 32'd16 * env_wait_max + 32'd2)
       else $error("dmn_job_bound_checker: job %0d/%0d of context %0d open %0d cycles, longest wait %0d",
                   job_ptr_q.index, job_ptr_q.wrap, ctx, job_age_q, env_wait_max);
+
+    // Every cycle of the job counts here, its waits for the other context
+    // among them, against the longest wait of either context since its fetch
+    job_ends_with_other: assert property (@(posedge clk) disable iff (!rst_n)
+      job_open_q |-> job_life_q <= 32'd49 * both_wait_max + 32'd34)
+      else $error("dmn_job_bound_checker: job %0d/%0d of context %0d open %0d cycles in all, longest wait of both contexts %0d",
+                  job_ptr_q.index, job_ptr_q.wrap, ctx, job_life_q, both_wait_max);
 
     completion_once: assert property (@(posedge clk) disable iff (!rst_n)
       completes[ctx] |-> job_open_q)

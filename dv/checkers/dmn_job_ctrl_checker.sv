@@ -278,6 +278,22 @@ module dmn_job_ctrl_checker
       end
     end
 
+    // A job past its fetch request, not yet failed, in a phase where it
+    // runs for certain, is flushed in the cycle after an abort names it. The
+    // set wait is among those phases.
+    logic abort_acts;
+
+    assign abort_acts = abort_valid && (owed_q || ctx_fetch_new) && (abort_ptr == job_ptr)
+                     && !named_q && !failed_q && !dma_error[index] && !fill_error[index]
+                     && !halting_q && (halt_start == '0)
+                     && (ctx_status[index].phase inside {PHASE_FETCH, PHASE_SET_WAIT, PHASE_LOAD,
+                                                         PHASE_SWEEP, PHASE_RESULTS});
+
+    abort_acts_on_named: assert property (@(posedge clk) disable iff (!rst_n)
+      abort_acts |=> ctx_flush[index])
+      else $error("dmn_job_ctrl_checker: abort of %0d/%0d left context %0d running",
+                  $past(abort_ptr.index), $past(abort_ptr.wrap), index);
+
     abort_names_job: assert property (@(posedge clk) disable iff (!rst_n)
       ctx_cpl_fire && (entry.status == STATUS_ABORTED) |-> named_q)
       else $error("dmn_job_ctrl_checker: context %0d job %0d aborted without an abort naming it",

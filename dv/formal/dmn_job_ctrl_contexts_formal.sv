@@ -490,7 +490,21 @@ module dmn_job_ctrl_contexts_formal
 
   // Rules of fetch and completion
 `ifdef CTX_FETCH
-  ring_ptr_t fetch_next_q;
+  ring_ptr_t           fetch_next_q;
+  logic [CONTEXTS-1:0] ready_q;
+
+  function automatic logic same_set(job_params_t first, job_params_t second);
+    return (first.sig_tag == second.sig_tag) && (first.sig_base == second.sig_base)
+        && (first.num_users == second.num_users) && (first.sig_len == second.sig_len);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ready_q <= '0;
+    end else begin
+      ready_q <= u_job_ctrl.cpl_ready;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -510,6 +524,13 @@ module dmn_job_ctrl_contexts_formal
         fetch_in_ring_order : assert (host_status.ring_head == fetch_next_q);
       end
       one_fill : assert (u_job_ctrl.fill_active != 2'b11);
+      if ((seq_state[0] inside {SEQ_LOAD, SEQ_SWEEP}) && (seq_state[1] inside {SEQ_LOAD, SEQ_SWEEP}))
+      begin
+        shared_set : assert (same_set(ctx_params[0], ctx_params[1]));
+      end
+      if ((u_job_ctrl.cpl_ready == '1) && (ready_q == '0) && (u_job_ctrl.cpl_grant != '0)) begin
+        tie_to_older : assert (u_job_ctrl.cpl_grant[u_job_ctrl.older_ctx]);
+      end
     end
   end
 

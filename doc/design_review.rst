@@ -276,8 +276,8 @@ Findings
        ``ctx_abort_set_wait_job1`` and ``_job2``, ``sample_ctx_abort_set_wait``,
        ``ctx_abort_signatures_job0`` and ``_job1``,
        ``ctx_bus_error_signatures_job0``; unit runs ``job_ctrl_1`` and
-       ``job_ctrl_2``; the job controller's bounded two-context proof
-       (``make formal``); ``make fullsize`` (two default sample jobs from
+       ``job_ctrl_2``; the job controller's two-context proofs, among them this
+       ring (``make formal``); ``make fullsize`` (two default sample jobs from
        reset).
    * - C4
      - Accumulators handed over at a pass boundary. Context 0 is aborted in

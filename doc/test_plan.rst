@@ -604,11 +604,12 @@ RTL simulation that holds the unit. All proofs below are unbounded, except
 the covariance builder's bounded task named in its row: either k-induction with
 smtbmc, whose harness then also asserts the invariants that make the
 property inductive (depth 3 or 4 is the induction length, not a bound), or
-abc pdr. An undecided proof counts as a failure. Three cover tasks show that
+abc pdr. An undecided proof counts as a failure. Cover tasks show that
 the environments are not too tight: the job controller's reaches a job that
 completes with OK (33 cycles from reset), in its own environment and in the
-fair one of the completion bound, and the builder's a fill of each of the
-two contexts. The sequencer has no such task, because its first
+fair one of the completion bound, the two-context controller's two jobs at
+once and a set wait (described below), and the builder's a fill of each of
+the two contexts. The sequencer has no such task, because its first
 record lies some 200 cycles from reset.
 
 The environment of each harness is as follows. The sequencer gets any job
@@ -712,6 +713,49 @@ or the one that was given it.
      - smtbmc, induction
      - ``job_ends_in_bound``, ``completion_once``, ``halt_after_issue``,
        ``queued_head_bound``
+   * - With two contexts, one context at a time owns the fetch unit and
+       requests descriptors, in ring order, and no descriptor is granted or
+       requested while a checked job waits for its set. A context requests
+       its next descriptor only after its job has ended, a completion names
+       the descriptor its context fetched, and at most one Σ_y fill runs.
+       Two jobs that load or sweep at once share their signature set, and
+       of two jobs that end in one cycle the older writes its completion
+       first.
+     - job controller with two contexts
+     - ring of 4, queue of 2, 16-lane build
+     - smtbmc, induction
+     - ``one_fetch_at_a_time``, ``fetch_in_ring_order``,
+       ``no_fetch_while_set_wait``, ``fetch_while_owed``,
+       ``completion_pointer``, ``completion_unowed``, ``one_fill_at_a_time``,
+       ``shared_set``, ``tie_goes_to_older``
+   * - An abort naming a running job that has not failed flushes the context
+       that holds it in the next cycle, with status ABORTED, in every phase
+       up to its completion request and also in the set wait. A context is
+       flushed only after such an abort, its own error or a halt, so the job
+       in the other context is never touched, and only an abort naming the
+       job gives ABORTED. The checker's copy of the first rule looks at the
+       phases from the fetch to the result phase.
+     - job controller with two contexts
+     - as above
+     - smtbmc, induction
+     - ``abort_acts_on_named``, ``abort_names_job``, ``flush_has_cause``
+   * - With two contexts, every fetched descriptor ends within 49N + 34
+       cycles of its request (132 at N = 2, 328 at N = 6, 524 at N = 10) in
+       exactly one completion event or in a halt. The count includes every
+       wait for the other context.
+     - job controller with two contexts
+     - ring of 4, queue of 2, N = 2, 6 and 10, 16-lane build
+     - smtbmc, induction
+     - ``job_ends_with_other``, ``completion_once``, ``halt_after_issue``
+   * - The set-change ring of review row C3 cannot hang: with A on set S1 and
+       B and C on S2 queued from reset, B waits for A's context to drain, C
+       is fetched only after B has left its set wait, and all three jobs
+       complete within 3(49N + 38) + 8 cycles of reset (416 at N = 2).
+     - job controller with two contexts
+     - N = 2, 16-lane build
+     - smtbmc, induction
+     - ``job_ends_with_other``, ``no_fetch_while_set_wait`` (on every
+       ``ctx_set_change_ring`` run)
    * - In every cycle with an event aimed at a unit, or with the unit busy,
        its enable is high, and in the first cycle after reset every enable
        is high. The engine counts as busy while its in-flight flag is high.
@@ -742,20 +786,60 @@ or the one that was given it.
      - ``token_order``, ``build_after_scale``, ``scale_after_builds``,
        ``done_after_scale``, ``flags_clear_in_fill``
 
-The job controller's proofs above run on the controller built with one
-context. A bounded task (``dmn_job_ctrl_contexts``, 24 cycles from reset,
-smtbmc) takes the controller with two contexts and free inputs and asserts
-that one context at a time owns the fetch unit and asks for descriptors,
-that no descriptor is fetched while a checked job waits for its set, that a
-context is answered (completion issued or halted) exactly once before its
-next fetch, that a context is flushed only after an abort naming its job,
-its own error or a halt, that at most one Σ_y fill runs, that two jobs that
-load or sweep at once share their set, and that a tie between two ending
-jobs goes to the older one. Its cover task reaches two jobs at once and a
-set wait. These properties are also assertions of the bound checkers
-(``one_fetch_at_a_time``, ``no_fetch_while_set_wait``, ``fetch_while_owed``,
-``flush_has_cause``, ``one_fill_at_a_time``, ``shared_set``,
-``tie_goes_to_older``).
+The job controller with two contexts has a harness of its own
+(``dmn_job_ctrl_contexts``), without the register file. The host appends to
+a ring of four descriptors, frees written entries of a queue of two,
+enables and disables the engine, clears a halt and writes ABORT with any
+ring pointer in any cycle. Each descriptor is legal or not and names one of
+two signature sets. The DMA answers as it does for one context, drops a
+flushed context's descriptor beats and its completion request whose data
+never came, and returns an error only to a context with a transfer
+outstanding. The signature store is modelled on the RTL: a load start is
+answered at once when the set is resident, starts a load when none runs,
+and otherwise joins the load in progress. The load answers every context on
+it, and when the loading context is flushed it starts again for a context
+still on it. Each context's result writes and other reads come in busy
+spells, and its fill, engine and result phase answer only after their start
+and never after a flush. The fetch and abort tasks take these surroundings
+free. The bound and ring tasks make them fair, each wait ending by its N-th
+cycle: the descriptor request and each beat, a signature load (counted
+afresh when it starts again), each context's fill, engine and result phase,
+each busy spell, the queue wait, and the completion write's request, data
+and response. Their cover task reaches two jobs at once, a job in the set
+wait and a job completing with OK, and a second cover task does the same in
+the free surroundings, where it also reaches an abort of a job in the set
+wait.
+
+The two-context bound rests on a ranking like the one-context bound, counted
+backwards from the completion, with the same phase costs and four waits for
+the other context added, each once. In its set wait a job waits for the
+whole rest of the other job, which has passed its check, so that rest is at
+most the count of a job entering phase 3. A job may join a load that the
+loading job then drops, and the load starts again for it (at most 2N + 2
+cycles). Its fill may wait for the other fill (N + 3), and its completion
+request for one completion write of the other context (4N + 2). Every part
+is a generous upper bound, and 49N + 34 has not been shown to be reached.
+The ring task adds the descriptors not yet fetched to the ranking, each
+counted as one job bound and four cycles, because a free context takes the
+next descriptor as soon as no fetch, check or set wait holds it back.
+
+The proofs found two faults in the controller, both fixed in the RTL. First,
+a job that passed its check in the cycle in which the other job, which was
+loading the same signature set, was aborted or failed, joined that load in
+the cycle the store dropped it, and then waited in phase 3 for good. A job
+whose partner fails in that cycle now takes the set wait, and loads the set
+itself once the failed job has ended. Below N = 9 a load cannot outlast the
+fetch and check of the next descriptor, and the bound task at N = 2 passed
+on the faulty RTL. The task at N = 10 fails its induction on it, and a
+bounded run of the same harness reaches the hang from reset in 21 cycles.
+Second, a write
+of ERROR.HALT while one context had halted from idle and the other was still
+draining its failed completion write released the first context, which took
+the next descriptor. The draining context then halted alone, the engine
+raised no halt and fetched nothing more until ERROR.HALT was written again. A
+halt clear now acts only once both contexts have halted. The fetch and
+abort tasks fail their induction on the second fault, and a bounded run of
+the bound harness at N = 10 reaches it from reset in 15 cycles.
 
 The completion bound adds the longest stay in each phase along the worst
 path. With every wait at N cycles, the fetch takes N cycles for the request
@@ -797,8 +881,12 @@ and the wait while the other context's completion entry is written. The
 cycles of these three are left out of the job's age and of the queue wait
 of the descriptor at the ring head. So a job's own path still ends within
 16N + 2 cycles, and a queued descriptor still waits at most 11N + 4 cycles
-for a free context. The bounded proof with two contexts does not cover these
-two bounds.
+for a free context. These two per-context bounds are checked in simulation
+only. What the two-context proofs cover is the whole life of a job, every
+wait for the other context included, which the checker counts against
+49N + 34 (``job_ends_with_other``). There N is the longest wait of either
+context since the job's request, because a set wait lasts as long as the
+other job's waits.
 
 As a deliberate test bug, we ran by hand a copy of the job controller that
 returns to idle after the flush of an aborted job and writes no completion.

@@ -280,9 +280,9 @@ Findings
        ``ctx_bus_error_signatures_job0``, ``ctx_sig_retry`` and
        ``sample_ctx_sig_retry`` (the waiting job reloads the set after the
        loading job's load fails, with nothing queued to rescue it); unit
-       runs ``job_ctrl_1`` and
-       ``job_ctrl_2``; the job controller's bounded two-context proof
-       (``make formal``); ``make fullsize`` (two default sample jobs from
+       runs ``job_ctrl_1`` and ``job_ctrl_2``; the job controller's
+       two-context proofs, among them this ring (``make formal``);
+       ``make fullsize`` (two default sample jobs from
        reset).
    * - C4
      - Accumulators handed over at a pass boundary. Context 0 is aborted in

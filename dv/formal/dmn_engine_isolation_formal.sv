@@ -1,0 +1,349 @@
+// Formal harness of context isolation in the detection datapath
+module dmn_engine_isolation_formal
+  import dmn_pkg::*;
+#(
+  parameter  int unsigned ST_SY_READ = 2,
+  parameter  int unsigned ST_TERM    = 9,
+  parameter  int unsigned ST_ACC     = 10,
+  parameter  int unsigned ST_CHIPS   = 10,
+  parameter  int unsigned ST_SUM     = 12,
+  localparam int unsigned CONTEXTS   = 2,
+  localparam int unsigned SI_ADDR_W  = $clog2(HALF * CONTEXTS)
+) (
+  input logic                                        clk,
+  input logic                                        rst_n,
+  input job_params_t [CONTEXTS-1:0]                  job_params,
+  input logic        [CONTEXTS-1:0]                  engine_start,
+  input logic        [CONTEXTS-1:0]                  job_flush,
+  input logic                                        si_ram_quiet,
+  input logic        [CONTEXTS-1:0]                  sy_ram_quiet,
+  input logic                                        sy_wr_valid,
+  input ctx_t                                        sy_wr_ctx,
+  input logic        [WL_W-1:0]                      sy_wr_wordline,
+  input sy_line_t                                    sy_wr_line,
+  input token_t                                      src_token,
+  input y_line_t     [1:0]                           src_y_bank,
+  input logic                                        src_flags_clear,
+  input ctx_t                                        src_flags_ctx,
+  input logic                                        src_window_valid,
+  input logic        [FRAME_WINDOW_W-1:0]            src_window,
+  input sig_word_t                                   sig_rd_data,
+  input gamma_t      [CONTEXTS-1:0]                  gamma_rd_data,
+  input logic        [CONTEXTS-1:0]                  rec_ready
+);
+
+  dmn_formal_start u_start (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  logic          [CONTEXTS-1:0]              engine_done;
+  engine_stats_t [CONTEXTS-1:0]              engine_stats;
+  logic          [CONTEXTS-1:0]              engine_busy;
+  logic                                      engine_inflight;
+  logic                                      src_write_last;
+  logic                                      src_saturated;
+  logic                                      sig_rd_valid;
+  logic          [USER_W-1:0]                sig_rd_user;
+  logic          [CONTEXTS-1:0]              gamma_rd_valid;
+  logic          [CONTEXTS-1:0][USER_W-1:0]  gamma_rd_user;
+  logic          [CONTEXTS-1:0]              gamma_wr_valid;
+  logic          [CONTEXTS-1:0][USER_W-1:0]  gamma_wr_user;
+  gamma_t        [CONTEXTS-1:0]              gamma_wr_data;
+  logic          [CONTEXTS-1:0]              rec_valid;
+  conv_record_t  [CONTEXTS-1:0]              rec;
+
+  dmn_engine #(
+      .CONTEXTS(CONTEXTS)
+  ) u_engine (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .job_params      (job_params),
+    .engine_start    (engine_start),
+    .job_flush       (job_flush),
+    .si_ram_quiet    (si_ram_quiet),
+    .sy_ram_quiet    (sy_ram_quiet),
+    .engine_done     (engine_done),
+    .engine_stats    (engine_stats),
+    .engine_busy     (engine_busy),
+    .engine_inflight (engine_inflight),
+    .sy_wr_valid     (sy_wr_valid),
+    .sy_wr_ctx       (sy_wr_ctx),
+    .sy_wr_wordline  (sy_wr_wordline),
+    .sy_wr_line      (sy_wr_line),
+    .src_token       (src_token),
+    .src_y_bank      (src_y_bank),
+    .src_flags_clear (src_flags_clear),
+    .src_flags_ctx   (src_flags_ctx),
+    .src_write_last  (src_write_last),
+    .src_saturated   (src_saturated),
+    .src_window_valid(src_window_valid),
+    .src_window      (src_window),
+    .sig_rd_valid    (sig_rd_valid),
+    .sig_rd_user     (sig_rd_user),
+    .sig_rd_data     (sig_rd_data),
+    .gamma_rd_valid  (gamma_rd_valid),
+    .gamma_rd_user   (gamma_rd_user),
+    .gamma_rd_data   (gamma_rd_data),
+    .gamma_wr_valid  (gamma_wr_valid),
+    .gamma_wr_user   (gamma_wr_user),
+    .gamma_wr_data   (gamma_wr_data),
+    .rec_valid       (rec_valid),
+    .rec_ready       (rec_ready),
+    .rec             (rec)
+  );
+
+  // Environment
+  //
+  // One Σ_y source per variant, chosen once: the loader's writes in the
+  // covariance variant, build and scale passes in the sample variant. The
+  // source keeps its passes clear of the sequencers' tokens, as its window
+  // to the arbiter promises.
+  (* anyconst *) logic sample_variant;
+
+  logic [CONTEXTS-1:0] seq_valid;
+
+  always_comb begin
+    for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
+      seq_valid[ctx] = u_engine.seq_token[ctx].valid;
+    end
+  end
+
+  always_comb begin
+    if (sample_variant) begin
+      assume (!sy_wr_valid);
+    end else begin
+      assume (!src_token.valid);
+    end
+    if (src_token.valid) begin
+      assume (src_token.mode == PASS_BUILD || src_token.mode == PASS_SCALE);
+      assume (seq_valid == '0);
+    end
+  end
+
+  // Shadow of the delay line
+  //
+  // A sequencer's token belongs to that sequencer's context whatever its
+  // context field says, and a source token to the context it names.
+  logic       entry_valid;
+  ctx_t       entry_ctx;
+  pass_mode_e entry_mode;
+
+  always_comb begin
+    entry_valid = 1'b0;
+    entry_ctx   = '0;
+    entry_mode  = PASS_NONE;
+    if (src_token.valid) begin
+      entry_valid = 1'b1;
+      entry_ctx   = src_token.ctx;
+      entry_mode  = src_token.mode;
+    end else begin
+      for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
+        if (seq_valid[ctx]) begin
+          entry_valid = 1'b1;
+          entry_ctx   = ctx_t'(ctx);
+          entry_mode  = u_engine.seq_token[ctx].mode;
+        end
+      end
+    end
+  end
+
+  logic       [ST_SUM:0] shadow_valid;
+  ctx_t       [ST_SUM:0] shadow_ctx;
+  pass_mode_e [ST_SUM:0] shadow_mode;
+
+  assign shadow_valid[0] = entry_valid;
+  assign shadow_ctx[0]   = entry_ctx;
+  assign shadow_mode[0]  = entry_mode;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_valid[ST_SUM:1] <= '0;
+    end else begin
+      for (int stage = 1; stage <= ST_SUM; stage++) begin
+        shadow_valid[stage] <= shadow_valid[stage-1] && !job_flush[shadow_ctx[stage-1]];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int stage = 1; stage <= ST_SUM; stage++) begin
+      shadow_ctx[stage]  <= shadow_ctx[stage-1];
+      shadow_mode[stage] <= shadow_mode[stage-1];
+    end
+  end
+
+  function automatic logic shadow_at(int unsigned stage, int unsigned ctx, pass_mode_e mode);
+    return shadow_valid[stage] && shadow_ctx[stage] == ctx_t'(ctx) && shadow_mode[stage] == mode;
+  endfunction
+
+  // Checks start one cycle after reset, so that every past value is known
+  logic checking_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      checking_q <= 1'b0;
+    end else begin
+      checking_q <= 1'b1;
+    end
+  end
+
+  // Delay lines against the shadow: the engine's, and the adder tree's own,
+  // which carries the tree's tokens from the term stage to the row sums
+  localparam int unsigned TREE_STAGES = ST_SUM - ST_TERM;
+
+  for (genvar stage = 1; stage <= ST_SUM; stage++) begin : g_stage
+    token_t line_token;
+
+    assign line_token = u_engine.tok[stage];
+
+    always_comb begin
+      if (rst_n) begin
+        line_matches_shadow : assert (line_token.valid == shadow_valid[stage] &&
+            (!line_token.valid || (line_token.ctx == shadow_ctx[stage] &&
+                                   line_token.mode == shadow_mode[stage])));
+      end
+    end
+  end
+
+  for (genvar stage = 1; stage <= TREE_STAGES; stage++) begin : g_tree_stage
+    token_t tree_token;
+    logic   tree_mode;
+
+    assign tree_token = u_engine.u_tree.token_q[stage-1];
+    assign tree_mode = shadow_mode[ST_TERM+stage] != PASS_BUILD &&
+        shadow_mode[ST_TERM+stage] != PASS_SCALE;
+
+    always_comb begin
+      if (rst_n) begin
+        tree_matches_shadow : assert (
+            tree_token.valid == (shadow_valid[ST_TERM+stage] && tree_mode) &&
+            (!tree_token.valid || (tree_token.ctx == shadow_ctx[ST_TERM+stage] &&
+                                   tree_token.mode == shadow_mode[ST_TERM+stage])));
+      end
+    end
+  end
+
+  // Writes of each context's storage. A register's write shows as a change
+  // of its value, which the free data path makes possible in every write.
+  logic si_written_ok;
+  logic [CONTEXTS-1:0] sy_written_by_scale;
+
+  assign si_written_ok = (shadow_mode[ST_TERM] == PASS_FUSED ||
+                          shadow_mode[ST_TERM] == PASS_BUILD) && shadow_valid[ST_TERM] &&
+      u_engine.u_si_mem.wr_address[SI_ADDR_W-1] == shadow_ctx[ST_TERM];
+
+  for (genvar ctx = 0; ctx < CONTEXTS; ctx++) begin : g_ctx
+    logic sy_port_write;
+    logic loader_write;
+
+    assign sy_port_write = u_engine.g_sy_mem[ctx].u_sy_mem.wr_valid;
+    assign loader_write = sy_wr_valid && sy_wr_ctx == ctx_t'(ctx);
+    assign sy_written_by_scale[ctx] = shadow_at(ST_TERM, ctx, PASS_SCALE);
+
+    // Σ⁻¹ written flags
+    logic [HALF-1:0] flags_past_q;
+    logic            flags_write_q;
+    logic            flags_clear_q;
+
+    always_ff @(posedge clk) begin
+      flags_past_q  <= u_engine.u_si_mem.written_q[ctx];
+      flags_write_q <= u_engine.u_si_mem.wr_valid && shadow_valid[ST_TERM] &&
+          shadow_ctx[ST_TERM] == ctx_t'(ctx);
+      flags_clear_q <= u_engine.si_flags_clear[ctx];
+    end
+
+    // γ̂ store: the context's own sequencer writes the result of its own
+    // scalar element, which takes only the sum-stage tokens of the context
+    logic result_q;
+
+    always_ff @(posedge clk) begin
+      result_q <= u_engine.result_valid[ctx];
+    end
+
+    always_comb begin
+      if (rst_n) begin
+        if (sy_port_write) begin
+          sy_write_own_context : assert (loader_write || sy_written_by_scale[ctx]);
+        end
+        if (u_engine.c_valid[ctx]) begin
+          scalar_c_own_context : assert (shadow_at(ST_SUM, ctx, PASS_FINAL));
+        end
+        if (u_engine.q_valid[ctx]) begin
+          scalar_q_own_context : assert (shadow_at(ST_SUM, ctx, PASS_SY));
+        end
+      end
+      if (rst_n && checking_q) begin
+        if (gamma_wr_valid[ctx]) begin
+          gamma_write_own_result : assert (result_q);
+        end
+        if ((u_engine.u_si_mem.written_q[ctx] & ~flags_past_q) != '0) begin
+          flag_set_own_context : assert (flags_write_q && !flags_clear_q);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n && u_engine.u_si_mem.wr_valid) begin
+      si_write_own_context : assert (si_written_ok);
+    end
+  end
+
+  // Column registers: chips, b, mirror accumulator and row sum. Only the
+  // low bit of each part is watched. The data path is free, so any write
+  // can change that bit, and the other bits then drop out of the model.
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    for (genvar ctx = 0; ctx < CONTEXTS; ctx++) begin : g_ctx
+      logic [1:0] code_now;
+      logic [1:0] b_now;
+      logic [1:0] acc_now;
+      logic [1:0] rowsum_now;
+      logic [1:0] code_past_q;
+      logic [1:0] b_past_q;
+      logic [1:0] acc_past_q;
+      logic [1:0] rowsum_past_q;
+      logic       code_ok_q;
+      logic       b_ok_q;
+      logic       acc_ok_q;
+      logic       rowsum_ok_q;
+
+      assign code_now = u_engine.u_array.g_lane[lane].u_column.a_code_q[ctx];
+      assign b_now = {u_engine.u_array.g_lane[lane].u_column.b_q[ctx].im[0],
+                      u_engine.u_array.g_lane[lane].u_column.b_q[ctx].re[0]};
+      assign acc_now = {u_engine.u_array.g_lane[lane].u_column.acc_q[ctx][1][0],
+                        u_engine.u_array.g_lane[lane].u_column.acc_q[ctx][0][0]};
+      assign rowsum_now = {u_engine.u_array.g_lane[lane].u_column.rowsum_q[ctx][1][0],
+                           u_engine.u_array.g_lane[lane].u_column.rowsum_q[ctx][0][0]};
+
+      always_ff @(posedge clk) begin
+        code_past_q   <= code_now;
+        b_past_q      <= b_now;
+        acc_past_q    <= acc_now;
+        rowsum_past_q <= rowsum_now;
+        code_ok_q     <= shadow_at(ST_CHIPS, ctx, PASS_FINAL);
+        b_ok_q        <= shadow_at(ST_SUM, ctx, PASS_FINAL);
+        acc_ok_q      <= shadow_at(ST_ACC, ctx, PASS_FUSED);
+        rowsum_ok_q   <= shadow_at(ST_SUM, ctx, PASS_FUSED);
+      end
+
+      always_comb begin
+        if (rst_n && checking_q) begin
+          if (code_now != code_past_q) begin
+            code_own_context : assert (code_ok_q);
+          end
+          if (b_now != b_past_q) begin
+            b_own_context : assert (b_ok_q);
+          end
+          if (acc_now != acc_past_q) begin
+            acc_own_context : assert (acc_ok_q);
+          end
+          if (rowsum_now != rowsum_past_q) begin
+            rowsum_own_context : assert (rowsum_ok_q);
+          end
+        end
+      end
+    end
+  end
+
+endmodule

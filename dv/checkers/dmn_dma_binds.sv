@@ -16,7 +16,9 @@ bind dmn_rr_arbiter dmn_rr_arbiter_checker #(
 ) u_arbiter_checker (.*);
 
 bind dmn_axi_dma dmn_axi_dma_checker #(
-  .CONTEXTS (CONTEXTS)
+  .CONTEXTS           (CONTEXTS),
+  .RD_OUTSTANDING_MAX (RD_OUTSTANDING_MAX),
+  .WR_OUTSTANDING_MAX (WR_OUTSTANDING_MAX)
 ) u_dma_checker (
   .clk             (clk),
   .rst_n           (rst_n),
@@ -52,7 +54,11 @@ bind dmn_axi_dma dmn_axi_dma_checker #(
   .axi_bid         (axi_bid),
   .axi_bresp       (axi_bresp),
   .axi_bvalid      (axi_bvalid),
-  .axi_bready      (axi_bready)
+  .axi_bready      (axi_bready),
+  .rd_bus_ctx      (rd_bus_ctx),
+  .wr_bus_ctx      (wr_bus_ctx),
+  .rd_track_ctx_count (u_rd.track_ctx_count),
+  .wr_resp_ctx_count  (u_wr.resp_ctx_count)
 );
 
 bind dmn_axi_dma_wr dmn_axi_dma_wr_checker #(

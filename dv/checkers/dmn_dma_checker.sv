@@ -270,6 +270,10 @@ module dmn_axi_dma_checker
   import dmn_pkg::*;
 #(
   parameter  int unsigned CONTEXTS = dmn_pkg::CONTEXTS,
+  parameter  int unsigned RD_OUTSTANDING_MAX = 8,
+  parameter  int unsigned WR_OUTSTANDING_MAX = 8,
+  localparam int unsigned RD_COUNT_W = $clog2(RD_OUTSTANDING_MAX + 1),
+  localparam int unsigned WR_COUNT_W = $clog2(WR_OUTSTANDING_MAX + 1),
   localparam int unsigned RD_CLIENT_W = $clog2(NUM_RD),
   localparam int unsigned WR_CLIENT_W = (NUM_WR > 1) ? $clog2(NUM_WR) : 1,
   localparam int unsigned LEN_W = $clog2(BURST_MAX)
@@ -308,7 +312,11 @@ module dmn_axi_dma_checker
   input logic [AXI_ID_W-1:0]            axi_bid,
   input logic [1:0]                     axi_bresp,
   input logic                           axi_bvalid,
-  input logic                           axi_bready
+  input logic                           axi_bready,
+  input ctx_t                           rd_bus_ctx,
+  input ctx_t                           wr_bus_ctx,
+  input logic [NUM_RD-1:0][CONTEXTS-1:0][RD_COUNT_W-1:0] rd_track_ctx_count,
+  input logic [NUM_WR-1:0][CONTEXTS-1:0][WR_COUNT_W-1:0] wr_resp_ctx_count
 );
 
   typedef struct {
@@ -349,6 +357,18 @@ module dmn_axi_dma_checker
   beat_t               expected[NUM_RD][$];
   request_t            requests[NUM_RD][$];
   beat_t               expected_head[NUM_RD];
+
+  // Oldest burst of each ID, bursts of each ID and context still counted by
+  // the engine, and those answered in the last cycle, which the engine
+  // counts until its response stage lets them go
+  ctx_t                rd_head_ctx[NUM_RD];
+  logic                rd_head_valid[NUM_RD];
+  ctx_t                wr_head_ctx[NUM_WR];
+  logic                wr_head_valid[NUM_WR];
+  int unsigned         rd_counted[NUM_RD][CONTEXTS];
+  int unsigned         wr_counted[NUM_WR][CONTEXTS];
+  logic [CONTEXTS-1:0] rd_answered[NUM_RD];
+  logic [CONTEXTS-1:0] wr_answered[NUM_WR];
   logic                expected_valid[NUM_RD];
   int unsigned         due[NUM_RD];
 
@@ -363,8 +383,18 @@ module dmn_axi_dma_checker
       end
       for (int id = 0; id < NUM_WR; id++) begin
         wr_bursts[id].delete();
+        wr_answered[id] = '0;
+      end
+      for (int id = 0; id < NUM_RD; id++) begin
+        rd_answered[id] = '0;
       end
     end else begin
+      for (int id = 0; id < NUM_RD; id++) begin
+        rd_answered[id] = '0;
+      end
+      for (int id = 0; id < NUM_WR; id++) begin
+        wr_answered[id] = '0;
+      end
       error_now = '0;
       for (int id = 0; id < NUM_RD; id++) begin
         if (axi_rvalid && axi_rready && axi_rresp[1] && axi_rid == AXI_ID_W'(id)) begin
@@ -451,6 +481,7 @@ module dmn_axi_dma_checker
           end
           rd_bursts[id][0].left--;
           if (rd_bursts[id][0].left == 0) begin
+            rd_answered[id][burst.ctx] = 1'b1;
             void'(rd_bursts[id].pop_front());
           end
         end
@@ -462,6 +493,7 @@ module dmn_axi_dma_checker
 
       for (int id = 0; id < NUM_WR; id++) begin
         if (axi_bvalid && axi_bready && axi_bid == AXI_ID_W'(id) && wr_bursts[id].size() != 0) begin
+          wr_answered[id][wr_bursts[id][0]] = 1'b1;
           void'(wr_bursts[id].pop_front());
         end
         if (wr_grant && wr_grant_client == WR_CLIENT_W'(id)) begin
@@ -471,6 +503,26 @@ module dmn_axi_dma_checker
     end
 
     ctx_outstanding = '0;
+    for (int id = 0; id < NUM_RD; id++) begin
+      rd_head_valid[id] = (rd_bursts[id].size() != 0);
+      rd_head_ctx[id]   = rd_head_valid[id] ? rd_bursts[id][0].ctx : '0;
+      for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
+        rd_counted[id][ctx] = int'(rd_answered[id][ctx]);
+      end
+      for (int index = 0; index < rd_bursts[id].size(); index++) begin
+        rd_counted[id][rd_bursts[id][index].ctx]++;
+      end
+    end
+    for (int id = 0; id < NUM_WR; id++) begin
+      wr_head_valid[id] = (wr_bursts[id].size() != 0);
+      wr_head_ctx[id]   = wr_head_valid[id] ? wr_bursts[id][0] : '0;
+      for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
+        wr_counted[id][ctx] = int'(wr_answered[id][ctx]);
+      end
+      for (int index = 0; index < wr_bursts[id].size(); index++) begin
+        wr_counted[id][wr_bursts[id][index]]++;
+      end
+    end
     for (int id = 0; id < NUM_RD; id++) begin
       for (int index = 0; index < rd_bursts[id].size(); index++) begin
         ctx_outstanding[rd_bursts[id][index].ctx] = 1'b1;
@@ -525,6 +577,49 @@ module dmn_axi_dma_checker
       failures++;
       $error("dmn_axi_dma_checker: AR ID %0d or AW ID %0d names no client", axi_arid, axi_awid);
     end
+
+  // A response is charged to the context of the oldest burst of its ID, and
+  // each context's count of bursts awaiting data or a response holds
+  // exactly its own
+  rd_error_charged_to_burst: assert property (@(posedge clk) disable iff (!rst_n)
+    (axi_rvalid && axi_rid < AXI_ID_W'(NUM_RD) && rd_head_valid[axi_rid])
+    |-> (rd_bus_ctx == rd_head_ctx[axi_rid]))
+    else begin
+      failures++;
+      $error("dmn_axi_dma_checker: read response of ID %0d charged to context %0d", axi_rid,
+             rd_bus_ctx);
+    end
+
+  wr_error_charged_to_burst: assert property (@(posedge clk) disable iff (!rst_n)
+    (axi_bvalid && axi_bid < AXI_ID_W'(NUM_WR) && wr_head_valid[axi_bid])
+    |-> (wr_bus_ctx == wr_head_ctx[axi_bid]))
+    else begin
+      failures++;
+      $error("dmn_axi_dma_checker: write response of ID %0d charged to context %0d", axi_bid,
+             wr_bus_ctx);
+    end
+
+  for (genvar ctx = 0; ctx < CONTEXTS; ctx++) begin : g_count
+    for (genvar id = 0; id < NUM_RD; id++) begin : g_rd
+      rd_ctx_count_exact: assert property (@(posedge clk) disable iff (!rst_n)
+        int'(rd_track_ctx_count[id][ctx]) == rd_counted[id][ctx])
+        else begin
+          failures++;
+          $error("dmn_axi_dma_checker: read ID %0d counts %0d bursts of context %0d, not %0d",
+                 id, rd_track_ctx_count[id][ctx], ctx, rd_counted[id][ctx]);
+        end
+    end
+
+    for (genvar id = 0; id < NUM_WR; id++) begin : g_wr
+      wr_ctx_count_exact: assert property (@(posedge clk) disable iff (!rst_n)
+        int'(wr_resp_ctx_count[id][ctx]) == wr_counted[id][ctx])
+        else begin
+          failures++;
+          $error("dmn_axi_dma_checker: write ID %0d counts %0d bursts of context %0d, not %0d",
+                 id, wr_resp_ctx_count[id][ctx], ctx, wr_counted[id][ctx]);
+        end
+    end
+  end
 
   for (genvar id = 0; id < NUM_RD; id++) begin : g_client
     client_beat: assert property (@(posedge clk) disable iff (!rst_n)

@@ -67,7 +67,12 @@ bind dmn_engine dmn_engine_context_checker #(
     .c_value           (c_value),
     .q_saturated_first (g_scalar[0].u_scalar.q_saturated),
     .q_saturated_last  (g_scalar[CONTEXTS-1].u_scalar.q_saturated),
-    .src_saturated     (src_saturated)
+    .src_saturated     (src_saturated),
+    .sum_token         (sum_token),
+    .si_wr_ctx         (u_si_mem.wr_ctx),
+    .sy_mem_wr_valid   (sy_mem_wr_valid),
+    .si_written        (u_si_mem.written_q),
+    .si_flags_clear    (si_flags_clear)
 );
 
 bind dmn_mac_lane dmn_mac_lane_checker #(

@@ -69,7 +69,12 @@ module dmn_engine_context_checker
     input c_value_t                                              c_value,
     input logic                                                  q_saturated_first,
     input logic                                                  q_saturated_last,
-    input logic                                                  src_saturated
+    input logic                                                  src_saturated,
+    input token_t                                                sum_token,
+    input ctx_t                                                  si_wr_ctx,
+    input logic          [ CONTEXTS-1:0]                         sy_mem_wr_valid,
+    input logic          [ CONTEXTS-1:0][HALF-1:0]               si_written,
+    input logic          [ CONTEXTS-1:0]                         si_flags_clear
 );
 
   // Failures seen here and in the per-context checkers, for testbenches that
@@ -216,6 +221,164 @@ module dmn_engine_context_checker
           passed_over_q[ctx] <= 1'b1;
         end
       end
+    end
+  end
+
+  // Context isolation. A shadow of the delay line follows each token from
+  // its issue, where a sequencer's token belongs to that sequencer's context
+  // and a source token to the context it names. Every write to a context's
+  // Σ⁻¹ half, Σ_y set, written flags or scalar input must come from a token
+  // of that context at the writing stage. The column registers are checked
+  // against the tokens of their own stages in dmn_mac_column_checker, and
+  // those tokens against this shadow here.
+  logic                  entry_valid;
+  ctx_t                  entry_ctx;
+  pass_mode_e            entry_mode;
+  logic       [ST_SUM:1] shadow_valid;
+  ctx_t       [ST_SUM:1] shadow_ctx;
+  pass_mode_e [ST_SUM:1] shadow_mode;
+
+  always_comb begin
+    entry_valid = src_token.valid;
+    entry_ctx   = src_token.ctx;
+    entry_mode  = src_token.mode;
+    if (!src_token.valid) begin
+      entry_mode = PASS_NONE;
+      for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
+        if (seq_token[ctx].valid) begin
+          entry_valid = 1'b1;
+          entry_ctx   = ctx_t'(ctx);
+          entry_mode  = seq_token[ctx].mode;
+        end
+      end
+    end
+  end
+
+  function automatic logic flushed(ctx_t ctx);
+    return (CONTEXTS > 1) ? job_flush[ctx] : job_flush[0];
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_valid <= '0;
+    end else begin
+      shadow_valid[1] <= entry_valid && !flushed(entry_ctx);
+      for (int stage = 2; stage <= int'(ST_SUM); stage++) begin
+        shadow_valid[stage] <= shadow_valid[stage-1] && !flushed(shadow_ctx[stage-1]);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    shadow_ctx[1]  <= entry_ctx;
+    shadow_mode[1] <= entry_mode;
+    for (int stage = 2; stage <= int'(ST_SUM); stage++) begin
+      shadow_ctx[stage]  <= shadow_ctx[stage-1];
+      shadow_mode[stage] <= shadow_mode[stage-1];
+    end
+  end
+
+  // Kept out of functions, because a function in an assertion reads the
+  // module's variables unsampled, after the clock edge has moved them
+  logic [CONTEXTS-1:0] scale_at_term;
+  logic [CONTEXTS-1:0] final_at_sum;
+  logic [CONTEXTS-1:0] sy_at_sum;
+
+  always_comb begin
+    for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
+      scale_at_term[ctx] = shadow_valid[ST_TERM] && shadow_mode[ST_TERM] == PASS_SCALE &&
+          (CONTEXTS == 1 || shadow_ctx[ST_TERM] == ctx_t'(ctx));
+      final_at_sum[ctx] = shadow_valid[ST_SUM] && shadow_mode[ST_SUM] == PASS_FINAL &&
+          (CONTEXTS == 1 || shadow_ctx[ST_SUM] == ctx_t'(ctx));
+      sy_at_sum[ctx] = shadow_valid[ST_SUM] && shadow_mode[ST_SUM] == PASS_SY &&
+          (CONTEXTS == 1 || shadow_ctx[ST_SUM] == ctx_t'(ctx));
+    end
+  end
+
+  logic line_follows;
+  logic tree_follows;
+
+  always_comb begin
+    line_follows = 1'b1;
+    for (int stage = 1; stage <= int'(ST_SUM); stage++) begin
+      if (tok[stage].valid != shadow_valid[stage] ||
+          (tok[stage].valid && (tok[stage].ctx != shadow_ctx[stage] ||
+                                tok[stage].mode != shadow_mode[stage]))) begin
+        line_follows = 1'b0;
+      end
+    end
+    tree_follows = sum_token.valid == (shadow_valid[ST_SUM] &&
+                                       !(shadow_mode[ST_SUM] inside {PASS_BUILD, PASS_SCALE})) &&
+        (!sum_token.valid || (sum_token.ctx == shadow_ctx[ST_SUM] &&
+                              sum_token.mode == shadow_mode[ST_SUM]));
+  end
+
+  line_follows_shadow :
+  assert property (@(posedge clk) disable iff (!rst_n) line_follows)
+  else begin
+    own_failures++;
+    $error("dmn_engine_context_checker: a token of the delay line left its context or mode");
+  end
+
+  tree_follows_shadow :
+  assert property (@(posedge clk) disable iff (!rst_n) tree_follows)
+  else begin
+    own_failures++;
+    $error("dmn_engine_context_checker: the row-sum token left its context or mode");
+  end
+
+  si_write_own_context :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    si_wr_valid |-> shadow_valid[ST_TERM] && shadow_mode[ST_TERM] inside {PASS_FUSED, PASS_BUILD}
+        && (CONTEXTS == 1 || si_wr_ctx == shadow_ctx[ST_TERM]))
+  else begin
+    own_failures++;
+    $error("dmn_engine_context_checker: Σ⁻¹ written for context %0d by another token", si_wr_ctx);
+  end
+
+  for (genvar ctx = 0; ctx < CONTEXTS; ctx++) begin : g_isolation
+    sy_write_own_context :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      sy_mem_wr_valid[ctx] |-> (sy_wr_valid && (CONTEXTS == 1 || sy_wr_ctx == ctx_t'(ctx))) ||
+          scale_at_term[ctx])
+    else begin
+      own_failures++;
+      $error("dmn_engine_context_checker: Σ_y of context %0d written for another", ctx);
+    end
+
+    flag_set_own_context :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ((si_written[ctx] & ~$past(si_written[ctx])) != '0) |->
+          $past(si_wr_valid && shadow_valid[ST_TERM] &&
+                (CONTEXTS == 1 || shadow_ctx[ST_TERM] == ctx_t'(ctx)) && !si_flags_clear[ctx]))
+    else begin
+      own_failures++;
+      $error("dmn_engine_context_checker: Σ⁻¹ written flag of context %0d set by another", ctx);
+    end
+
+    scalar_c_own_context :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      c_valid[ctx] |-> final_at_sum[ctx])
+    else begin
+      own_failures++;
+      $error("dmn_engine_context_checker: scalar element %0d took c of another context", ctx);
+    end
+
+    scalar_q_own_context :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      q_valid[ctx] |-> sy_at_sum[ctx])
+    else begin
+      own_failures++;
+      $error("dmn_engine_context_checker: scalar element %0d took q of another context", ctx);
+    end
+
+    gamma_write_own_result :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      gamma_wr_valid[ctx] |-> $past(result_valid[ctx]))
+    else begin
+      own_failures++;
+      $error("dmn_engine_context_checker: γ̂ of context %0d written with no result of its own",
+             ctx);
     end
   end
 

@@ -1,0 +1,29 @@
+[tasks]
+charge
+
+[options]
+charge: mode prove
+charge: depth 4
+
+[engines]
+charge: smtbmc yices
+
+[script]
+read_slang --top dmn_axi_dma_wr_contexts_formal dmn_pkg.sv dmn_formal_start.sv dmn_fifo.sv dmn_dma_request.sv dmn_dma_burst_queue.sv dmn_dma_ctx_track.sv dmn_rr_arbiter.sv dmn_axi_dma_wr.sv dmn_axi_dma_wr_contexts_formal.sv
+prep -top dmn_axi_dma_wr_contexts_formal
+memory_map
+opt -fast
+# Bit-level cells, so that the data and address bits no property reads are removed
+simplemap
+opt_clean
+
+[files]
+../../rtl/dmn_pkg.sv
+../../rtl/dmn_fifo.sv
+../../rtl/dmn_dma_request.sv
+../../rtl/dmn_dma_burst_queue.sv
+../../rtl/dmn_dma_ctx_track.sv
+../../rtl/dmn_rr_arbiter.sv
+../../rtl/dmn_axi_dma_wr.sv
+dmn_formal_start.sv
+dmn_axi_dma_wr_contexts_formal.sv

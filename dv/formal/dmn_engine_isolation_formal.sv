@@ -224,8 +224,7 @@ module dmn_engine_isolation_formal
     end
   end
 
-  // Writes of each context's storage. A register's write shows as a change
-  // of its value, which the free data path makes possible in every write.
+  // Writes of each context's storage
   logic si_written_ok;
   logic [CONTEXTS-1:0] sy_written_by_scale;
 

@@ -120,12 +120,18 @@ module dmn_axi_dma_wr_contexts_formal
     end
   end
 
-  // Clients of the W bursts in grant order, which the W channel keeps
+  // Clients and contexts of the W bursts in grant order, which the W channel
+  // keeps; the context is the one in the granted burst's address
   localparam int unsigned ORDER_DEPTH = W_QUEUE_DEPTH + 1;
   localparam int unsigned ORDER_W = $clog2(ORDER_DEPTH + 1);
 
-  logic [ORDER_DEPTH-1:0][CLIENT_W-1:0] w_order_q;
-  logic [ORDER_W-1:0]                   w_count_q;
+  typedef struct packed {
+    logic [CLIENT_W-1:0] client;
+    ctx_t                ctx;
+  } w_burst_t;
+
+  w_burst_t [ORDER_DEPTH-1:0] w_order_q;
+  logic     [ORDER_W-1:0]     w_count_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -137,10 +143,95 @@ module dmn_axi_dma_wr_contexts_formal
           w_order_q[slot] <= (slot + 1 < ORDER_DEPTH) ? w_order_q[slot+1] : '0;
         end
         if (u_wr.grant_any && (ORDER_W'(slot) == w_count_q - ORDER_W'(w_end))) begin
-          w_order_q[slot] <= CLIENT_W'(u_wr.grant_index);
+          w_order_q[slot] <= '{client: CLIENT_W'(u_wr.grant_index),
+                               ctx: u_wr.grant_burst.addr[ADDR_W-1]};
         end
       end
       w_count_q <= w_count_q + ORDER_W'(u_wr.grant_any) - ORDER_W'(w_end);
+    end
+  end
+
+  // Clients feed the beats of their requests in request order, two requests
+  // at most with beats still owed, and mark each beat with its client and
+  // context. A flush ends the context's requests, and a request taken in its
+  // context's flush cycle is dropped, as the engine drops it.
+  localparam int unsigned FEED_MAX = 2;
+  localparam int unsigned FEED_W = $clog2(FEED_MAX + 1);
+
+  for (genvar id = 0; id < NUM_WR; id++) begin : g_feed
+    ctx_t [FEED_MAX-1:0]               feed_ctx_q;
+    logic [FEED_MAX-1:0][BEATS_W-1:0]  feed_left_q;
+    logic [FEED_W-1:0]                 feed_count_q;
+    logic                              req_fire;
+    logic                              req_kept;
+    logic                              data_fire;
+    logic                              feed_open;
+    ctx_t                              feed_ctx;
+
+    assign req_fire  = wr_req_valid[id] && wr_req_ready[id];
+    assign req_kept  = req_fire && wr_req_beats[id] != '0 && !job_flush[wr_req_ctx[id]];
+    assign data_fire = wr_data_valid[id] && wr_data_ready[id];
+    assign feed_open = feed_count_q != '0 || req_kept;
+    assign feed_ctx  = (feed_count_q != '0) ? feed_ctx_q[0] : wr_req_ctx[id];
+
+    always_comb begin
+      if (feed_count_q == FEED_W'(FEED_MAX)) begin
+        assume (!wr_req_valid[id]);
+      end
+      if (!feed_open) begin
+        assume (!wr_data_valid[id]);
+      end
+      assume (wr_data[id][1] == feed_ctx);
+      assume (wr_data[id][2] == (id == WR_COMPLETION));
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        feed_ctx_q   <= '0;
+        feed_left_q  <= '0;
+        feed_count_q <= '0;
+      end else begin
+        ctx_t [FEED_MAX-1:0]              next_ctx;
+        logic [FEED_MAX-1:0][BEATS_W-1:0] next_left;
+        logic [FEED_W-1:0]                next_count;
+        logic [FEED_W-1:0]                kept;
+
+        next_ctx   = feed_ctx_q;
+        next_left  = feed_left_q;
+        next_count = feed_count_q;
+        if (req_kept) begin
+          next_ctx[next_count]  = wr_req_ctx[id];
+          next_left[next_count] = wr_req_beats[id];
+          next_count++;
+        end
+        if (data_fire) begin
+          next_left[0]--;
+          if (next_left[0] == '0) begin
+            next_ctx[0]  = next_ctx[1];
+            next_left[0] = next_left[1];
+            next_count--;
+          end
+        end
+        kept = '0;
+        for (int slot = 0; slot < FEED_MAX; slot++) begin
+          if (FEED_W'(slot) < next_count && !job_flush[next_ctx[slot]]) begin
+            next_ctx[kept]  = next_ctx[slot];
+            next_left[kept] = next_left[slot];
+            kept++;
+          end
+        end
+        feed_ctx_q   <= next_ctx;
+        feed_left_q  <= next_left;
+        feed_count_q <= kept;
+      end
+    end
+  end
+
+  // Every W beat belongs to the client and context of its burst
+  always_comb begin
+    if (rst_n && axi_wvalid) begin
+      client_w_context : assert (axi_wdata[1] == w_order_q[0].ctx &&
+                                 axi_wdata[2] == (w_order_q[0].client == CLIENT_W'(WR_COMPLETION)));
     end
   end
 
@@ -179,7 +270,7 @@ module dmn_axi_dma_wr_contexts_formal
           end
         end
         aw_count_q <= aw_count_q + OUT_COUNT_W'(id_aw) - OUT_COUNT_W'(id_b);
-        w_done_q   <= w_done_q + OUT_COUNT_W'(w_end && w_order_q[0] == CLIENT_W'(id))
+        w_done_q   <= w_done_q + OUT_COUNT_W'(w_end && w_order_q[0].client == CLIENT_W'(id))
                       - OUT_COUNT_W'(id_b);
       end
     end

@@ -702,6 +702,7 @@ module dmn_axi_dma_wr_checker
   typedef struct packed {
     logic [CLIENT_W-1:0] client;
     logic [LEN_W-1:0]    len;
+    ctx_t                ctx;
   } burst_t;
 
   // Failures seen, for testbenches that count them
@@ -720,6 +721,7 @@ module dmn_axi_dma_wr_checker
   logic                b_stage[NUM_WR];
   int unsigned         w_beat;
   beat_t               w_loaded;
+  ctx_t                w_loaded_ctx;
   burst_t              aw_head;
   burst_t              w_head;
   logic                aw_known;
@@ -757,8 +759,8 @@ module dmn_axi_dma_wr_checker
         end
       end
       if (grant) begin
-        aw_order.push_back('{client: grant_client, len: grant_len});
-        w_order.push_back('{client: grant_client, len: grant_len});
+        aw_order.push_back('{client: grant_client, len: grant_len, ctx: known_ctx(grant_ctx)});
+        w_order.push_back('{client: grant_client, len: grant_len, ctx: known_ctx(grant_ctx)});
       end
       for (int client = 0; client < NUM_WR; client++) begin
         logic req_fire;
@@ -776,6 +778,7 @@ module dmn_axi_dma_wr_checker
         end
 
         if (w_take[client] && pushed[client].size() != 0) begin
+          w_loaded_ctx = pushed[client][0].ctx;
           claimed[client][pushed[client][0].ctx]--;
           void'(pushed[client].pop_front());
         end
@@ -874,6 +877,15 @@ module dmn_axi_dma_wr_checker
       failures++;
       $error("dmn_axi_dma_wr_checker: W beat %0d last %0d of a burst of %0d (%0d), or data changed",
              w_beat, axi_wlast, int'(w_head.len) + 1, w_known);
+    end
+
+  // Every beat on W belongs to the context of its burst
+  w_context: assert property (@(posedge clk) disable iff (!rst_n)
+    axi_wvalid |-> w_known && (w_loaded_ctx == w_head.ctx))
+    else begin
+      failures++;
+      $error("dmn_axi_dma_wr_checker: W beat of context %0d in a burst of context %0d",
+             w_loaded_ctx, w_head.ctx);
     end
 
   outstanding_counted: assert property (@(posedge clk) disable iff (!rst_n)

@@ -214,6 +214,26 @@ applied to a copy of the RTL, all three of these tasks fail.
      - default parameters
      - abc pdr
      - unbounded
+   * - Two contexts: a read response is charged to the context of the oldest burst of its ID, each context's count of bursts awaiting data holds exactly that context's bursts, and an idle context has none
+     - dmn_axi_dma_rd
+     - BURST_QUEUE_DEPTH 2, RX_DEPTH 16
+     - smtbmc yices, k-induction of depth 4
+     - unbounded
+   * - Two contexts: every beat a client takes is owed to a request of its context and arrives in order among that client's beats of that context
+     - dmn_axi_dma_rd
+     - BURST_QUEUE_DEPTH 1, RX_DEPTH 16
+     - abc bmc3
+     - 12 cycles
+   * - Two contexts: every W beat carries the client and context of the burst it belongs to
+     - dmn_axi_dma_wr
+     - BURST_QUEUE_DEPTH 1, TX_DEPTH 8, W_QUEUE_DEPTH 2
+     - abc bmc3
+     - 11 cycles
+   * - Two contexts: a write response is charged to the context of the oldest burst of its ID, each context's count of bursts awaiting a response holds exactly that context's bursts, and an idle context has none
+     - dmn_axi_dma_wr
+     - BURST_QUEUE_DEPTH 2, TX_DEPTH 16, W_QUEUE_DEPTH 2
+     - smtbmc yices, k-induction of depth 4
+     - unbounded
    * - One context, the queue driven as the job controller of one context drives it: tready, the beats taken, the fill and the drop count equal those of the owed-frame count cycle for cycle, which neither wraps nor goes below zero (also when a frame is added as an owed tlast is dropped), at most M·L beats a job
      - dmn_stream_rx
      - 16-lane build, L 1 to 16, M 1 to 256
@@ -224,6 +244,56 @@ applied to a copy of the RTL, all three of these tasks fail.
      - 16-lane build, L 1 to 16, M 1 to 256
      - smtbmc yices, k-induction of depth 6
      - unbounded
+
+With two contexts the engines have harnesses of their own
+(``dmn_axi_dma_rd_contexts`` and ``dmn_axi_dma_wr_contexts``). Each request
+puts its context into the top address bit. The engines never read that bit
+and no 4 KB cut reaches it, so every AR and AW burst shows on the bus which
+context asked for it, and the memory model keeps that context with each
+burst it owes, apart from the engine's own bookkeeping. For each ID the
+harness lists the bursts in the order the engine counts them (the one in
+the AR or AW register, those on the bus, and the one whose last beat or
+response sits in the engine's response stage) and asserts that
+``dmn_dma_ctx_track`` holds the same contexts slot by slot. The induction
+also needs the cut request and the queued bursts to keep the context bit of
+their address, and the outstanding count to equal the bursts listed. Those
+are the ``charge`` tasks.
+
+The read harness's ``client`` task checks delivery. The memory model also
+writes each beat's context into a data bit and marks one freely picked
+beat, and the harness numbers each client's beats per context, afresh from
+that context's flush. A beat a client takes must be owed to a request of its
+context and must carry its number there. abc pdr found no answer to this in
+nine minutes, nor in six with all but one client idle, so the task is a
+bounded check of 12 cycles from reset (about 45 s). That depth reaches the
+first beats of both contexts, but not a flush followed by new requests of
+the same context. Delivery after a flush at two contexts is checked by the
+DMA checker's ``client_beat`` in simulation only.
+
+The write harness's ``client`` task models each client as feeding the beats
+of its requests in order, with at most two requests owing beats, and marks
+every beat with its client and context. Each beat on W must carry the
+client and context of its burst, the context being the one in the granted
+burst's address. The transmit FIFO of the result client is cut to 8
+entries, which is enough for the harness's requests of at most 4 beats.
+This task too is bounded, to 11 cycles, which reaches the first bursts of
+both clients but no flush. With the full transmit FIFO and two queued
+bursts, a depth of 12 had not finished after four minutes. The task takes
+about 90 s.
+
+As deliberate test bugs we broke each of these properties in a scratch copy
+of its harness (the other context put in place of the burst's, or the
+other context's idle flag tested), and each copy fails within 5 to 8 cycles
+of reset. The simulation copies are ``rd_error_charged_to_burst``,
+``wr_error_charged_to_burst``, ``rd_ctx_count_exact`` and
+``wr_ctx_count_exact`` in the DMA checker, ``w_context`` in the write
+checker, and the existing ``client_beat``, ``idle_means_nothing_outstanding``
+and ``ctx_idle_means_done``. In a scratch copy of the checkers with the read
+charge, the write count and the W context compared against the other
+context, the ``axi_dma`` unit run fails on all three. With the checkers as
+committed, the ``axi_dma`` and ``axi_dma_one_context`` unit runs pass, and so
+do ``ctx_bus_error_list_job1``, ``ctx_pair_k64_l16_b`` and
+``ctx_abort_results_job0``.
 
 The harnesses rest on these input rules, which the checkers assert in
 simulation where the unit's own ports show them: request addresses are
@@ -830,6 +900,146 @@ is high while any engine stage holds a token is checked only in simulation,
 by the engine gate checker on every test, and the 14 cycles from a pass's
 last source token to the engine's gate closed are measured by
 ``sample_gate_fill_l128``.
+
+Formal proof of context isolation
+---------------------------------
+
+The task ``dmn_engine_isolation`` proves that the two contexts of the
+detection datapath never write each other's storage. Its harness holds the
+whole ``dmn_engine`` with two contexts: both sequencers and scalar elements,
+the pass arbiter, the Σ⁻¹ and Σ_y triangles, the row broadcast, the MAC
+array with its columns and the adder tree. LANES is a package constant, and
+the 16-lane build is the smallest the RTL can be built at, so the proof
+runs on that build. K and L are whatever the free job parameters say.
+Isolation is a matter of control, so the arithmetic is cut: the adders,
+multipliers, the divider, the tree's sums and both RAM arrays are replaced
+by free values, and the memories are seen only at their ports. Only the low
+bit of each part of a column register is watched. Every value written is
+free, so any write can change that bit.
+
+The harness keeps a shadow of the delay line, one valid bit, context and
+mode per stage. A token enters with the context of the sequencer that
+issued it, whatever its own context field says, or with the context that a
+source token names. The shadow drops a flushed context's tokens as it moves
+them, as the delay line does. Every write to a context's storage must then
+be made by a token of that context at the stage that writes:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - property
+     - harness assertion
+     - simulation assertion
+   * - Each stage of the delay line, and of the adder tree's own line from
+       the term stage to the row sums, holds the shadow's token, context and
+       mode.
+     - ``line_matches_shadow``, ``tree_matches_shadow``
+     - ``line_follows_shadow``, ``tree_follows_shadow``
+   * - The Σ⁻¹ write port is used by a fused or build token at the term
+       stage, and the top address bit is that token's context.
+     - ``si_write_own_context``
+     - ``si_write_own_context``
+   * - A context's Σ⁻¹ written flags are set only by its own write, and not
+       in a clear.
+     - ``flag_set_own_context``
+     - ``flag_set_own_context``
+   * - A context's Σ_y set is written only by the loader for that context or
+       by a scale token of that context at the term stage.
+     - ``sy_write_own_context``
+     - ``sy_write_own_context``
+   * - A scalar element takes c and q only from the c and Σ_y tokens of its
+       own context at the row-sum stage.
+     - ``scalar_c_own_context``, ``scalar_q_own_context``
+     - ``scalar_c_own_context``, ``scalar_q_own_context``
+   * - A context's γ̂ store is written only with a result of that context's
+       own scalar element, from the cycle before.
+     - ``gamma_write_own_result``
+     - ``gamma_write_own_result``
+   * - The chip a, b, mirror accumulator and row sum of every column and
+       context change only for a token of that context at the chips,
+       row-sum, accumulator and row-sum stage.
+     - ``code_own_context``, ``b_own_context``, ``acc_own_context``,
+       ``rowsum_own_context``
+     - the column checker's assertions of the same names, against the token
+       of their stage, with ``line_follows_shadow`` and
+       ``tree_follows_shadow``
+
+The environment is free, except for two rules of the tops. A free constant
+picks the variant, so that the Σ_y writes come either from the loader or
+from build and scale tokens of the source, never from both. A source token
+is a build or scale token, and it never meets a sequencer token, as the
+builder's window to the arbiter promises. Each context's job parameters,
+start, flush, quiet inputs, γ̂ and signature read data and record ready are
+free in every cycle.
+
+The proof is a k-induction of depth 3 with smtbmc and yices and is
+unbounded. It takes 50 to 70 s. The delay-line properties are the
+invariants the induction needs, so the harness asserts no others.
+
+As deliberate test bugs, we broke each checked condition in turn in a
+scratch copy of the harness (the other context put in place of the writing
+one) and ran the copy as a bounded check with abc bmc3. The RTL was not
+changed. Every copy fails on its own property:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 30 20
+
+   * - condition broken in the copy
+     - property that fails
+     - cycles from reset
+   * - a sequencer's token enters the shadow with the other context
+     - ``line_matches_shadow``
+     - 4
+   * - the tree's token compared with the other context
+     - ``tree_matches_shadow``
+     - 13
+   * - Σ⁻¹ address bit compared with the other context
+     - ``si_write_own_context``
+     - 11
+   * - Σ_y scale write expected from the other context
+     - ``sy_write_own_context``
+     - 11
+   * - written flag expected from the other context's write
+     - ``flag_set_own_context``
+     - 12
+   * - chips expected from the other context's token
+     - ``code_own_context``
+     - 14
+   * - mirror accumulator expected from the other context's token
+     - ``acc_own_context``
+     - 25
+   * - row sum expected from the other context's token
+     - ``rowsum_own_context``
+     - 27
+   * - b expected from the other context's token
+     - ``b_own_context``
+     - 28
+   * - c expected from the other context's token
+     - ``scalar_c_own_context``
+     - 32
+   * - γ̂ write expected after the other context's result
+     - ``gamma_write_own_result``
+     - 35
+   * - q expected from the other context's token
+     - ``scalar_q_own_context``
+     - 36
+
+Each copy took one to five minutes. We broke the simulation copy in the same
+way in a scratch copy of the testbench (the Σ⁻¹ write and the c input
+expected from the other context), and ``ctx_pair_k64_l16`` failed on both
+assertions. With the checker as committed, ``ctx_pair_k64_l16``,
+``ctx_pair_k64_l16_one_context``, ``ctx_out_of_order``,
+``ctx_abort_sweep_job0``, ``ctx_abort_sweep_cycles_job0``,
+``ctx_bus_error_sigma_y_job1``, ``sample_ctx_second_frame_l16``,
+``sample_ctx_abort_a_b_fills``, ``sample_ctx_abort_b_a_sweeps`` and
+``sample_ctx_random_a`` pass.
+
+The simulation copy runs in ``dmn_engine_context_checker``, which is bound
+into every engine and keeps the same shadow. Reads are not part of the
+property, so a stage that reads the other context's register is caught only
+by the bit-exact tests. The values written are not checked here either.
 
 Line and branch coverage
 ------------------------

@@ -292,8 +292,9 @@ and ``ctx_idle_means_done``. In a scratch copy of the checkers with the read
 charge, the write count and the W context compared against the other
 context, the ``axi_dma`` unit run fails on all three. With the checkers as
 committed, the ``axi_dma`` and ``axi_dma_one_context`` unit runs pass, and so
-do ``ctx_bus_error_list_job1``, ``ctx_pair_k64_l16_b`` and
-``ctx_abort_results_job0``.
+do ``ctx_bus_error_list_job1``, ``ctx_pair_k64_l16_b``,
+``ctx_abort_results_job0``, ``sample_ctx_bus_a_b_sweeps`` and
+``sample_ctx_random_b``.
 
 The harnesses rest on these input rules, which the checkers assert in
 simulation where the unit's own ports show them: request addresses are
@@ -1034,7 +1035,8 @@ assertions. With the checker as committed, ``ctx_pair_k64_l16``,
 ``ctx_abort_sweep_job0``, ``ctx_abort_sweep_cycles_job0``,
 ``ctx_bus_error_sigma_y_job1``, ``sample_ctx_second_frame_l16``,
 ``sample_ctx_abort_a_b_fills``, ``sample_ctx_abort_b_a_sweeps`` and
-``sample_ctx_random_a`` pass.
+``sample_ctx_random_a`` pass, and under Verilator ``corner_rejected`` and
+``abort_mid_sweep`` pass with the new checkers built in.
 
 The simulation copy runs in ``dmn_engine_context_checker``, which is bound
 into every engine and keeps the same shadow. Reads are not part of the

@@ -264,8 +264,12 @@ writes each beat's context into a data bit and marks one freely picked
 beat, and the harness numbers each client's beats per context, afresh from
 that context's flush. A beat a client takes must be owed to a request of its
 context and must carry its number there. abc pdr found no answer to this in
-nine minutes, nor in six with all but one client idle, so the task is a
-bounded check of 12 cycles from reset (about 45 s). That depth reaches the
+nine minutes, nor in six with all but one client idle. A k-induction of
+the owed-beat check alone, with invariants that tie the receive FIFO's
+context tags, the room, discard and per-context counts and the beats still
+owed to the harness's account, held for its first 4 cycles, but its
+induction step had no answer after five minutes at depth 1 or ten at
+depth 4. So the task is a bounded check of 12 cycles from reset (about 45 s). That depth reaches the
 first beats of both contexts, but not a flush followed by new requests of
 the same context. Delivery after a flush at two contexts is checked by the
 DMA checker's ``client_beat`` in simulation only.

@@ -423,7 +423,11 @@ other context is stopped with it and writes no completion entry, but its
 descriptor counts as consumed. The engine halts once the transfers of both
 jobs have drained, sets ERROR.HALT and INT_STATUS.ERROR and clears
 CTRL.ENABLE. After software has cleared ERROR.HALT and set CTRL.ENABLE
-again, the engine fetches from RING_HEAD. Software can find a stopped job as
+again, the engine fetches from RING_HEAD. A clear of ERROR.HALT acts only
+once both contexts have halted, which STATUS.HALTED shows. A clear written
+earlier, while the other context still drains the transfers of its job, has
+no effect on the halt, and software must clear ERROR.HALT again once
+STATUS.HALTED is 1. Software can find a stopped job as
 a descriptor before RING_HEAD that has no completion entry. Reset clears
 both contexts.
 

@@ -74,9 +74,10 @@ def parse_arguments(argv):
     parser.add_argument("--stall-max", type=int, default=40)
     parser.add_argument("--reuse-rate", type=float, default=0.4,
                         help="share of jobs that take an earlier signature set")
-    parser.add_argument("--error-kinds", choices=("any", "record"), default="any",
+    parser.add_argument("--error-kinds", choices=("any", "record", "own"), default="any",
                         help="record: bus errors only on one record write of the job, "
-                             "so that they fail that job alone with two jobs in flight")
+                             "so that they fail that job alone with two jobs in flight; "
+                             "own: on one kind of the job's own transfers, named in the plan")
     parser.add_argument("--frame-error-rate", type=float, default=0.0,
                         help="sample variant: share of frames with an early tlast or "
                              "extra beats; such a job runs alone")
@@ -198,7 +199,28 @@ def job_arguments(rng, args, index, ring, chosen, spec):
     return job, illegal, frame_error
 
 
-def pick_events(rng, args, cycles, sweeps, quiet):
+def own_error(rng, args, info):
+    """A bus error on one kind of the job's own transfers, by name. Signature
+    reads may be shared, so the testbench charges them to the job that loads."""
+    kinds = ["descriptor"]
+    if info["status"] != "1":
+        kinds.append("signatures")
+        if args.variant == "covariance":
+            kinds.append("sigma_y")
+        if int(info["sweeps"]) > 0:
+            kinds.append("record")
+        if int(info["num_list"]) > 0:
+            kinds.append("list")
+    kind = kinds[int(rng.integers(len(kinds)))]
+    if kind == "record":
+        return {"error": kind, "error_id": 0, "error_skip": int(rng.integers(0, int(info["sweeps"])))}
+    if kind == "list":
+        return {"error": kind, "error_id": 0, "error_skip": int(rng.integers(0, int(info["num_list"])))}
+    return {"error": kind, "error_id": {"descriptor": 0, "signatures": 1, "sigma_y": 2}[kind],
+            "error_skip": 0}
+
+
+def pick_events(rng, args, cycles, sweeps, quiet, info=None):
     """Events of one job: abort delay and stale flag, bus error, CQ hold, stalls.
 
     A quiet job gets no abort or error. With record errors, the error fails
@@ -208,6 +230,8 @@ def pick_events(rng, args, cycles, sweeps, quiet):
     if choice < args.abort_rate:
         events["abort"] = int(rng.integers(0, int(1.3 * cycles) + 1))
         events["stale"] = int(rng.random() < 0.25)
+    elif choice < args.abort_rate + args.error_rate and args.error_kinds == "own":
+        events.update(own_error(rng, args, info))
     elif choice < args.abort_rate + args.error_rate and args.error_kinds == "record":
         if sweeps > 0:
             events.update(error="write", error_id=0, error_skip=int(rng.integers(0, sweeps)))
@@ -268,7 +292,12 @@ def main(argv=None):
 
         cycles = 200 + 3 * chosen["K"] + chosen["K"] * max(1, int(info["sweeps"])) * \
             update_cycles(args.build, chosen["L"])
-        events = pick_events(rng, args, cycles, int(info["sweeps"]), frame_error)
+        events = pick_events(rng, args, cycles, int(info["sweeps"]), frame_error, info)
+        # In the sample top a halt stops the other job with its frame half
+        # taken, which the stream rules do not cover, so such a job runs alone
+        if events["error"] == "completion" and args.variant == "sample" and \
+                args.error_kinds == "own":
+            barrier = 1
         lines.append(f"job {index} stall {events['stall']} latency {events['latency']} "
                      f"hold {events['hold']} abort {events['abort']} stale {events['stale']} "
                      f"error {events['error']} {events['error_id']} {events['error_skip']} "

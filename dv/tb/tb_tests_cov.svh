@@ -948,13 +948,10 @@
     bit queue_was_full;
     longint total;
     logic [31:0] tail;
-    // Two contexts fetch the next job before a completion, which this
-    // checker's error plans, armed between jobs, cannot follow. The
-    // covariance top's streams then go to the two-context checker, which has
-    // no Σ_y write check and leaves completion-write errors out.
-    if (design_contexts > 1 && !SAMPLE_TOP) begin
-      sy_check = 1'b0;
-      test_ctx_stream();
+    // Two contexts fetch the next job before a completion, which the error
+    // plans below, armed between jobs, cannot follow
+    if (design_contexts > 1) begin
+      test_random_stream();
       return;
     end
     read_stream_plan();

@@ -1672,6 +1672,27 @@ module tb_top;
     return sy_job;
   endfunction
 
+  // Covariance top: a context's Σ_y writes belong to the job it holds until
+  // that job's triangle is complete, and then to the job whose Σ_y rows were
+  // read last, because one fill runs at a time
+  int sy_last_reader = -1;
+
+  function automatic int sy_fill_writer(int context_index);
+    int holder;
+    int written;
+    holder = sy_holder[context_index];
+    if (holder < 0 || sy_closed.exists(holder)) begin
+      return sy_last_reader;
+    end
+    written = 0;
+    for (int w = 0; w < int'(HALF); w++) begin
+      written += holder == sy_job ? sy_writes[w] :
+                 sy_parked.exists(holder) ? sy_parked[holder].writes[w] : 0;
+    end
+    return written < (jobs[holder].sig_len < int'(HALF) ? jobs[holder].sig_len : int'(HALF)) ?
+        holder : sy_last_reader;
+  endfunction
+
   // Oldest job not yet closed whose ring pointer the entry carries
   function automatic int sy_job_of(logic [127:0] entry);
     foreach (jobs[i]) begin
@@ -1711,6 +1732,7 @@ module tb_top;
     foreach (sy_holder[c]) begin
       sy_holder[c] = -1;
     end
+    sy_last_reader = -1;
     sy_error_cycle = -1;
     sy_abort_cycles.delete();
     sy_abort_pointers.delete();
@@ -1808,9 +1830,11 @@ module tb_top;
     if (status < 8) begin
       sy_status_count[status]++;
     end
+    // The last request that names the pointer counts, because an earlier one
+    // may have named it while no job held it, which has no effect
     abort_act = -1;
     foreach (sy_abort_cycles[i]) begin
-      if (abort_act < 0 && sy_abort_pointers[i] == entry[48:32]) begin
+      if (sy_abort_pointers[i] == entry[48:32]) begin
         abort_act = sy_abort_cycles[i] + 1;
       end
     end
@@ -1901,7 +1925,14 @@ module tb_top;
         if ($countones(probe_sy_ctx_write) > 1) begin
           fail($sformatf("Σ_y written by two contexts in one cycle (%b)", probe_sy_ctx_write));
         end
-        if (SAMPLE_TOP && CONTEXTS > 1) begin
+        if (axi_arvalid && axi_arready && axi_arid == 2'(RD_SY)) begin
+          foreach (jobs[i]) begin
+            if (in_sigma_y(i, axi_araddr)) begin
+              sy_last_reader = i;
+            end
+          end
+        end
+        if (CONTEXTS > 1) begin
           for (int c = 0; c < int'(CONTEXTS); c++) begin
             if (probe_sy_ctx_sweeping[c] && sy_holder[c] >= 0) begin
               sy_mark_sweeping(sy_holder[c]);
@@ -1909,7 +1940,7 @@ module tb_top;
           end
           for (int c = 0; c < int'(CONTEXTS); c++) begin
             if (probe_sy_ctx_write[c]) begin
-              sy_select(sy_writer());
+              sy_select(SAMPLE_TOP ? sy_writer() : sy_fill_writer(c));
               if (sy_context.exists(sy_job) && sy_context[sy_job] != c) begin
                 fail($sformatf("job %0d: Σ_y written by context %0d and by context %0d", sy_job,
                                sy_context[sy_job], c));
@@ -1951,7 +1982,7 @@ module tb_top;
         id = bus_aw_ids.pop_front();
         data = bus_w_first.pop_front();
         if (sy_check && id == 2'(WR_COMPLETION)) begin
-          if (SAMPLE_TOP && CONTEXTS > 1) begin
+          if (CONTEXTS > 1) begin
             // The other context's job may still be aborted, so only the
             // aborts naming this entry's ring pointer are dropped
             sy_select(sy_job_of(data));
@@ -2416,6 +2447,8 @@ module tb_top;
 `include "tb_tests_ctx.svh"
 
 `include "tb_tests_ctx_sample.svh"
+
+`include "tb_tests_stream.svh"
 
   initial begin
     test_name = arg_str("TEST", "jobs");

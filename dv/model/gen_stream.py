@@ -64,6 +64,8 @@ def parse_arguments(argv):
     parser.add_argument("--cq", type=int, help="completion-queue size, random 1-8 if not given")
     parser.add_argument("--window", type=int, help="jobs in flight, random up to the ring size")
     parser.add_argument("--max-users", type=int, default=256)
+    parser.add_argument("--min-len", type=int, default=0,
+                        help="shortest L, the build's least if below it")
     parser.add_argument("--max-len", type=int, default=16)
     parser.add_argument("--max-sweeps", type=int, default=6)
     parser.add_argument("--abort-rate", type=float, default=0.12)
@@ -100,13 +102,14 @@ def pick_set(rng, args, spec, sets):
             chosen = dict(chosen, tag=0x5E70_0000 + len(sets) * 16 + int(rng.integers(1, 16)))
         elif choice < 0.25:
             # same tag and base with another L: must reload, and the chips change
-            lengths = [length for length in range(spec.l_min, min(spec.l_max, args.max_len) + 1)
+            lengths = [length for length in range(max(spec.l_min, args.min_len),
+                                                  min(spec.l_max, args.max_len) + 1)
                        if length != chosen["L"]]
             chosen["L"] = int(rng.choice(lengths))
         return chosen, False
     k_values = [k for k in (64, 128, 256, 512, 1024, 2048)
                 if spec.k_min <= k <= min(spec.k_max, args.max_users)]
-    sig_len = int(rng.integers(spec.l_min, min(spec.l_max, args.max_len) + 1))
+    sig_len = int(rng.integers(max(spec.l_min, args.min_len), min(spec.l_max, args.max_len) + 1))
     chosen = {
         "seed": args.seed * 1000 + len(sets),
         "K": int(rng.choice(k_values)),
@@ -293,11 +296,6 @@ def main(argv=None):
         cycles = 200 + 3 * chosen["K"] + chosen["K"] * max(1, int(info["sweeps"])) * \
             update_cycles(args.build, chosen["L"])
         events = pick_events(rng, args, cycles, int(info["sweeps"]), frame_error, info)
-        # In the sample top a halt stops the other job with its frame half
-        # taken, which the stream rules do not cover, so such a job runs alone
-        if events["error"] == "completion" and args.variant == "sample" and \
-                args.error_kinds == "own":
-            barrier = 1
         lines.append(f"job {index} stall {events['stall']} latency {events['latency']} "
                      f"hold {events['hold']} abort {events['abort']} stale {events['stale']} "
                      f"error {events['error']} {events['error_id']} {events['error_skip']} "

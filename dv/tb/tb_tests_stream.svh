@@ -413,13 +413,43 @@
   int random_planted[string];
   int random_hit[string];
 
+  // Plans of the release streams name a channel and an ID, and go to the
+  // job's own transfers of that kind
+  function automatic string random_kind(int index);
+    stream_job_t plan;
+    plan = stream_plan[index];
+    case (plan.error)
+      "read": begin
+        if (plan.error_id == int'(RD_DESC)) begin
+          return "descriptor";
+        end
+        return plan.error_id == int'(RD_SIG) ? "signatures" : "sigma_y";
+      end
+      "write": return jobs[index].sweeps > 0 ? "record" : "list";
+      default: return plan.error;
+    endcase
+  endfunction
+
+  // A job planned to halt the engine runs alone in the sample top, because
+  // the specification leaves open what becomes of the frame of a job that
+  // the halt stops
+  function automatic bit random_alone(int index);
+    return stream_plan[index].barrier ||
+           SAMPLE_TOP && stream_plan[index].error == "completion";
+  endfunction
+
   function automatic void random_arm(int index);
     stream_job_t plan;
     logic [31:0] address;
+    string kind;
+    int skip;
     plan = stream_plan[index];
+    kind = random_kind(index);
+    skip = plan.error == "write" && jobs[index].sweeps > 0 ? plan.error_skip % jobs[index].sweeps :
+           plan.error == "write" ? 0 : plan.error_skip;
     mem.set_stalls(plan.stall, plan.stall, plan.stall, plan.stall, plan.stall);
     mem.set_latency(1, plan.latency, 1, plan.latency);
-    case (plan.error)
+    case (kind)
       "descriptor": mem.add_read_error_range(jobs[index].desc_addr, jobs[index].desc_addr + 32'd63,
                                              AXI_RESP_SLVERR);
       "signatures": mem.add_read_error_range(jobs[index].sig_base, jobs[index].sig_base +
@@ -429,20 +459,19 @@
                                           32'(jobs[index].sy_pitch * jobs[index].sig_len - 1),
                                           AXI_RESP_SLVERR);
       "record": begin
-        address = jobs[index].conv_base + 32'(16 * plan.error_skip);
+        address = jobs[index].conv_base + 32'(16 * skip);
         mem.add_write_error_range(address, address + 32'd15, AXI_RESP_SLVERR);
       end
       "list": begin
-        address = jobs[index].list_base + 32'(16 * plan.error_skip);
+        address = jobs[index].list_base + 32'(16 * skip);
         mem.add_write_error_range(address, address + 32'd15, AXI_RESP_SLVERR);
       end
       "completion": mem.fail_write_burst(WR_COMPLETION, 0, AXI_RESP_SLVERR);
       "none": ;
       default: fail({"the two-context stream has no plan for error ", plan.error});
     endcase
-    if (plan.error != "none") begin
-      random_planted[plan.error] = random_planted.exists(plan.error) ?
-                                   random_planted[plan.error] + 1 : 1;
+    if (kind != "none") begin
+      random_planted[kind] = random_planted.exists(kind) ? random_planted[kind] + 1 : 1;
     end
   endfunction
 
@@ -759,8 +788,8 @@
 
       // Submit up to the window. A barrier job runs alone.
       while (next < jobs.size() && next - done < stream_window &&
-             !(stream_plan[next].barrier && next > done) &&
-             !(next > 0 && stream_plan[next - 1].barrier && !random_seen[next - 1].finished)) begin
+             !(random_alone(next) && next > done) &&
+             !(next > 0 && random_alone(next - 1) && !random_seen[next - 1].finished)) begin
         load_job(next);
         random_arm(next);
         ring_tail++;

@@ -258,7 +258,9 @@ Findings
      - ``sample_ctx_param_running``, ``sample_ctx_param_waiting``,
        ``sample_ctx_param_in_frame``, ``sample_ctx_abort_waiting``,
        ``sample_ctx_abort_in_frame``, ``sample_ctx_random_a`` and
-       ``_b`` (Σ_y of every job checked); the stream front end's proofs
+       ``_b``, ``sample_ctx_random_faults_a`` and ``_b``,
+       ``sample_random_failures`` (Σ_y of every job checked); the stream
+       front end's proofs
        (``make formal``); unit runs ``stream_16`` and ``stream_128``.
    * - C3
      - Ring A (set S1), B (S2), C (S2). B waits in context 1 for context 0
@@ -275,7 +277,10 @@ Findings
        ``ctx_from_reset_k256``, ``sample_ctx_two_from_reset``,
        ``ctx_abort_set_wait_job1`` and ``_job2``, ``sample_ctx_abort_set_wait``,
        ``ctx_abort_signatures_job0`` and ``_job1``,
-       ``ctx_bus_error_signatures_job0``; unit runs ``job_ctrl_1`` and
+       ``ctx_bus_error_signatures_job0``; the random streams at two
+       contexts, whose checker holds every signature load and descriptor
+       fetch to these rules (``ctx_random_faults_a`` and ``_b``,
+       ``sample_ctx_random_faults_a`` and ``_b``); unit runs ``job_ctrl_1`` and
        ``job_ctrl_2``; the job controller's bounded two-context proof
        (``make formal``); ``make fullsize`` (two default sample jobs from
        reset).

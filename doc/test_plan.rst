@@ -352,7 +352,13 @@ APB port               the APB tests of the covariance top, with the sample
                        traffic
 random job streams     fixed-seed streams of random jobs with aborts, bus
                        errors, holds and stalls in ``make test``, in both
-                       tops; longer ones in ``make random-long``
+                       tops; longer ones in ``make random-long``. At two
+                       contexts ``ctx_random_faults_a`` and ``_b`` and
+                       ``sample_ctx_random_faults_a`` and ``_b`` plant every
+                       kind of fault: aborts, stale aborts, bus errors on the
+                       descriptor, signatures, Σ_y rows (covariance top),
+                       list and a record, parameter errors, halts, frames of
+                       the wrong length (sample top) and queue holds
 bus readies            as in the covariance top
                        (``sample_axi_ready_always``,
                        ``sample_axi_ready_toggle``)
@@ -430,13 +436,53 @@ the second bank. BUILD.CONTEXTS (bits 10:9) reads zero on a register file
 without the banks, as in release 1.0. The release-1.0 tests then leave the
 banks unchecked, and every two-context test fails.
 
-Two release-1.0 tests change with two contexts. The random streams of the
-covariance top arm their error plans between jobs, which cannot work once a
-job is fetched before the previous completion, so at two contexts they run
-through the two-context stream checker. That checker has no Σ_y write check
-and leaves completion-write errors out, and it puts every planned error on
-the job's own addresses (a signature read error becomes one on its Σ_y
-rows). In ``completion_error_queued`` the queued job sits in the other
+Two release-1.0 tests change with two contexts. The random streams
+(``+TEST=stream``) arm their error plans between jobs, which cannot work
+once a job is fetched before the previous completion, so at two contexts
+both tops run them through a checker of the two-context rules. It follows
+every job on the bus and checks the following:
+
+* Descriptors are fetched in ring order, one at a time, after the one
+  before has arrived, and only while a context is free.
+* A signature load starts only for a job in a context that has passed its
+  check and needs the set. A job older than it in the other context must be
+  on the same set and have failed (its load then counts as failed, and the
+  younger job loads the set itself). The loader must not find its set
+  resident and valid, and a load that its job does not give up reads all K
+  users. The set becomes resident when the last beat lands well before any
+  abort of the loader.
+* Entries are written in the order the jobs end. The bus shows the end
+  exactly only for a job that ends well (its last result-write response)
+  and for one that fails its check (its descriptor's last beat), so only
+  such pairs are compared, with a margin of 16 cycles. Ties are left to
+  ``ctx_end_order``. No entry is issued before the last read and write
+  response of its job.
+* Each entry is matched to its job by ring pointer. Its status must be one
+  of the job's own causes (a parameter error, an error response on one of
+  its transfers, an abort naming it), the first to land within 16 cycles,
+  or the model's status where there is none. An OK or parameter-error entry
+  equals the model's, and an OK job's list and records equal the model's
+  run of that job alone. Stale aborts name a pointer that no job in the
+  ring holds and must have no effect.
+* A failed completion write halts the engine with both contexts stopped:
+  STATUS, CTRL, ERROR, INT_STATUS, CQ_TAIL, RING_HEAD past every fetched
+  descriptor, and phase 9 in both banks. The job in the other context
+  writes no entry and its Σ_y is judged as for a bus error. The host clears
+  the halt and the stream goes on from RING_HEAD.
+* Every job's Σ_y writes are checked as for one context, with the writes
+  of the covariance top charged to the job that holds the writing context
+  until its triangle is complete, and after that to the job whose Σ_y rows
+  were read last. In the sample top they go to the job whose frame ended
+  last.
+
+Planned bus errors go to the job's own addresses: its descriptor, its set's
+signatures (lifted after the first error response, and charged to whichever
+job loads the set then), its Σ_y rows (covariance top only), one list entry
+or one record. In the sample top a job planned to halt the engine runs
+alone, because the interface chapter leaves open what becomes of the frame
+of a job that a halt stops.
+
+In ``completion_error_queued`` the queued job sits in the other
 context when the completion write fails, so it is stopped with the halt and
 the test expects RING_HEAD past both jobs.
 
@@ -581,10 +627,9 @@ once.
 
 Some cases are left out or weakened on purpose:
 
-* In the random streams a bus error is planted on one record write of the
-  job, so that it fails that job alone. Errors on signature and descriptor
-  reads, whose addresses a later job may share, and completion-write errors,
-  which halt both contexts, are tested with one job at a time only.
+* In ``sample_ctx_random_a`` and ``_b`` a bus error is planted on one
+  record write of the job only. The ``sample_ctx_random_faults`` streams
+  plant the other kinds, and a halt there stops no other job.
 * In the random streams a job with a frame of the wrong length runs alone,
   because its stream error clears STREAM_ENABLE for every later job. Only
   the two directed tests put such a frame beside a sweeping job.

@@ -227,13 +227,20 @@ Each item is listed with its reason. None of them fails CI.
   `sample_ctx_second_frame_l32` does exactly that and hangs. The fix needs
   a rule in the specification for how far a build pass may slip into the y
   buffers' slack, and was not made.
-- `sample_random_stream` and `sample_random_failures` fail at two
-  contexts, because their stream checker needs one job at a time (each
-  descriptor fetched only after the previous completion, entries in ring
-  order, signature beats counted per job), while two contexts fetch early
-  and may complete out of order. Their one-context runs pass. The
-  two-context sample streams (`sample_ctx_random_a` and `_b`) plant record
-  errors only, and no halts, descriptor or signature errors.
+- In the sample top the random streams plant a halt only on a job that
+  runs alone. The interface chapter does not say what becomes of the frame
+  of a job that a halt stops, whether its frame has begun or not, so a halt
+  beside a running sample job is not tested. A Σ_y read error exists in the
+  covariance top only.
+- The random streams at two contexts compare the completion order only
+  between jobs whose end the bus shows exactly (a job that ends well, and
+  one that fails its check), with a margin of 16 cycles. The end of a job
+  that fails on the bus or is aborted is not compared, and ties are left to
+  `ctx_end_order`.
+- The random-stream checker charges a signature read error to the job it
+  takes as the loader: the oldest job on that set in a context that has
+  passed its check and not failed. The rule comes from the interface
+  chapter; the block's own charge is not read.
 - No test counts Σ⁻¹ reads and writes per update for each context while
   both run. `perf_access_l128` counts them for a job alone.
 - `make fullsize` was not run with two contexts, neither the two default

@@ -15,7 +15,6 @@
     longint       abort_act;
     longint       released;
     bit           finished;
-    bit           halted;
     bit           stopped;
   } random_job_t;
 
@@ -70,7 +69,6 @@
     entry.abort_act = -1;
     entry.released = -1;
     entry.finished = 1'b0;
-    entry.halted = 1'b0;
     entry.stopped = 1'b0;
     return entry;
   endfunction
@@ -672,7 +670,6 @@
     end
 
     random_halts++;
-    random_seen[index].halted = 1'b1;
     random_check_entry(index, random_seen[index].completion_data, 1'b0);
     random_finish_job(index);
     lost++;
@@ -959,6 +956,7 @@
     kinds = "";
     foreach (random_planted[kind]) begin
       kinds = {kinds, $sformatf(" planted_%s=%0d hit_%s=%0d", kind, random_planted[kind], kind,
+                                kind == "completion" ? random_halts :
                                 random_kind_count.exists(kind) ? random_kind_count[kind] : 0)};
     end
     $display("MEASURE random_stream %s %s%s",

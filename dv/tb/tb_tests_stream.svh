@@ -935,6 +935,16 @@
     reg_write(REG_CQ_HEAD, 32'(ring_pointer(popped % (2 * cq_size), cq_size)));
     completed = entries;
     repeat (50) @(posedge clk);
+
+    // The frame of a job that failed early is dropped at the source's pace,
+    // which can take longer than the job
+    if (SAMPLE_TOP) begin
+      longint limit;
+      limit = cycle + 4 * longint'(src.pending()) + 10000;
+      while (!src.idle() && !src.held() && cycle < limit) begin
+        @(posedge clk);
+      end
+    end
     random_close_load();
     random_on = 1'b0;
     reg_expect(REG_STATUS, 32'h0001_0000, 32'h0001_0001, "STATUS at the end of the stream");

@@ -521,7 +521,12 @@ before the frame's tlast and a missing tlast. A failed or aborted job stops
 taking beats when the job controller flushes it (STATUS.PHASE becomes 6), so
 its frame is dropped exactly when its tlast was not taken before that cycle.
 The entry becomes a drop when the job's completion is issued, and a job that
-has taken its tlast owes nothing, whatever its status. For example, with job
+has taken its tlast owes nothing, whatever its status. A job that a halt
+stops (the other context's completion write failed) is treated the same
+way: it writes no completion entry, and its entry, or the rest of its
+frame, becomes a drop in the cycle the halt stops it. The drop is kept
+through the halt, so after software has cleared it the next job's frame is
+still the next one it gets. For example, with job
 A in context 0 waiting for its frame, job B failing its check and job C in
 context 1, the queue holds A, a drop and C: frame 1 goes to A, frame 2 is
 dropped and frame 3 goes to C, even if A is aborted meanwhile (then frames 1

@@ -2419,6 +2419,8 @@ module tb_top;
 
 `include "tb_tests_ctx_extra.svh"
 
+`include "tb_tests_ctx_faults.svh"
+
   initial begin
     test_name = arg_str("TEST", "jobs");
     test_mode = arg_int("TEST_MODE", 0) != 0;
@@ -2475,6 +2477,9 @@ module tb_top;
         end
         if (!known) begin
           run_ctx_extra_test(test_name, known);
+        end
+        if (!known) begin
+          run_ctx_fault_test(test_name, known);
         end
         if (!known) begin
           fail({"unknown test ", test_name});

@@ -279,8 +279,10 @@ Findings
        ``ctx_abort_signatures_job0`` and ``_job1``,
        ``ctx_bus_error_signatures_job0``, ``ctx_sig_retry`` and
        ``sample_ctx_sig_retry`` (the waiting job reloads the set after the
-       loading job's load fails, with nothing queued to rescue it); unit
-       runs ``job_ctrl_1`` and ``job_ctrl_2``; the job controller's
+       loading job's load fails, with nothing queued to rescue it);
+       ``ctx_set_race_abort`` and ``_error`` and their ``sample_``
+       versions (the loading job fails in the cycle of the second job's
+       check); unit runs ``job_ctrl_1`` and ``job_ctrl_2``; the job controller's
        two-context proofs, among them this ring (``make formal``);
        ``make fullsize`` (two default sample jobs from
        reset).

@@ -582,6 +582,32 @@ port-level pair        ``ctx_port_pair_k64_l16``: two jobs on one set that
                        must both show phase 4 in their banks at one time.
                        Only ports and registers are read, so the test runs
                        on a netlist (section Netlists).
+set race               ``ctx_set_race_abort`` and ``_error``: job A loads S1
+                       with its signature data held, and B, also on S1, has
+                       its descriptor held. B's descriptor is let go, and A
+                       is aborted, or takes an error response on its first
+                       signature burst, a fixed number of cycles later. The
+                       delay steps by one cycle per run over 19 and 21 runs,
+                       with a reset between runs, so that the failure falls
+                       from before B's last descriptor beat to 17 cycles
+                       after it, across the cycle of B's check. A must end
+                       ABORTED or BUS_ERROR and B must match the model, with
+                       exactly one whole set read after the failure. A run
+                       in which B has not completed within four times its
+                       cycle budget fails with the offset and both phases.
+early halt clear       ``ctx_early_clear_job0`` and ``_job1``: three jobs on
+                       one set are queued. The completion write of the job
+                       that ends first fails, while a record write of the
+                       other job is held without its response. Software
+                       writes ERROR.HALT before STATUS.HALTED is 1. For 500
+                       cycles no descriptor may be read, RING_HEAD must stay
+                       at 2 and the engine must not report the halt. Once
+                       the record write has its response the engine must
+                       halt (STATUS.HALTED, ERROR.HALT, INT_STATUS.ERROR,
+                       CTRL.ENABLE cleared, phase 9 in both banks, CQ_TAIL
+                       at 0). After a clear and CTRL.ENABLE the third job
+                       must match the model in queue slot 0. In ``_job0``
+                       context 0 fails, in ``_job1`` context 1.
 =====================  ========================================================
 
 Sample top with two job contexts
@@ -674,6 +700,16 @@ test                              case
                                   be dropped, and B must reload the set and take
                                   its own frame, with its Σ_y checked.
 ``sample_ctx_port_pair_l16``      ``ctx_port_pair_k64_l16`` in the sample top
+``sample_ctx_set_race_abort``,    ``ctx_set_race_abort`` and ``_error`` in the
+``_error``                        sample top. The source is held until A has
+                                  failed, so A's frame is dropped whole and B
+                                  takes its own frame, with its Σ_y checked.
+``sample_ctx_early_clear_job0``,  ``ctx_early_clear_job0`` and ``_job1`` in the
+``_job1``                         sample top. The stopped job has taken its whole
+                                  frame, and the third job takes the next one
+                                  after the clear. The Σ_y check closes the
+                                  stopped job without a verdict, because it
+                                  writes no entry.
 ================================  ==================================================
 
 ``make random-long`` runs two longer streams of the same kind
@@ -945,6 +981,14 @@ raised no halt and fetched nothing more until ERROR.HALT was written again. A
 halt clear now acts only once both contexts have halted. The fetch and
 abort tasks fail their induction on the second fault, and a bounded run of
 the bound harness at N = 10 reaches it from reset in 15 cycles.
+
+The top-level tests ``ctx_set_race_abort``, ``ctx_set_race_error``,
+``ctx_early_clear_job0`` and ``ctx_early_clear_job1``, with their
+``sample_`` versions in the sample top, reach both faults in simulation. All
+eight fail on a copy of the RTL with the fix taken out (the set race in
+the one run whose failure falls three or four cycles after the second job's
+last descriptor beat, where that job stays in phase 3), and all eight pass
+with it.
 
 The completion bound adds the longest stay in each phase along the worst
 path. With every wait at N cycles, the fetch takes N cycles for the request

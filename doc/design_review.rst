@@ -281,13 +281,15 @@ Findings
        ``ctx_abort_signatures_job0`` and ``_job1``,
        ``ctx_bus_error_signatures_job0``, ``ctx_sig_retry`` and
        ``sample_ctx_sig_retry`` (the waiting job reloads the set after the
-       loading job's load fails, with nothing queued to rescue it); the
-       random streams at two contexts, whose checker holds every signature
-       load and descriptor fetch to these rules (``ctx_random_faults_a`` and
-       ``_b``, ``sample_ctx_random_faults_a`` and ``_b``); unit runs
-       ``job_ctrl_1`` and ``job_ctrl_2``; the job controller's two-context
-       proofs, among them this ring (``make formal``); ``make fullsize``
-       (two default sample jobs from
+       loading job's load fails, with nothing queued to rescue it);
+       ``ctx_set_race_abort`` and ``_error`` and their ``sample_``
+       versions (the loading job fails in the cycle of the second job's
+       check); the random streams at two contexts, whose checker holds every
+       signature load and descriptor fetch to these rules
+       (``ctx_random_faults_a`` and ``_b``, ``sample_ctx_random_faults_a``
+       and ``_b``); unit runs ``job_ctrl_1`` and ``job_ctrl_2``; the job
+       controller's two-context proofs, among them this ring
+       (``make formal``); ``make fullsize`` (two default sample jobs from
        reset).
    * - C4
      - Accumulators handed over at a pass boundary. Context 0 is aborted in

@@ -99,7 +99,9 @@ module dmn_core
   output logic                 source_write_last,
   output logic                 source_saturated,
   input  logic                 source_window_valid,
-  input  logic [FRAME_WINDOW_W-1:0] source_window
+  input  logic [FRAME_WINDOW_W-1:0] source_window,
+  output logic                 source_blocked,
+  output logic                 source_room
 );
 
   // Gated clocks of the units; the register file stays on clk
@@ -420,6 +422,8 @@ module dmn_core
     .src_saturated   (source_saturated),
     .src_window_valid(source_window_valid),
     .src_window      (source_window),
+    .src_blocked     (source_blocked),
+    .src_room        (source_room),
     .sig_rd_valid    (engine_sig_rd_valid),
     .sig_rd_user     (engine_sig_rd_user),
     .sig_rd_data     (sig_engine_rd_data),

@@ -8,14 +8,17 @@
 // scale pass's last Σ_y write is reported. One frame is built at a time: a
 // c's fill is armed at its fill start and builds once the front end
 // opens its frame, and we give the front end room for the next frame only
-// when no other c still builds antennas.
+// when no other c still builds antennas. The window we give the engine's
+// pass arbiter is released while the source stays silent, so that the other
+// context keeps sweeping, and the stream then waits for the pass in flight.
 module dmn_cov_builder
   import dmn_pkg::*;
 #(
   // The parameter takes the package's value under the package's name
   /* verilator lint_off VARHIDDEN */
-  parameter int unsigned CONTEXTS = dmn_pkg::CONTEXTS
+  parameter int unsigned CONTEXTS = dmn_pkg::CONTEXTS,
   /* verilator lint_on VARHIDDEN */
+  parameter int unsigned RELEASE_IDLE = 16
 ) (
   input  logic                                     clk,
   input  logic                                     rst_n,
@@ -26,6 +29,7 @@ module dmn_cov_builder
   input  ctx_t                                     frame_ctx,
   input  logic                [   ROW_W-1:0]       frame_row,
   output logic                                     frame_room,
+  input  logic                                     source_valid,
   input  logic                                     sample_valid,
   input  ctx_t                                     sample_ctx,
   input  logic                [   ROW_W-1:0]       sample_row,
@@ -40,6 +44,8 @@ module dmn_cov_builder
   input  logic                                     src_saturated,
   output logic                                     src_window_valid,
   output logic                [FRAME_WINDOW_W-1:0] src_window,
+  input  logic                                     src_blocked,
+  input  logic                                     src_room,
   output logic                [CONTEXTS-1:0]       fill_done,
   output logic                [CONTEXTS-1:0]       fill_saturated,
   output logic                                     busy
@@ -64,6 +70,7 @@ module dmn_cov_builder
   logic       [CONTEXTS-1:0]           saturated_q;
   y_line_t    [         1:0]           y_bank_q;
   logic                                frame_begin;
+  logic                                frame_here;
   logic                                frame_flows;
   logic                                build_write_last;
   logic                                last_build_write;
@@ -114,8 +121,16 @@ module dmn_cov_builder
 
   // Frame hand-over. The front end takes the first beat of a frame in the
   // cycle we arm its build, so the build is set up before the first sample.
-  assign frame_room  = !build_q || (build_ctx_q == frame_ctx);
-  assign frame_flows = frame_open && frame_room;
+  logic release_q;
+
+  assign frame_here  = frame_open && (!build_q || (build_ctx_q == frame_ctx));
+  assign frame_flows = frame_here && frame_room;
+
+  if (CONTEXTS > 1) begin : g_room
+    assign frame_room = (!build_q || (build_ctx_q == frame_ctx)) && !release_q && src_room;
+  end else begin : g_room_one
+    assign frame_room = !build_q || (build_ctx_q == frame_ctx);
+  end
   assign frame_begin = frame_flows && armed_q[frame_ctx] && !job_flush[frame_ctx];
 
   for (genvar c = 0; c < CONTEXTS; c++) begin : g_armed
@@ -260,17 +275,54 @@ module dmn_cov_builder
   // zero from a frame's last beat until its scale pass has issued, because
   // the scale pass follows the engine's last build write.
   always_comb begin
-    src_window_valid = token_q.valid || build_q || frame_flows;
+    src_window_valid = (token_q.valid || build_q || frame_here) && !release_q;
     if (token_q.valid) begin
       src_window = '0;
     end else if (pass_start) begin
       src_window = FRAME_WINDOW_W'(1);
-    end else if (build_q && !(frame_flows && (frame_ctx == build_ctx_q))) begin
+    end else if (build_q && !(frame_here && (frame_ctx == build_ctx_q))) begin
       src_window = '0;
     end else begin
       src_window = FRAME_WINDOW_W'(rows_q[frame_ctx]) - FRAME_WINDOW_W'(frame_row)
                  + FRAME_WINDOW_W'(1);
     end
+  end
+
+  // Window release. Once the source has offered nothing for RELEASE_IDLE
+  // cycles of an open frame, with no source pass owed, and the window stops
+  // a pass of the other context, we drop the window and hold tready low. The
+  // release is registered, so the arbiter never grants on a beat taken in
+  // the same cycle, and it ends the cycle after the source offers a beat.
+  // From then on frame_room waits until the pass in flight ends before the
+  // build of the antenna could start. A short gap never releases, so a
+  // source with small gaps keeps its rate.
+  if (CONTEXTS > 1) begin : g_release
+    localparam int unsigned IDLE_W = $clog2(RELEASE_IDLE + 1);
+
+    logic [IDLE_W-1:0] idle_q;
+    logic              quiet;
+
+    assign quiet = frame_here && !source_valid && !token_q.valid && !pass_start
+                && !sample_valid && !job_flush[frame_ctx];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        idle_q    <= '0;
+        release_q <= 1'b0;
+      end else begin
+        if (!quiet) begin
+          idle_q <= '0;
+        end else if (idle_q != IDLE_W'(RELEASE_IDLE)) begin
+          idle_q <= idle_q + IDLE_W'(1);
+        end
+        release_q <= quiet && (release_q || ((idle_q == IDLE_W'(RELEASE_IDLE)) && src_blocked));
+      end
+    end
+  end else begin : g_release_one
+    logic window_unused;
+
+    assign release_q = 1'b0;
+    assign window_unused = ^{source_valid, src_blocked, src_room};
   end
 
   assign src_token       = token_q;

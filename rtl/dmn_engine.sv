@@ -37,6 +37,8 @@ module dmn_engine
   output logic                                     src_saturated,
   input  logic                                     src_window_valid,
   input  logic          [FRAME_WINDOW_W-1:0]       src_window,
+  output logic                                     src_blocked,
+  output logic                                     src_room,
   // signature read
   output logic                                     sig_rd_valid,
   output logic          [        USER_W-1:0]       sig_rd_user,
@@ -155,6 +157,8 @@ module dmn_engine
     .pass_len        (pass_len),
     .src_window_valid(src_window_valid),
     .src_window      (src_window),
+    .src_blocked     (src_blocked),
+    .src_room        (src_room),
     .pass_grant      (pass_grant)
   );
 

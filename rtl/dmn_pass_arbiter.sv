@@ -1,9 +1,11 @@
 // Pass arbiter of the engine. Each context's sequencer asks for its next pass
 // with the pass length, and a grant in the same cycle lets that pass issue one
 // token a cycle from the next cycle on, so a context alone never waits. When
-// both contexts wait, they take turns. While a frame flows to a context, a pass
-// is granted only if its tokens, plus the lead of a scale token's Σ⁻¹ read,
-// end before the next build or scale pass may issue.
+// both contexts wait, they take turns. While the covariance builder holds its
+// window, a pass is granted only if its tokens, plus the lead of a scale
+// token's Σ⁻¹ read, end before the next build or scale pass may issue. We tell
+// the builder when the window stops a pass, and whether the pass in flight
+// ends before a build that would start src_window cycles from now.
 module dmn_pass_arbiter
   import dmn_pkg::*;
 #(
@@ -18,6 +20,8 @@ module dmn_pass_arbiter
                             [    PASS_LEN_W-1:0]   pass_len,
   input  logic                                     src_window_valid,
   input  logic              [FRAME_WINDOW_W-1:0]   src_window,
+  output logic                                     src_blocked,
+  output logic                                     src_room,
   output logic              [      CONTEXTS-1:0]   pass_grant
 );
 
@@ -59,6 +63,11 @@ module dmn_pass_arbiter
       end
     end
   end
+
+  // A build token may follow the last token of the pass in flight in the
+  // next cycle, so the room needs no read lead
+  assign src_blocked = free && !pick_valid && ((pass_req & ~fits & ~job_flush) != '0);
+  assign src_room    = FIT_W'(remain_q) <= FIT_W'(src_window);
 
   always_comb begin
     pass_grant = '0;

@@ -89,6 +89,8 @@ module dmn_top_covariance
   ctx_t        frame_push_ctx_unused;
   logic        write_last_unused;
   logic        saturated_unused;
+  logic        blocked_unused;
+  logic        room_unused;
   /* verilator lint_on UNUSEDSIGNAL */
 
   dmn_reset_sync u_reset_sync (
@@ -181,7 +183,9 @@ module dmn_top_covariance
     .source_write_last     (write_last_unused),
     .source_saturated      (saturated_unused),
     .source_window_valid   (1'b0),
-    .source_window         ('0)
+    .source_window         ('0),
+    .source_blocked        (blocked_unused),
+    .source_room           (room_unused)
   );
 
   dmn_cov_loader #(

@@ -138,6 +138,8 @@ module dmn_top_sample
   ctx_t        builder_flags_ctx;
   logic        builder_window_valid;
   logic [FRAME_WINDOW_W-1:0] builder_window;
+  logic        engine_blocked;
+  logic        engine_room;
 
   dmn_reset_sync u_reset_sync (
     .clk         (clk),
@@ -229,7 +231,9 @@ module dmn_top_sample
     .source_write_last     (engine_write_last),
     .source_saturated      (engine_saturated),
     .source_window_valid   (builder_window_valid),
-    .source_window         (builder_window)
+    .source_window         (builder_window),
+    .source_blocked        (engine_blocked),
+    .source_room           (engine_room)
   );
 
   // Two gates: the front end's frame position and owed count, and the
@@ -283,6 +287,7 @@ module dmn_top_sample
     .frame_ctx          (frame_ctx),
     .frame_row          (frame_row),
     .frame_room         (frame_room),
+    .source_valid       (smp_tvalid),
     .sample_valid       (sample_valid),
     .sample_ctx         (sample_ctx),
     .sample_row         (sample_row),
@@ -297,6 +302,8 @@ module dmn_top_sample
     .src_saturated      (engine_saturated),
     .src_window_valid   (builder_window_valid),
     .src_window         (builder_window),
+    .src_blocked        (engine_blocked),
+    .src_room           (engine_room),
     .fill_done          (ctx_fill_done),
     .fill_saturated     (ctx_fill_saturated),
     .busy               (builder_busy)

@@ -62,6 +62,8 @@ module tb_datapath;
       .src_saturated  (src_saturated),
       .src_window_valid(1'b0),
       .src_window     ('0),
+      .src_blocked    (),
+      .src_room       (),
       .sig_rd_valid   (sig_rd_valid),
       .sig_rd_user    (sig_rd_user),
       .sig_rd_data    (sig_rd_data),

@@ -108,6 +108,7 @@ module tb_stream;
     .frame_ctx          (frame_ctx),
     .frame_row          (frame_row),
     .frame_room         (frame_room),
+    .source_valid       (smp_tvalid),
     .sample_valid       (sample_valid),
     .sample_ctx         (sample_ctx),
     .sample_row         (sample_row),
@@ -122,6 +123,8 @@ module tb_stream;
     .src_saturated      (src_saturated),
     .src_window_valid   (src_window_valid),
     .src_window         (src_window),
+    .src_blocked        (1'b0),
+    .src_room           (1'b1),
     .fill_done          (fill_done),
     .fill_saturated     (fill_saturated),
     .busy               (builder_busy)

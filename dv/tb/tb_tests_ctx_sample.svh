@@ -452,21 +452,29 @@
                      jobs[index].frame_beats);
   endfunction
 
-  // Beats offered and refused while a test watches the stream
+  // Beats offered and refused while a test watches the stream, before a
+  // frame's first beat and inside the frame
   bit     sample_ready_watch = 1'b0;
   longint sample_refused = 0;
+  longint sample_refused_first = 0;
 
   always @(posedge clk) begin
     if (rst_n && sample_ready_watch && smp_tvalid && !smp_tready) begin
-      sample_refused++;
+      if (stream_in_frame) begin
+        sample_refused++;
+      end else begin
+        sample_refused_first++;
+      end
     end
   end
 
   // The second job's frame arrives during the first job's sweeps. The
   // source holds after the first frame and is released FRAME_DELAY cycles
   // after the first job's first γ̂ write. The second job has had its
-  // context and its fill since then, so every beat offered from the release
-  // to the frame's tlast must be taken in its cycle.
+  // context and its fill since then, so every beat of the frame after its
+  // first must be taken in its cycle. The first beat may wait up to
+  // FIRST_WAIT cycles, for a pass the released window let the first job
+  // start while the source was silent.
   task automatic test_sample_second_frame();
     longint base;
     int frame;
@@ -492,14 +500,82 @@
              jobs[0].sig_len, jobs[0].num_users, sample_sweep_start[0], sample_done[0],
              sample_done[1],
              sample_frame_text(1));
-    $display("MEASURE sample_second_frame_refused cycles=%0d", sample_refused);
+    $display("MEASURE sample_second_frame_refused cycles=%0d first_beat_wait=%0d",
+             sample_refused, sample_refused_first);
     if (sample_refused != 0) begin
       fail($sformatf("smp_tready low in %0d cycles with a beat of the second frame offered",
                      sample_refused));
     end
+    if (sample_refused_first > arg_int("FIRST_WAIT", 0)) begin
+      fail($sformatf("the second frame's first beat waited %0d cycles, more than %0d",
+                     sample_refused_first, arg_int("FIRST_WAIT", 0)));
+    end
     if (frame >= sample_frame_end.size() || sample_frame_end[frame] >= sample_done[0]) begin
       fail($sformatf("the second frame did not arrive during the first job's sweeps (%s, first job done at %0d)",
                      sample_frame_text(1), sample_done[0]));
+    end
+    sample_finish();
+  endtask
+
+  // Longest run of cycles in which a beat of a begun frame waits for tready
+  longint sample_wait_run = 0;
+  longint sample_wait_longest = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && sample_ready_watch && stream_in_frame && smp_tvalid && !smp_tready) begin
+      sample_wait_run++;
+      if (sample_wait_run > sample_wait_longest) begin
+        sample_wait_longest = sample_wait_run;
+      end
+    end else begin
+      sample_wait_run = 0;
+    end
+  end
+
+  // The source holds job 1's frame until job 0 completes, HOLD_BEATS beats
+  // into it (0 before its first beat). Job 0 must sweep to its end while the
+  // frame is held, and then job 1 must take the rest of its frame. Without a
+  // hold (HOLD_BEATS=-1) the source just streams with its gaps, and every
+  // wait inside a frame must stay within READY_WAIT cycles.
+  task automatic test_sample_hold();
+    longint base;
+    int hold_beats;
+    sample_begin();
+    set_budget(1);
+    hold_beats = arg_int("HOLD_BEATS", -1);
+    base = src.beats_sent;
+    if (hold_beats >= 0) begin
+      src.hold_at_beat = base + jobs[0].frame_beats + longint'(hold_beats);
+    end
+    sample_ready_watch = 1'b1;
+    for (int i = 0; i < jobs.size(); i++) begin
+      sample_submit(i);
+    end
+    if (hold_beats >= 0) begin
+      bit done;
+      sample_wait_job(0, 0, done);
+      if (src.beats_sent != base + jobs[0].frame_beats + longint'(hold_beats)) begin
+        fail($sformatf("job 0 completed with %0d beats of job 1's frame sent, the hold is at %0d",
+                       src.beats_sent - base - jobs[0].frame_beats, hold_beats));
+      end
+      $display("MEASURE sample_hold job0_done=%0d beats_held=%0d", sample_done[0], hold_beats);
+      src.hold = 1'b0;
+    end
+    sample_wait_all();
+    sample_ready_watch = 1'b0;
+
+    $display("MEASURE sample_hold L=%0d K=%0d gap=%0d first_done=%0d second_done=%0d %s",
+             jobs[0].sig_len, jobs[0].num_users, src.gap_pct, sample_done[0], sample_done[1],
+             sample_frame_text(1));
+    $display("MEASURE sample_hold_wait refused=%0d longest=%0d first_beat_wait=%0d",
+             sample_refused, sample_wait_longest, sample_refused_first);
+    if (sample_wait_longest > arg_int("READY_WAIT", 0)) begin
+      fail($sformatf("a beat inside a frame waited %0d cycles for smp_tready, more than %0d",
+                     sample_wait_longest, arg_int("READY_WAIT", 0)));
+    end
+    if (arg_int("MIN_REFUSED", 0) > 0 && sample_refused < arg_int("MIN_REFUSED", 0)) begin
+      fail($sformatf("only %0d refused beats inside frames; the test wants the window released",
+                     sample_refused));
     end
     sample_finish();
   endtask
@@ -942,6 +1018,7 @@
     known = 1'b1;
     case (name)
       "sample_second_frame": test_sample_second_frame();
+      "sample_hold": test_sample_hold();
       "sample_drop":         test_sample_drop();
       "sample_no_context":   test_sample_no_context();
       "sample_fail_other":   test_sample_fail_other();

@@ -27,6 +27,8 @@ module dmn_cov_builder_checker
   input logic                               src_write_last,
   input logic                               src_window_valid,
   input logic          [FRAME_WINDOW_W-1:0] src_window,
+  input logic                               frame_room,
+  input logic                               window_release,
   input logic          [CONTEXTS-1:0]       fill_done
 );
 
@@ -343,6 +345,25 @@ module dmn_cov_builder_checker
       failures++;
       $error("dmn_cov_builder_checker: no window while a frame flows");
     end
+
+  // A released window holds the stream, and is released only while no beat
+  // or source pass is in flight
+  release_holds_stream: assert property (@(posedge clk) disable iff (!rst_n)
+    window_release |-> !frame_room && !src_window_valid && !sample_valid && !src_token.valid)
+    else begin
+      failures++;
+      $error("dmn_cov_builder_checker: window released with a beat or source pass in flight");
+    end
+
+  release_of_two: assert property (@(posedge clk) disable iff (!rst_n)
+    (CONTEXTS == 1) |-> !window_release)
+    else begin
+      failures++;
+      $error("dmn_cov_builder_checker: window released with one context");
+    end
+
+  cover_window_released : cover property (@(posedge clk) disable iff (!rst_n)
+    window_release ##1 !window_release);
 
   cover_window_used : cover property (@(posedge clk) disable iff (!rst_n)
     src_token.valid && src_token.first && (cycle == free_until_q));

@@ -219,6 +219,36 @@ module dmn_engine_context_checker
     end
   end
 
+  // Wait bound: while no window is held, a context that keeps asking is
+  // granted within one pass of the other, W + 1 <= HALF + 1 cycles
+  int unsigned waited_q[CONTEXTS];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      foreach (waited_q[ctx]) begin
+        waited_q[ctx] <= 0;
+      end
+    end else begin
+      for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
+        if (pass_req[ctx] && !pass_grant[ctx] && !job_flush[ctx] && !src_window_valid) begin
+          waited_q[ctx] <= waited_q[ctx] + 1;
+        end else begin
+          waited_q[ctx] <= 0;
+        end
+      end
+    end
+  end
+
+  for (genvar ctx = 0; ctx < CONTEXTS; ctx++) begin : g_wait
+    grant_within_pass :
+    assert property (@(posedge clk) disable iff (!rst_n) waited_q[ctx] <= HALF + 1)
+    else begin
+      own_failures++;
+      $error("dmn_engine_context_checker: context %0d asked %0d cycles without a window or grant",
+             ctx, waited_q[ctx]);
+    end
+  end
+
   // Per-context views: the tokens, writes and results of one context only
   for (genvar ctx = 0; ctx < CONTEXTS; ctx++) begin : g_context
     function automatic token_t own(token_t token);

@@ -46,5 +46,7 @@ bind dmn_cov_builder dmn_cov_builder_checker #(
   .src_write_last     (src_write_last),
   .src_window_valid   (src_window_valid),
   .src_window         (src_window),
+  .frame_room         (frame_room),
+  .window_release     (release_q),
   .fill_done          (fill_done)
 );

@@ -2,6 +2,8 @@
 prove
 bmc
 cover
+arbiter
+arbiter_cover
 
 [options]
 prove: mode prove
@@ -9,23 +11,38 @@ bmc: mode bmc
 bmc: depth 18
 cover: mode cover
 cover: depth 30
+arbiter: mode bmc
+arbiter: depth 24
+arbiter_cover: mode cover
+arbiter_cover: depth 24
 
 [engines]
 prove: abc pdr
 bmc: smtbmc yices
 cover: smtbmc yices
+arbiter: smtbmc yices
+arbiter_cover: smtbmc yices
 
 # The write counts, the window already given and the end of the fill were
 # not decided by abc pdr in 15 minutes, so the bmc task checks them to a
 # depth only. The cover task shows that the environment lets both contexts
-# fill.
+# fill. The arbiter task joins the builder to the pass arbiter, with any
+# source and two free sequencers, and checks that no source token meets a
+# granted pass. abc pdr did not decide it in 5 minutes, so it is bounded: 24
+# cycles from reset, at L up to 8 with up to two antennas, and with the
+# window released after one silent cycle instead of 16 so that a release,
+# a grant in it and the stream's wait fall inside the depth. The
+# arbiter_cover task reaches those three events at the same depth.
 [script]
 prove: read_slang -D DMN_SMALL --top dmn_cov_builder_formal dmn_pkg.sv dmn_cov_builder.sv dmn_cov_builder_formal.sv
 bmc: read_slang -D DMN_SMALL -D COV_BUILDER_COUNTS -D COV_BUILDER_WINDOW --top dmn_cov_builder_formal dmn_pkg.sv dmn_cov_builder.sv dmn_cov_builder_formal.sv
 cover: read_slang -D DMN_SMALL -D COV_BUILDER_COVER --top dmn_cov_builder_formal dmn_pkg.sv dmn_cov_builder.sv dmn_cov_builder_formal.sv
+arbiter: read_slang -D DMN_SMALL -D COV_BUILDER_ARBITER -G RELEASE_IDLE=1 -G LENGTH_MAX=8 -G ANTENNAS_MAX=2 --top dmn_cov_builder_formal dmn_pkg.sv dmn_cov_builder.sv dmn_pass_arbiter.sv dmn_cov_builder_formal.sv
+arbiter_cover: read_slang -D DMN_SMALL -D COV_BUILDER_ARBITER -G RELEASE_IDLE=1 -G LENGTH_MAX=8 -G ANTENNAS_MAX=2 --top dmn_cov_builder_formal dmn_pkg.sv dmn_cov_builder.sv dmn_pass_arbiter.sv dmn_cov_builder_formal.sv
 prep -top dmn_cov_builder_formal
 
 [files]
 ../../rtl/dmn_pkg.sv
 ../../rtl/dmn_cov_builder.sv
+../../rtl/dmn_pass_arbiter.sv
 dmn_cov_builder_formal.sv

@@ -1,10 +1,14 @@
 // Covariance builder proof harness: each context's source passes only inside
 // its own fill, one frame built at a time, and no token inside the window
-// given to the engine's pass arbiter
+// given to the engine's pass arbiter. With COV_BUILDER_ARBITER the real pass
+// arbiter serves two free sequencers, and no source token meets a pass it
+// granted, whatever the source offers.
 module dmn_cov_builder_formal
   import dmn_pkg::*;
 #(
   parameter int unsigned ANTENNAS_MAX = 4,
+  parameter int unsigned LENGTH_MAX = LANES,
+  parameter int unsigned RELEASE_IDLE = 16,
   // The engine reports a pass's last write this many cycles after its last token
   parameter int unsigned WRITE_LATENCY = 3
 ) (
@@ -15,6 +19,11 @@ module dmn_cov_builder_formal
   input logic                       open_valid,
   input ctx_t                       open_ctx,
   input logic                       take,
+  input logic                       source_valid,
+  input logic                       any_blocked,
+  input logic                       any_room,
+  input logic        [CONTEXTS-1:0] pass_req,
+  input logic        [CONTEXTS-1:0][PASS_LEN_W-1:0] pass_len,
   input y_word_t                    sample_word,
   input logic                       sample_saturated,
   input logic                       src_saturated
@@ -39,6 +48,8 @@ module dmn_cov_builder_formal
   ctx_t                          src_flags_ctx;
   logic                          src_window_valid;
   logic [FRAME_WINDOW_W-1:0]     src_window;
+  logic                          src_blocked;
+  logic                          src_room;
   logic [CONTEXTS-1:0]           fill_done;
   logic [CONTEXTS-1:0]           fill_saturated;
   logic                          busy;
@@ -47,7 +58,9 @@ module dmn_cov_builder_formal
   logic [ROW_W-1:0] row_q;
   logic [M_W-1:0]   antenna_q;
 
-  dmn_cov_builder u_cov_builder (
+  dmn_cov_builder #(
+      .RELEASE_IDLE(RELEASE_IDLE)
+  ) u_cov_builder (
     .clk               (clk),
     .rst_n             (rst_n),
     .job_params        (job_params),
@@ -57,6 +70,7 @@ module dmn_cov_builder_formal
     .frame_ctx         (open_ctx),
     .frame_row         (row_q),
     .frame_room        (frame_room),
+    .source_valid      (source_valid),
     .sample_valid      (sample_valid_q),
     .sample_ctx        (sample_ctx_q),
     .sample_row        (sample_row_q),
@@ -71,6 +85,8 @@ module dmn_cov_builder_formal
     .src_saturated     (src_saturated),
     .src_window_valid  (src_window_valid),
     .src_window        (src_window),
+    .src_blocked       (src_blocked),
+    .src_room          (src_room),
     .fill_done         (fill_done),
     .fill_saturated    (fill_saturated),
     .busy              (busy)
@@ -214,6 +230,67 @@ module dmn_cov_builder_formal
     end
   end
 
+`ifdef COV_BUILDER_ARBITER
+  localparam int unsigned SOURCE_LEAD = 4;
+
+  logic [CONTEXTS-1:0] pass_grant;
+  logic [SOURCE_LEAD-1:0] engine_recent_q;
+
+  dmn_pass_arbiter #(
+      .CONTEXTS   (CONTEXTS),
+      .SOURCE_LEAD(SOURCE_LEAD)
+  ) u_arbiter (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .job_flush       (job_flush),
+    .pass_req        (pass_req),
+    .pass_len        (pass_len),
+    .src_window_valid(src_window_valid),
+    .src_window      (src_window),
+    .src_blocked     (src_blocked),
+    .src_room        (src_room),
+    .pass_grant      (pass_grant)
+  );
+
+  // Engine issue slots of the last SOURCE_LEAD cycles, the last at bit 0
+  logic engine_slot;
+
+  assign engine_slot = u_arbiter.remain_q != '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      engine_recent_q <= '0;
+    end else begin
+      engine_recent_q <= {engine_recent_q[SOURCE_LEAD-2:0], engine_slot};
+    end
+  end
+
+  logic released_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      released_q <= 1'b0;
+    end else if (u_cov_builder.release_q) begin
+      released_q <= 1'b1;
+    end
+  end
+
+  logic any_unused;
+  assign any_unused = ^{any_blocked, any_room};
+
+  always_comb begin
+    for (int c = 0; c < CONTEXTS; c++) begin
+      assume (!pass_req[c] || (pass_len[c] != '0));
+    end
+  end
+`else
+  assign src_blocked = any_blocked;
+  assign src_room    = any_room;
+
+  logic any_unused;
+  assign any_unused = ^{pass_req, pass_len};
+`endif
+
   // Environment: checked shapes, one fill a cycle and one a job; the front
   // end opens only a filling context's frame, keeps one frame until its last
   // beat, and takes a beat only with the builder's room
@@ -226,7 +303,7 @@ module dmn_cov_builder_formal
         assume (!filling_q[c] && !job_flush[c]);
       end
     end
-    assume ((length_q != '0) && (length_q <= L_W'(LANES)));
+    assume ((length_q != '0) && (length_q <= L_W'(LENGTH_MAX)));
     assume ((fill_start & (fill_start - 1'b1)) == '0);
     if (open_valid) begin
       assume (filling_q[open_ctx] && !framed_q[open_ctx] && !fill_start[open_ctx]);
@@ -235,7 +312,7 @@ module dmn_cov_builder_formal
       assume (!open_valid || (open_ctx == frame_ctx_q));
     end
     if (take) begin
-      assume (open_valid && frame_room);
+      assume (open_valid && frame_room && source_valid);
     end
   end
 
@@ -274,6 +351,23 @@ module dmn_cov_builder_formal
         if (fill_done[c]) begin
           assert (filling_q[c] && scale_written_q[c]);
         end
+      end
+`endif
+
+`ifdef COV_BUILDER_ARBITER
+      // A pass granted in a released window, and a build after the stream
+      // waited for the room
+      cover (u_cov_builder.release_q && (pass_grant != '0));
+      cover (released_q && !frame_room && u_cov_builder.frame_here && !u_cov_builder.release_q);
+      cover (released_q && src_token.valid && src_token.first && (src_token.mode == PASS_BUILD));
+
+      // A source token never meets a granted pass, and a scale token's
+      // early Σ⁻¹ read never meets the last tokens of one
+      if (src_token.valid) begin
+        assert (!engine_slot);
+      end
+      if (src_token.valid && (src_token.mode == PASS_SCALE)) begin
+        assert ({engine_recent_q, engine_slot} == '0);
       end
 `endif
 

@@ -1,11 +1,14 @@
 // Formal harness of dmn_pass_arbiter: whole passes that never overlap, a
-// grant only to a requester whose pass ends before the next source pass, and
-// a grant within one pass for a context that keeps asking while no frame flows
+// grant only to a requester whose pass ends before the next source pass, the
+// builder told the truth about the pass in flight, and a grant within one
+// pass (at most W + 1 = HALF + 1 cycles) for a context that keeps asking
+// while no window is held
 module dmn_pass_arbiter_formal
   import dmn_pkg::*;
 #(
   parameter  int unsigned SOURCE_LEAD = 4,
-  localparam int unsigned WAIT_W = PASS_LEN_W + 1
+  localparam int unsigned WAIT_W = PASS_LEN_W + 1,
+  localparam int unsigned LONGEST = HALF + 1
 ) (
   input logic                                 clk,
   input logic                                 rst_n,
@@ -22,6 +25,8 @@ module dmn_pass_arbiter_formal
   );
 
   logic [CONTEXTS-1:0] pass_grant;
+  logic                src_blocked;
+  logic                src_room;
 
   dmn_pass_arbiter #(
       .CONTEXTS   (CONTEXTS),
@@ -34,6 +39,8 @@ module dmn_pass_arbiter_formal
     .pass_len        (pass_len),
     .src_window_valid(src_window_valid),
     .src_window      (src_window),
+    .src_blocked     (src_blocked),
+    .src_room        (src_room),
     .pass_grant      (pass_grant)
   );
 
@@ -75,6 +82,7 @@ module dmn_pass_arbiter_formal
   always_comb begin
     for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
       assume (!pass_req[ctx] || pass_len[ctx] != '0);
+      assume (pass_len[ctx] <= PASS_LEN_W'(LONGEST));
       if (rst_n && waited_q[ctx] != '0 && !job_flush[ctx]) begin
         assume (pass_req[ctx]);
       end
@@ -104,12 +112,22 @@ module dmn_pass_arbiter_formal
         end
 `ifdef ARBITER_TURNS
         // A waiting context is granted within one pass of the other
-        assert (waited_q[ctx] <= WAIT_W'(1 << PASS_LEN_W));
+        assert (waited_q[ctx] <= WAIT_W'(LONGEST));
 `endif
+      end
+
+      // The room is exact: the last slot of the pass in flight comes before
+      // a build that starts src_window cycles from now
+      assert (src_room == ((FRAME_WINDOW_W + 1)'(slots_q)
+                           <= (FRAME_WINDOW_W + 1)'(src_window)));
+      // A pass is reported stopped only by the window, with none granted
+      if (src_blocked) begin
+        assert (src_window_valid && (pass_grant == '0) && (slots_q <= PASS_LEN_W'(1)));
       end
 
       // Invariants that make the proofs inductive
       assert (u_arbiter.remain_q == slots_q);
+      assert (slots_q <= PASS_LEN_W'(LONGEST));
       if (slots_q != '0) begin
         assert (owner_q != '0);
       end
@@ -121,9 +139,9 @@ module dmn_pass_arbiter_formal
 `ifdef ARBITER_TURNS
       for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
         if (waited_q[ctx] != '0) begin
-          assert (!owner_q[ctx]);
+          assert (!owner_q[ctx] && (owner_q != '0));
           assert ((WAIT_W + 1)'(waited_q[ctx]) + (WAIT_W + 1)'(slots_q)
-                  <= (WAIT_W + 1)'(1 << PASS_LEN_W));
+                  <= (WAIT_W + 1)'(LONGEST + 1));
         end
       end
 `endif

@@ -1,6 +1,9 @@
 // Formal harness of dmn_stream_rx: ready, the frame-owner queue and the
-// beats a job takes. With one context the queue is driven as the job
-// controller of one context drives it and must follow the owed-frame count.
+// beats a job takes. Frames go to their owners in job order, a dropped
+// frame feeds no context, and a job that ends early turns only its own
+// frame into a drop and leaves the other's frame where it was. With one
+// context the queue is driven as the job controller of one context drives
+// it and must follow the owed-frame count.
 module dmn_stream_rx_formal
   import dmn_pkg::*;
 #(
@@ -338,6 +341,29 @@ module dmn_stream_rx_formal
     end
   end
 
+`ifdef STREAM_RX_OTHER_END
+  // The end of one job leaves the frame that flows to the other where it was
+  logic             kept_q;
+  ctx_t             kept_ctx_q;
+  logic [ROW_W-1:0] kept_row_q;
+  logic [  M_W-1:0] kept_antenna_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kept_q <= 1'b0;
+    end else begin
+      kept_q <= u_rx.head_deliver && u_rx.fill_q[frame_ctx] && !take && !job_end[frame_ctx]
+             && !job_flush[frame_ctx] && ((job_end & ~(CONTEXTS'(1) << frame_ctx)) != '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    kept_ctx_q     <= frame_ctx;
+    kept_row_q     <= u_rx.row_q;
+    kept_antenna_q <= u_rx.antenna_q;
+  end
+`endif
+
   logic [COUNT_W-1:0] drops_held;
   logic [CONTEXTS-1:0] held;
 
@@ -377,6 +403,14 @@ module dmn_stream_rx_formal
       if ((owns_q == '1)) begin
         head_is_older : assert (u_rx.owner_q[0].ctx == older_q);
       end
+
+`ifdef STREAM_RX_OTHER_END
+      if (kept_q) begin
+        other_end_keeps_frame : assert (u_rx.head_deliver && (frame_ctx == kept_ctx_q)
+                                         && (u_rx.row_q == kept_row_q)
+                                         && (u_rx.antenna_q == kept_antenna_q));
+      end
+`endif
 
       // A frame feeds only the context at the head, one that has started
       // its fill; a dropped frame feeds none

@@ -292,12 +292,35 @@ full build and 12 on the small build.
      - c, Σ_y
 
 The scale pass reads the accumulator early, so that it reaches the operand
-stage with the other modes. It is the one mode off its resource's stage, so
-the arbiter grants a pass during a frame only if the pass ends at least four
-cycles before the next build or scale pass may issue. Build and scale passes
-come from the covariance builder and are never delayed, because the stream
-must keep one beat a clock. At L = 100 no sweep pass fits between two build
-passes, so a context that sweeps pauses for most of the other's fill.
+stage with the other modes. It is the one mode off its resource's stage.
+Build and scale passes come from the covariance builder and are never
+delayed, because the stream must keep one beat a clock. While a frame is
+open, the builder gives the arbiter a window, the number of cycles before
+its next pass could issue: L − r + 1 while the source sends antenna beats,
+where r beats of the antenna are already taken, one in the cycle a pass
+starts, and zero while a build or scale pass issues and from a frame's last
+beat until its scale pass has issued. The arbiter grants a pass only if its
+last token, plus the scale pass's four-cycle lead, comes before the window
+ends. At L = 100, for example, the window after a build pass is about
+L − W + 1 = 37 cycles, and no fused or Σ_y pass fits, so a context that
+sweeps pauses for most of the other's fill. Without a window the arbiter
+grants a context that keeps asking within one pass of the other, at most
+W + 1 cycles after it asks.
+
+A source may stop in the middle of a frame, or before its first beat, and
+wait for the job in the other context to complete. To keep that job going,
+the builder releases the window once the source has offered no beat for 16
+cycles while no build or scale pass is owed and a pass of the other context
+waits outside the window. The release is a register, so no beat is taken in
+a cycle in which the arbiter grants on it. While released, smp_tready is
+low. When the source offers a beat again, the release ends in the next
+cycle, and the builder's room (and with it smp_tready) waits until the pass
+in flight would end before the build of the current antenna, which the
+arbiter reports as its remaining issue slots being at most the window. The
+build then issues on time, so the y buffers keep their two-antenna slack at
+every L. With one context, or a job alone, nothing waits outside the window
+and the release never happens. The interface chapter gives the bound on
+smp_tready seen by the source.
 
 A pass's first token loads, and never adds to, every mirror accumulator and
 row sum it touches, so no partial sum of an aborted pass of either context

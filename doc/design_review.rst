@@ -301,10 +301,18 @@ Findings
      - While a frame flows to a context, the arbiter grants the other
        context's pass only if it ends before the next build or scale pass
        may issue. Build and scale passes are never delayed. At L = 100 the
-       sweeping context pauses for most of the fill.
-     - ``sample_ctx_second_frame_l16``, ``_l32``, ``_l100`` and ``_l128``
-       (smp_tready never low while a frame flows to a context with room,
-       both jobs bit-exact); the pass arbiter's proofs (``make formal``).
+       sweeping context pauses for most of the fill. So that a source that
+       holds a frame cannot stop the sweeping job as well, the builder
+       releases the window after 16 silent cycles with no source pass owed,
+       and smp_tready then waits for the pass in flight (at most W cycles).
+     - ``sample_ctx_second_frame_l16``, ``_l32``, ``_l64``, ``_l100`` and
+       ``_l128`` (smp_tready never low inside the frame, the first beat
+       waits at most one cycle, both jobs bit-exact);
+       ``sample_ctx_hold_first_l16``, ``sample_ctx_hold_mid_frame_l16`` and
+       ``_l32`` (the source holds the frame until the other job completes);
+       ``sample_ctx_random_gap_l16`` and ``_l32`` (long random gaps, every
+       wait within W cycles, bit-exact); the pass arbiter's proofs and the
+       covariance builder's ``arbiter`` task, bounded (``make formal``).
 
 Budgets rechecked
 -----------------

@@ -543,9 +543,10 @@ smp_tready is high in exactly these cases:
 * STREAM_ENABLE is 1, the head entry is a context that is filling, from its
   fill start to its last beat (beat M·L, or an early tlast), and the
   covariance builder has room for the frame. Beats are taken at one per
-  clock, with no bubble from the design at any L. The fill starts as the job
-  enters phase 3, so with one context smp_tready rises in the second cycle
-  of phase 3 and falls in the cycle after the last beat is taken.
+  clock, with no bubble from the design at any L while the source has no
+  gap of 16 cycles or more. The fill starts as the job enters phase 3, so
+  with one context smp_tready rises in the second cycle of phase 3 and falls
+  in the cycle after the last beat is taken.
 
 Otherwise smp_tready is low: while the block is in reset, while the queue is
 empty (a job that has no context yet takes no beat, and the source holds the
@@ -553,10 +554,56 @@ next frame until its job starts to fill), and while the head context has not
 yet started its fill. The builder works on one frame at a time, so it has
 room for the frame of one context only once the last build pass of the other
 context's frame has been written, about W + 10 cycles after that frame's
-last beat. A dropped frame is dropped as soon as its beats arrive.
+last beat. With two contexts, the builder also has no room for a short
+time after a silent source returns, as described below. A dropped frame is
+dropped as soon as its beats arrive.
 smp_tready comes from the held queue, so the front end's clock stays gated
 while the beats of a dropped frame pass, and only its tlast opens it
 (section Power).
+
+While a frame flows to one context, the other context's passes share the
+datapath with the frame's build passes, which are never delayed. The
+builder therefore gives the pass arbiter a window, the cycles left before
+the build of the current antenna could start if the source sent one beat a
+clock, and the arbiter grants a pass of the other context only if it ends
+inside that window (datapath chapter, section Pass schedule). Once the
+first build pass of a frame has issued, a frame that streams at one beat a
+clock leaves no window long enough for a fused or Σ_y pass in either build,
+so the sweeping job pauses while the frame streams. This is the price of
+taking one beat a clock.
+
+A source that stops sending must not stop the other job as well, since the
+source may be waiting for that job to complete. The builder releases the
+window when all of the following hold:
+
+* the head context's frame is open, before its first beat or between two
+  beats,
+* smp_tvalid has been low for 16 consecutive cycles,
+* no build or scale pass is owed, that is, the last beat taken did not end
+  an antenna whose build has yet to issue, and
+* a pass of the other context is waiting that does not fit the window.
+
+While the window is released, smp_tready is low and the arbiter grants
+passes as if no frame flowed, so the other job keeps sweeping for as long as
+the source stays silent. The release ends in the cycle after smp_tvalid is
+seen high again. smp_tready stays low in that cycle, and then until the pass
+in flight ends before the build of the current antenna could start. A beat
+offered after a release therefore waits for at most max(1, W + 1 + r − L)
+cycles, where r is the number of beats of the antenna already taken and
+W = min(L, LANES/2). That is one cycle at the start of an antenna and at
+most W cycles anywhere (64 on the full build and 8 on the small build).
+From then on beats are taken at one a clock again. For example, at L = 32 on
+the full build, a source that pauses after beat 12 of an antenna may find
+smp_tready low for up to 13 cycles when it resumes.
+
+A gap shorter than 16 cycles never releases the window, so a source with
+short gaps, such as a FIFO that runs dry for a few cycles, keeps its full
+rate. A silent source delays the other job by at most 16 cycles before the
+release. A job that runs alone, and a build with one context, never release
+the window, because no other pass waits. The y buffers are not affected,
+because the build of an antenna still starts in the cycle after its last
+sample lands and a low smp_tready can only delay beats, which widens the
+slack described below.
 
 After reset, STREAM_ENABLE is 0, so the front end accepts and drops every
 beat from the first cycle after reset. Software stops the source at a frame

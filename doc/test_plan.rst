@@ -532,9 +532,28 @@ test                              case
                                   the first frame and sends the second one with no
                                   gaps once the first job sweeps, at L = 16 and, on
                                   the full build with K = 256 and one sweep, at
-                                  L = 32, 100 and 128. The second frame must end
-                                  before the first job's completion, with no
-                                  smp_tready bubble, and both jobs must match.
+                                  L = 32, 64, 100 and 128. The second frame must
+                                  end before the first job's completion, with no
+                                  smp_tready bubble inside it, its first beat
+                                  may wait at most FIRST_WAIT cycles (1 at L = 32
+                                  and 64, where the window was released while the
+                                  source held), and both jobs must match.
+``sample_ctx_hold_*``             the source holds the second job's frame until
+                                  the first job has completed, before the frame's
+                                  first beat (``first``, L = 16) or in the middle
+                                  of an antenna (``mid_frame``, beat 200 at L = 16
+                                  and beat 300 at L = 32 on the full build). The
+                                  first job must complete while the source holds,
+                                  a beat inside the frame may wait at most one
+                                  cycle after the source resumes, and both jobs
+                                  must match.
+``sample_ctx_random_gap_*``       the source idles 75% of its cycles at random, so
+                                  gaps of 16 cycles and more release the window
+                                  while the first job sweeps. At least one beat
+                                  inside the second frame must be refused, none
+                                  may wait more than W cycles (8 at L = 16, 32 at
+                                  L = 32 on the full build), and both jobs must
+                                  match.
 ``sample_ctx_param_*``            job B fails its check while job A sweeps
                                   (``running``), waits for its frame (``waiting``,
                                   source held) or is in the middle of it

@@ -60,7 +60,9 @@ minor 0), until the release that closes the second context.
 - Sample variant: one complex sample a clock with no bubble at every L, the
   programmable shift with rounding and saturation, frames owed after failed
   jobs, and Σ_y accumulated in the Σ⁻¹ memory through the lanes' build and
-  scale passes while the next antenna arrives.
+  scale passes while the next antenna arrives. With two contexts, a source
+  that stays silent for 16 cycles in a frame lets the other job sweep, so
+  no source behaviour can stop both jobs.
 - Power controller: a clock gate for each unit outside the register file,
   opened in the cycle of the first event aimed at the unit, quiet SRAM mode
   between jobs, and operand isolation of the lanes beyond L. The engine's
@@ -137,6 +139,7 @@ The wrappers build only arrays of up to 1,024 bits from flops. The RTL is format
 | equal-error probability at input levels of 8, 16, 32 and 64 LSB RMS a part (50 default trials each) | at most 1.10 × the double model | 1.021, 1.021, 0.982 and 0.993 (double model 0.01863); at 64 LSB the samples clip in 46 of 50 jobs | `make wordlength-input` |
 | equal-error probability at the corners (K = 256 and 2048, L = 32, 100 and 128, 50 trials each) | at most 1.10 × the double model | 0.998, 1.021 and 1.018 at K = 2048; at K = 256 neither model makes an error | `make wordlength-corners` |
 | bit-exact against the model | K = 64, L = 16 and two full-size jobs | equal on every bit-exact test of both tops on the small build, at K = 256 and L = 100 on the full build, and on the two full-size jobs of each top (covariance top: 2,054,300 and 2,052,576 cycles, release-1.0 RTL); with two contexts, each of two interleaved jobs equal to the model's run of that job alone at K = 64, L = 16 and at L = 100 and 128 on the full build, in both tops | `make test` (ctx_pair_*, sample_ctx_second_frame_*), `make fullsize` |
+| two contexts, sample top: a source that holds a frame or pauses in it (full build K = 256 unless noted) | no source behaviour stops both jobs; one beat a clock inside a frame while the source has no gap of 16 cycles or more | the first job completes while the source holds the second frame, before its first beat (L = 16, small build) and mid-frame (L = 16 small build, L = 32); after the source resumes a beat waits at most 1 cycle, and in random 75% gaps at most 5 cycles at L = 16 (small build, bound W = 8); the L = 32 second frame, held until the first job sweeps, waits 1 cycle at its first beat and none inside; all jobs bit-exact | `make test` (sample_ctx_hold_*, sample_ctx_random_gap_l16, sample_ctx_second_frame_l32) |
 | engine clock during the fill, sample top, L = 128 (full build, K = 256, M = 32, 20% stream gaps) | as little power as the algorithm allows (no figure) | runs in 48.5% (2,535) of the 5,226 fill cycles, and the gate closes 14 cycles after a pass's last token; with the former 32-cycle drain count the same test gave 60.4% (3,156) and 33 cycles | `make test` (sample_gate_fill_l128) |
 | operand isolation, L = 32 (full build) | lanes beyond L hold their operands | no operand register of the 96 absent lanes changes over a whole job | `make test` (isolation_l32) |
 | synthesis, full size, slow corner, covariance top (release RTL and constraints) | 360 MHz | worst slack +414 ps with ideal clocks (the synthesis tool times with ideal clocks only; the six clock gates, all the kit's ICGx1 cell, are in the netlist), period 1,713 ps by its layout estimate with a clock tree, set by the path from the captured APB address to PRDATA; 3,233,028 cells, 330,925 registers, 524,487 µm² | `make synth` |
@@ -218,15 +221,6 @@ counter increment for an arm of a function that ends in `return`.
 
 Each item is listed with its reason. None of them fails CI.
 
-- Sample top, full build, L up to 64: while a frame flows to one context,
-  the builder's window before its next pass is L − row + 1 cycles, and the
-  other context's fused pass (W + 1 tokens, with W = L) and Σ_y pass never
-  fit it with the four-cycle lead of a scale pass. A source that holds a
-  frame therefore holds the sweeping job too, and when it holds the frame
-  until the other job completes, both wait for good. The test
-  `sample_ctx_second_frame_l32` does exactly that and hangs. The fix needs
-  a rule in the specification for how far a build pass may slip into the y
-  buffers' slack, and was not made.
 - `sample_random_stream` and `sample_random_failures` fail at two
   contexts, because their stream checker needs one job at a time (each
   descriptor fetched only after the previous completion, entries in ring
@@ -250,6 +244,12 @@ Each item is listed with its reason. None of them fails CI.
   controller's two-context rules to 24 cycles from reset, and three of the
   covariance builder's (scale pass after the M-th build write, fill done
   after the scale pass, no token inside a given window) to 18 cycles. The
+  builder joined to the pass arbiter (no source token on a granted pass,
+  through a window release) is checked to 24 cycles from reset only, at
+  L up to 8, two antennas and a release after one silent cycle, because
+  abc pdr did not decide it in 5 minutes. The bound of W cycles on a beat's
+  wait after a release is argued in the interface chapter and measured by
+  the tests, not proved. The
   read and write DMA engines are proved at one context only, and which
   context an error is charged to is checked in simulation only.
 - A job that waits for a signature set whose load then fails loads the set
@@ -258,6 +258,10 @@ Each item is listed with its reason. None of them fails CI.
 - A completion-write error halts both contexts. The other job stops with no
   completion entry, and its descriptor counts as consumed, as the interface
   chapter says.
+- With two contexts, a source that pauses 16 cycles or more inside a frame
+  may find smp_tready low for up to W cycles when it resumes (64 on the
+  full build), each time. At a random gap rate of 50% such a pause comes
+  about once in 65,000 cycles.
 - The builder reserves its window cautiously (none from a frame's last beat
   until its scale pass), and the arbiter adds the scale pass's four-cycle
   lead before build passes too, which do not need it.

@@ -578,16 +578,17 @@ window when all of the following hold:
 
 * the head context's frame is open, before its first beat or between two
   beats,
-* smp_tvalid has been low for 16 consecutive cycles,
+* smp_tvalid has been low for 16 consecutive cycles and is still low,
 * no build or scale pass is owed, that is, the last beat taken did not end
   an antenna whose build has yet to issue, and
 * a pass of the other context is waiting that does not fit the window.
 
 While the window is released, smp_tready is low and the arbiter grants
 passes as if no frame flowed, so the other job keeps sweeping for as long as
-the source stays silent. The release ends in the cycle after smp_tvalid is
-seen high again. smp_tready stays low in that cycle, and then until the pass
-in flight ends before the build of the current antenna could start. A beat
+the source stays silent. The release ends one cycle after smp_tvalid
+rises, so smp_tready is low in the cycle in which the beat is first offered,
+and stays low until the pass in flight ends before the build of the
+current antenna could start. A beat
 offered after a release therefore waits for at most max(1, W + 1 + r − L)
 cycles, where r is the number of beats of the antenna already taken and
 W = min(L, LANES/2). That is one cycle at the start of an antenna and at

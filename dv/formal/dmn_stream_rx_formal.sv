@@ -343,25 +343,10 @@ module dmn_stream_rx_formal
 
 `ifdef STREAM_RX_OTHER_END
   // The end of one job leaves the frame that flows to the other where it was
-  logic             kept_q;
-  ctx_t             kept_ctx_q;
-  logic [ROW_W-1:0] kept_row_q;
-  logic [  M_W-1:0] kept_antenna_q;
+  logic kept;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      kept_q <= 1'b0;
-    end else begin
-      kept_q <= u_rx.head_deliver && u_rx.fill_q[frame_ctx] && !take && !job_end[frame_ctx]
+  assign kept = u_rx.head_deliver && u_rx.fill_q[frame_ctx] && !take && !job_end[frame_ctx]
              && !job_flush[frame_ctx] && ((job_end & ~(CONTEXTS'(1) << frame_ctx)) != '0);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    kept_ctx_q     <= frame_ctx;
-    kept_row_q     <= u_rx.row_q;
-    kept_antenna_q <= u_rx.antenna_q;
-  end
 `endif
 
   logic [COUNT_W-1:0] drops_held;
@@ -405,10 +390,9 @@ module dmn_stream_rx_formal
       end
 
 `ifdef STREAM_RX_OTHER_END
-      if (kept_q) begin
-        other_end_keeps_frame : assert (u_rx.head_deliver && (frame_ctx == kept_ctx_q)
-                                         && (u_rx.row_q == kept_row_q)
-                                         && (u_rx.antenna_q == kept_antenna_q));
+      if (kept) begin
+        other_end_keeps_frame : assert (!u_rx.head_removed
+                                         && (u_rx.owner_next[0] == u_rx.owner_q[0]));
       end
 `endif
 

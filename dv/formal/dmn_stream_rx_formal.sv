@@ -1,6 +1,9 @@
 // Formal harness of dmn_stream_rx: ready, the frame-owner queue and the
-// beats a job takes. With one context the queue is driven as the job
-// controller of one context drives it and must follow the owed-frame count.
+// beats a job takes. Frames go to their owners in job order, a dropped
+// frame feeds no context, and a job that ends early turns only its own
+// frame into a drop and leaves the other's frame where it was. With one
+// context the queue is driven as the job controller of one context drives
+// it and must follow the owed-frame count.
 module dmn_stream_rx_formal
   import dmn_pkg::*;
 #(
@@ -338,6 +341,14 @@ module dmn_stream_rx_formal
     end
   end
 
+`ifdef STREAM_RX_OTHER_END
+  // The end of one job leaves the frame that flows to the other where it was
+  logic kept;
+
+  assign kept = u_rx.head_deliver && u_rx.fill_q[frame_ctx] && !take && !job_end[frame_ctx]
+             && !job_flush[frame_ctx] && ((job_end & ~(CONTEXTS'(1) << frame_ctx)) != '0);
+`endif
+
   logic [COUNT_W-1:0] drops_held;
   logic [CONTEXTS-1:0] held;
 
@@ -377,6 +388,13 @@ module dmn_stream_rx_formal
       if ((owns_q == '1)) begin
         head_is_older : assert (u_rx.owner_q[0].ctx == older_q);
       end
+
+`ifdef STREAM_RX_OTHER_END
+      if (kept) begin
+        other_end_keeps_frame : assert (!u_rx.head_removed
+                                         && (u_rx.owner_next[0] == u_rx.owner_q[0]));
+      end
+`endif
 
       // A frame feeds only the context at the head, one that has started
       // its fill; a dropped frame feeds none

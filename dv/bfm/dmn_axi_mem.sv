@@ -680,6 +680,7 @@ module dmn_axi_mem #(
   longint      b_taken[NUM_CTX];
   bit          w_in_burst;
   bit          w_ctx_queue[$];
+  bit          w_done_ctx;
   int          w_lead;
   longint      ar_last_taken;
   longint      aw_last_taken;
@@ -847,8 +848,10 @@ module dmn_axi_mem #(
         w_in_burst = !wlast;
         if (wlast) begin
           // Data that leads its address counts once the address arrives
+          // Pop first: Verilator evaluates the index of an increment twice
           if (w_ctx_queue.size() > 0) begin
-            w_bursts_done[int'(w_ctx_queue.pop_front())]++;
+            w_done_ctx = w_ctx_queue.pop_front();
+            w_bursts_done[int'(w_done_ctx)]++;
           end else begin
             w_lead++;
           end

@@ -96,3 +96,35 @@ bind dmn_power_ctrl dmn_power_ctrl_checker #(
   .BUILDER_GATE(BUILDER_GATE),
   .CONTEXTS    (CONTEXTS)
 ) u_power_ctrl_checker (.*);
+
+// Cover points of the two job contexts, which a build with one context lacks
+`ifndef DMN_ONE_CONTEXT
+bind dmn_top_covariance dmn_context_cover u_context_cover (
+  .clk             (clk),
+  .rst_n           (u_core.rst_n),
+  .ctx_status      (u_core.ctrl_regs_ctx_status),
+  .holds_job       (u_core.u_job_ctrl.holds_job),
+  .set_waiting     (u_core.u_job_ctrl.set_waiting),
+  .older_ctx       (u_core.u_job_ctrl.older_ctx),
+  .cpl_ready       (u_core.u_job_ctrl.cpl_ready),
+  .cpl_issue       (u_core.u_job_ctrl.cpl_issue),
+  .cq_has_room     (u_core.u_job_ctrl.cq_has_room),
+  .abort_take      ({u_core.u_job_ctrl.g_context[1].u_seq.abort_take,
+                     u_core.u_job_ctrl.g_context[0].u_seq.abort_take}),
+  .error_take      ({u_core.u_job_ctrl.g_context[1].u_seq.error_take,
+                     u_core.u_job_ctrl.g_context[0].u_seq.error_take}),
+  .dma_error       (u_core.dma_error),
+  .load_ctx        (u_core.u_sig_store.load_ctx),
+  .join_load       (u_core.u_sig_store.join_load),
+  .issue_token     (u_core.u_engine.issue_token),
+  .engine_token    (u_core.u_engine.engine_token),
+  .pass_req        (u_core.u_engine.pass_req),
+  .pass_grant      (u_core.u_engine.pass_grant),
+  .src_window_valid(1'b0),
+  .frame_push      (1'b0),
+  .frame_push_drop (1'b0),
+  .frame_push_ctx  (1'b0),
+  .owners          ('0),
+  .tail_drops      ('0)
+);
+`endif

@@ -871,7 +871,11 @@ second of run time until no run added any. Three runs were added after that meas
 Verilator before a testbench fix and pass after it, and
 ``sample_completion_error``, which takes the sample top's job controller
 through its halt paths. The runs named in the cover-point tables below
-were added last, so that every cover point is hit. These runs are not taken
+were added last, so that every cover point is hit. For the points of the
+two job contexts we counted every point in each small-build two-context
+test of both lists on the simulator of record, with a probe that printed
+the counts at the end of the run, and added the runs that hit the most
+points per second until every point was hit in both tops. These runs are not taken
 under coverage:
 
 - The idle tests, because their toggle count reads a VCD with arrays, which
@@ -1033,6 +1037,152 @@ point                              covariance top                    sample top
 ``cover_gate_builder_open``        (not in this top)                 gate_wake_sample
 ``cover_gate_builder_close``       (not in this top)                 gate_wake_sample
 =================================  ================================  ================================================
+
+Two job contexts (``dmn_context_cover``). This checker is bound to both
+tops and left out of a build with one context. It reads the phase of both
+context banks, the token that enters the datapath in each cycle, the pass
+arbiter's requests and grants, the completion writer, the signature store
+and, in the sample top, the frame-owner queue. A phase point counts cycles
+in which the two banks show that pair of phases, in either order. A pass
+point counts cycles in which a pass of one kind and context has ended in
+the cycle before and the first token of the next pass issues. A fused pass
+ends with its finalize token, and the c token and the chip load are passes
+of one token. The other points count these cycles:
+
+- ``cover_abort<c>_other_sweeps``: context c takes an abort while the other
+  context is in phase 4.
+- ``cover_bus_error<c>``: an error response fails the job of context c.
+- ``cover_set_wait<c>``: context c holds a job in phase 10.
+- ``cover_join_load<c>``: context c starts a job on the set that the other
+  context is still loading.
+- ``cover_out_of_order<c>``: context c issues its completion while the other
+  context still holds the older job.
+- ``cover_completions_ready_together``: both contexts wait to write their
+  entries, and ``cover_cq_full_both_finished`` the same with the completion
+  queue full.
+- ``cover_build_defers<c>`` (sample top): context c asks for a pass, no
+  sweep pass issues or is granted, and the builder's window is open, so the
+  request waits only for a build or scale pass of the other context.
+- ``cover_owner_push_context0``, ``_context1`` and ``_drop`` (sample top):
+  a frame-owner entry pushed for each context, and a drop pushed.
+  ``cover_owner_drops_ahead`` counts cycles with dropped frames queued in
+  front of an owner, ``cover_owner_tail_drop`` with drops behind the last
+  owner, and ``cover_owner_drop_run`` with two or more drops in one entry.
+
+====================================  ================================  ================================
+point                                 covariance top                    sample top
+====================================  ================================  ================================
+``cover_phases_fetch_load``           ctx_abort_set_wait_job1           sample_ctx_abort_set_wait
+``cover_phases_fetch_sweep``          ctx_abort_cq_wait_job2            sample_ctx_random_b
+``cover_phases_fetch_complete``       ctx_bus_error_descriptor_job0     sample_ctx_random_b
+``cover_phases_check_load``           ctx_abort_set_wait_job1           sample_ctx_abort_set_wait
+``cover_phases_check_sweep``          ctx_abort_cq_wait_job2            sample_ctx_random_b
+``cover_phases_load_load``            ctx_abort_cq_wait_job2            sample_ctx_abort_set_wait
+``cover_phases_load_sweep``           ctx_abort_cq_wait_job2            sample_ctx_abort_set_wait
+``cover_phases_load_drain``           ctx_abort_set_wait_job1           sample_ctx_abort_set_wait
+``cover_phases_load_complete``        ctx_abort_set_wait_job1           sample_ctx_abort_set_wait
+``cover_phases_load_set_wait``        ctx_abort_set_wait_job1           sample_ctx_abort_set_wait
+``cover_phases_sweep_sweep``          ctx_abort_cq_wait_job2            sample_ctx_abort_set_wait
+``cover_phases_sweep_results``        ctx_abort_cq_wait_job2            sample_ctx_abort_set_wait
+``cover_phases_sweep_drain``          ctx_abort_cq_wait_job2            sample_ctx_abort_set_wait
+``cover_phases_sweep_complete``       ctx_abort_cq_wait_job2            sample_ctx_abort_set_wait
+``cover_phases_sweep_cq_wait``        ctx_abort_cq_wait_job2            sample_ctx_random_b
+``cover_phases_sweep_set_wait``       ctx_abort_set_wait_job1           sample_ctx_random_b
+``cover_phases_results_complete``     ctx_end_order                     sample_ctx_two_from_reset
+``cover_phases_results_cq_wait``      ctx_cq_full_both                  sample_ctx_random_b
+``cover_phases_results_set_wait``     ctx_abort_set_wait_job1           sample_ctx_random_b
+``cover_phases_drain_cq_wait``        ctx_cq_full_both                  sample_ctx_random_b
+``cover_phases_drain_set_wait``       ctx_abort_set_wait_job1           sample_ctx_random_b
+``cover_phases_complete_complete``    ctx_cq_full_both                  sample_ctx_random_b
+``cover_phases_complete_halted``      completion_error                  sample_completion_error
+``cover_phases_complete_set_wait``    ctx_abort_set_wait_job1           sample_ctx_random_b
+``cover_phases_cq_wait_cq_wait``      ctx_cq_full_both                  sample_ctx_random_b
+``cover_phases_cq_wait_set_wait``     ctx_stream_c                      sample_ctx_random_b
+``cover_phases_halted_halted``        completion_error                  sample_completion_error
+``cover_fused0_then_fused1``          ctx_abort_cq_wait_job2            sample_ctx_abort_set_wait
+``cover_fused1_then_fused0``          ctx_abort_cq_wait_job2            sample_ctx_abort_set_wait
+``cover_fused0_then_c1``              ctx_abort_cq_wait_job2            sample_ctx_abort_set_wait
+``cover_fused1_then_c0``              ctx_abort_cq_wait_job2            sample_ctx_abort_set_wait
+``cover_fused0_then_sy1``             ctx_abort_cq_wait_job2            sample_ctx_abort_set_wait
+``cover_fused1_then_sy0``             ctx_abort_cq_wait_job2            sample_ctx_abort_set_wait
+``cover_c0_then_fused1``              ctx_abort_cq_wait_job2            sample_ctx_abort_set_wait
+``cover_c1_then_fused0``              ctx_abort_cq_wait_job2            sample_ctx_abort_set_wait
+``cover_c0_then_sy0``                 ctx_abort_cq_wait_job2            sample_ctx_abort_set_wait
+``cover_c1_then_sy1``                 ctx_abort_cq_wait_job2            sample_ctx_abort_set_wait
+``cover_sy0_then_fused1``             ctx_abort_cq_wait_job2            sample_ctx_abort_set_wait
+``cover_sy1_then_fused0``             ctx_abort_cq_wait_job2            sample_ctx_abort_set_wait
+``cover_sy0_then_c1``                 ctx_abort_cq_wait_job2            sample_ctx_abort_set_wait
+``cover_sy1_then_c0``                 ctx_abort_cq_wait_job2            sample_ctx_abort_set_wait
+``cover_abort0_other_sweeps``         ctx_abort_cq_wait_job2            sample_ctx_abort_a_b_sweeps
+``cover_abort1_other_sweeps``         ctx_abort_cq_wait_job1            sample_ctx_random_b
+``cover_bus_error0``                  ctx_bus_error_descriptor_job0     sample_ctx_bus_a_b_fills
+``cover_bus_error1``                  ctx_bus_error_record_job1         sample_ctx_bus_a_b_fills_lead
+``cover_set_wait0``                   ctx_abort_set_wait_job2           sample_ctx_random_b
+``cover_set_wait1``                   ctx_abort_set_wait_job1           sample_ctx_abort_set_wait
+``cover_join_load0``                  ctx_abort_signatures_job1         sample_ctx_random_b
+``cover_join_load1``                  ctx_abort_cq_wait_job2            sample_ctx_random_b
+``cover_out_of_order0``               ctx_abort_cq_wait_job2            sample_ctx_random_b
+``cover_out_of_order1``               ctx_abort_set_wait_job1           sample_ctx_abort_set_wait
+``cover_completions_ready_together``  ctx_cq_full_both                  sample_ctx_random_b
+``cover_cq_full_both_finished``       ctx_cq_full_both                  sample_ctx_random_b
+``cover_build_defers0``               (not in this top)                 sample_ctx_abort_set_wait
+``cover_build_defers1``               (not in this top)                 sample_ctx_random_b
+``cover_owner_push_drop``             (not in this top)                 sample_ctx_random_b
+``cover_owner_push_context0``         (not in this top)                 sample_completion_error
+``cover_owner_push_context1``         (not in this top)                 sample_ctx_abort_set_wait
+``cover_owner_drops_ahead``           (not in this top)                 sample_ctx_abort_set_wait
+``cover_owner_drop_run``              (not in this top)                 sample_ctx_param_abort_first
+``cover_owner_tail_drop``             (not in this top)                 sample_ctx_abort_set_wait
+====================================  ================================  ================================
+
+Of the 55 pairs of phases 1 to 10, these cannot be shown together:
+
+- Fetch and fetch, fetch and check, check and check. One descriptor is
+  fetched and checked at a time, and a context owns the fetch unit from its
+  fetch request to its decision.
+- Set wait with fetch, check or set wait. No descriptor is fetched while a
+  job waits in phase 10, and a job enters phase 10 only after its own check,
+  when the other context holds a job past its check.
+- Halted with any phase but halted and complete. A completion-write error
+  moves the other context to its halt flush (which shows 7) or, from idle,
+  straight to phase 9 in the same cycle, so once a bank shows 9 the other
+  shows 7 or 9.
+
+These pairs can occur but no run of ``make coverage`` reaches them in both
+tops, so they have no point:
+
+- Reached in the covariance top only: fetch and drain, check and drain,
+  check and complete, check and results, check and cq_wait, fetch and
+  results, fetch and cq_wait, drain and complete, load and cq_wait. They
+  come from the directed aborts and bus errors of the second job in its
+  fetch and check, which the sample list has only in its random streams.
+- Reached in the sample top only: results and results, results and drain
+  (``sample_ctx_two_from_reset``, whose two jobs end their sweeps together).
+- Reached by no run we tried, and not shown unreachable: load and results,
+  drain and drain, complete and cq_wait.
+
+Pairs of passes. Within one context the sequencer keeps its order and its
+gaps (the fused pass follows the chip load after ``LOAD_GAP``, the c token
+and the Σ_y pass follow the finalize token after ``C_GAP`` and ``SY_GAP``,
+and the next fused pass waits for the scalar's g), so the only pair of one
+context that can be back to back is its c token and its own Σ_y pass, when
+the c token waited for the other context. Between the contexts, the runs
+reach every order of fused pass, c token and Σ_y pass except c then c, c
+then Σ_y and Σ_y then Σ_y, which came no closer than 4, 8 and 2 cycles. In
+the covariance top a chip load comes right after a fused or Σ_y pass of the
+other context (``ctx_abort_cq_wait_job1``, ``ctx_cq_full_both``), and the
+chip loads of both contexts come back to back when both jobs wait on one
+set load (``ctx_pair_k64_l16``). No sample run brings a chip load right
+after another pass (2 cycles at the closest), and no run of either top puts
+a fused, c or Σ_y pass right after a chip load (3 cycles at the closest), so
+the orders with a chip load have no point. Build and scale passes were never back to back
+with a sweep pass in either order. During a frame the arbiter grants a
+sweep pass only if it ends ``SOURCE_LEAD`` (4) cycles before the next build
+or scale pass may issue, and in our runs a sweep pass followed a build or
+scale pass no sooner than 2 cycles after it. Two build passes of one frame
+came no closer than 2 cycles apart, and a scale pass no sooner than 10
+cycles after the last build pass. The arbiter's window to the builder is
+being reworked, so these distances are measured, not proved.
 
 Netlists
 --------

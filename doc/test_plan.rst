@@ -886,9 +886,11 @@ under coverage:
 - ``sample_random_failures``, which failed when the selection was made,
   because of a testbench fault since mended. It has not been run under
   coverage since.
-- The random job streams. ``random_stream_b`` took 14 minutes under
-  Verilator and hit no line or branch that the selection misses, and the
-  other streams were not run under coverage.
+- The random job streams, except ``ctx_stream_c`` and
+  ``sample_ctx_random_b``, which are in the plan for the points of the two
+  job contexts. ``random_stream_b`` took 14 minutes under Verilator and hit
+  no line or branch that the selection misses, and the other streams were
+  not run under coverage.
 
 Only the small build is measured, so an arm that only the 128-lane build
 takes is counted as missed. ``dmn_sum_tree`` stays at 16 of 18 branches for
@@ -897,14 +899,28 @@ compression stage, which the 16-lane build does not have. The false side of
 ``count > 1`` is taken in neither build, because no group of either build
 holds a single vector.
 
+The arms of ``dmn_sequencer`` that wait for a grant of the pass arbiter (a
+chip load held in ``SEQ_START``, a fused pass held at its first wordline, and
+the next user's fused pass held after a result) are taken only while the
+other context holds the arbiter, so one job at a time leaves them missed.
+``ctx_abort_cq_wait_job2`` and the other two-context runs take them. Two
+arms are reachable and stay missed: the record wait in ``SEQ_SWEEP_END`` and
+the one in ``SEQ_DONE``. The result writer queues four records and takes one
+a cycle, context 0 first, so these arms need the writer held on the AXI
+write channel until its queue is full, or both contexts offering a record
+in the same cycle. No test does either. We counted these cases with a probe
+on the simulator of record in seven two-context tests and found none.
+
 Exclusions are listed in ``dv/coverage_waivers.txt``, one row each with its
 reason. Each row names its lines and the text that must still stand on the
 first of them, so a row fails once the code moves. The rows we have are the
 constant functions that size the RAM tiling and the adder trees, which run
-only at elaboration, and the case items of ``rotate_negate`` in
-``dmn_adder_tree``. Verilator 5.052 emits no counter increment for an arm
-of a function that ends in ``return``, so that arm reads zero however often
-it runs. The same loss hits the wrap arm of ``next_ptr`` in ``dmn_fifo``,
+only at elaboration, the case items of ``rotate_negate`` in
+``dmn_adder_tree``, and the default arm of the state case in
+``dmn_sequencer``, which no state reaches because the register is reset to
+an enumerated state and only ever set to one. Verilator 5.052 emits no
+counter increment for an arm of a function that ends in ``return``, so that
+arm reads zero however often it runs. The same loss hits the wrap arm of ``next_ptr`` in ``dmn_fifo``,
 which we leave counted as missed.
 
 Cover points are the ``cover property`` statements and covergroup bins of
@@ -1160,6 +1176,15 @@ tops, so they have no point:
   (``sample_ctx_two_from_reset``, whose two jobs end their sweeps together).
 - Reached by no run we tried, and not shown unreachable: load and results,
   drain and drain, complete and cq_wait.
+
+A bus error in context 1 has no passing run under Verilator.
+``ctx_bus_error_record_job1``, ``ctx_bus_error_sigma_y_job1``,
+``ctx_bus_error_descriptor_job1`` and ``sample_ctx_bus_a_b_fills_lead`` pass
+on the simulator of record but fail under Verilator at the memory model's
+check that no transfer of the failed job is open at its completion's
+response, so ``cover_bus_error1`` reads zero in both tops and
+``make coverage`` fails on it. The cause has not been found. It is listed
+as a known issue.
 
 Pairs of passes. Within one context the sequencer keeps its order and its
 gaps (the fused pass follows the chip load after ``LOAD_GAP``, the c token

@@ -903,13 +903,14 @@ The arms of ``dmn_sequencer`` that wait for a grant of the pass arbiter (a
 chip load held in ``SEQ_START``, a fused pass held at its first wordline, and
 the next user's fused pass held after a result) are taken only while the
 other context holds the arbiter, so one job at a time leaves them missed.
-``ctx_abort_cq_wait_job2`` and the other two-context runs take them. Two
-arms are reachable and stay missed: the record wait in ``SEQ_SWEEP_END`` and
-the one in ``SEQ_DONE``. The result writer queues four records and takes one
-a cycle, context 0 first, so these arms need the writer held on the AXI
-write channel until its queue is full, or both contexts offering a record
-in the same cycle. No test does either. We counted these cases with a probe
-on the simulator of record in seven two-context tests and found none.
+``ctx_abort_cq_wait_job2`` and the other two-context runs take them. One
+arm is reachable and stays missed in the covariance top: the wait in
+``SEQ_SWEEP_END`` for the previous sweep's record to be taken. That record
+was offered a whole sweep earlier, and the result writer queues four records
+and takes one a cycle, so the arm needs the writer held on the AXI write
+channel for a whole sweep. No test does that. The sequencer then stands at
+69 of 70 branches in that top, with the default arm of its state case
+waived.
 
 Exclusions are listed in ``dv/coverage_waivers.txt``, one row each with its
 reason. Each row names its lines and the text that must still stand on the
@@ -1183,8 +1184,10 @@ A bus error in context 1 has no passing run under Verilator.
 on the simulator of record but fail under Verilator at the memory model's
 check that no transfer of the failed job is open at its completion's
 response, so ``cover_bus_error1`` reads zero in both tops and
-``make coverage`` fails on it. The cause has not been found. It is listed
-as a known issue.
+``make coverage`` fails on it. ``ctx_stream_c`` fails at the same check
+after a bus error in context 0. The cause has not been found, and these runs
+are a known issue. Their points other than ``cover_bus_error1`` are hit by
+other runs of the plan.
 
 Pairs of passes. Within one context the sequencer keeps its order and its
 gaps (the fused pass follows the chip load after ``LOAD_GAP``, the c token

@@ -51,7 +51,7 @@
 #define DMN_CTX_JOB_DECIDE_LO 0x20u
 #define DMN_CTX_JOB_DECIDE_HI 0x24u
 
-#define DMN_ID_VALUE          0x444D4E10u
+#define DMN_ID_VALUE          0x444D4E11u
 
 /* ID */
 #define DMN_ID_PRODUCT(v)     ((v) >> 8)

@@ -10,10 +10,12 @@ baseband chip: 128 complex MAC lanes, one 360 MHz clock, APB4 registers, a
 `dmn_top_covariance` fetches a precomputed Σ_y triangle over AXI4, and
 `dmn_top_sample` builds Σ_y from an AXI4-Stream of antenna samples.
 
-This is release 1.0 of the block with the second job context added since:
-two jobs can run at once, interleaved on the one datapath. The ID register
-still reads 0x444D4E10 on both tops, with the revision in bits 7:0 (major 1,
-minor 0), until the release that closes the second context.
+This is release 1.1. It adds a second job context to release 1.0: two jobs
+can run at once, interleaved on the one datapath, so that the scalar tail of
+one job's update runs under the other's passes. The ID register reads
+0x444D4E11 on both tops, with the revision in bits 7:0 (major 1, minor 1).
+The results table below says what was measured on this release and what
+still stands from release 1.0, and the known issues list what was not run.
 
 ```
             APB4                          AXI4 master (128 bit)
@@ -132,7 +134,7 @@ The wrappers build only arrays of up to 1,024 bits from flops. The RTL is format
 | two contexts in steady state, L = 100 (full build, K = 256): cycles for a pair of updates, one of each context | at most 270 | 260 in every one of 501 pairs, timed from the first Σ⁻¹ read of one context's fused pass to that of its next; the interval between one context's γ̂ writes ranges from 237 to 283 (median 260), because the γ̂ write comes at the end of a scalar tail whose length varies | `make test` (ctx_perf_pair_l100) |
 | default sample job, K = 2048, L = 100, M = 196, six sweeps | at most 2,850,000 cycles from descriptor fetch to completion | 2,068,643 and 2,066,540, both bit-exact, on the release-1.0 RTL; not rerun with two contexts | `make fullsize` (fullsize_sample) |
 | two default sample jobs queued together from reset | at most 3,450,000 cycles from the first descriptor fetch to the second completion, both bit-exact | not run | `make fullsize` (fullsize_sample_two_contexts) |
-| Σ⁻¹ accesses per update, L = 128 (full build, two sweeps) | each wordline read once; written once when the rank-1 term is non-zero, never otherwise | 64 reads in every one of 512 updates; writes in exactly the 410 updates whose rank-1 term the model says is non-zero; never two | `make test` (perf_access_l128) |
+| Σ⁻¹ accesses per update, L = 128 (full build, two sweeps) | each wordline read once; written once when the rank-1 term is non-zero, never otherwise | a job alone: 64 reads in every one of 512 updates; writes in exactly the 410 updates whose rank-1 term the model says is non-zero; never two. Two jobs at once (K = 256, one set): context 0 read all 64 wordlines once in each of its 512 updates and wrote them in exactly the model's 390; context 1 likewise in its 256 updates, writing in the model's 196; 255 and 256 of those updates ran while the other context swept | `make test` (perf_access_l128, ctx_perf_access_l128) |
 | Σ⁻¹ storage at L = 128 | at most 55% of the full matrix, for each context | 606,208 bits a context, 50%; both contexts in one double-depth set of 148 fakeregfile_128x64 at full size | memory parameters |
 | idle: no flop outside the register file toggles over 10,000 cycles | none | no value change of any signal outside the register file (about 14,700 signals on the small build, 101,082 on the full build) after reset, after a completed job, after a bus-error job and after an aborted job, in both tops, and after two jobs that ran at once | `make test` (idle_after_*) |
 | equal-error probability, 100 default trials | at most 1.10 × the double model | 1.013 (0.01791 against 0.01769) | `make roc` |
@@ -234,8 +236,6 @@ Each item is listed with its reason. None of them fails CI.
   takes as the loader: the oldest job on that set in a context that has
   passed its check and not failed. The rule comes from the interface
   chapter; the block's own charge is not read.
-- No test counts Σ⁻¹ reads and writes per update for each context while
-  both run. `perf_access_l128` counts them for a job alone.
 - `make fullsize` was not run with two contexts, neither the two default
   jobs queued together against 3.45 million cycles nor the one-job figures.
   `make synth`, `make pnr` and `make gate` were not run either, so the
@@ -258,9 +258,6 @@ Each item is listed with its reason. None of them fails CI.
   the tests, not proved. The
   read and write DMA engines are proved at one context only, and which
   context an error is charged to is checked in simulation only.
-- A job that waits for a signature set whose load then fails loads the set
-  itself. No test fails when that restart is removed, because the next
-  job's load or an abort always rescues the waiting job in the tests.
 - A completion-write error halts both contexts. The other job stops with no
   completion entry, and its descriptor counts as consumed, as the interface
   chapter says.

@@ -586,17 +586,21 @@
   // complete on its own frame, job 1's frame is dropped and job 2 takes its
   // own frame. With CTX_ABORT_FIRST=1 job 0 is then aborted as well, before
   // the source is released, so that its frame and job 1's are dropped as one
-  // run and job 2 still takes the third frame.
+  // run and job 2 still takes the third frame. With HOLD_DROPPED=1 and
+  // CTX_WHEN=running the source holds job 1's frame, which is dropped, until
+  // job 0 completes, so job 0 must sweep while job 2 waits behind the drop.
   task automatic test_sample_drop();
     string kind;
     string moment;
     bit first_aborted;
+    bit hold_dropped;
     longint base;
     longint limit;
     bit done;
     kind = arg_str("CTX_FAIL", "param");
     moment = arg_str("CTX_WHEN", "waiting");
     first_aborted = arg_int("CTX_ABORT_FIRST", 0) != 0;
+    hold_dropped = arg_int("HOLD_DROPPED", 0) != 0;
     limit = arg_int("CTX_LIMIT", 20000);
     sample_begin();
     set_budget(2);
@@ -613,7 +617,7 @@
 
     case (moment)
       "running": begin
-        if (kind == "abort") begin
+        if (kind == "abort" || hold_dropped) begin
           src.hold_at_beat = base + jobs[0].frame_beats;
         end
         sample_submit(0);
@@ -653,6 +657,16 @@
     sample_wait_job(1, limit, done);
     if (!done) begin
       fail($sformatf("job 1 not complete within %0d cycles while job 0 held its frame", limit));
+    end
+    if (hold_dropped) begin
+      sample_wait_job(0, limit, done);
+      if (!done) begin
+        fail($sformatf("job 0 not complete within %0d cycles while the source held job 1's frame",
+                       limit));
+      end else if (src.beats_sent != base + jobs[0].frame_beats) begin
+        fail($sformatf("%0d beats of job 1's frame were sent during the hold",
+                       src.beats_sent - base - jobs[0].frame_beats));
+      end
     end
     if (first_aborted) begin
       jobs[0].forced_status = 8'(STATUS_ABORTED);

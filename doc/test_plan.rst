@@ -730,7 +730,10 @@ test                              case
                                   (``in_frame``), and job C follows. In the
                                   ``_abort_first`` variants A is aborted as well,
                                   so frames 1 and 2 are dropped as one run and C
-                                  takes frame 3.
+                                  takes frame 3. In ``_running_held`` the source
+                                  holds B's frame, which is dropped, until A has
+                                  completed, so A must sweep to its end while C
+                                  waits behind the drop.
 ``sample_ctx_abort_running``,     job B is aborted in its context while A sweeps,
 ``_waiting``, ``_in_frame``,      waits for its frame or is in the middle of it,
 ``_set_wait``                     or, on a set of its own, waits in phase 10
@@ -1515,8 +1518,7 @@ Draw on the two job contexts
 Rows M62 to M91 come only from the lines of ``rtl/`` added or changed after
 release 1.0 (``--since fbed94c``), 15 in control logic and 15 in the
 datapath. The covariance builder, the stream front end and the pass arbiter
-are left out while a design fix is still changing them, so they have no rows
-in this draw yet. Each row first named the fastest unit run of its unit. Rows
+were left out while a design fix was still changing them. Each row first named the fastest unit run of its unit. Rows
 on a saturation flag were then pointed at a run that saturates, the build
 pass row at a build run, and rows in a one-context branch at the
 one-context DMA run.
@@ -1560,6 +1562,40 @@ M91            reset value of a column's b flag    proved equivalent by eqy with
                                                    sequencer counts the flag only outside IDLE,
                                                    which no job reaches in that cycle
 =============  ==================================  ===============================================
+
+Draw on the builder, the stream front end and the pass arbiter
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Once the window fix had landed, rows M92 to M99 were drawn from the lines of
+those three units changed since release 1.0, 5 in control logic and 3 in the
+datapath. No line of the pass arbiter was drawn. The stream unit bench
+contains the builder with its window to the pass arbiter tied off, so
+``stream_16`` is named for the builder rows as well as for the front end's.
+The window release (M94) is reached only at the top level.
+
+We ran the eight rows with ``make mutants MUTANTS="M92 ... M99"``. Six were
+killed by their first test. The two survivors showed no fault in the design:
+
+=============  ==================================  ===============================================
+rows           change                              resolution
+=============  ==================================  ===============================================
+M94            the silence counter never counts,   ``sample_ctx_hold_first_l16`` needs no release
+               so the window is never released     at L = 16. ``sample_ctx_random_gap_l16`` kills
+                                                   it, because no beat inside the second frame is
+                                                   refused
+M99            a frame begins as soon as the       the build then starts while the head of the
+               builder has room, open or not       stream drops a failed job's frame and claims
+                                                   the whole window, which no test held long
+                                                   enough to matter. In
+                                                   ``sample_ctx_param_running_held`` the source
+                                                   holds that frame until the other job
+                                                   completes. Under the mutant that job never
+                                                   completes
+=============  ==================================  ===============================================
+
+After the test columns were changed, all eight rows were killed in one run of
+``make mutants`` on those rows. The other rows of the table were not run
+again.
 
 Netlists
 --------

@@ -144,7 +144,7 @@ The wrappers build only arrays of up to 1,024 bits from flops. The RTL is format
 | operand isolation, L = 32 (full build) | lanes beyond L hold their operands | no operand register of the 96 absent lanes changes over a whole job | `make test` (isolation_l32) |
 | synthesis, full size, slow corner, covariance top (release RTL and constraints) | 360 MHz | worst slack +414 ps with ideal clocks (the synthesis tool times with ideal clocks only; the six clock gates, all the kit's ICGx1 cell, are in the netlist), period 1,713 ps by its layout estimate with a clock tree, set by the path from the captured APB address to PRDATA; 3,233,028 cells, 330,925 registers, 524,487 µm² | `make synth` |
 | synthesis, full size, slow corner, sample top (release RTL and constraints) | 360 MHz | worst slack +403 ps with ideal clocks, period 1,734 ps by the layout estimate, set by the same PRDATA path; 3,285,775 cells, 328,304 registers, 531,802 µm²; seven ICGx1 gates | `make synth-sample` |
-| deliberate one-line test bugs (mutants), 91 rows | every scored row killed by its test, proved equivalent by eqy or mcy, or one of at most two waived | 69 scored: 61 killed, 7 proved equivalent by eqy (M47, M58, M60, M86, M87, M89, M91), 1 waived (M08); 19 rows whose line is gone with the two-context changes and 3 whose copy does not build are not scored. The whole table took 922 s with three rows at a time, on a machine shared with other work (load average about 50 on 8 cores) | `make mutants MUTANT_JOBS=3` |
+| deliberate one-line test bugs (mutants), 99 rows | every scored row killed by its test, proved equivalent by eqy or mcy, or one of at most two waived | 77 scored: 69 killed, 7 proved equivalent by eqy (M47, M58, M60, M86, M87, M89, M91), 1 waived (M08); 19 rows whose line is gone with the two-context changes and 3 whose copy does not build are not scored. Rows M01 to M91 are from the last run of the whole table, 922 s with three rows at a time on a machine shared with other work (load average about 50 on 8 cores), which came before the window fix of the builder. Rows M92 to M99 were run alone on the fixed RTL (`make mutants MUTANTS="M92 M93 M94 M95 M96 M97 M98 M99" MUTANT_JOBS=3`, 75 s) and all eight were killed | `make mutants MUTANT_JOBS=3` |
 | formal proofs at small sizes | every task proved | 51 tasks pass in 293 s: unbounded proofs of the FIFO, burst queue, arbiter, DMA request cut, DMA bus rules (at one context and at two), the DMA engines' delivery to their clients and to the W channel (one context), stream front end (the owed count at one context, the owner queue at two), sequencer with its grants, pass arbiter (no overlapping passes, a granted pass inside the source window, turns), job controller with the register file at one context (order, queue, abort, and exactly one completion or halt for every fetched descriptor within 16N + 2 cycles when every wait of its surroundings ends within N, at N = 2, 4 and 6), power controller and covariance builder; bounded: the read engine's last flag to 12 cycles, three covariance-builder properties to 18 cycles and the job controller's two-context rules to 24 cycles; four cover tasks | `make formal` |
 | line and branch coverage of the RTL (rtl/ without the macro models), small build under Verilator, and the cover points of the bound checkers | at least 90% of lines and 90% of branches in each top; every cover point hit | covariance top: 98.4% of lines (2,559 of 2,600) and 96.0% of branches (1,123 of 1,170); sample top: 98.6% (2,636 of 2,674) and 96.2% (1,150 of 1,195); below 90% in branches: dmn_sum_tree in both tops (16 of 18), for the reason in the test plan, and dmn_sequencer in the covariance top (62 of 71), whose missed arms were not examined; all 53 cover points of the covariance top and all 66 of the sample top hit | `make coverage` |
 | layout, covariance top, small build | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corner, 360 MHz | met: 634,102 of 634,102 nets routed, no DRC violation; WC setup +303.9 ps, hold +48.5 ps; BC setup +448.9 ps, hold +11.0 ps; 593,028 standard cells and 23 macros, 89,597 µm² of cells, 41.9% of a 215,843 µm² die | `make pnr` |
@@ -327,9 +327,10 @@ Each item is listed with its reason. None of them fails CI.
   MAC column's b flag hidden in the first cycle after reset, and that the
   sequencer ignores the flag in IDLE, where it is in that cycle, is shown
   by reading.
-- The draw on the lines changed for two contexts (M62 to M91) leaves out the
-  covariance builder, the stream front end and the pass arbiter, which a
-  design fix is still changing, so their new lines have no rows yet.
+- The whole mutant table has not been run since the window fix of the
+  covariance builder. Only its new rows (M92 to M99, drawn on the builder,
+  the stream front end and the pass arbiter) were run on the fixed RTL. The
+  draw took no line of the pass arbiter, so its new lines have no row.
 - The two-context engine bench (`engine_16_k64` and its variants) checks
   each context's records, sweeps, early exit, active count and updates, but
   not the rejected and saturated flags of its statistics. The top-level

@@ -246,18 +246,39 @@ Each item is listed with its reason. None of them fails CI.
   select has registers of its own (2 × 64 bits at full size), and a few
   control flops were added. It was not checked for equivalence with the
   release.
-- Some properties of the two contexts are bounded, not proved: the job
-  controller's two-context rules to 24 cycles from reset, and three of the
-  covariance builder's (scale pass after the M-th build write, fill done
-  after the scale pass, no token inside a given window) to 18 cycles. The
-  builder joined to the pass arbiter (no source token on a granted pass,
-  through a window release) is checked to 24 cycles from reset only, at
-  L up to 8, two antennas and a release after one silent cycle, because
-  abc pdr did not decide it in 5 minutes. The bound of W cycles on a beat's
-  wait after a release is argued in the interface chapter and measured by
-  the tests, not proved. The
-  read and write DMA engines are proved at one context only, and which
-  context an error is charged to is checked in simulation only.
+- Some properties of the two contexts are bounded, not proved. Three of
+  the covariance builder's (scale pass after the M-th build write, fill
+  done after the scale pass, no token inside a given window) are checked to
+  18 cycles. The builder joined to the pass arbiter (no source token on a
+  granted pass, through a window release) is checked to 24 cycles from
+  reset only, at L up to 8, two antennas and a release after one silent
+  cycle, because abc pdr did not decide it in 5 minutes. The bound of W
+  cycles on a beat's wait after a release is argued in the interface
+  chapter and measured by the tests, not proved. The DMA engines' delivery
+  of each beat to the client and context that asked for it is checked to
+  12 cycles (read) and 11 cycles (write) at two contexts, which never
+  reaches a flush followed by new requests of the same context; the
+  charging of each response to its burst's context and the per-context
+  counts are proved unbounded.
+- The job controller's two-context proofs hold for surroundings whose every
+  wait ends within N cycles, at N = 2, 6 and 10 (the three-job ring at
+  N = 2 only), with a ring of 4, a completion queue of 2, two signature
+  sets and fixed K and L, and with a model of the signature store in place
+  of dmn_sig_store. The proved bound, 49N + 34 cycles from a descriptor's
+  request to its completion or halt, is generous and not shown to be
+  reached. A race that needs waits longer than 10 cycles is not excluded
+  by the proof; one of the two faults the proofs found needed N of 9 or
+  more. With two contexts the per-context bounds of 16N + 2 and 11N + 4
+  are checked in simulation only.
+- The proof of context isolation (`make formal`) covers writes only, not
+  reads or values, on the 16-lane build with the arithmetic and RAM arrays
+  cut, and it assumes that a source token never meets a sequencer token,
+  which the builder's window promises; the simulation copy in the engine's
+  context checker runs on every test. It has no cover task in CI.
+- `sample_ctx_sig_retry` counts 17 cycles with smp_tready low inside
+  frames around the failed job's stop and the drop of the rest of its
+  frame. The test does not require zero there, and whether the interface
+  chapter allows each of those cycles was not worked out.
 - A completion-write error halts both contexts. The other job stops with no
   completion entry, and its descriptor counts as consumed, as the interface
   chapter says.

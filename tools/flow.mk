@@ -30,8 +30,9 @@ SYNTH_CMD = gatesyn tools/synth.tcl $(1) $(2) $(3) $(4)
 # Layout: the stock OpenROAD flow with the router in place of openroad. It
 # starts from the netlist of PNR_SYNTH_CMD, which also keeps the stages of
 # synthesis for the equivalence check.
-# $(call PNR_SYNTH_CMD,top,file list,constraints,result folder)
-PNR_SYNTH_CMD = DMN_SYNTH_STAGES=1 $(call SYNTH_CMD,$(1),$(2),$(3),$(4)) DMN_SMALL
+# $(call PNR_SYNTH_CMD,top,file list,constraints,result folder,units kept as modules)
+PNR_SYNTH_CMD = DMN_SYNTH_STAGES=1 DMN_KEEP_UNITS='$(5)' \
+  $(call SYNTH_CMD,$(1),$(2),$(3),$(4)) DMN_SMALL
 PNR_FLOW_VARS = OPENROAD_EXE=$(shell command -v laypnr)
 
 # Gate-level runs: the kit's cell models without their timing

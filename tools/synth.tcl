@@ -45,6 +45,11 @@ foreach line [split [read $list_channel] \n] {
   }
 }
 close $list_channel
+# The layout's builds keep the large units as modules with the ports of the
+# source, so that each can be proved against its RTL alone
+if {[info exists ::env(DMN_KEEP_UNITS)] && $::env(DMN_KEEP_UNITS) ne {}} {
+  set_keep_hierarchy -ports {*}$::env(DMN_KEEP_UNITS)
+}
 read_rtl {*}$rtl_options {*}$sources
 set_reset_inputs rst_n
 # Registers keep the polarity of the source, for the equivalence check
@@ -58,10 +63,11 @@ set_thread_count 2
 # The balanced goal rebuilds the carry-save and carry-select adders of the
 # datapath as ripple chains and misses the clock on them; the speed goal keeps
 # them, for about 17% more cell area
-# Inner stages as hints for the equivalence check, for the layout's builds
-# only, since at full size they fill gigabytes
+# The layout's builds also write the inner stages as hints for the
+# equivalence check (at full size they fill gigabytes) and leave out the
+# rewrites of the multipliers that the checker cannot pair
 if {[info exists ::env(DMN_SYNTH_STAGES)]} {
-  synthesize -goal speed -stages $out_dir/stages
+  synthesize -goal speed -provable -stages $out_dir/stages
 } else {
   synthesize -goal speed
 }

@@ -230,6 +230,13 @@ PNR_TOPS := dmn_top_covariance dmn_top_sample
 PNR_CORES := 2
 PNR := $(addprefix pnr-,$(PNR_TOPS))
 pnr_results = $(BUILD)/pnr/$(1)/flow/results/asap7/$(1)/base
+# Units that the layout's synthesis keeps as modules, each proved against its
+# RTL alone before the top is proved with them as black boxes
+PNR_UNITS := dmn_regs dmn_job_ctrl dmn_axi_dma dmn_sig_store dmn_result_writer dmn_power_ctrl \
+  dmn_pass_arbiter dmn_sequencer dmn_row_bcast dmn_tri_mem dmn_mac_lane dmn_mac_column \
+  dmn_adder_tree dmn_scalar dmn_divider
+PNR_UNITS_dmn_top_covariance := $(PNR_UNITS) dmn_cov_loader
+PNR_UNITS_dmn_top_sample := $(PNR_UNITS) dmn_stream_rx dmn_cov_builder
 
 .PHONY: pnr $(PNR)
 pnr: $(PNR)
@@ -238,7 +245,7 @@ pnr: $(PNR)
 $(PNR): pnr-%:
 	rm -rf $(BUILD)/pnr/$*
 	mkdir -p $(BUILD)/pnr/$*/flow
-	$(call PNR_SYNTH_CMD,$*,rtl/$*.f,syn/constraints.sdc,$(BUILD)/pnr/$*/synth) \
+	$(call PNR_SYNTH_CMD,$*,rtl/$*.f,syn/constraints.sdc,$(BUILD)/pnr/$*/synth,$(PNR_UNITS_$*)) \
 	  > $(BUILD)/pnr/$*/synth.log 2>&1
 	cd $(BUILD)/pnr/$*/flow && unset MAKEFLAGS MFLAGS MAKELEVEL && \
 	  make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) DMN_TOP=$* \
@@ -246,10 +253,14 @@ $(PNR): pnr-%:
 	  $(PNR_FLOW_VARS) > ../flow.log 2>&1
 
 # Netlists of `make pnr`, outside CI: each routed netlist proved equal to its
-# RTL, one bit-exact test of each synthesized netlist, and both netlists of
-# each top out of reset from unknown state. Results in build/gate.
+# RTL unit by unit, one bit-exact test of each synthesized netlist, and both
+# netlists of each top out of reset from unknown state. Results in build/gate.
+# The covariance test runs two jobs of one signature set in the two contexts
+# at once. Every two-context test of the sample top reads the engine's Σ_y
+# write port through a probe, which a netlist lacks, so that top runs one job
+# at a time.
 GATE := $(addprefix gate-,$(PNR_TOPS))
-GATE_TEST_dmn_top_covariance := --list dv/tests/tests.txt --only '^bitexact_k64_l16_a$$'
+GATE_TEST_dmn_top_covariance := --list dv/tests/tests.txt --only '^ctx_pair_k64_l16$$'
 GATE_TEST_dmn_top_sample := --list dv/tests/tests_sample.txt --only '^sample_bitexact_d$$'
 GATE_DEFINES_dmn_top_sample := +define+DMN_SAMPLE_TOP
 GATE_CELL_MODELS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v) \

@@ -51,7 +51,7 @@ strip_physical() {
 # parent, module and instance. match: for one parent, each such module and
 # the box that the reference puts at the same instance, with the -G options
 # that the comments of the boxes file give it. rename: module names by a
-# list of old and new. keep, drop: some modules alone, or all but these.
+# list of old and new. split: each module into a file of its own name.
 netlist() {
   python3 - "$@" <<'PYTHON'
 import re
@@ -112,18 +112,20 @@ elif action == "rename":
         if found and found.group(2) in names:
             line = found.group(1) + names[found.group(2)] + line[found.end():]
         sys.stdout.write(line)
-else:
-    keep = action == "keep"
-    names = set(args[1:])
-    inside = False
-    for line in open(args[0]):
+elif action == "split":
+    path, folder = args
+    target = None
+    for line in open(path):
         header = HEADER.match(line)
         if header:
-            inside = header.group(1) in names
-        if inside == keep:
-            sys.stdout.write(line)
+            target = open(f"{folder}/{header.group(1)}.v", "w")
+        if target:
+            target.write(line)
         if re.match(r"\s*endmodule\b", line):
-            inside = False
+            target.close()
+            target = None
+else:
+    sys.exit(f"unknown action {action}")
 PYTHON
 }
 
@@ -231,13 +233,15 @@ while ((${#parents[@]})); do
 done
 netlist rename "$out/netlist.v" "$out/names.tsv" > "$out/synthesized.v"
 rm "$out/netlist.v"
+mkdir -p "$out/modules"
+netlist split "$out/synthesized.v" "$out/modules"
 
 # The top, with the kept units as black boxes on both sides. The gated
 # clocks leave the power controller's box and the synchronized reset reaches
 # the boxes' pins, so this job sees several clocks and needs the control rule
 # off. Glitches on clocks and resets in the top's own logic are then not
 # looked for; inside each unit the rule stays on.
-netlist drop "$out/synthesized.v" "${units[@]}" > "$out/top/in/net.v"
+cp "$out/modules/$top.v" "$out/top/in/net.v"
 cp -r "$stages" "$out/top/in/stages"
 run_job "$out/top" "$threads" "$budget_s" <<EOF || status=1
 input_paths:
@@ -263,7 +267,7 @@ has_port() {
 }
 unit_job() {
   local module=$1 job=$out/units/$1
-  netlist keep "$out/synthesized.v" "$module" > "$job/in/net.v"
+  cp "$out/modules/$module.v" "$job/in/net.v"
   {
     echo "input_paths:"
     echo "  - ['in/ref.v', 'in/ref.v.boxes']"

@@ -87,9 +87,10 @@ elif action == "match":
     for line in open(boxes):
         box = re.match(r"// (\S+): \S+ #\((.*)\)$", line.strip())
         if box:
-            pairs = re.findall(r"\.(\w+)\(\d*'[hH]([0-9a-fA-F]+)\)", box.group(2))
-            parameters[box.group(1)] = " ".join(f"-G {key}={int(value, 16)}"
-                                                for key, value in pairs)
+            pairs = re.findall(r"\.(\w+)\(\d*'([bdhoBDHO])([0-9a-fA-F_]+)\)", box.group(2))
+            bases = {"b": 2, "o": 8, "d": 10, "h": 16}
+            parameters[box.group(1)] = " ".join(
+                f"-G {key}={int(value, bases[base.lower()])}" for key, base, value in pairs)
     placed = {name: module for _, module, name
               in instances(reference, set(modules(boxes)))}
     pairs = {}

@@ -262,9 +262,14 @@ EOF
 
 # Each unit alone against the RTL of its module and parameters, the units
 # inside it black boxes. Synthesis writes no stages of kept modules, so
-# these jobs run without hints.
+# these jobs run without hints. A unit that takes a gated clock beside clk
+# (the stream front end's fill_clk) needs the control rule off, as the top
+# does.
 has_port() {
   grep -Eq "^\s*input\s+(\[[^]]*\]\s*)?$2\s*;" "$1"
+}
+clock_ports() {
+  sed -n -E 's/^\s*input\s+(clk|[A-Za-z0-9_]+_clk)\s*;.*/\1/p' "$1"
 }
 unit_job() {
   local module=$1 job=$out/units/$1
@@ -278,8 +283,12 @@ unit_job() {
     echo "mode: replace"
     echo "golden_x: free"
     echo "coarse_cells: true"
-    if has_port "$job/in/net.v" clk; then
-      echo "clock: ['clk']"
+    mapfile -t clocks < <(clock_ports "$job/in/net.v")
+    if ((${#clocks[@]})); then
+      echo "clock: [$(printf "'%s', " "${clocks[@]}" | sed 's/, $//')]"
+    fi
+    if ((${#clocks[@]} > 1)); then
+      echo "control_rule: off"
     fi
     if has_port "$job/in/net.v" rst_n; then
       echo "reset: {rst_n: 0}"

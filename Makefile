@@ -255,13 +255,12 @@ $(PNR): pnr-%:
 # Netlists of `make pnr`, outside CI: each routed netlist proved equal to its
 # RTL unit by unit, one bit-exact test of each synthesized netlist, and both
 # netlists of each top out of reset from unknown state. Results in build/gate.
-# The covariance test runs two jobs of one signature set in the two contexts
-# at once. Every two-context test of the sample top reads the engine's Σ_y
-# write port through a probe, which a netlist lacks, so that top runs one job
-# at a time.
+# Each top runs two jobs of one signature set in the two contexts at once,
+# checked at the ports and registers alone, since a netlist has none of the
+# probes that the other two-context tests read.
 GATE := $(addprefix gate-,$(PNR_TOPS))
-GATE_TEST_dmn_top_covariance := --list dv/tests/tests.txt --only '^ctx_pair_k64_l16$$'
-GATE_TEST_dmn_top_sample := --list dv/tests/tests_sample.txt --only '^sample_bitexact_d$$'
+GATE_TEST_dmn_top_covariance := --list dv/tests/tests.txt --only '^ctx_port_pair_k64_l16$$'
+GATE_TEST_dmn_top_sample := --list dv/tests/tests_sample.txt --only '^sample_ctx_port_pair_l16$$'
 GATE_DEFINES_dmn_top_sample := +define+DMN_SAMPLE_TOP
 GATE_CELL_MODELS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v

@@ -99,12 +99,12 @@ commands.
 | `make lint` | Verilator `-Wall` and slang on both tops, full and small build, with two job contexts and with one |
 | `make test` | unit testbenches, the top-level tests of both tops on the simulator of record, and a subset under Verilator, side by side on every core |
 | `make elab` | each top and build, with two contexts and with one, read by synthesis: no latch, loop, undriven or multiply driven net |
-| `make formal` | formal proofs at small sizes of the FIFO, the DMA units, the stream front end, the sequencer, the job controller with the register file, the power controller and the covariance builder, every task side by side |
+| `make formal` | formal proofs at small sizes of the FIFO, the DMA units, the stream front end, the sequencer, the pass arbiter, the job controller (with the register file at one context, alone at two), the power controller, the covariance builder and the context isolation of the datapath, every task side by side |
 | `make mutants` | deliberate one-line test bugs, each applied to a copy of the RTL and run against its test |
 | `make synth`, `make synth-sample` | full-size synthesis of either top at the ASAP7 slow corner, 360 MHz |
 | `make pnr` | synthesis and layout of both tops on the small build at 360 MHz, slow and fast corner; outside CI (`make -j 2 pnr` runs the two side by side) |
-| `make gate` | after `make pnr`: the equivalence check of each routed netlist against its RTL, in two steps (the RTL against the synthesized netlist, then that against the routed one), one bit-exact test of each synthesized netlist, and both netlists of each top out of reset from unknown state; outside CI |
-| `make fullsize` | two full-size default jobs on each top, bit-exact, with the whole-job cycle count |
+| `make gate` | after `make pnr`: the equivalence check of each routed netlist against its RTL through the synthesized netlist (the top's own logic with the large units as black boxes, each of those units alone, then the synthesized netlist against the routed one), a test of each synthesized netlist with two jobs in the two contexts, checked at the ports and registers, and both netlists of each top out of reset from unknown state; outside CI |
+| `make fullsize` | two full-size default jobs on each top, bit-exact, with the whole-job cycle count, and two default sample jobs queued together from reset |
 | `make random-long` | longer random job streams than `make test` runs |
 | `make roc` | 100 default trials, equal-error probability of the bit-accurate and the double model |
 | `make wordlength`, `make wordlength-corners`, `make wordlength-input` | the word-length study, at the default scenario, at the corners of the run-time range and at four input levels |
@@ -113,11 +113,11 @@ commands.
 
 The small build (`+define+DMN_SMALL`: 16 lanes, 256 users) is used for the
 fast bit-exact tests and for the layout, which has over 500,000 cells even at
-this size. It is the full-size design with only that define changed, laid
-out from one configuration (`syn/config.mk`, with the top as `DMN_TOP`) and
-one set of constraints (`syn/constraints.sdc`) on ASAP7. The layout was
-last run with one job context, whose RAM wrappers place the Σ⁻¹ triangle in
-19 fakeregfile_64x64 macros, the signatures and γ̂ in one fakeram7_256x256
+this size (`make pnr`). It is the full-size design with only that define
+changed, laid out from one configuration (`syn/config.mk`, with the top as
+`DMN_TOP`) and one set of constraints (`syn/constraints.sdc`) on ASAP7. The
+layout was last run with one job context, whose RAM wrappers place the Σ⁻¹
+triangle in 19 fakeregfile_64x64 macros, the signatures and γ̂ in one fakeram7_256x256
 each, and the Σ_y triangle (8 wordlines of 480 bits) in two
 fakeram7_64x256. With two contexts the small build has both Σ⁻¹ triangles
 in the same 19 macros (16 of their 64 words), and a γ̂ store and a Σ_y

@@ -289,8 +289,9 @@ Findings
        (``ctx_random_faults_a`` and ``_b``, ``sample_ctx_random_faults_a``
        and ``_b``); unit runs ``job_ctrl_1`` and ``job_ctrl_2``; the job
        controller's two-context proofs, among them this ring
-       (``make formal``); ``make fullsize`` (two default sample jobs from
-       reset).
+       (``make formal``); ``fullsize_sample_two_contexts`` in
+       ``make fullsize`` (two default sample jobs from reset), which has not
+       been run yet.
    * - C4
      - Accumulators handed over at a pass boundary. Context 0 is aborted in
        its fused pass after some wordlines have added their mirror terms,

@@ -973,7 +973,8 @@ or the one that was given it.
        work and the in-flight flag low, whatever the other units do. Without
        the builder gate the builder's clock never runs.
      - power controller
-     - builder gate absent and present (two tasks)
+     - builder gate absent and present at two contexts, and present at one
+       context (three tasks)
      - abc pdr
      - ``power_events_open_gates``, ``power_idle_closes_gates``,
        ``power_idle_closes_engine``, ``power_no_builder_gate``

@@ -73,7 +73,7 @@ TESTS = [(r"dmn_(scalar|divider|multiplier) ", "scalar_full"),
          (r"dmn_(axi_dma|dma_|fifo|rr_arbiter)", "axi_dma"), (r"dmn_regs ", "registers"),
          (r"dmn_reset_sync ", "reset_mid_traffic"),
          (r"dmn_(job_ctrl|job_fetch|job_seq|job_cpl|sig_store) ", "job_ctrl_2"),
-         (r"dmn_(engine|sequencer) ", "engine_16_k64"),
+         (r"dmn_(engine|sequencer|pass_arbiter) ", "engine_16_k64"),
          (r"dmn_cov_loader ", "cov_loader"), (r"dmn_result_writer ", "result_writer"),
          (r"dmn_stream_rx ", "stream_16"), (r"dmn_cov_builder ", "sample_bitexact_a"),
          (r"dmn_power_ctrl ", "idle_after_two_jobs"), (r"", "datapath_pair_16_16")]

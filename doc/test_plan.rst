@@ -1777,6 +1777,61 @@ After the test columns were changed, all eight rows were killed in one run of
 ``make mutants`` on those rows. The other rows of the table were not run
 again.
 
+Draw on the pass arbiter and the window release
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The pass arbiter is new since release 1.0, and rows M100 to M106 were drawn
+from its lines (``--since fbed94c``), 4 in control logic and 3 in the
+datapath. Rows M107 and M108 were drawn from the builder's lines changed by
+the window release (``--since 5177f55``), one of each class. The rows that
+the earlier draws took were left out, as every draw does.
+
+In the first run the arbiter rows named the draw's default for a unit
+without a run of its own, ``datapath_pair_16_16``. Its pair mode drives the
+datapath units around the engine, so the arbiter's grants reach nothing and
+M100 to M105 all survived. The draw now names ``engine_16_k64`` for the
+arbiter, where the two jobs share the engine and its context checker
+watches the grants. The unit benches tie the builder's window off, so M106
+named ``sample_ctx_random_gap_l16`` from the start. We then ran the nine rows
+with ``make mutants MUTANTS="M100 ... M108" MUTANT_JOBS=2``, in 165 s:
+
+=====  ==================================  =================================  ============================================
+row    change                              test                               result
+=====  ==================================  =================================  ============================================
+M100   the reset branch is taken out of    ``engine_16_k64``                  killed: both sequencers issue in one cycle
+       reset, so no pass holds the
+       arbiter
+M101   the grant is never raised           ``engine_16_k64``                  killed: a context asks for more than
+                                                                              HALF + 1 cycles without a window or grant
+M102   no context is ever picked           ``engine_16_k64``                  killed, as M101
+M103   the pass in flight is dropped in    ``engine_16_k64``                  killed: both sequencers issue in one cycle
+       every cycle without a flush
+M104   the remaining count counts up, so   ``engine_16_k64``                  killed, as M101
+       a pass holds the arbiter until
+       the count wraps
+M105   turns are counted from              ``engine_16_k64`` (survives)       proved equivalent by eqy: the owner index
+       last_q - offset                                                        is one bit, and last_q - offset has the
+                                                                              parity of last_q + offset
+M106   the blocked flag is raised only     ``sample_ctx_random_gap_l16``      killed: no beat inside a frame is refused,
+       for a pass that fits, which is                                         because the window is never released
+       always granted
+M107   the silence counter is cleared      ``sample_ctx_random_gap_l16``      survived ``sample_bitexact_a``, which runs
+       while the source is silent and                                         one job. Killed by the named test: the
+       counts while it is not                                                 window is released only in a silent cycle
+                                                                              after 16 that were not, with a pass
+                                                                              blocked, which never happened, and no
+                                                                              beat was refused
+M108   ``frame_here`` is low for the       ``sample_ctx_hold_mid_frame_l16``  survived ``sample_bitexact_a``. While a
+       frame the builder is building,                                         frame builds the window stays zero and a
+       high for the other context's                                           silent source is never quiet, so the first
+                                                                              job cannot sweep while the source holds
+                                                                              the second job's frame. Killed by the
+                                                                              cycle watchdog
+=====  ==================================  =================================  ============================================
+
+No survivor showed a fault in the design, and none needed a new test. The
+other rows of the table were not run again.
+
 Netlists
 --------
 

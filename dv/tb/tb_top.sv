@@ -2454,6 +2454,8 @@ module tb_top;
 
 `include "tb_tests_ctx_faults.svh"
 
+`include "tb_tests_sample_halt.svh"
+
   initial begin
     test_name = arg_str("TEST", "jobs");
     test_mode = arg_int("TEST_MODE", 0) != 0;
@@ -2513,6 +2515,9 @@ module tb_top;
         end
         if (!known) begin
           run_ctx_fault_test(test_name, known);
+        end
+        if (!known) begin
+          run_sample_halt_test(test_name, known);
         end
         if (!known) begin
           fail({"unknown test ", test_name});

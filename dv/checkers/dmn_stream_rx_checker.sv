@@ -273,9 +273,11 @@ module dmn_stream_rx_checker
         $error("dmn_stream_rx_checker: stream error of context %0d without a bad beat", c);
       end
 
-    // A job's completion never meets its own fill
+    // A job's completion never meets its own fill. A halt stops a filling
+    // job with its flush in the same cycle, and the rest of its frame is
+    // dropped as for any early end.
     end_outside_fill: assert property (@(posedge clk) disable iff (!rst_n)
-      job_end[c] |-> !fill_q[c])
+      job_end[c] && !job_flush[c] |-> !fill_q[c])
       else begin
         failures++;
         $error("dmn_stream_rx_checker: completion of context %0d while it still fills", c);

@@ -83,7 +83,7 @@ module dmn_stream_rx_formal
 
   // Job control starts a fill only with checked parameters, one fill a
   // cycle and one a job, and never ends a job in the cycle its fill starts
-  // or while it fills
+  // or while it fills, but in a halt, which flushes the job in its end cycle
   logic [CONTEXTS-1:0] filled_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -107,7 +107,7 @@ module dmn_stream_rx_formal
                 && (job_params[c].num_antennas <= M_W'(M_MAX)));
         assume (!job_end[c]);
       end
-      if (job_end[c]) begin
+      if (job_end[c] && !job_flush[c]) begin
         assume (!u_rx.fill_q[c]);
       end
     end
@@ -191,7 +191,7 @@ module dmn_stream_rx_formal
   logic               fill_q;
   logic               take_expected;
 
-  assign owed_add      = job_end[0] && !tlast_taken_q;
+  assign owed_add      = job_end[0] && !tlast_taken_q && !(take_expected && smp_tlast);
   assign owed_drop     = accept && stream_enable && (owed_q != '0) && smp_tlast;
   assign take_expected = accept && stream_enable && (owed_q == '0) && fill_q;
 

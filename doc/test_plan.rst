@@ -553,9 +553,9 @@ every job on the bus and checks the following:
 Planned bus errors go to the job's own addresses: its descriptor, its set's
 signatures (lifted after the first error response, and charged to whichever
 job loads the set then), its Σ_y rows (covariance top only), one list entry
-or one record. In the sample top a job planned to halt the engine runs
-alone, because the interface chapter leaves open what becomes of the frame
-of a job that a halt stops.
+or one record. In the random streams of the sample top a job planned to
+halt the engine runs alone. The ``sample_halt_*`` tests below halt it beside
+a job that waits for its frame, takes it or sweeps.
 
 In ``completion_error_queued`` the queued job sits in the other
 context when the completion write fails, so it is stopped with the halt and
@@ -778,6 +778,28 @@ test                              case
                                   after the clear. The Σ_y check closes the
                                   stopped job without a verdict, because it
                                   writes no entry.
+``sample_halt_a_b_*``             The completion write of job A fails while job B,
+                                  in the other context, waits with its frame held
+                                  before its first beat (``_before_frame``), is
+                                  held 300 beats into it (``_in_frame``), or takes
+                                  it from a source with gaps (``_flowing``).
+                                  ``_in_frame_lead`` puts a short job first, so
+                                  that A is context 1's. Both contexts must halt
+                                  with phase 9 in both banks, no entry for A or B,
+                                  RING_HEAD past both and the next job not
+                                  fetched. The rest of B's frame must be taken
+                                  through its tlast while halted, with no beat
+                                  refused and neither the front end's nor the
+                                  builder's clock running but for the dropped
+                                  tlast, and smp_tready must then stay low for 200
+                                  cycles with the next frame offered. After the
+                                  clear and CTRL.ENABLE the next two jobs must
+                                  match the model on the frames that follow, in
+                                  queue slot 0, one of them in B's context.
+``sample_halt_*_sweeps``          As above with B sweeping when A's completion
+                                  write fails (``a_b``), or with B's write failing
+                                  while A sweeps (``b_a``). The stopped job's Σ_y
+                                  must be whole and equal to the model's.
 ================================  ==================================================
 
 ``make random-long`` runs two longer streams of the same kind

@@ -135,7 +135,7 @@ The wrappers build only arrays of up to 1,024 bits from flops. The RTL is format
 | default sample job, K = 2048, L = 100, M = 196, six sweeps | at most 2,850,000 cycles from descriptor fetch to completion | 2,068,643 and 2,066,540, both bit-exact, on the release-1.0 RTL; not rerun with two contexts | `make fullsize` (fullsize_sample) |
 | two default sample jobs queued together from reset | at most 3,450,000 cycles from the first descriptor fetch to the second completion, both bit-exact | not run | `make fullsize` (fullsize_sample_two_contexts) |
 | Σ⁻¹ accesses per update, L = 128 (full build, two sweeps) | each wordline read once; written once when the rank-1 term is non-zero, never otherwise | a job alone: 64 reads in every one of 512 updates; writes in exactly the 410 updates whose rank-1 term the model says is non-zero; never two. Two jobs at once (K = 256, one set): context 0 read all 64 wordlines once in each of its 512 updates and wrote them in exactly the model's 390; context 1 likewise in its 256 updates, writing in the model's 196; 255 and 256 of those updates ran while the other context swept | `make test` (perf_access_l128, ctx_perf_access_l128) |
-| Σ⁻¹ storage at L = 128 | at most 55% of the full matrix, for each context | 606,208 bits a context, 50%; both contexts in one double-depth set of 148 fakeregfile_128x64 at full size | memory parameters |
+| Σ⁻¹ storage at L = 128 | at most 55% of the full matrix, for each context | 606,208 bits a context, 50%; both contexts in one double-depth set of 148 fakeregfile_128x64 at full size | none: worked out from the RAM wrappers' parameters |
 | idle: no flop outside the register file toggles over 10,000 cycles | none | no value change of any signal outside the register file (about 14,700 signals on the small build, 101,082 on the full build) after reset, after a completed job, after a bus-error job and after an aborted job, in both tops, and after two jobs that ran at once | `make test` (idle_after_*) |
 | equal-error probability, 100 default trials | at most 1.10 × the double model | 1.013 (0.01791 against 0.01769) | `make roc` |
 | equal-error probability at input levels of 8, 16, 32 and 64 LSB RMS a part (50 default trials each) | at most 1.10 × the double model | 1.021, 1.021, 0.982 and 0.993 (double model 0.01863); at 64 LSB the samples clip in 46 of 50 jobs | `make wordlength-input` |
@@ -224,9 +224,9 @@ counter increment for an arm of a function that ends in `return`.
 Each item is listed with its reason. None of them fails CI.
 
 - In the sample top the random streams plant a halt only on a job that
-  runs alone, so a halt beside a running sample job is not tested. The
-  interface chapter says the stopped job's frame becomes a drop, but no test
-  shows it. A Σ_y read error exists in the covariance top only.
+  runs alone. A halt beside a job that waits for its frame, takes it or
+  sweeps is covered by the directed `sample_halt_*` tests only. A Σ_y read
+  error exists in the covariance top only.
 - The random streams at two contexts compare the completion order only
   between jobs whose end the bus shows exactly (a job that ends well, and
   one that fails its check), with a margin of 16 cycles. The end of a job
@@ -329,11 +329,10 @@ Each item is listed with its reason. None of them fails CI.
   full-build test, and no full-build unit run other than the DMA's (whose
   RTL does not depend on the build), was tried under coverage, so an arm
   that only the 128-lane build takes counts as missed.
-- Two mutants are waived, each with its reason in the table: M08 loads a
-  register in cycles where it is never read, and M57 drops the scalar's term
-  from the engine's in-flight flag, a term that is never set alone. Neither
-  is proved by eqy. M04 is proved equivalent by eqy from the reset state,
-  with the unreset descriptor register starting at zero in both designs. M58
+- One scored mutant is waived, with its reason in the table: M08 loads a
+  register in cycles where it is never read. It is not proved by eqy. M57
+  (waived) and M04 (proved by eqy) were scored in release 1.0, and their
+  lines are gone with the two-context changes. M58
   and M60 are proved with the register file inside a model of its
   surroundings: an APB master that keeps the bus sequence, holds the request
   of the setup phase through the access phase (the write data of a read

@@ -520,8 +520,11 @@ the other context alone. This covers a bus error in any phase, an abort
 before the frame's tlast and a missing tlast. A failed or aborted job stops
 taking beats when the job controller flushes it (STATUS.PHASE becomes 6), so
 its frame is dropped exactly when its tlast was not taken before that cycle.
-The entry becomes a drop when the job's completion is issued, and a job that
-has taken its tlast owes nothing, whatever its status. A job that a halt
+A beat taken in the cycle of the flush is discarded, and from the next cycle
+on the job's entry is a drop. The rest of its frame is therefore dropped at
+one beat a clock while the job's transfers drain, and the next frame can
+follow before the failed job's completion has been written. A job that has
+taken its tlast owes nothing, whatever its status. A job that a halt
 stops (the other context's completion write failed) is treated the same
 way: it writes no completion entry, and its entry, or the rest of its
 frame, becomes a drop in the cycle the halt stops it. The drop is kept
@@ -532,10 +535,12 @@ context 1, the queue holds A, a drop and C: frame 1 goes to A, frame 2 is
 dropped and frame 3 goes to C, even if A is aborted meanwhile (then frames 1
 and 2 form a run of two drops).
 
-With one context the queue reduces to the owed-frame count of release 1.0. A job that never started its fill adds a drop when its completion
-is issued, in the second cycle after it, and if that happens in the cycle in
-which a dropped tlast is taken, the two cancel and the count stays as it
-was.
+With one context the queue reduces to the owed-frame count of release 1.0.
+There a failed job's entry becomes a drop only when its completion is
+issued, in the second cycle after it, so the rest of its frame waits with
+smp_tready low from the flush until then. A job that never started its fill
+adds a drop at the same point, and if that happens in the cycle in which a
+dropped tlast is taken, the two cancel and the count stays as it was.
 
 A tlast before beat M·L ends the job with STREAM_ERROR, and because the frame
 has ended, nothing is owed. A beat M·L without tlast also ends the job with
@@ -569,6 +574,22 @@ dropped as soon as its beats arrive.
 smp_tready comes from the held queue, so the front end's clock stays gated
 while the beats of a dropped frame pass, and only its tlast opens it
 (section Power).
+
+Once a frame has begun, smp_tready is low only in these cycles:
+
+* With two contexts, after a window release, until the pass in flight ends
+  (at most W cycles, described below).
+* With two contexts, in the two cycles after a beat M·L without tlast. The
+  job's flush then makes the rest of the frame a drop.
+* With one context, from the cycle after the flush of a failed job, or after
+  a beat M·L without tlast, until the drop takes effect in the second cycle
+  after the job's completion is issued.
+
+For example, with two contexts, a job whose signature read fails halfway
+through its frame keeps smp_tready high through its flush, and from the next
+cycle the rest of its frame is dropped at one beat a clock while its
+transfers drain. Neither the flush nor the end of the job in the other
+context lowers smp_tready inside a frame.
 
 While a frame flows to one context, the other context's passes share the
 datapath with the frame's build passes, which are never delayed. The

@@ -239,7 +239,7 @@ applied to a copy of the RTL, all three of these tasks fail.
      - 16-lane build, L 1 to 16, M 1 to 256
      - smtbmc yices, k-induction of depth 6
      - unbounded
-   * - Two contexts: tready low in reset and while no job holds a frame, high while a frame flows to a context with room; each context owns at most one entry, the older owner is at the head, the drop count follows the drops pushed, the job ends and the dropped tlasts; a beat is taken only for the head owner, and a dropped frame feeds no context
+   * - Two contexts: tready low in reset and while no job holds a frame, high while a frame flows to a context with room; each context owns at most one entry, the older owner is at the head, the drop count follows the drops pushed, the flushes and ends of jobs and the dropped tlasts; a flushed job owns no entry from the next cycle, and the flush or end of one job leaves the frame flowing to the other in place (task two_end); a beat is taken only for the head owner, and a dropped frame feeds no context
      - dmn_stream_rx
      - 16-lane build, L 1 to 16, M 1 to 256
      - smtbmc yices, k-induction of depth 6
@@ -675,8 +675,9 @@ interface chapter (sections Sample stream and Two job contexts):
 * A job that has no context yet takes no beat. With no job queued and
   nothing owed, smp_tready is low.
 * A job that fails turns only its own entry, or the rest of its own frame,
-  into a drop. A parameter error or an abort of the second job never takes
-  the first job's frame away, and the job after it takes its own frame.
+  into a drop, from the cycle after its flush. A parameter error or an abort
+  of the second job never takes the first job's frame away, and the job
+  after it takes its own frame.
 * Completions are written in the order the jobs end, so the testbench
   matches each entry to its job by ring index and wrap bit.
 
@@ -750,7 +751,10 @@ test                              case
 ``sample_ctx_early_tlast_b``,     job B's frame ends early or lacks its tlast while
 ``sample_ctx_missing_tlast_b``    A sweeps: B ends with a stream error, A must
                                   match the model, and C takes its own frame once
-                                  software has set STREAM_ENABLE again
+                                  software has set STREAM_ENABLE again. With the
+                                  missing tlast, smp_tready must be low inside
+                                  frames in exactly two cycles of the whole test,
+                                  those between B's beat M·L and its flush.
 ``sample_ctx_set_change``,        A on set S1, then B and C on S2 (or C back on
 ``sample_ctx_set_change_back``    S1): signature beats of the whole run, and C
                                   fetched only after A's completion
@@ -761,12 +765,17 @@ test                              case
                                   parameter errors, frames of the wrong length and
                                   completion-queue holds. At least two jobs must be
                                   fetched while the job ahead holds its context.
-``sample_ctx_sig_retry``          ``ctx_sig_retry`` in the sample top, at K = 256.
-                                  The source stops halfway through A's frame before
-                                  A's signature read fails, and runs on once A's
-                                  completion is written. The rest of A's frame must
-                                  be dropped, and B must reload the set and take
-                                  its own frame, with its Σ_y checked.
+``sample_ctx_sig_retry``,         ``ctx_sig_retry`` in the sample top, at K = 256.
+``_frame_end``                    The source stops halfway through A's frame
+                                  (``_frame_end``: 8 beats before its end) before
+                                  A's signature read fails, and runs on in the
+                                  cycle after the error response. The rest of A's
+                                  frame must be dropped with no smp_tready bubble
+                                  inside any frame, and B must reload the set and
+                                  take its own frame, with its Σ_y checked. In
+                                  ``_frame_end`` the tlast of A's frame must be
+                                  taken before A's completion write appears on the
+                                  bus.
 ``sample_ctx_port_pair_l16``      ``ctx_port_pair_k64_l16`` in the sample top
 ``sample_ctx_set_race_abort``,    ``ctx_set_race_abort`` and ``_error`` in the
 ``_error``                        sample top. The source is held until A has

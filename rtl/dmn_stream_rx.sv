@@ -118,6 +118,7 @@ module dmn_stream_rx
   logic                                      frame_early;
   logic                                      frame_missing;
   logic                                      drop_change;
+  logic   [CONTEXTS-1:0]                     job_leave;
 
   // Beat stage
   logic                                      beat_valid_q;
@@ -171,6 +172,16 @@ module dmn_stream_rx
   assign frame_early    = smp_tlast && !frame_end;
   assign frame_missing  = frame_end && !smp_tlast;
 
+  // With two contexts a job gives up its frame at its flush, so that the
+  // rest of the frame is dropped while the job drains and the other
+  // context's frame is not held up. One context keeps release 1.0's owed
+  // count, which grows only at the completion.
+  if (CONTEXTS > 1) begin : g_leave
+    assign job_leave = job_end | job_flush;
+  end else begin : g_leave_one
+    assign job_leave = job_end;
+  end
+
   // Queue update, in this order: the head's tlast, the ends of jobs, the
   // push. A job that ends hands its place to a drop, merged with the drops
   // ahead of it into the next owner or the tail.
@@ -208,7 +219,7 @@ module dmn_stream_rx
     for (int unsigned c = 0; c < CONTEXTS; c++) begin
       removed = 1'b0;
       for (int unsigned index = 0; index < CONTEXTS; index++) begin
-        if (!removed && job_end[c] && owners[index].valid
+        if (!removed && job_leave[c] && owners[index].valid
             && (owners[index].ctx == ctx_t'(c))) begin
           removed = 1'b1;
           head_removed |= (index == 0);

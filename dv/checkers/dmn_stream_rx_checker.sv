@@ -156,9 +156,10 @@ module dmn_stream_rx_checker
         frames_q.pop_front();
       end
 
-      // A job that ends turns its own frame into a drop
+      // A job that ends turns its own frame into a drop, with two contexts
+      // already at its flush
       for (int c = 0; c < CONTEXTS; c++) begin
-        if (job_end[c]) begin
+        if (job_end[c] || ((CONTEXTS > 1) && job_flush[c])) begin
           foreach (frames_q[index]) begin
             if (frames_q[index] == c) begin
               frames_q[index] = DROP;

@@ -1,9 +1,9 @@
 // Formal harness of dmn_stream_rx: ready, the frame-owner queue and the
 // beats a job takes. Frames go to their owners in job order, a dropped
-// frame feeds no context, and a job that ends early turns only its own
-// frame into a drop and leaves the other's frame where it was. With one
-// context the queue is driven as the job controller of one context drives
-// it and must follow the owed-frame count.
+// frame feeds no context, and a job that is flushed or ends early turns
+// only its own frame into a drop and leaves the other's frame where it was.
+// With one context the queue is driven as the job controller of one context
+// drives it and must follow the owed-frame count.
 module dmn_stream_rx_formal
   import dmn_pkg::*;
 #(
@@ -273,17 +273,23 @@ module dmn_stream_rx_formal
   ctx_t                older_q;
   logic [COUNT_W-1:0]  drops_q;
   logic [CONTEXTS-1:0] tlast_take;
+  logic [CONTEXTS-1:0] leave;
   logic [CONTEXTS-1:0] ends;
   logic [COUNT_W-1:0]  drops_next;
   logic [COUNT_W-1:0]  drops_kept;
   logic                dropped_q;
+  logic [CONTEXTS-1:0] flushed_q;
   logic                taken_q_valid;
   ctx_t                taken_ctx_q;
+
+  // A job gives up its frame at its flush or at its end, whichever comes
+  // first
+  assign leave = job_end | job_flush;
 
   always_comb begin
     for (int c = 0; c < CONTEXTS; c++) begin
       tlast_take[c] = take && smp_tlast && (frame_ctx == ctx_t'(c));
-      ends[c] = job_end[c] && owns_q[c] && !tlast_take[c];
+      ends[c] = leave[c] && owns_q[c] && !tlast_take[c];
     end
     drops_next = drops_q;
     if (accept && stream_enable && u_rx.head_drop && smp_tlast) begin
@@ -314,11 +320,12 @@ module dmn_stream_rx_formal
       older_q       <= '0;
       drops_q       <= '0;
       dropped_q     <= 1'b0;
+      flushed_q     <= '0;
       taken_q_valid <= 1'b0;
       taken_ctx_q   <= '0;
     end else begin
       for (int c = 0; c < CONTEXTS; c++) begin
-        if (tlast_take[c] || job_end[c]) begin
+        if (tlast_take[c] || leave[c]) begin
           owns_q[c] <= 1'b0;
         end
       end
@@ -326,27 +333,32 @@ module dmn_stream_rx_formal
         owns_q[frame_push_ctx] <= 1'b1;
         // The older owner is the other context if it keeps its frame
         if (owns_q[!frame_push_ctx] && !tlast_take[!frame_push_ctx]
-            && !job_end[!frame_push_ctx]) begin
+            && !leave[!frame_push_ctx]) begin
           older_q <= !frame_push_ctx;
         end else begin
           older_q <= frame_push_ctx;
         end
-      end else if (owns_q[older_q] && (tlast_take[older_q] || job_end[older_q])) begin
+      end else if (owns_q[older_q] && (tlast_take[older_q] || leave[older_q])) begin
         older_q <= !older_q;
       end
       drops_q       <= drops_kept;
       dropped_q     <= accept && stream_enable && u_rx.head_drop;
+      flushed_q     <= job_flush;
+      if (frame_push && !frame_push_drop) begin
+        flushed_q[frame_push_ctx] <= 1'b0;
+      end
       taken_q_valid <= take && !job_flush[frame_ctx];
       taken_ctx_q   <= frame_ctx;
     end
   end
 
 `ifdef STREAM_RX_OTHER_END
-  // The end of one job leaves the frame that flows to the other where it was
+  // The flush or end of one job leaves the frame that flows to the other
+  // where it was
   logic kept;
 
   assign kept = u_rx.head_deliver && u_rx.fill_q[frame_ctx] && !take && !job_end[frame_ctx]
-             && !job_flush[frame_ctx] && ((job_end & ~(CONTEXTS'(1) << frame_ctx)) != '0);
+             && !job_flush[frame_ctx] && ((leave & ~(CONTEXTS'(1) << frame_ctx)) != '0);
 `endif
 
   logic [COUNT_W-1:0] drops_held;
@@ -423,6 +435,10 @@ module dmn_stream_rx_formal
       for (int c = 0; c < CONTEXTS; c++) begin
         if (u_rx.fill_q[c]) begin
           assert (owns_q[c]);
+        end
+        // The rest of a flushed job's frame is dropped from the next cycle
+        if (flushed_q[c]) begin
+          assert (!held[c]);
         end
         assert ((L_W'(u_rx.last_row_q[c]) + 1'b1 == length_q[c])
                 && (u_rx.last_antenna_q[c] + 1'b1 == antennas_q[c]));

@@ -72,7 +72,9 @@
   // job 1 can only complete by loading the set itself. The signature data
   // are held until job 1 shows its load phase, so that the error cannot come
   // before job 1 relies on the load. In the sample top the source stops in
-  // job 0's frame (HOLD_BEAT) and goes on only after job 0's completion.
+  // job 0's frame (HOLD_BEAT) and goes on in the cycle after the error
+  // response, so the rest of that frame is offered while job 0 drains. With
+  // DROP_BEFORE_END the rest must be dropped before job 0's completion write.
   task automatic test_ctx_sig_retry();
     int loader;
     int waiter;
@@ -83,6 +85,7 @@
     int beats_after;
     int users;
     longint frame_beats_at_error;
+    longint frame_tlast;
     longint start;
     bit covered[$];
     bit double_read;
@@ -139,14 +142,27 @@
       fail("job 0 completed without the planned signature error");
     end
     if (SAMPLE_TOP) begin
-      while (activity[0].completion_response < 0) begin
-        @(posedge clk);
-      end
       src.hold_at_beat = -1;
       src.hold = 1'b0;
     end
     collect_all(2);
     check_order();
+
+    // The rest of job 0's frame is dropped while job 0 drains
+    if (SAMPLE_TOP) begin
+      frame_tlast = (jobs[0].frame_last > 0 && tlast_cycles.size() >= jobs[0].frame_last) ?
+          tlast_cycles[jobs[0].frame_last - 1] : -1;
+      $display("MEASURE sig_retry_drop resume=%0d frame_tlast=%0d completion_issue=%0d",
+               sig_error_cycle + 1, frame_tlast, activity[0].completion_issue);
+      if (frame_tlast < 0) begin
+        fail("the tlast of job 0's frame was never taken");
+      end else if (arg_int("DROP_BEFORE_END", 0) != 0 &&
+                   (activity[0].completion_issue < 0 ||
+                    frame_tlast >= activity[0].completion_issue)) begin
+        fail($sformatf("job 0's frame ended in cycle %0d, not before its completion write in %0d",
+                       frame_tlast, activity[0].completion_issue));
+      end
+    end
 
     // Job 0's reads up to the cycle after the error, job 1's reload after it
     users = jobs[1].num_users;

@@ -2042,6 +2042,10 @@ module tb_top;
     if (arg_int("NO_BUBBLE", 0) != 0 && stream_bubbles != 0) begin
       fail($sformatf("smp_tready low in %0d cycles inside frames", stream_bubbles));
     end
+    if (arg_int("BUBBLES", -1) >= 0 && stream_bubbles != arg_int("BUBBLES", -1)) begin
+      fail($sformatf("smp_tready low in %0d cycles inside frames, expected %0d", stream_bubbles,
+                     arg_int("BUBBLES", -1)));
+    end
     if (drop_all_faults != 0) begin
       fail($sformatf("smp_tready low in %0d cycles with STREAM_ENABLE clear", drop_all_faults));
     end

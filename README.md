@@ -275,10 +275,16 @@ Each item is listed with its reason. None of them fails CI.
   cut, and it assumes that a source token never meets a sequencer token,
   which the builder's window promises; the simulation copy in the engine's
   context checker runs on every test. It has no cover task in CI.
-- `sample_ctx_sig_retry` counts 17 cycles with smp_tready low inside
-  frames around the failed job's stop and the drop of the rest of its
-  frame. The test does not require zero there, and whether the interface
-  chapter allows each of those cycles was not worked out.
+- With one context, a job that fails inside its frame holds smp_tready low
+  from the cycle after its flush until the second cycle after its
+  completion is issued, as in release 1.0. No test requires a length for
+  that wait. With two contexts, smp_tready is low inside a frame only after
+  a window release and in the two cycles after a beat M·L without tlast.
+  `sample_ctx_missing_tlast_b` requires exactly those two cycles, and
+  `sample_missing_tlast` counts them but requires no number. The line that
+  hands a flushed job's frame over as a drop has no row in the mutant table;
+  the tests that caught its absence are `sample_ctx_sig_retry`,
+  `sample_ctx_sig_retry_frame_end` and `sample_ctx_missing_tlast_b`.
 - A completion-write error halts both contexts. The other job stops with no
   completion entry, and its descriptor counts as consumed, as the interface
   chapter says.

@@ -155,6 +155,12 @@ read delivery runs as one task for each client, whose beats and invariants
 that task follows. With the read discard count two too high (mutant M32)
 applied to a copy of the RTL, all three of these tasks fail.
 
+The read engine's last flag has no such invariants and is checked apart, in
+the bounded task ``last`` of 14 cycles. The task ``cover`` of the same
+harness shows that 14 cycles reach, for each client, a flush that meets
+bursts of that client on the bus, a new request after it and the last beat
+of that request delivered. The trace needs all 14 cycles.
+
 .. list-table::
    :header-rows: 1
    :widths: 40 16 20 12 12
@@ -198,7 +204,7 @@ applied to a copy of the RTL, all three of these tasks fail.
      - dmn_axi_dma_rd
      - BURST_QUEUE_DEPTH 1, RX_DEPTH 16
      - abc bmc3
-     - 12 cycles
+     - 14 cycles
    * - AW inside 4 KB, AW and W bursts in grant order with the granted length, WLAST on the last beat, BREADY high, every BVALID counted once against its own ID
      - dmn_axi_dma_wr
      - BURST_QUEUE_DEPTH 2, TX_DEPTH 16, W_QUEUE_DEPTH 2
@@ -223,7 +229,7 @@ applied to a copy of the RTL, all three of these tasks fail.
      - dmn_axi_dma_rd
      - BURST_QUEUE_DEPTH 1, RX_DEPTH 16
      - abc bmc3
-     - 12 cycles
+     - 13 cycles
    * - Two contexts: every W beat carries the client and context of the burst it belongs to
      - dmn_axi_dma_wr
      - BURST_QUEUE_DEPTH 1, TX_DEPTH 8, W_QUEUE_DEPTH 2
@@ -269,10 +275,17 @@ the owed-beat check alone, with invariants that tie the receive FIFO's
 context tags, the room, discard and per-context counts and the beats still
 owed to the harness's account, held for its first 4 cycles, but its
 induction step had no answer after five minutes at depth 1 or ten at
-depth 4. So the task is a bounded check of 12 cycles from reset (about 45 s). That depth reaches the
-first beats of both contexts, but not a flush followed by new requests of
-the same context. Delivery after a flush at two contexts is checked by the
-DMA checker's ``client_beat`` in simulation only.
+depth 4. Again, abc pdr had no answer after 18 minutes, and a k-induction
+of depth 16 with the ``charge`` invariants alone fails its induction step on
+receive FIFO contents that no run can reach. So the task is a bounded check
+of 13 cycles from reset. That depth just reaches a flush followed by a new
+request of the same context: the ``cover`` task finds, for every client and
+context, a flush that meets bursts of the context in flight, a request of
+that context after it and a beat delivered to that request, also with a
+beat of the flushed bursts dropped after the new request was taken. Each of
+these traces needs all 13 cycles. Longer sequences, such as a second flush
+of the same context, lie beyond the bound, and the DMA checker's
+``client_beat`` checks them in simulation.
 
 The write harness's ``client`` task models each client as feeding the beats
 of its requests in order, with at most two requests owing beats, and marks
@@ -280,10 +293,14 @@ every beat with its client and context. Each beat on W must carry the
 client and context of its burst, the context being the one in the granted
 burst's address. The transmit FIFO of the result client is cut to 8
 entries, which is enough for the harness's requests of at most 4 beats.
-This task too is bounded, to 11 cycles, which reaches the first bursts of
-both clients but no flush. With the full transmit FIFO and two queued
-bursts, a depth of 12 had not finished after four minutes. The task takes
-about 90 s.
+This task too is bounded, to 11 cycles. abc pdr had no answer after 18
+minutes, and a k-induction of depth 16 with the ``charge`` invariants fails
+its induction step, as for the reads. The ``cover`` task shows that 11
+cycles reach a flush that meets a burst of the context whose address was
+taken, a request of that context after it and a W beat fed for that request,
+for every client and context. Each of these traces needs all 11 cycles. With
+the full transmit FIFO and two queued bursts, a depth of 12 had not finished
+after four minutes.
 
 As deliberate test bugs we broke each of these properties in a scratch copy
 of its harness (the other context put in place of the burst's, or the

@@ -330,6 +330,38 @@ module dmn_axi_dma_rd_contexts_formal
       // AR register, on the bus and in the read data stage with their last beat
       logic [OUT_COUNT_W+1:0] listed;
 
+      // A flush that finds bursts of the context in flight, a request of
+      // the same context after it, and a beat delivered to that request,
+      // also after a beat of the flushed bursts was dropped behind it
+      logic flush_in_flight_q;
+      logic renewed_q;
+      logic stale_dropped_q;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          flush_in_flight_q <= 1'b0;
+          renewed_q         <= 1'b0;
+          stale_dropped_q   <= 1'b0;
+        end else begin
+          if (job_flush[ctx] && listed != '0) begin
+            flush_in_flight_q <= 1'b1;
+          end
+          if (flush_in_flight_q && req_fire && !job_flush[ctx]) begin
+            renewed_q <= 1'b1;
+          end
+          if (renewed_q && id_r && !beat_kept[id] && open_ctx_q[0] == ctx_t'(ctx)) begin
+            stale_dropped_q <= 1'b1;
+          end
+        end
+      end
+
+      always_comb begin
+        if (rst_n) begin
+          cover_flush_then_request : cover (renewed_q && data_fire);
+          cover_stale_beat_dropped : cover (stale_dropped_q && data_fire);
+        end
+      end
+
       always_comb begin
         listed = (OUT_COUNT_W + 2)'(axi_arvalid && axi_arid == AXI_ID_W'(id) && ar_ctx == ctx_t'(ctx))
             + (OUT_COUNT_W + 2)'(s1_valid_q && s1_last_q && s1_id_q == AXI_ID_W'(id) &&

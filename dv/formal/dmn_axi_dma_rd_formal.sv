@@ -409,6 +409,32 @@ module dmn_axi_dma_rd_formal
       end
     end
 
+    // A flush that meets bursts of this ID on the bus, a request after it,
+    // and the last beat of that request delivered
+    logic flush_in_flight_q;
+    logic renewed_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        flush_in_flight_q <= 1'b0;
+        renewed_q         <= 1'b0;
+      end else begin
+        if (job_flush && open_count[id] != '0) begin
+          flush_in_flight_q <= 1'b1;
+        end
+        if (flush_in_flight_q && req_fire && !job_flush) begin
+          renewed_q <= 1'b1;
+        end
+      end
+    end
+
+    always_comb begin
+      if (rst_n) begin
+        cover_flush_then_last : cover (renewed_q && in_request && data_fire &&
+                                       rd_data_last[id]);
+      end
+    end
+
     // Strengthening invariants: every granted burst of this ID in the
     // order of the engine's track FIFO, and the beats still owed
     localparam int unsigned LIST_MAX = OUTSTANDING_MAX + 2;

@@ -151,6 +151,9 @@ module dmn_axi_dma_wr_contexts_formal
     end
   end
 
+  // Clients and contexts that were given a request after a flush
+  logic [NUM_WR-1:0][CONTEXTS-1:0] renewed;
+
   // Clients feed the beats of their requests in request order, two requests
   // at most with beats still owed, and mark each beat with its client and
   // context. A flush ends the context's requests, and a request taken in its
@@ -183,6 +186,7 @@ module dmn_axi_dma_wr_contexts_formal
       end
       assume (wr_data[id][1] == feed_ctx);
       assume (wr_data[id][2] == (id == WR_COMPLETION));
+      assume (wr_data[id][3] == renewed[id][feed_ctx]);
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -302,6 +306,35 @@ module dmn_axi_dma_wr_contexts_formal
           if (OUT_COUNT_W'(slot) < aw_count_q && aw_ctx_q[slot] == ctx_t'(ctx)) begin
             owed = owed + 1'b1;
           end
+        end
+      end
+
+      // A flush that finds bursts of the context on the bus, a request of
+      // the same context after it, and a W beat fed for that request
+      logic flush_in_flight_q;
+      logic renewed_q;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          flush_in_flight_q <= 1'b0;
+          renewed_q         <= 1'b0;
+        end else begin
+          if (job_flush[ctx] && owed != '0) begin
+            flush_in_flight_q <= 1'b1;
+          end
+          if (flush_in_flight_q && wr_req_valid[id] && wr_req_ready[id] &&
+              wr_req_ctx[id] == ctx_t'(ctx) && !job_flush[ctx]) begin
+            renewed_q <= 1'b1;
+          end
+        end
+      end
+
+      assign renewed[id][ctx] = renewed_q;
+
+      always_comb begin
+        if (rst_n) begin
+          cover_flush_then_request : cover (axi_wvalid && axi_wready && axi_wdata[3] &&
+              axi_wdata[1] == ctx && w_order_q[0].client == CLIENT_W'(id));
         end
       end
 

@@ -256,10 +256,14 @@ Each item is listed with its reason. None of them fails CI.
   cycles on a beat's wait after a release is argued in the interface
   chapter and measured by the tests, not proved. The DMA engines' delivery
   of each beat to the client and context that asked for it is checked to
-  12 cycles (read) and 11 cycles (write) at two contexts, which never
-  reaches a flush followed by new requests of the same context; the
-  charging of each response to its burst's context and the per-context
-  counts are proved unbounded.
+  13 cycles (read) and 11 cycles (write) at two contexts. These depths just
+  reach a flush that meets bursts of the context in flight, a new request
+  of the same context and a beat of it delivered (read) or sent on W
+  (write), as the cover tasks show, but no longer sequence such as a second
+  flush of the context. abc pdr gave no answer in 18 minutes, and
+  k-induction fails without invariants over the receive and transmit
+  FIFOs, which were not written. The charging of each response to its
+  burst's context and the per-context counts are proved unbounded.
 - The job controller's two-context proofs hold for surroundings whose every
   wait ends within N cycles, at N = 2, 6 and 10 (the three-job ring at
   N = 2 only), with a ring of 4, a completion queue of 2, two signature
@@ -381,14 +385,16 @@ Each item is listed with its reason. None of them fails CI.
   to the flush, so the testbench's Σ_y check bounds such a job's Σ_y writes
   only by the job's last beat and by its first γ̂ write.
 - The read engine's last flag on the last beat of each request is proved
-  only to a depth of 12 cycles (`make formal`), which does not reach a
-  flush followed by the data of a new request; the DMA checker's copy of
-  the property checks it on every test that holds the master. The rest of
-  the engines' delivery to their clients and to the W channel is proved
-  unbounded. An induction of the last flag, with invariants that place
-  every queued and granted burst of the tracked request, ran for over nine
-  minutes on a shared machine without an answer and was left out. No proof
-  covers liveness, such as every request being served in the end.
+  only to a depth of 14 cycles (`make formal`). That depth just reaches a
+  flush that meets bursts on the bus, a new request after it and the last
+  beat of that request delivered, as its cover task shows, but no second
+  flush. The DMA checker's copy of the property checks it on every test
+  that holds the master. The rest of the engines' delivery to their clients
+  and to the W channel is proved unbounded. An induction of the last flag,
+  with invariants that place every queued and granted burst of the tracked
+  request, ran for over nine minutes on a shared machine without an answer
+  and was left out. No proof covers liveness, such as every request being
+  served in the end.
 - An abort accepted up to about four cycles before the completion's AWVALID
   has no effect, because the completion write is issued inside the block
   before it reaches the bus. The specification defines the window at the

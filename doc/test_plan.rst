@@ -159,7 +159,8 @@ The read engine's last flag has no such invariants and is checked apart, in
 the bounded task ``last`` of 14 cycles. The task ``cover`` of the same
 harness shows that 14 cycles reach, for each client, a flush that meets
 bursts of that client on the bus, a new request after it and the last beat
-of that request delivered. The trace needs all 14 cycles.
+of that request delivered. The trace needs all 14 cycles. The ``last`` task
+takes six to eight minutes on a loaded machine.
 
 .. list-table::
    :header-rows: 1
@@ -285,7 +286,9 @@ that context after it and a beat delivered to that request, also with a
 beat of the flushed bursts dropped after the new request was taken. Each of
 these traces needs all 13 cycles. Longer sequences, such as a second flush
 of the same context, lie beyond the bound, and the DMA checker's
-``client_beat`` checks them in simulation.
+``client_beat`` checks them in simulation. The task takes three to four
+minutes on a loaded machine, and the step from 12 to 13 cycles costs most of
+that.
 
 The write harness's ``client`` task models each client as feeding the beats
 of its requests in order, with at most two requests owing beats, and marks
@@ -300,7 +303,7 @@ cycles reach a flush that meets a burst of the context whose address was
 taken, a request of that context after it and a W beat fed for that request,
 for every client and context. Each of these traces needs all 11 cycles. With
 the full transmit FIFO and two queued bursts, a depth of 12 had not finished
-after four minutes.
+after four minutes. The task takes about three minutes on a loaded machine.
 
 As deliberate test bugs we broke each of these properties in a scratch copy
 of its harness (the other context put in place of the burst's, or the
@@ -1188,24 +1191,26 @@ Formal proof of context isolation
 ---------------------------------
 
 The task ``dmn_engine_isolation`` proves that the two contexts of the
-detection datapath never write each other's storage. Its harness holds the
-whole ``dmn_engine`` with two contexts: both sequencers and scalar elements,
-the pass arbiter, the Σ⁻¹ and Σ_y triangles, the row broadcast, the MAC
-array with its columns and the adder tree. LANES is a package constant, and
+detection datapath never write or read each other's storage. Its harness
+holds the whole ``dmn_engine`` with two contexts: both sequencers and scalar
+elements, the pass arbiter, the Σ⁻¹ and Σ_y triangles, the row broadcast,
+the MAC array with its columns and the adder tree. LANES is a package constant, and
 the 16-lane build is the smallest the RTL can be built at, so the proof
 runs on that build. K and L are whatever the free job parameters say.
 Isolation is a matter of control, so the arithmetic is cut: the adders,
 multipliers, the divider, the tree's sums and both RAM arrays are replaced
 by free values, and the memories are seen only at their ports. Only the low
 bit of each part of a column register is watched. Every value written is
-free, so any write can change that bit.
+free, so any write can change that bit, and a read of the wrong context's
+register shows in that bit too.
 
 The harness keeps a shadow of the delay line, one valid bit, context and
 mode per stage. A token enters with the context of the sequencer that
 issued it, whatever its own context field says, or with the context that a
 source token names. The shadow drops a flushed context's tokens as it moves
 them, as the delay line does. Every write to a context's storage must then
-be made by a token of that context at the stage that writes:
+be made by a token of that context at the stage that writes, and every read
+must serve a token of that context at the stage that reads:
 
 .. list-table::
    :header-rows: 1
@@ -1247,6 +1252,46 @@ be made by a token of that context at the stage that writes:
      - the column checker's assertions of the same names, against the token
        of their stage, with ``line_follows_shadow`` and
        ``tree_follows_shadow``
+   * - A Σ⁻¹ read is made for a scale token at the Σ_y read stage or for a
+       fused or build token at the Σ⁻¹ read stage. Its top address bit and
+       the written flag it looks up are that token's context's, and the
+       output stage holds that token one cycle later.
+     - ``si_read_own_context``, ``si_output_own_context``
+     - ``si_read_own_context``, ``si_output_own_context``, and the
+       triangle checker's ``read_own_triangle``
+   * - A context's Σ_y triangle is read only for a Σ_y token of that context,
+       and a lane present in a Σ_y token takes its word from that context's
+       triangle.
+     - ``sy_read_own_context``, ``sy_lane_own_context``
+     - ``own_sy_read``, ``sy_lane_own_context`` (whole words)
+   * - The signature row of a final token is that of its own context's
+       user: the current user for the first token (the number that also
+       goes with the γ̂ read), the next user otherwise.
+     - ``sig_user_own_context``
+     - ``sig_user_own_context``
+   * - The column registers read for a token are those of its context: b
+       and chips of the row broadcast at issue, b of the q select one stage
+       before the row sums, each lane's own and partner b at the operand
+       stage and its own b at the combine stage, the tree's chips at the term
+       stage, and each column's accumulator at the accumulator stage and both
+       sums at the row-sum stage.
+     - ``row_select_own_context``, ``q_select_own_context``,
+       ``operand_b_own_context``, ``combine_b_own_context``,
+       ``tree_code_own_context``, ``acc_read_own_context``,
+       ``sum_read_own_context``
+     - the engine checker's ``row_select_own_context``,
+       ``q_select_own_context`` and ``tree_code_own_context``, the lane
+       checker's ``operand_b_own_context`` and ``combine_b_own_context`` and
+       the column checker's ``acc_read_own_context`` and
+       ``sum_read_own_context`` (whole words, against the token of their
+       stage)
+
+The γ̂ stores need no read property of their own. Each context has its own
+read port, wired to its own sequencer, whose γ̂ goes only to its own scalar
+element, and that element takes c only from its own context's tokens
+(``scalar_c_own_context``). The one shared step is the choice of the
+signature row for the user whose γ̂ was read, which ``sig_user_own_context``
+covers.
 
 The environment is free, except for two rules of the tops. A free constant
 picks the variant, so that the Σ_y writes come either from the loader or
@@ -1257,8 +1302,18 @@ start, flush, quiet inputs, γ̂ and signature read data and record ready are
 free in every cycle.
 
 The proof is a k-induction of depth 3 with smtbmc and yices and is
-unbounded. It takes 50 to 70 s. The delay-line properties are the
-invariants the induction needs, so the harness asserts no others.
+unbounded. With the reads it takes 60 to 75 s on a loaded machine. The
+delay-line properties are the invariants the induction needs, so the harness
+asserts no others.
+
+The task's ``cover`` run shows that none of these properties holds for want
+of an example. For each context it reaches a write to its Σ⁻¹ half, to its
+Σ_y set by the loader and by a scale token, to its γ̂ store, and to the chip,
+b, accumulator and row sum of column 0, and the Σ⁻¹ and Σ_y reads, the row
+broadcast's select, the q select and the signature read. The deepest are the
+γ̂ write (34 cycles from reset) and the q select (35). The run keeps the
+witness of every trace but writes no VCD, because the VCDs took half of its
+time. It takes seven to eight minutes on a loaded machine.
 
 As deliberate test bugs, we broke each checked condition in turn in a
 scratch copy of the harness (the other context put in place of the writing
@@ -1308,22 +1363,35 @@ changed. Every copy fails on its own property:
    * - q expected from the other context's token
      - ``scalar_q_own_context``
      - 36
+   * - Σ⁻¹ read address bit compared with the other context
+     - ``si_read_own_context``
+     - 3
 
-Each copy took one to five minutes. We broke the simulation copy in the same
-way in a scratch copy of the testbench (the Σ⁻¹ write and the c input
-expected from the other context), and ``ctx_pair_k64_l16`` failed on both
-assertions. With the checker as committed, ``ctx_pair_k64_l16``,
-``ctx_pair_k64_l16_one_context``, ``ctx_out_of_order``,
-``ctx_abort_sweep_job0``, ``ctx_abort_sweep_cycles_job0``,
-``ctx_bus_error_sigma_y_job1``, ``sample_ctx_second_frame_l16``,
-``sample_ctx_abort_a_b_fills``, ``sample_ctx_abort_b_a_sweeps`` and
-``sample_ctx_random_a`` pass, and under Verilator ``corner_rejected`` and
-``abort_mid_sweep`` pass with the new checkers built in.
+Each copy took one to five minutes. The same break of the row broadcast's
+select, of the row-sum read and of the Σ_y lane select holds for 20 cycles.
+The two contexts' registers can differ only after the first column writes,
+which the cover run finds 24 to 27 cycles from reset, and deeper runs of
+those copies were not made.
+
+We broke the simulation copy in the same way in a scratch copy of the
+testbench (the Σ⁻¹ write and the c input expected from the other context),
+and ``ctx_pair_k64_l16`` failed on both assertions. With the checker as
+committed, ``ctx_pair_k64_l16``, ``ctx_pair_k64_l16_one_context``,
+``ctx_out_of_order``, ``ctx_abort_sweep_job0``,
+``ctx_abort_sweep_cycles_job0``, ``ctx_bus_error_sigma_y_job1``,
+``sample_ctx_second_frame_l16``, ``sample_ctx_abort_a_b_fills``,
+``sample_ctx_abort_b_a_sweeps`` and ``sample_ctx_random_a`` pass, and under
+Verilator ``corner_rejected`` and ``abort_mid_sweep`` pass with the new
+checkers built in. With the read assertions added the same ten tests pass,
+and so does ``corner_rejected`` under Verilator. ``abort_mid_sweep`` under
+Verilator now stops on the job controller checker's ``abort_acts_on_named``
+for context 1, without the read assertions as well, while the simulator
+passes it. The read assertions were not broken in a copy of the testbench.
 
 The simulation copy runs in ``dmn_engine_context_checker``, which is bound
-into every engine and keeps the same shadow. Reads are not part of the
-property, so a stage that reads the other context's register is caught only
-by the bit-exact tests. The values written are not checked here either.
+into every engine and keeps the same shadow, and in the lane and column
+checkers. It compares whole words where the proof watches a low bit. The
+values written are not checked here.
 
 Line and branch coverage
 ------------------------

@@ -46,5 +46,8 @@ bind dmn_mac_column dmn_mac_column_checker #(
   .a_code_q   (a_code_q),
   .b_q        (b_q),
   .acc_q      (acc_q),
-  .rowsum_q   (rowsum_q)
+  .rowsum_q   (rowsum_q),
+  .acc_held   (acc_held),
+  .final_acc  (final_acc),
+  .final_rowsum(final_rowsum)
 );

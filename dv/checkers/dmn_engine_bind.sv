@@ -72,11 +72,29 @@ bind dmn_engine dmn_engine_context_checker #(
     .si_wr_ctx         (u_si_mem.wr_ctx),
     .sy_mem_wr_valid   (sy_mem_wr_valid),
     .si_written        (u_si_mem.written_q),
-    .si_flags_clear    (si_flags_clear)
+    .si_flags_clear    (si_flags_clear),
+    .si_out_token      (u_si_mem.token_q),
+    .sy_ctx_word       (sy_ctx_word),
+    .sy_ctx_present    (sy_ctx_present),
+    .sy_lane_word      (sy_lane_word),
+    .sig_rd_valid      (sig_rd_valid),
+    .sig_rd_user       (sig_rd_user),
+    .gamma_rd_user     (gamma_rd_user),
+    .next_user         (next_user),
+    .col_b             (col_b),
+    .bcast_b_native    (u_row_bcast.b_native_q),
+    .bcast_b_reflected (u_row_bcast.b_reflected_q),
+    .bcast_code_native (u_row_bcast.code_native_q[0]),
+    .bcast_code_reflected(u_row_bcast.code_reflected_q[0]),
+    .q_b_native        (u_row_bcast.q_b_native_q),
+    .q_b_reflected     (u_row_bcast.q_b_reflected_q),
+    .tree_token        (tree_token),
+    .tree_code         (u_tree.token_code)
 );
 
 bind dmn_mac_lane dmn_mac_lane_checker #(
-    .LANE(LANE)
+    .LANE    (LANE),
+    .CONTEXTS(CONTEXTS)
 ) u_lane_checker (
     .clk         (clk),
     .rst_n       (rst_n),
@@ -92,5 +110,10 @@ bind dmn_mac_lane dmn_mac_lane_checker #(
     .op_load     (op_load),
     .pp_load_q   (pp_load_q),
     .save_load_q (save_load_q),
-    .pre_load_q  (pre_load_q)
+    .pre_load_q  (pre_load_q),
+    .own_b       (own_b),
+    .partner_b   (partner_b),
+    .op_own_b    (op_own_b),
+    .op_partner_b(op_partner_b),
+    .comb_own_b  (comb_own_b)
 );

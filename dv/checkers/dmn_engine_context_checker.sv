@@ -74,7 +74,24 @@ module dmn_engine_context_checker
     input ctx_t                                                  si_wr_ctx,
     input logic          [ CONTEXTS-1:0]                         sy_mem_wr_valid,
     input logic          [ CONTEXTS-1:0][HALF-1:0]               si_written,
-    input logic          [ CONTEXTS-1:0]                         si_flags_clear
+    input logic          [ CONTEXTS-1:0]                         si_flags_clear,
+    input token_t                                                si_out_token,
+    input logic          [ CONTEXTS-1:0][LANES-1:0][1:0][SY_W-1:0] sy_ctx_word,
+    input logic          [ CONTEXTS-1:0][LANES-1:0]              sy_ctx_present,
+    input logic          [    LANES-1:0][1:0][    SY_W-1:0]      sy_lane_word,
+    input logic                                                  sig_rd_valid,
+    input logic          [   USER_W-1:0]                         sig_rd_user,
+    input logic          [ CONTEXTS-1:0][USER_W-1:0]             gamma_rd_user,
+    input logic          [ CONTEXTS-1:0][USER_W-1:0]             next_user,
+    input b_word_t       [ CONTEXTS-1:0][LANES-1:0]              col_b,
+    input b_word_t                                               bcast_b_native,
+    input b_word_t                                               bcast_b_reflected,
+    input logic          [          1:0]                         bcast_code_native,
+    input logic          [          1:0]                         bcast_code_reflected,
+    input b_word_t                                               q_b_native,
+    input b_word_t                                               q_b_reflected,
+    input token_t                                                tree_token,
+    input logic          [    LANES-1:0][1:0]                    tree_code
 );
 
   // Failures seen here and in the per-context checkers, for testbenches that
@@ -284,6 +301,10 @@ module dmn_engine_context_checker
     end
   end
 
+  function automatic int unsigned ctx_index(ctx_t ctx);
+    return (CONTEXTS > 1) ? int'(ctx) : 0;
+  endfunction
+
   function automatic logic flushed(ctx_t ctx);
     return (CONTEXTS > 1) ? job_flush[ctx] : job_flush[0];
   endfunction
@@ -410,6 +431,133 @@ module dmn_engine_context_checker
       $error("dmn_engine_context_checker: γ̂ of context %0d written with no result of its own",
              ctx);
     end
+  end
+
+  // Reads of each context's storage by the tokens in the shadow. A Σ⁻¹ read
+  // belongs to a scale token at ST_SY_READ or to a fused or build token at
+  // ST_SI_READ, and the output stage holds that token one cycle later.
+  logic si_read_scale;
+  logic si_read_line;
+  ctx_t si_read_ctx;
+  logic si_out_scale;
+  logic si_out_line;
+  ctx_t si_out_ctx;
+
+  always_comb begin
+    si_read_scale = shadow_valid[ST_SY_READ] && shadow_mode[ST_SY_READ] == PASS_SCALE;
+    si_read_line = shadow_valid[ST_SI_READ] &&
+        shadow_mode[ST_SI_READ] inside {PASS_FUSED, PASS_BUILD};
+    si_read_ctx = si_read_scale ? shadow_ctx[ST_SY_READ] : shadow_ctx[ST_SI_READ];
+    si_out_scale = shadow_valid[ST_SY_READ+1] && shadow_mode[ST_SY_READ+1] == PASS_SCALE;
+    si_out_line = shadow_valid[ST_SI_READ+1] &&
+        shadow_mode[ST_SI_READ+1] inside {PASS_FUSED, PASS_BUILD};
+    si_out_ctx = si_out_scale ? shadow_ctx[ST_SY_READ+1] : shadow_ctx[ST_SI_READ+1];
+  end
+
+  si_read_own_context :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    si_rd_token.valid |-> (si_read_scale || si_read_line) &&
+        (CONTEXTS == 1 || si_rd_token.ctx == si_read_ctx))
+  else begin
+    own_failures++;
+    $error("dmn_engine_context_checker: Σ⁻¹ read for context %0d by another token",
+           si_rd_token.ctx);
+  end
+
+  si_output_own_context :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    si_out_token.valid |-> (si_out_scale || si_out_line) &&
+        (CONTEXTS == 1 || si_out_token.ctx == si_out_ctx))
+  else begin
+    own_failures++;
+    $error("dmn_engine_context_checker: Σ⁻¹ output stage holds a token of another context");
+  end
+
+  // A lane present in a Σ_y token takes its word from the token's own triangle
+  logic sy_lanes_own;
+
+  always_comb begin
+    sy_lanes_own = 1'b1;
+    if (shadow_valid[ST_OPERAND] && shadow_mode[ST_OPERAND] == PASS_SY) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (sy_ctx_present[ctx_index(shadow_ctx[ST_OPERAND])][lane] &&
+            sy_lane_word[lane] != sy_ctx_word[ctx_index(shadow_ctx[ST_OPERAND])][lane]) begin
+          sy_lanes_own = 1'b0;
+        end
+      end
+    end
+  end
+
+  sy_lane_own_context :
+  assert property (@(posedge clk) disable iff (!rst_n) sy_lanes_own)
+  else begin
+    own_failures++;
+    $error("dmn_engine_context_checker: a lane took a Σ_y word of another context");
+  end
+
+  // The signature row of a final pass is that of the token's own user
+  logic [USER_W-1:0] sig_user_expected;
+
+  assign sig_user_expected = tok[ST_TERM].first ?
+      gamma_rd_user[ctx_index(shadow_ctx[ST_TERM])] : next_user[ctx_index(shadow_ctx[ST_TERM])];
+
+  sig_user_own_context :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sig_rd_valid |-> shadow_valid[ST_TERM] && sig_rd_user == sig_user_expected)
+  else begin
+    own_failures++;
+    $error("dmn_engine_context_checker: signature row %0d read for another context's user",
+           sig_rd_user);
+  end
+
+  // Column registers selected for a token: b and chips of the row broadcast
+  // at issue and b at the q stage, and the tree's chips at the term stage
+  b_word_t    row_b_native;
+  b_word_t    row_b_reflected;
+  logic [1:0] row_code_native;
+  logic [1:0] row_code_reflected;
+  b_word_t    q_row_b_native;
+  b_word_t    q_row_b_reflected;
+
+  always_comb begin
+    int unsigned row;
+    int unsigned q_row;
+    row                = int'(bcast_token.wordline);
+    q_row              = int'(q_token.wordline);
+    row_b_native       = col_b[ctx_index(entry_ctx)][row];
+    row_b_reflected    = col_b[ctx_index(entry_ctx)][LANES-1-row];
+    row_code_native    = col_code[ctx_index(entry_ctx)][row];
+    row_code_reflected = col_code[ctx_index(entry_ctx)][LANES-1-row];
+    q_row_b_native     = col_b[ctx_index(shadow_ctx[ST_SUM-1])][q_row];
+    q_row_b_reflected  = col_b[ctx_index(shadow_ctx[ST_SUM-1])][LANES-1-q_row];
+  end
+
+  row_select_own_context :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bcast_token.valid |=>
+        bcast_b_native == $past(row_b_native) && bcast_b_reflected == $past(row_b_reflected) &&
+        bcast_code_native == $past(row_code_native) &&
+        bcast_code_reflected == $past(row_code_reflected))
+  else begin
+    own_failures++;
+    $error("dmn_engine_context_checker: row broadcast took b or chips of another context");
+  end
+
+  q_select_own_context :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (shadow_valid[ST_SUM-1] && shadow_mode[ST_SUM-1] == PASS_SY) |=>
+        q_b_native == $past(q_row_b_native) && q_b_reflected == $past(q_row_b_reflected))
+  else begin
+    own_failures++;
+    $error("dmn_engine_context_checker: q select took b of another context");
+  end
+
+  tree_code_own_context :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tree_token.valid |-> tree_code == col_code[ctx_index(shadow_ctx[ST_TERM])])
+  else begin
+    own_failures++;
+    $error("dmn_engine_context_checker: tree took chips of another context");
   end
 
   // Per-context views: the tokens, writes and results of one context only

@@ -19,7 +19,10 @@ module dmn_mac_column_checker
   input logic    [CONTEXTS-1:0][1:0]                      a_code_q,
   input b_word_t [CONTEXTS-1:0]                           b_q,
   input logic    [CONTEXTS-1:0][1:0][   ACC_W-1:0]        acc_q,
-  input logic    [CONTEXTS-1:0][1:0][ROWSUM_W-1:0]        rowsum_q
+  input logic    [CONTEXTS-1:0][1:0][ROWSUM_W-1:0]        rowsum_q,
+  input logic    [1:0][   ACC_W-1:0]                      acc_held,
+  input logic    [1:0][   ACC_W-1:0]                      final_acc,
+  input logic    [1:0][ROWSUM_W-1:0]                      final_rowsum
 );
 
   // Failures seen, for testbenches that count them
@@ -76,6 +79,28 @@ module dmn_mac_column_checker
       failures++;
       $error("dmn_mac_column_checker: column %0d chip of context %0d moved by another", LANE, ctx);
     end
+  end
+
+  // The sums a token reads are those of its own context
+  function automatic int unsigned ctx_index(ctx_t token_ctx);
+    return (CONTEXTS > 1) ? int'(token_ctx) : 0;
+  endfunction
+
+  acc_read_own_context :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    acc_token.valid |-> acc_held == acc_q[ctx_index(acc_token.ctx)])
+  else begin
+    failures++;
+    $error("dmn_mac_column_checker: column %0d accumulator read for another context", LANE);
+  end
+
+  sum_read_own_context :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sum_token.valid |-> final_acc == acc_q[ctx_index(sum_token.ctx)] &&
+        final_rowsum == rowsum_q[ctx_index(sum_token.ctx)])
+  else begin
+    failures++;
+    $error("dmn_mac_column_checker: column %0d sums read for another context", LANE);
   end
 
   // The first fused token of a pass starts the accumulator afresh

@@ -1,9 +1,15 @@
 [tasks]
 prove
+cover
 
 [options]
 prove: mode prove
 prove: depth 3
+cover: mode cover
+cover: depth 36
+# Writing a VCD of every cover trace took half the run; the witness files
+# are kept and replay with sim -r
+cover: vcd off
 
 [engines]
 smtbmc yices
@@ -18,6 +24,8 @@ opt -fast
 # Bit-level cells, so that the data bits no property reads are removed
 simplemap
 opt_clean
+prove: chformal -cover -remove
+cover: chformal -assert -remove
 
 [files]
 ../../rtl/dmn_pkg.sv

@@ -3,6 +3,9 @@ module dmn_engine_isolation_formal
   import dmn_pkg::*;
 #(
   parameter  int unsigned ST_SY_READ = 2,
+  parameter  int unsigned ST_OPERAND = 4,
+  parameter  int unsigned ST_SI_READ = 6,
+  parameter  int unsigned ST_COMBINE = 8,
   parameter  int unsigned ST_TERM    = 9,
   parameter  int unsigned ST_ACC     = 10,
   parameter  int unsigned ST_CHIPS   = 10,
@@ -341,6 +344,233 @@ module dmn_engine_isolation_formal
             rowsum_own_context : assert (rowsum_ok_q);
           end
         end
+      end
+    end
+  end
+
+  // Reads of each context's storage
+  //
+  // Σ⁻¹: the RAM address and the written flag follow the token at its read
+  // stage, ST_SY_READ for a scale pass and ST_SI_READ otherwise, and the
+  // output stage holds that token one cycle later.
+  logic si_read_scale;
+  logic si_read_line;
+  ctx_t si_read_ctx;
+  logic si_out_scale;
+  logic si_out_line;
+  ctx_t si_out_ctx;
+
+  assign si_read_scale = shadow_valid[ST_SY_READ] && shadow_mode[ST_SY_READ] == PASS_SCALE;
+  assign si_read_line = shadow_valid[ST_SI_READ] &&
+      (shadow_mode[ST_SI_READ] == PASS_FUSED || shadow_mode[ST_SI_READ] == PASS_BUILD);
+  assign si_read_ctx = si_read_scale ? shadow_ctx[ST_SY_READ] : shadow_ctx[ST_SI_READ];
+  assign si_out_scale = shadow_valid[ST_SY_READ+1] && shadow_mode[ST_SY_READ+1] == PASS_SCALE;
+  assign si_out_line = shadow_valid[ST_SI_READ+1] &&
+      (shadow_mode[ST_SI_READ+1] == PASS_FUSED || shadow_mode[ST_SI_READ+1] == PASS_BUILD);
+  assign si_out_ctx = si_out_scale ? shadow_ctx[ST_SY_READ+1] : shadow_ctx[ST_SI_READ+1];
+
+  always_comb begin
+    if (rst_n && u_engine.u_si_mem.rd_token.valid) begin
+      si_read_own_context : assert ((si_read_scale || si_read_line) &&
+          u_engine.u_si_mem.rd_address[SI_ADDR_W-1] == si_read_ctx &&
+          u_engine.u_si_mem.rd_from_ram ==
+              u_engine.u_si_mem.written_q[si_read_ctx][u_engine.u_si_mem.rd_token.wordline]);
+    end
+    if (rst_n && u_engine.u_si_mem.token_q.valid) begin
+      si_output_own_context : assert ((si_out_scale || si_out_line) &&
+          u_engine.u_si_mem.token_q.ctx == si_out_ctx);
+    end
+  end
+
+  // Σ_y: each triangle reads only for the Σ_y tokens of its own context, and
+  // a lane present in the token takes its word from that context's triangle
+  logic sy_operand;
+
+  assign sy_operand = shadow_valid[ST_OPERAND] && shadow_mode[ST_OPERAND] == PASS_SY;
+
+  for (genvar ctx = 0; ctx < CONTEXTS; ctx++) begin : g_sy_read
+    always_comb begin
+      if (rst_n && u_engine.g_sy_mem[ctx].sy_rd_valid) begin
+        sy_read_own_context : assert (shadow_at(ST_SY_READ, ctx, PASS_SY));
+      end
+    end
+  end
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_sy_lane
+    always_comb begin
+      if (rst_n && sy_operand && u_engine.sy_ctx_present[shadow_ctx[ST_OPERAND]][lane]) begin
+        sy_lane_own_context : assert (
+            u_engine.g_sy_select.g_lane[lane].sy_select == shadow_ctx[ST_OPERAND]);
+      end
+    end
+  end
+
+  // Signature row: the user number comes from the token's own sequencer
+  always_comb begin
+    if (rst_n && sig_rd_valid) begin
+      sig_user_own_context : assert (shadow_valid[ST_TERM] && sig_rd_user ==
+          (u_engine.tok[ST_TERM].first ? gamma_rd_user[shadow_ctx[ST_TERM]] :
+                                         u_engine.next_user[shadow_ctx[ST_TERM]]));
+    end
+  end
+
+  // Column registers read by a token: the b and chip selects of the row
+  // broadcast at issue and at the q stage, the lanes' b at the operand and
+  // combine stages, the tree's chips at the term stage, and the columns'
+  // own sums. As for the writes, the low bit stands for the word.
+  logic [CONTEXTS-1:0][LANES-1:0][1:0] b_low;
+  logic [CONTEXTS-1:0][LANES-1:0][1:0] code;
+
+  always_comb begin
+    for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        b_low[ctx][lane] = {u_engine.col_b[ctx][lane].im[0], u_engine.col_b[ctx][lane].re[0]};
+        code[ctx][lane]  = u_engine.col_code[ctx][lane];
+      end
+    end
+  end
+
+  logic            fused_select;
+  logic            q_select;
+  logic [WL_W-1:0] fused_wordline;
+  logic [WL_W-1:0] q_wordline;
+  logic            fused_select_q;
+  logic            q_select_q;
+  logic [1:0]      b_native_q;
+  logic [1:0]      b_reflected_q;
+  logic [1:0]      code_native_q;
+  logic [1:0]      code_reflected_q;
+  logic [1:0]      q_b_native_q;
+  logic [1:0]      q_b_reflected_q;
+
+  assign fused_select = entry_valid && entry_mode == PASS_FUSED;
+  assign q_select = shadow_valid[ST_SUM-1] && shadow_mode[ST_SUM-1] == PASS_SY;
+  assign fused_wordline = u_engine.bcast_token.wordline;
+  assign q_wordline = u_engine.q_token.wordline;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fused_select_q <= 1'b0;
+      q_select_q     <= 1'b0;
+    end else begin
+      fused_select_q <= fused_select;
+      q_select_q     <= q_select;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    b_native_q       <= b_low[entry_ctx][fused_wordline];
+    b_reflected_q    <= b_low[entry_ctx][LANES - 1 - fused_wordline];
+    code_native_q    <= code[entry_ctx][fused_wordline];
+    code_reflected_q <= code[entry_ctx][LANES - 1 - fused_wordline];
+    q_b_native_q     <= b_low[shadow_ctx[ST_SUM-1]][q_wordline];
+    q_b_reflected_q  <= b_low[shadow_ctx[ST_SUM-1]][LANES - 1 - q_wordline];
+  end
+
+  always_comb begin
+    if (rst_n && checking_q && fused_select_q) begin
+      row_select_own_context : assert (
+          {u_engine.u_row_bcast.b_native_q.im[0], u_engine.u_row_bcast.b_native_q.re[0]} ==
+              b_native_q &&
+          {u_engine.u_row_bcast.b_reflected_q.im[0], u_engine.u_row_bcast.b_reflected_q.re[0]} ==
+              b_reflected_q &&
+          u_engine.u_row_bcast.code_native_q[0] == code_native_q &&
+          u_engine.u_row_bcast.code_reflected_q[0] == code_reflected_q);
+    end
+    if (rst_n && checking_q && q_select_q) begin
+      q_select_own_context : assert (
+          {u_engine.u_row_bcast.q_b_native_q.im[0], u_engine.u_row_bcast.q_b_native_q.re[0]} ==
+              q_b_native_q &&
+          {u_engine.u_row_bcast.q_b_reflected_q.im[0],
+           u_engine.u_row_bcast.q_b_reflected_q.re[0]} == q_b_reflected_q);
+    end
+  end
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_read
+    localparam int unsigned PARTNER = LANES - 1 - lane;
+
+    logic [1:0] op_own_b;
+    logic [1:0] op_partner_b;
+    logic [1:0] comb_own_b;
+    logic [1:0] acc_held;
+    logic [1:0] final_acc;
+    logic [1:0] final_rowsum;
+
+    assign op_own_b = {u_engine.u_array.g_lane[lane].u_lane.op_own_b.im[0],
+                       u_engine.u_array.g_lane[lane].u_lane.op_own_b.re[0]};
+    assign op_partner_b = {u_engine.u_array.g_lane[lane].u_lane.op_partner_b.im[0],
+                           u_engine.u_array.g_lane[lane].u_lane.op_partner_b.re[0]};
+    assign comb_own_b = {u_engine.u_array.g_lane[lane].u_lane.comb_own_b.im[0],
+                         u_engine.u_array.g_lane[lane].u_lane.comb_own_b.re[0]};
+    assign acc_held = {u_engine.u_array.g_lane[lane].u_column.acc_held[1][0],
+                       u_engine.u_array.g_lane[lane].u_column.acc_held[0][0]};
+    assign final_acc = {u_engine.u_array.g_lane[lane].u_column.final_acc[1][0],
+                        u_engine.u_array.g_lane[lane].u_column.final_acc[0][0]};
+    assign final_rowsum = {u_engine.u_array.g_lane[lane].u_column.final_rowsum[1][0],
+                           u_engine.u_array.g_lane[lane].u_column.final_rowsum[0][0]};
+
+    always_comb begin
+      if (rst_n && shadow_valid[ST_OPERAND]) begin
+        operand_b_own_context : assert (op_own_b == b_low[shadow_ctx[ST_OPERAND]][lane] &&
+                                        op_partner_b == b_low[shadow_ctx[ST_OPERAND]][PARTNER]);
+      end
+      if (rst_n && shadow_valid[ST_COMBINE]) begin
+        combine_b_own_context : assert (comb_own_b == b_low[shadow_ctx[ST_COMBINE]][lane]);
+      end
+      if (rst_n && u_engine.tree_token.valid) begin
+        tree_code_own_context : assert (u_engine.u_tree.token_code[lane] ==
+                                        code[shadow_ctx[ST_TERM]][lane]);
+      end
+      if (rst_n && shadow_valid[ST_ACC]) begin
+        acc_read_own_context : assert (acc_held ==
+            {u_engine.u_array.g_lane[lane].u_column.acc_q[shadow_ctx[ST_ACC]][1][0],
+             u_engine.u_array.g_lane[lane].u_column.acc_q[shadow_ctx[ST_ACC]][0][0]});
+      end
+      if (rst_n && shadow_valid[ST_SUM] && shadow_mode[ST_SUM] != PASS_BUILD &&
+          shadow_mode[ST_SUM] != PASS_SCALE) begin
+        sum_read_own_context : assert (final_acc ==
+            {u_engine.u_array.g_lane[lane].u_column.acc_q[shadow_ctx[ST_SUM]][1][0],
+             u_engine.u_array.g_lane[lane].u_column.acc_q[shadow_ctx[ST_SUM]][0][0]} &&
+            final_rowsum ==
+            {u_engine.u_array.g_lane[lane].u_column.rowsum_q[shadow_ctx[ST_SUM]][1][0],
+             u_engine.u_array.g_lane[lane].u_column.rowsum_q[shadow_ctx[ST_SUM]][0][0]});
+      end
+    end
+  end
+
+  // Reachability of every checked write and read, for each context
+  for (genvar ctx = 0; ctx < CONTEXTS; ctx++) begin : g_cover
+    logic si_written;
+    logic si_read;
+    logic code_written;
+    logic b_written;
+    logic acc_written;
+    logic rowsum_written;
+
+    assign si_written = u_engine.u_si_mem.wr_valid &&
+        u_engine.u_si_mem.wr_address[SI_ADDR_W-1] == ctx_t'(ctx);
+    assign si_read = u_engine.u_si_mem.rd_from_ram &&
+        u_engine.u_si_mem.rd_address[SI_ADDR_W-1] == ctx_t'(ctx);
+    assign code_written = g_lane[0].g_ctx[ctx].code_now != g_lane[0].g_ctx[ctx].code_past_q;
+    assign b_written = g_lane[0].g_ctx[ctx].b_now != g_lane[0].g_ctx[ctx].b_past_q;
+    assign acc_written = g_lane[0].g_ctx[ctx].acc_now != g_lane[0].g_ctx[ctx].acc_past_q;
+    assign rowsum_written = g_lane[0].g_ctx[ctx].rowsum_now != g_lane[0].g_ctx[ctx].rowsum_past_q;
+
+    always_comb begin
+      if (rst_n && checking_q) begin
+        cover_si_write : cover (si_written);
+        cover_sy_load : cover (g_ctx[ctx].sy_port_write && g_ctx[ctx].loader_write);
+        cover_sy_scale : cover (g_ctx[ctx].sy_port_write && sy_written_by_scale[ctx]);
+        cover_gamma_write : cover (gamma_wr_valid[ctx]);
+        cover_code_write : cover (code_written);
+        cover_b_write : cover (b_written);
+        cover_acc_write : cover (acc_written);
+        cover_rowsum_write : cover (rowsum_written);
+        cover_si_read : cover (si_read);
+        cover_sy_read : cover (u_engine.g_sy_mem[ctx].sy_rd_valid);
+        cover_row_select : cover (fused_select_q && shadow_ctx[1] == ctx_t'(ctx));
+        cover_q_select : cover (q_select_q && shadow_ctx[ST_SUM] == ctx_t'(ctx));
+        cover_signature_read : cover (sig_rd_valid && shadow_ctx[ST_TERM] == ctx_t'(ctx));
       end
     end
   end

@@ -147,7 +147,7 @@ The wrappers build only arrays of up to 1,024 bits from flops. The RTL is format
 | synthesis, full size, slow corner, covariance top (release RTL and constraints) | 360 MHz | worst slack +414 ps with ideal clocks (the synthesis tool times with ideal clocks only; the six clock gates, all the kit's ICGx1 cell, are in the netlist), period 1,713 ps by its layout estimate with a clock tree, set by the path from the captured APB address to PRDATA; 3,233,028 cells, 330,925 registers, 524,487 µm² | `make synth` |
 | synthesis, full size, slow corner, sample top (release RTL and constraints) | 360 MHz | worst slack +403 ps with ideal clocks, period 1,734 ps by the layout estimate, set by the same PRDATA path; 3,285,775 cells, 328,304 registers, 531,802 µm²; seven ICGx1 gates | `make synth-sample` |
 | deliberate one-line test bugs (mutants), 99 rows | every scored row killed by its test, proved equivalent by eqy or mcy, or one of at most two waived | 77 scored: 69 killed, 7 proved equivalent by eqy (M47, M58, M60, M86, M87, M89, M91), 1 waived (M08); 19 rows whose line is gone with the two-context changes and 3 whose copy does not build are not scored. Rows M01 to M91 are from the last run of the whole table, 922 s with three rows at a time on a machine shared with other work (load average about 50 on 8 cores), which came before the window fix of the builder. Rows M92 to M99 were run alone on the fixed RTL (`make mutants MUTANTS="M92 M93 M94 M95 M96 M97 M98 M99" MUTANT_JOBS=3`, 75 s) and all eight were killed | `make mutants MUTANT_JOBS=3` |
-| formal proofs at small sizes | every task proved | 51 tasks pass in 293 s: unbounded proofs of the FIFO, burst queue, arbiter, DMA request cut, DMA bus rules (at one context and at two), the DMA engines' delivery to their clients and to the W channel (one context), stream front end (the owed count at one context, the owner queue at two), sequencer with its grants, pass arbiter (no overlapping passes, a granted pass inside the source window, turns), job controller with the register file at one context (order, queue, abort, and exactly one completion or halt for every fetched descriptor within 16N + 2 cycles when every wait of its surroundings ends within N, at N = 2, 4 and 6), power controller and covariance builder; bounded: the read engine's last flag to 12 cycles, three covariance-builder properties to 18 cycles and the job controller's two-context rules to 24 cycles; four cover tasks | `make formal` |
+| formal proofs at small sizes | every task proved | 69 tasks pass in 1,059 s on a shared machine (load average about 60 on 8 cores): unbounded proofs of the FIFO, burst queue, arbiter, DMA request cut, DMA bus rules (at one context and at two), the DMA engines' delivery to their clients and to the W channel (one context), stream front end (the owed count at one context, the owner queue at two), sequencer with its grants, pass arbiter (no overlapping passes, a granted pass inside the source window, turns), job controller with the register file at one context (order, queue, abort, and exactly one completion or halt for every fetched descriptor within 16N + 2 cycles when every wait of its surroundings ends within N, at N = 2, 4 and 6), power controller, covariance builder and the datapath's context isolation (writes and reads); bounded: the read engine's last flag to 14 cycles, the DMA engines' delivery at two contexts to 13 cycles (read) and 11 (write), three covariance-builder properties to 18 cycles and the job controller's two-context rules to 24 cycles; ten cover tasks | `make formal` |
 | line and branch coverage of the RTL (rtl/ without the macro models), small build under Verilator, and the cover points of the bound checkers | at least 90% of lines and 90% of branches in each top; every cover point hit | covariance top: 98.4% of lines (2,559 of 2,600) and 96.0% of branches (1,123 of 1,170); sample top: 98.6% (2,636 of 2,674) and 96.2% (1,150 of 1,195); below 90% in branches: dmn_sum_tree in both tops (16 of 18), for the reason in the test plan, and dmn_sequencer in the covariance top (62 of 71), whose missed arms were not examined; all 53 cover points of the covariance top and all 66 of the sample top hit | `make coverage` |
 | layout, covariance top, small build | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corner, 360 MHz | met: 634,102 of 634,102 nets routed, no DRC violation; WC setup +303.9 ps, hold +48.5 ps; BC setup +448.9 ps, hold +11.0 ps; 593,028 standard cells and 23 macros, 89,597 µm² of cells, 41.9% of a 215,843 µm² die | `make pnr` |
 | layout, sample top, small build | as above | met: 625,896 of 625,896 nets routed, no DRC violation; WC setup +293.4 ps, hold +34.1 ps; BC setup +458.8 ps, hold +10.2 ps; 585,334 standard cells and 23 macros, 88,255 µm² of cells, 41.9% of a 212,780 µm² die | `make pnr` |
@@ -274,11 +274,17 @@ Each item is listed with its reason. None of them fails CI.
   by the proof; one of the two faults the proofs found needed N of 9 or
   more. With two contexts the per-context bounds of 16N + 2 and 11N + 4
   are checked in simulation only.
-- The proof of context isolation (`make formal`) covers writes only, not
-  reads or values, on the 16-lane build with the arithmetic and RAM arrays
-  cut, and it assumes that a source token never meets a sequencer token,
-  which the builder's window promises; the simulation copy in the engine's
-  context checker runs on every test. It has no cover task in CI.
+- The proof of context isolation (`make formal`) covers the writes and the
+  reads of each context's storage but not the values, on the 16-lane build
+  with the arithmetic and RAM arrays cut. It watches the low bit of each
+  column register, so a read select is checked only through that bit, and it
+  assumes that a source token never meets a sequencer token, which the
+  builder's window promises. The γ̂ stores have a read port per context and
+  no shared select, so their read side rests on the scalar element's own
+  inputs and the signature row's user. Its cover task reaches every checked
+  write and read of both contexts, the last of them (the γ̂ write and the q
+  select) 34 and 35 cycles from reset. The simulation copies in the engine,
+  lane and column checkers compare whole words on every test.
 - With one context, a job that fails inside its frame holds smp_tready low
   from the cycle after its flush until the second cycle after its
   completion is issued, as in release 1.0. No test requires a length for

@@ -179,10 +179,11 @@ $(ELAB): elab-%:
 	$(call ELAB_CMD,$(call stem_top,$*),rtl/$(call stem_top,$*).f,$(call stem_defines,$*))
 
 # Formal proofs: every task of every .sby file under dv/formal, side by
-# side; each must end PASS
+# side; each must end PASS. The induction of the stream front end's owner
+# queue at two contexts takes 11 to 15 minutes, close to the default limit.
 FORMAL_JOBS := $(shell nproc)
 formal:
-	python3 dv/formal/run.py --build-dir $(BUILD)/formal -j $(FORMAL_JOBS)
+	python3 dv/formal/run.py --build-dir $(BUILD)/formal -j $(FORMAL_JOBS) --timeout 1800
 
 # Line, branch and cover-point coverage of both tops under Verilator: the
 # tests and unit runs of dv/tests/coverage.txt, each image built once, runs

@@ -66,8 +66,15 @@ set_thread_count 2
 # The layout's builds also write the inner stages as hints for the
 # equivalence check (at full size they fill gigabytes) and leave out the
 # rewrites of the multipliers that the checker cannot pair
+# A build that gives DMN_SYNTH_BORDERS takes the times at the kept modules'
+# ports from the borders of an earlier build, so that a unit built again in
+# its places comes out as it did there
 if {[info exists ::env(DMN_SYNTH_STAGES)]} {
-  synthesize -goal speed -provable -stages $out_dir/stages
+  set borders {}
+  if {[info exists ::env(DMN_SYNTH_BORDERS)]} {
+    set borders [list -borders $::env(DMN_SYNTH_BORDERS)]
+  }
+  synthesize -goal speed -provable -stages $out_dir/stages {*}$borders
 } else {
   synthesize -goal speed
 }
@@ -82,4 +89,5 @@ report_tns > $out_dir/tns.txt
 report_checks -path_count 50 -format end > $out_dir/endpoints.txt
 report_checks -path_count 5 > $out_dir/paths.txt
 report_estimate -path_count 4 > $out_dir/estimate.txt
+report_borders > $out_dir/borders.txt
 write_netlist $out_dir/$top.v

@@ -1,18 +1,20 @@
 #!/usr/bin/env bash
 # Equivalence of a routed netlist with its RTL, unit by unit, with eqcheck.
-# Words: top, file list, synthesized netlist, stages folder of its synthesis,
-# routed netlist, result folder, then any number of defines. Exits 0 only
-# when every job proves equality.
+# Words: top, file list, constraints, synthesized netlist, stages folder of
+# its synthesis, routed netlist, result folder, then any number of defines.
+# Exits 0 only when every job proves equality.
 set -euo pipefail
 
 top=$1
 file_list=$2
-synthesized=$3
-stages=$4
-routed=$5
-out=$6
-shift 6
+constraints=$3
+synthesized=$4
+stages=$5
+routed=$6
+out=$7
+shift 7
 defines=("$@")
+tools=$(cd "$(dirname "$0")" && pwd -P)
 
 lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
 macros=(fakeram7_64x256 fakeram7_256x256 fakeram7_2048x39 fakeregfile_64x64 fakeregfile_128x64)
@@ -21,6 +23,7 @@ budget_s=${DMN_EQUIV_BUDGET_S:-3600}
 unit_threads=${DMN_EQUIV_UNIT_THREADS:-2}
 unit_budget_s=${DMN_EQUIV_UNIT_BUDGET_S:-1200}
 unit_jobs=${DMN_EQUIV_UNIT_JOBS:-2}
+placed_units=(${DMN_EQUIV_PLACED_UNITS-dmn_scalar})
 
 # eqcheck refuses inputs in its working folder and paths through links, so
 # each job runs in a real folder with its inputs one folder below
@@ -52,6 +55,8 @@ strip_physical() {
 # the box that the reference puts at the same instance, with the -G options
 # that the comments of the boxes file give it. rename: module names by a
 # list of old and new. split: each module into a file of its own name.
+# subtree: one module and every module below it. places: a wrapper that puts
+# a unit at the places that the borders file of synthesis gives it.
 netlist() {
   python3 - "$@" <<'PYTHON'
 import re
@@ -125,6 +130,93 @@ elif action == "split":
         if re.match(r"\s*endmodule\b", line):
             target.close()
             target = None
+elif action == "subtree":
+    path, top = args
+    texts, order = {}, []
+    name = None
+    for line in open(path):
+        header = HEADER.match(line)
+        if header:
+            name = header.group(1)
+            order.append(name)
+            texts[name] = []
+        if name:
+            texts[name].append(line)
+        if re.match(r"\s*endmodule\b", line):
+            name = None
+    wanted, queue = {top}, [top]
+    while queue:
+        for line in texts[queue.pop()]:
+            found = INSTANCE.match(line)
+            if found and found.group(1) in texts and found.group(1) not in wanted:
+                wanted.add(found.group(1))
+                queue.append(found.group(1))
+    for name in order:
+        if name in wanted:
+            sys.stdout.write("".join(texts[name]))
+elif action == "places":
+    borders, module, rtl_module, options, ports_from, wrapper, shared = args
+    places, current = [], None
+    for line in open(borders):
+        words = line.split()
+        if words[:1] == ["module"]:
+            current = words[1]
+        elif words[:1] == ["place"] and current == module:
+            places.append((words[1], words[2]))
+    if not places:
+        sys.exit(f"no places of {module} in {borders}")
+    parents = sorted({parent for parent, _ in places})
+    if len(parents) != 1:
+        sys.exit(f"{module} has places in {', '.join(parents)}")
+    # One generate loop at most, over indexes from 0, and the same path around it
+    shapes = {re.sub(r"\[\d+\]", "[]", path) for _, path in places}
+    indexes = sorted(int(i) for _, path in places for i in re.findall(r"\[(\d+)\]", path))
+    shape = shapes.pop()
+    *scopes, instance = shape.split(".")
+    if shapes or shape.count("[]") > 1 or instance.endswith("[]") \
+            or indexes != list(range(len(indexes))) or len(places) != max(len(indexes), 1):
+        sys.exit(f"places of {module} that the wrapper cannot build: "
+                 + " ".join(path for _, path in places))
+    count = len(places)
+    ports = []
+    declaration = re.compile(r"\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s*)?([A-Za-z_]\w*)\s*;")
+    for line in open(ports_from):
+        found = declaration.match(line)
+        if found:
+            direction, high, low, name = found.groups()
+            width = abs(int(high) - int(low)) + 1 if high else 1
+            ports.append((direction, width, name))
+    shared = set(shared.split())
+    lines = [f"module {parents[0]} ("]
+    for number, (direction, width, name) in enumerate(ports):
+        size = "" if name in shared else f"[{count - 1}:0]"
+        size += f"[{width - 1}:0]" if width > 1 else ""
+        end = "," if number < len(ports) - 1 else ""
+        lines.append(f"  {direction} logic {size} {name}{end}")
+    lines.append(");")
+    parameters = ", ".join(f".{key}({value})" for key, value in
+                           (option.split("=", 1) for option in options.split() if option != "-G"))
+    depth = 1
+    index = "0"
+    for scope in scopes:
+        if scope.endswith("[]"):
+            lines.append(f"{'  ' * depth}for (genvar place = 0; place < {count}; place++) "
+                         f"begin : {scope[:-2]}")
+            index = "place"
+        else:
+            lines.append(f"{'  ' * depth}if (1) begin : {scope}")
+        depth += 1
+    lines.append(f"{'  ' * depth}{rtl_module} {'#(' + parameters + ') ' if parameters else ''}"
+                 f"{instance} (")
+    connections = [f".{name}({name})" if name in shared else f".{name}({name}[{index}])"
+                   for _, _, name in ports]
+    lines.append(",\n".join(f"{'  ' * (depth + 1)}{item}" for item in connections))
+    lines.append(f"{'  ' * depth});")
+    for depth in range(depth - 1, 0, -1):
+        lines.append(f"{'  ' * depth}end")
+    lines.append("endmodule")
+    open(wrapper, "w").write("\n".join(lines) + "\n")
+    print(parents[0])
 else:
     sys.exit(f"unknown action {action}")
 PYTHON
@@ -158,25 +250,26 @@ print("%.0f s, %d MB" % (used["wall_s"], used["peak_rss_mb"]))' "$job/report.jso
   return "$status"
 }
 
-# $1 reference file, $2 module, then -G options. The kept units and the
-# macros are black boxes, named by their parameters, and the sources are
-# read as synthesis reads them, with the kit's clock-gate cell in the wrapper.
+# $1 reference file, $2 module, $3 file list, then -G options. The units of
+# reference_boxes and the macros are black boxes, named by their parameters,
+# and the sources are read as synthesis reads them, with the kit's
+# clock-gate cell in the wrapper.
 write_reference() {
-  local reference=$1 module=$2
-  shift 2
+  local reference=$1 module=$2 sources=$3
+  shift 3
   local args=(--top "$module" -o "$reference" --findings "${reference%.v}.findings"
     --boxes-by-parameters)
   for lib in "${libs[@]}"; do
     args+=(--lib "$lib")
   done
-  for box in "${macros[@]}" "${unit_names[@]}"; do
+  for box in "${macros[@]}" "${reference_boxes[@]}"; do
     args+=(--blackbox "$box")
   done
   args+=(+define+DMN_ASAP7_ICG)
   for define in "${defines[@]}"; do
     args+=("+define+$define")
   done
-  gatesyn ref "${args[@]}" "$@" -f "$out/sources.f" > "${reference%.v}.log" 2>&1
+  gatesyn ref "${args[@]}" "$@" -f "$sources" > "${reference%.v}.log" 2>&1
 }
 
 grep -v -e '^rtl/macros/' "$file_list" | sed -e 's#//.*##' -e '/^\s*$/d' > "$out/sources.f"
@@ -188,6 +281,7 @@ strip_physical "$synthesized" > "$out/netlist.v"
 # that the reference of its parent puts at the same instance.
 mapfile -t unit_names < <(netlist instances "$out/netlist.v" | cut -f 2 | sed -E 's/__[0-9a-f]+$//' \
   | sort -u)
+reference_boxes=("${unit_names[@]}")
 netlist instances "$out/netlist.v" > "$out/instances.tsv"
 : > "$out/names.tsv"
 declare -A unit_parameters=()
@@ -200,7 +294,7 @@ while ((${#parents[@]})); do
   if [[ $parent == "$top" ]]; then
     job=$out/top
     mkdir -p "$job/in"
-    write_reference "$job/in/ref.v" "$top" || {
+    write_reference "$job/in/ref.v" "$top" "$out/sources.f" || {
       echo "equivalence $top, top: FAIL, no reference (see $job/in/ref.log)"
       exit 1
     }
@@ -209,7 +303,7 @@ while ((${#parents[@]})); do
     job=$out/units/$parent
     mkdir -p "$job/in"
     read -r -a parameters <<< "${unit_parameters[$parent]}"
-    write_reference "$job/in/ref.v" "${parent%%__*}" "${parameters[@]}" || {
+    write_reference "$job/in/ref.v" "${parent%%__*}" "$out/sources.f" "${parameters[@]}" || {
       echo "equivalence $top, units/$parent: FAIL, no reference (see $job/in/ref.log)"
       status=1
       continue
@@ -262,44 +356,108 @@ EOF
 
 # Each unit alone against the RTL of its module and parameters, the units
 # inside it black boxes. Synthesis writes no stages of kept modules, so
-# these jobs run without hints. A unit that takes a gated clock beside clk
-# (the stream front end's fill_clk) needs the control rule off, as the top
-# does.
+# these jobs run without hints, but for the placed units below. A unit that
+# takes a gated clock beside clk (the stream front end's fill_clk) needs the
+# control rule off, as the top does.
 has_port() {
   grep -Eq "^\s*input\s+(\[[^]]*\]\s*)?$2\s*;" "$1"
 }
 clock_ports() {
   sed -n -E 's/^\s*input\s+(clk|[A-Za-z0-9_]+_clk)\s*;.*/\1/p' "$1"
 }
+# $1 top of the reference, $2 top of the netlist, $3 the file of the
+# netlist's top module
+unit_keys() {
+  echo "input_paths:"
+  echo "  - ['in/ref.v', 'in/ref.v.boxes']"
+  echo "  - ['in/net.v', 'in/ref.v.boxes']"
+  echo "verilog_design1_top: '$1'"
+  echo "verilog_design2_top: '$2'"
+  echo "mode: replace"
+  echo "golden_x: free"
+  echo "coarse_cells: true"
+  mapfile -t clocks < <(clock_ports "$3")
+  if ((${#clocks[@]})); then
+    echo "clock: [$(printf "'%s', " "${clocks[@]}" | sed 's/, $//')]"
+  fi
+  if ((${#clocks[@]} > 1)); then
+    echo "control_rule: off"
+  fi
+  if has_port "$3" rst_n; then
+    echo "reset: {rst_n: 0}"
+    echo "reset_cycles: 3"
+  fi
+}
 unit_job() {
   local module=$1 job=$out/units/$1
   cp "$out/modules/$module.v" "$job/in/net.v"
+  unit_keys "${module%%__*}" "$module" "$job/in/net.v" | run_job "$job" "$unit_threads" "$unit_budget_s"
+}
+
+# The units of DMN_EQUIV_PLACED_UNITS (the scalar element) stay open without
+# hints. Each is synthesized again under a wrapper that takes the name of its
+# kept parent and puts it at the instance paths of the layout's build, with
+# the times at its ports from that build's borders file, so that it comes out
+# close to the kept module. The job then proves the wrapper with the layout's
+# own modules in it against the same wrapper over the RTL, with the stages of
+# the new build as hints. The units inside it are in both designs, not boxes.
+placed_job() {
+  local box=$1 job=$out/units/$1 build=$out/units/$1/build module parent parent_file
+  local reference_boxes=()
+  module=$(awk -F '\t' -v box="$box" '$2 == box { print $1; exit }' "$out/names.tsv")
+  mkdir -p "$build"
+  local shared
+  shared="$(clock_ports "$out/modules/$box.v" | tr '\n' ' ')rst_n"
+  if ! parent=$(netlist places "$borders" "$module" "${box%%__*}" "${unit_parameters[$box]}" \
+    "$out/modules/$box.v" "$build/wrapper.sv" "$shared" 2> "$build/places.log"); then
+    echo "equivalence $top, units/$box: FAIL, no wrapper ($(cat "$build/places.log"))"
+    return 1
+  fi
+  parent_file=$(grep -v '^+' "$out/sources.f" | xargs grep -l -E "^\s*module\s+$parent\b" | head -n 1)
+  { grep -v -x -F "$parent_file" "$out/sources.f"; echo "$build/wrapper.sv"; } > "$build/sources.f"
+
+  # Only the unit and the units below it are kept, since synthesis refuses
+  # to keep a module that the wrapper lacks
+  netlist subtree "$synthesized" "$module" > "$build/kept.v"
+  local keep
+  keep=$(sed -n -E 's/^module ([^ (]+).*/\1/p' "$build/kept.v" | sed -E 's/__[0-9a-f]+$//' | sort -u)
+  if ! DMN_SYNTH_STAGES=1 DMN_SYNTH_BORDERS=$borders DMN_KEEP_UNITS="${keep//$'\n'/ }" \
+    gatesyn "$tools/synth.tcl" "$parent" "$build/sources.f" "$constraints" "$build" \
+    "${defines[@]}" > "$build/synth.log" 2>&1; then
+    echo "equivalence $top, units/$box: FAIL, the wrapper did not build (see $build/synth.log)"
+    return 1
+  fi
+  netlist subtree "$build/$parent.v" "$module" > "$build/built.v"
+  if cmp -s "$build/kept.v" "$build/built.v"; then
+    echo "equivalence $top, units/$box: built again in its places, the same netlist as the kept module"
+  else
+    echo "equivalence $top, units/$box: built again in its places, a netlist unlike the kept module"
+  fi
+
+  mkdir -p "$build/modules"
+  netlist split "$build/$parent.v" "$build/modules"
+  cat "$build/modules/$parent.v" "$build/kept.v" > "$job/in/net.v"
+  rm -rf "$job/in/stages"
+  cp -r "$build/stages" "$job/in/stages"
+  write_reference "$job/in/ref.v" "$parent" "$build/sources.f" || {
+    echo "equivalence $top, units/$box: FAIL, no reference (see $job/in/ref.log)"
+    return 1
+  }
   {
-    echo "input_paths:"
-    echo "  - ['in/ref.v', 'in/ref.v.boxes']"
-    echo "  - ['in/net.v', 'in/ref.v.boxes']"
-    echo "verilog_design1_top: '${module%%__*}'"
-    echo "verilog_design2_top: '$module'"
-    echo "mode: replace"
-    echo "golden_x: free"
-    echo "coarse_cells: true"
-    mapfile -t clocks < <(clock_ports "$job/in/net.v")
-    if ((${#clocks[@]})); then
-      echo "clock: [$(printf "'%s', " "${clocks[@]}" | sed 's/, $//')]"
-    fi
-    if ((${#clocks[@]} > 1)); then
-      echo "control_rule: off"
-    fi
-    if has_port "$job/in/net.v" rst_n; then
-      echo "reset: {rst_n: 0}"
-      echo "reset_cycles: 3"
-    fi
+    unit_keys "$parent" "$parent" "$build/modules/$parent.v"
+    echo "hints: ['in/stages']"
   } | run_job "$job" "$unit_threads" "$unit_budget_s"
 }
+
+borders=$(dirname "$stages")/borders.txt
 running=0
 for module in "${units[@]}"; do
   [[ -f $out/units/$module/in/ref.v ]] || continue
-  unit_job "$module" > "$out/units/$module/verdict" &
+  if [[ " ${placed_units[*]} " == *" ${module%%__*} "* ]]; then
+    placed_job "$module" > "$out/units/$module/verdict" &
+  else
+    unit_job "$module" > "$out/units/$module/verdict" &
+  fi
   running=$((running + 1))
   if ((running >= unit_jobs)); then
     wait -n || true

@@ -39,5 +39,5 @@ PNR_FLOW_VARS = OPENROAD_EXE=$(shell command -v laypnr)
 DMN_GATE_SIM_OPTIONS := -nospecify
 
 # Equivalence of a routed netlist with its RTL, through its synthesized netlist
-# $(call EQUIV_CMD,top,file list,synthesized netlist,stages folder of its synthesis,routed netlist,result folder,defines)
-EQUIV_CMD = tools/equiv.sh $(1) $(2) $(3) $(4) $(5) $(6) $(7)
+# $(call EQUIV_CMD,top,file list,constraints,synthesized netlist,stages folder of its synthesis,routed netlist,result folder,defines)
+EQUIV_CMD = tools/equiv.sh $(1) $(2) $(3) $(4) $(5) $(6) $(7) $(8)

@@ -274,7 +274,7 @@ $(GATE): gate-%:
 	@rm -rf $(BUILD)/gate/$*; mkdir -p $(BUILD)/gate/$*; status=0; \
 	synthesized=$(abspath $(BUILD)/pnr/$*/synth/$*.v); \
 	routed=$(abspath $(call pnr_results,$*)/6_final.v); \
-	$(call EQUIV_CMD,$*,rtl/$*.f,$$synthesized,$(BUILD)/pnr/$*/synth/stages,$$routed,$(BUILD)/gate/$*/equiv,DMN_SMALL) \
+	$(call EQUIV_CMD,$*,rtl/$*.f,syn/constraints.sdc,$$synthesized,$(BUILD)/pnr/$*/synth/stages,$$routed,$(BUILD)/gate/$*/equiv,DMN_SMALL) \
 	  || status=1; \
 	echo $(gate_models) $$synthesized | tr ' ' '\n' > $(BUILD)/gate/$*/synthesized.f; \
 	DMN_SIM_RUN='$(DMN_SIM_RUN) $(DMN_GATE_SIM_OPTIONS)' python3 dv/run_tests.py $(GATE_TEST_$*) \

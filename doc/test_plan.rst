@@ -1953,13 +1953,14 @@ Netlists
 
 ``make gate`` runs after ``make pnr``, outside CI. The equivalence checker
 is to prove each routed netlist equal to its RTL, with the RAM macros as
-black boxes on both sides, and an undecided proof counts as a failure. It
-runs in two steps, the RTL against the synthesized netlist and that against
-the routed one. The second step proves on both tops; the first gives no
-answer, so no routed netlist is proved equal to its RTL. The synthesized
-netlist of each top runs one bit-exact test (``bitexact_k64_l16_a`` and
-``sample_bitexact_d``) on the simulator with the kit's cell models and our
-macro models. The testbench then has no internal probes and only the
+black boxes on both sides, and an undecided proof counts as a failure. The
+layout's synthesis keeps the large units as modules, so the proof runs unit
+by unit: the top's own logic against the RTL with the kept units as black
+boxes, each kept unit against its RTL, and the routed netlist against the
+synthesized one. Every job proves on both tops. The synthesized netlist of
+each top runs one bit-exact test with two jobs (``ctx_port_pair_k64_l16``
+and ``sample_ctx_port_pair_l16``) on the simulator with the kit's cell
+models and our macro models. The testbench then has no internal probes and only the
 checkers that it places itself, because the binds name RTL modules, so the
 sample top's Σ_y triangle is not compared before the sweeps. The results in
 memory and the completion entry are compared as in every bit-exact test. The
@@ -1967,12 +1968,11 @@ bench ``tb_gate_reset`` starts each synthesized and routed netlist with no
 initial value anywhere, memories included, and checks that PREADY, PSLVERR,
 every AXI VALID and READY, ``smp_tready`` and ``irq`` are known from the
 second cycle of reset to 200 cycles after its release. Both targets were
-run end to end on the release RTL, ``make gate`` with each equivalence job
-limited to 900 s.
+run end to end on the two-context RTL of commit 77baa83.
 
 With two contexts, the tests for the netlists are ``ctx_port_pair_k64_l16``
 and ``sample_ctx_port_pair_l16``. Each runs two jobs on one set that sweep
 together, bit-exact, and reads only ports and registers. They pass on the RTL
 in the mode that ``make gate`` uses (a design list in place of the top's
 file list, so without probes and bound checkers, and the cell models' timing
-off), but they have not yet been run on a netlist.
+off), and ``make gate`` runs them on the synthesized netlists.

@@ -115,15 +115,17 @@ The small build (`+define+DMN_SMALL`: 16 lanes, 256 users) is used for the
 fast bit-exact tests and for the layout, which has over 500,000 cells even at
 this size (`make pnr`). It is the full-size design with only that define
 changed, laid out from one configuration (`syn/config.mk`, with the top as
-`DMN_TOP`) and one set of constraints (`syn/constraints.sdc`) on ASAP7. The
-layout was last run with one job context, whose RAM wrappers place the Σ⁻¹
-triangle in 19 fakeregfile_64x64 macros, the signatures and γ̂ in one fakeram7_256x256
-each, and the Σ_y triangle (8 wordlines of 480 bits) in two
-fakeram7_64x256. With two contexts the small build has both Σ⁻¹ triangles
-in the same 19 macros (16 of their 64 words), and a γ̂ store and a Σ_y
-triangle per context. At full size both Σ⁻¹ triangles sit in 148
-fakeregfile_128x64 macros, where one context takes 148 fakeregfile_64x64.
-The wrappers build only arrays of up to 1,024 bits from flops. The RTL is formatted with Verible's formatter and the flags in
+`DMN_TOP`) and one set of constraints (`syn/constraints.sdc`) on ASAP7.
+With two contexts the small build has both Σ⁻¹ triangles in 19
+fakeregfile_64x64 macros (16 of their 64 words), the signatures in one
+fakeram7_256x256, and a γ̂ store (one fakeram7_256x256) and a Σ_y triangle
+(8 wordlines of 480 bits, two fakeram7_64x256) per context, 26 macros in
+all. At full size both Σ⁻¹ triangles sit in 148 fakeregfile_128x64 macros,
+where one context takes 148 fakeregfile_64x64. The wrappers build only
+arrays of up to 1,024 bits from flops. For the layout, synthesis keeps the
+large units as modules, so that the equivalence check can prove each unit
+against its RTL and the top with the units as black boxes. The RTL is
+formatted with Verible's formatter and the flags in
 `rtl/verible_format.flags`.
 
 ## Measured results
@@ -149,11 +151,11 @@ The wrappers build only arrays of up to 1,024 bits from flops. The RTL is format
 | deliberate one-line test bugs (mutants), 99 rows | every scored row killed by its test, proved equivalent by eqy or mcy, or one of at most two waived | 77 scored: 69 killed, 7 proved equivalent by eqy (M47, M58, M60, M86, M87, M89, M91), 1 waived (M08); 19 rows whose line is gone with the two-context changes and 3 whose copy does not build are not scored. Rows M01 to M91 are from the last run of the whole table, 922 s with three rows at a time on a machine shared with other work (load average about 50 on 8 cores), which came before the window fix of the builder. Rows M92 to M99 were run alone on the fixed RTL (`make mutants MUTANTS="M92 M93 M94 M95 M96 M97 M98 M99" MUTANT_JOBS=3`, 75 s) and all eight were killed | `make mutants MUTANT_JOBS=3` |
 | formal proofs at small sizes | every task proved | 69 tasks pass in 1,059 s on a shared machine (load average about 60 on 8 cores): unbounded proofs of the FIFO, burst queue, arbiter, DMA request cut, DMA bus rules (at one context and at two), the DMA engines' delivery to their clients and to the W channel (one context), stream front end (the owed count at one context, the owner queue at two), sequencer with its grants, pass arbiter (no overlapping passes, a granted pass inside the source window, turns), job controller with the register file at one context (order, queue, abort, and exactly one completion or halt for every fetched descriptor within 16N + 2 cycles when every wait of its surroundings ends within N, at N = 2, 4 and 6), power controller, covariance builder and the datapath's context isolation (writes and reads); bounded: the read engine's last flag to 14 cycles, the DMA engines' delivery at two contexts to 13 cycles (read) and 11 (write), three covariance-builder properties to 18 cycles and the job controller's two-context rules to 24 cycles; ten cover tasks | `make formal` |
 | line and branch coverage of the RTL (rtl/ without the macro models), small build under Verilator, and the cover points of the bound checkers | at least 90% of lines and 90% of branches in each top; every cover point hit | covariance top: 98.4% of lines (2,559 of 2,600) and 96.0% of branches (1,123 of 1,170); sample top: 98.6% (2,636 of 2,674) and 96.2% (1,150 of 1,195); below 90% in branches: dmn_sum_tree in both tops (16 of 18), for the reason in the test plan, and dmn_sequencer in the covariance top (62 of 71), whose missed arms were not examined; all 53 cover points of the covariance top and all 66 of the sample top hit | `make coverage` |
-| layout, covariance top, small build | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corner, 360 MHz | met: 634,102 of 634,102 nets routed, no DRC violation; WC setup +303.9 ps, hold +48.5 ps; BC setup +448.9 ps, hold +11.0 ps; 593,028 standard cells and 23 macros, 89,597 µm² of cells, 41.9% of a 215,843 µm² die | `make pnr` |
-| layout, sample top, small build | as above | met: 625,896 of 625,896 nets routed, no DRC violation; WC setup +293.4 ps, hold +34.1 ps; BC setup +458.8 ps, hold +10.2 ps; 585,334 standard cells and 23 macros, 88,255 µm² of cells, 41.9% of a 212,780 µm² die | `make pnr` |
-| synthesized netlists, one bit-exact test each | pass | pass: `bitexact_k64_l16_a` (covariance top, 24,727 cycles) and `sample_bitexact_d` (25,002 cycles) | `make gate` |
+| layout, covariance top, small build, two contexts | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corner, 360 MHz | met: 687,913 of 687,913 nets routed, no DRC violation; WC setup +208.6 ps, hold +43.4 ps; BC setup +425.9 ps, hold +12.0 ps; 627,448 standard cells and 26 macros, 103,235 µm² of cells, 42.6% of a 244,409 µm² die; RTL of commit 77baa83 | `make pnr` |
+| layout, sample top, small build, two contexts | as above | met: 674,600 of 674,600 nets routed, no DRC violation; WC setup +0.3 ps, on a path from smp_tvalid into the stream front end's owner queue, hold +44.9 ps; BC setup +312.5 ps, hold +9.2 ps; 613,907 standard cells and 26 macros, 100,892 µm² of cells, 42.6% of a 239,059 µm² die; RTL of commit 77baa83 | `make pnr` |
+| synthesized netlists, one bit-exact test each | pass | pass, two jobs of one set sweeping together in the two contexts, each job's completion, list and records equal to the model's: `ctx_port_pair_k64_l16` (covariance top, 13,892 cycles) and `sample_ctx_port_pair_l16` (13,541 cycles) | `make gate` |
 | netlists out of reset from unknown state | PREADY, PSLVERR, every AXI VALID and READY, smp_tready and irq known | known in all 1,863 checks of each synthesized and each routed netlist of both tops | `make gate` |
-| routed netlists equal to the RTL | proved | not proved: each routed netlist is proved equal to its synthesized netlist (covariance top 16 s, sample top 72 s), but the synthesized netlist against the RTL gave no answer in the 900 s allowed (9.5 GB and 9.1 GB) | `make gate` with a budget of 900 s a job |
+| routed netlists equal to the RTL | proved | proved on both tops, unit by unit: the top's own logic with the kept units as black boxes, each kept unit against its RTL (the scalar element with hints from a second build of it in place), and the routed netlist against the synthesized one; 50 jobs on the covariance top and 51 on the sample top, every one proved, the longest 408 s (the sample top's row broadcast); `make gate` took 11 and 10 minutes | `make gate` |
 
 The access figure reads the requirement the way the design review settled
 it: a read served from a wordline's written flag counts as its read, and a
@@ -370,16 +372,19 @@ Each item is listed with its reason. None of them fails CI.
   tests check both flags in every completion entry, and the pair runs of
   the datapath bench check the datapath's saturation flags of each context
   after every update.
-- No routed netlist is proved equal to its RTL. The equivalence checker
-  proves each routed netlist equal to its synthesized netlist in about a
-  minute, but gives no answer on the synthesized netlist against the RTL,
-  on either top, within 900 s in `make gate` or within 3,000 s by hand.
-  The scalar element holds it up: synthesis folds the upper bits of its row
-  multipliers' partial products into their sign, which the checker cannot
-  pair, and every other unit proves alone in seconds to a minute. A
-  synthesis for layout that keeps the multipliers provable and the large
-  units as modules, proved unit by unit, is the likely way; it needs a new
-  layout and was not tried. The tools page has the runs.
+- The layouts, gate-level runs and equivalence proofs ran on the RTL of
+  commit 77baa83. The stream front end changed after it (a flushed job now
+  hands its frame over as a drop at once, one more term in the owner
+  queue's update), and the sample top was not laid out again. Its worst
+  slow-corner setup slack, +0.3 ps, is on a path into that queue, so the
+  change may cost the 360 MHz target there. The covariance top has no
+  stream front end.
+- The equivalence proof of the scalar element gets its hints from a second
+  synthesis of the unit in place, whose netlist differs from the kept
+  module's in about 1% of cells. A planted change of one gate in a row
+  multiplier's partial product gave no answer within 998 s, which fails
+  `make gate` but does not show that the proof would find such a fault.
+  The tools page has the runs.
 - The gate-level tests run without the testbench's internal probes and
   bound checkers, and the sample test without the Σ_y check before the
   sweeps. The cell models run without timing, so a gated clock reaches its

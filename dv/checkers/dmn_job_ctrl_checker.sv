@@ -289,8 +289,16 @@ module dmn_job_ctrl_checker
                      && (ctx_status[index].phase inside {PHASE_FETCH, PHASE_SET_WAIT, PHASE_LOAD,
                                                          PHASE_SWEEP, PHASE_RESULTS});
 
+    // Registered here, because Verilator's |=> on this generate-local net
+    // fired in a cycle where the net was low
+    logic abort_acts_q;
+
+    always @(posedge clk) begin
+      abort_acts_q <= rst_n && abort_acts;
+    end
+
     abort_acts_on_named: assert property (@(posedge clk) disable iff (!rst_n)
-      abort_acts |=> ctx_flush[index])
+      abort_acts_q |-> ctx_flush[index])
       else $error("dmn_job_ctrl_checker: abort of %0d/%0d left context %0d running",
                   $past(abort_ptr.index), $past(abort_ptr.wrap), index);
 

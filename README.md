@@ -146,8 +146,8 @@ formatted with Verible's formatter and the flags in
 | two contexts, sample top: a source that holds a frame or pauses in it (full build K = 256 unless noted) | no source behaviour stops both jobs; one beat a clock inside a frame while the source has no gap of 16 cycles or more | the first job completes while the source holds the second frame, before its first beat (L = 16, small build) and mid-frame (L = 16 small build, L = 32); after the source resumes a beat waits at most 1 cycle; in random 75% gaps a beat waits at most 5 cycles at L = 16 (small build, bound W = 8) and 28 cycles at L = 32 (bound 32, 36 beats refused); the second frame held until the first job sweeps waits 1 cycle at its first beat and none inside at L = 32 and 64, and none at all at L = 100 and 128; all jobs bit-exact | `make test` (sample_ctx_hold_*, sample_ctx_random_gap_*, sample_ctx_second_frame_*) |
 | engine clock during the fill, sample top, L = 128 (full build, K = 256, M = 32, 20% stream gaps) | as little power as the algorithm allows (no figure) | runs in 48.5% (2,535) of the 5,226 fill cycles, and the gate closes 14 cycles after a pass's last token; with the former 32-cycle drain count the same test gave 60.4% (3,156) and 33 cycles | `make test` (sample_gate_fill_l128) |
 | operand isolation, L = 32 (full build) | lanes beyond L hold their operands | no operand register of the 96 absent lanes changes over a whole job | `make test` (isolation_l32) |
-| synthesis, full size, slow corner, covariance top (release RTL and constraints) | 360 MHz | worst slack +414 ps with ideal clocks (the synthesis tool times with ideal clocks only; the six clock gates, all the kit's ICGx1 cell, are in the netlist), period 1,713 ps by its layout estimate with a clock tree, set by the path from the captured APB address to PRDATA; 3,233,028 cells, 330,925 registers, 524,487 µm² | `make synth` |
-| synthesis, full size, slow corner, sample top (release RTL and constraints) | 360 MHz | worst slack +403 ps with ideal clocks, period 1,734 ps by the layout estimate, set by the same PRDATA path; 3,285,775 cells, 328,304 registers, 531,802 µm²; seven ICGx1 gates | `make synth-sample` |
+| synthesis, full size, slow corner, covariance top (release-1.0 RTL and constraints, one context) | 360 MHz | worst slack +414 ps with ideal clocks (the synthesis tool times with ideal clocks only; the six clock gates, all the kit's ICGx1 cell, are in the netlist), period 1,713 ps by its layout estimate with a clock tree, set by the path from the captured APB address to PRDATA; 3,233,028 cells, 330,925 registers, 524,487 µm² | `make synth` |
+| synthesis, full size, slow corner, sample top (release-1.0 RTL and constraints, one context) | 360 MHz | worst slack +403 ps with ideal clocks, period 1,734 ps by the layout estimate, set by the same PRDATA path; 3,285,775 cells, 328,304 registers, 531,802 µm²; seven ICGx1 gates | `make synth-sample` |
 | deliberate one-line test bugs (mutants), 99 rows | every scored row killed by its test, proved equivalent by eqy or mcy, or one of at most two waived | 77 scored: 69 killed, 7 proved equivalent by eqy (M47, M58, M60, M86, M87, M89, M91), 1 waived (M08); 19 rows whose line is gone with the two-context changes and 3 whose copy does not build are not scored. Rows M01 to M91 are from the last run of the whole table, 922 s with three rows at a time on a machine shared with other work (load average about 50 on 8 cores), which came before the window fix of the builder. Rows M92 to M99 were run alone on the fixed RTL (`make mutants MUTANTS="M92 M93 M94 M95 M96 M97 M98 M99" MUTANT_JOBS=3`, 75 s) and all eight were killed | `make mutants MUTANT_JOBS=3` |
 | formal proofs at small sizes | every task proved | 69 tasks pass in 1,059 s on a shared machine (load average about 60 on 8 cores): unbounded proofs of the FIFO, burst queue, arbiter, DMA request cut, DMA bus rules (at one context and at two), the DMA engines' delivery to their clients and to the W channel (one context), stream front end (the owed count at one context, the owner queue at two), sequencer with its grants, pass arbiter (no overlapping passes, a granted pass inside the source window, turns), job controller with the register file at one context (order, queue, abort, and exactly one completion or halt for every fetched descriptor within 16N + 2 cycles when every wait of its surroundings ends within N, at N = 2, 4 and 6), power controller, covariance builder and the datapath's context isolation (writes and reads); bounded: the read engine's last flag to 14 cycles, the DMA engines' delivery at two contexts to 13 cycles (read) and 11 (write), three covariance-builder properties to 18 cycles and the job controller's two-context rules to 24 cycles; ten cover tasks | `make formal` |
 | line and branch coverage of the RTL (rtl/ without the macro models), small build under Verilator, and the cover points of the bound checkers | at least 90% of lines and 90% of branches in each top; every cover point hit | covariance top: 98.4% of lines (2,559 of 2,600) and 96.0% of branches (1,123 of 1,170); sample top: 98.6% (2,636 of 2,674) and 96.2% (1,150 of 1,195); below 90% in branches: dmn_sum_tree in both tops (16 of 18), for the reason in the test plan, and dmn_sequencer in the covariance top (62 of 71), whose missed arms were not examined; all 53 cover points of the covariance top and all 66 of the sample top hit | `make coverage` |
@@ -238,12 +238,13 @@ Each item is listed with its reason. None of them fails CI.
   takes as the loader: the oldest job on that set in a context that has
   passed its check and not failed. The rule comes from the interface
   chapter; the block's own charge is not read.
-- `make fullsize` was not run with two contexts, neither the two default
-  jobs queued together against 3.45 million cycles nor the one-job figures.
-  `make synth`, `make pnr` and `make gate` were not run either, so the
-  figures above are those of the release-1.0 RTL, and the timing of the
-  context selects added to the datapath is unchecked.
-- A build with one context keeps release 1.0's behaviour, cycle counts and
+- `make synth` and `make synth-sample` were not run with two contexts, so
+  their figures above are those of the release-1.0 RTL. Each full-size
+  synthesis needs about 10 GB and an hour; three tries were killed for
+  memory at 9 to 10 GB while the machine ran other work, and none was made
+  on a quiet machine. The timing of the context selects at full size is
+  therefore checked only on the small build, by the layouts.
+FULLSIZE_ITEM- A build with one context keeps release 1.0's behaviour, cycle counts and
   memories, shown by the tests, but not its exact area: the q path's b
   select has registers of its own (2 × 64 bits at full size), and a few
   control flops were added. It was not checked for equivalence with the

@@ -135,7 +135,7 @@ formatted with Verible's formatter and the flags in
 | cycles per steady-state update, L = 100 (full build, K = 256, one sweep), a job alone | at most 2L + 25 = 225 | 183 (median and maximum over 256 updates, minimum 160), the same with two contexts built in and with one | `make test` (perf_update_l100, perf_update_l100_one_context) |
 | two contexts in steady state, L = 100 (full build, K = 256): cycles for a pair of updates, one of each context | at most 270 | 260 in every one of 501 pairs, timed from the first Σ⁻¹ read of one context's fused pass to that of its next; the interval between one context's γ̂ writes ranges from 237 to 283 (median 260), because the γ̂ write comes at the end of a scalar tail whose length varies | `make test` (ctx_perf_pair_l100) |
 | default sample job, K = 2048, L = 100, M = 196, six sweeps | at most 2,850,000 cycles from descriptor fetch to completion | 2,068,643 and 2,066,540, both bit-exact, on the release-1.0 RTL; not rerun with two contexts | `make fullsize` (fullsize_sample) |
-| two default sample jobs queued together from reset | at most 3,450,000 cycles from the first descriptor fetch to the second completion, both bit-exact | not run | `make fullsize` (fullsize_sample_two_contexts) |
+| two default sample jobs queued together from reset | at most 3,450,000 cycles from the first descriptor fetch to the second completion, both bit-exact | not measured: the run did not end in the time available (see the known issues) | `make fullsize` (fullsize_sample_two_contexts) |
 | Σ⁻¹ accesses per update, L = 128 (full build, two sweeps) | each wordline read once; written once when the rank-1 term is non-zero, never otherwise | a job alone: 64 reads in every one of 512 updates; writes in exactly the 410 updates whose rank-1 term the model says is non-zero; never two. Two jobs at once (K = 256, one set): context 0 read all 64 wordlines once in each of its 512 updates and wrote them in exactly the model's 390; context 1 likewise in its 256 updates, writing in the model's 196; 255 and 256 of those updates ran while the other context swept | `make test` (perf_access_l128, ctx_perf_access_l128) |
 | Σ⁻¹ storage at L = 128 | at most 55% of the full matrix, for each context | 606,208 bits a context, 50%; both contexts in one double-depth set of 148 fakeregfile_128x64 at full size | none: worked out from the RAM wrappers' parameters |
 | idle: no flop outside the register file toggles over 10,000 cycles | none | no value change of any signal outside the register file (about 14,700 signals on the small build, 101,082 on the full build) after reset, after a completed job, after a bus-error job and after an aborted job, in both tops, and after two jobs that ran at once | `make test` (idle_after_*) |
@@ -148,14 +148,14 @@ formatted with Verible's formatter and the flags in
 | operand isolation, L = 32 (full build) | lanes beyond L hold their operands | no operand register of the 96 absent lanes changes over a whole job | `make test` (isolation_l32) |
 | synthesis, full size, slow corner, covariance top (release-1.0 RTL and constraints, one context) | 360 MHz | worst slack +414 ps with ideal clocks (the synthesis tool times with ideal clocks only; the six clock gates, all the kit's ICGx1 cell, are in the netlist), period 1,713 ps by its layout estimate with a clock tree, set by the path from the captured APB address to PRDATA; 3,233,028 cells, 330,925 registers, 524,487 µm² | `make synth` |
 | synthesis, full size, slow corner, sample top (release-1.0 RTL and constraints, one context) | 360 MHz | worst slack +403 ps with ideal clocks, period 1,734 ps by the layout estimate, set by the same PRDATA path; 3,285,775 cells, 328,304 registers, 531,802 µm²; seven ICGx1 gates | `make synth-sample` |
-| deliberate one-line test bugs (mutants), 99 rows | every scored row killed by its test, proved equivalent by eqy or mcy, or one of at most two waived | 77 scored: 69 killed, 7 proved equivalent by eqy (M47, M58, M60, M86, M87, M89, M91), 1 waived (M08); 19 rows whose line is gone with the two-context changes and 3 whose copy does not build are not scored. Rows M01 to M91 are from the last run of the whole table, 922 s with three rows at a time on a machine shared with other work (load average about 50 on 8 cores), which came before the window fix of the builder. Rows M92 to M99 were run alone on the fixed RTL (`make mutants MUTANTS="M92 M93 M94 M95 M96 M97 M98 M99" MUTANT_JOBS=3`, 75 s) and all eight were killed | `make mutants MUTANT_JOBS=3` |
-| formal proofs at small sizes | every task proved | 69 tasks pass in 1,059 s on a shared machine (load average about 60 on 8 cores): unbounded proofs of the FIFO, burst queue, arbiter, DMA request cut, DMA bus rules (at one context and at two), the DMA engines' delivery to their clients and to the W channel (one context), stream front end (the owed count at one context, the owner queue at two), sequencer with its grants, pass arbiter (no overlapping passes, a granted pass inside the source window, turns), job controller with the register file at one context (order, queue, abort, and exactly one completion or halt for every fetched descriptor within 16N + 2 cycles when every wait of its surroundings ends within N, at N = 2, 4 and 6), power controller, covariance builder and the datapath's context isolation (writes and reads); bounded: the read engine's last flag to 14 cycles, the DMA engines' delivery at two contexts to 13 cycles (read) and 11 (write), three covariance-builder properties to 18 cycles and the job controller's two-context rules to 24 cycles; ten cover tasks | `make formal` |
+| deliberate one-line test bugs (mutants), 108 rows | every scored row killed by its test, proved equivalent by eqy or mcy, or one of at most two waived | 86 scored: 77 killed, 8 proved equivalent by eqy (M47, M58, M60, M86, M87, M89, M91, M105), 1 waived (M08); 19 rows whose line is gone with the two-context changes and 3 whose copy does not build are not scored. The whole table ran on the release RTL in 634 s, four rows at a time, in the CI run of commit af7454c | `make mutants` |
+| formal proofs at small sizes | every task proved | 69 tasks. The last whole run, in CI on commit af7454c on a loaded machine, passed 68 in 2,110 s; `dmn_stream_rx:two` ran out of its 30 minutes while its assumptions admitted the halt of a filling job. With that case left to the simulations (commit 7517899), the front end's tasks prove alone in 38 s (one), 436 s (two) and 641 s (two_end). Unbounded: the FIFO, burst queue, arbiter, DMA request cut, DMA bus rules (at one context and at two), the DMA engines' delivery to their clients and to the W channel (one context) and their charge of each response to its context (two), stream front end (the owed count at one context, the owner queue at two), sequencer with its grants, pass arbiter (no overlapping passes, a granted pass inside the source window, turns), job controller with the register file at one context (order, queue, abort, and exactly one completion or halt for every fetched descriptor within 16N + 2 cycles when every wait of its surroundings ends within N, at N = 2, 4 and 6) and at two (fetch rules, aborts, completion or halt within 49N + 34 cycles at N = 2, 6 and 10, the set-change ring at N = 2), power controller, covariance builder and the datapath's context isolation (writes and reads). Bounded: the read engine's last flag to 14 cycles, the DMA engines' delivery at two contexts to 13 cycles (read) and 11 (write), three covariance-builder properties to 18 cycles and the builder with the pass arbiter to 24 cycles. Ten cover tasks | `make formal` |
 | line and branch coverage of the RTL (rtl/ without the macro models), small build under Verilator, and the cover points of the bound checkers | at least 90% of lines and 90% of branches in each top; every cover point hit | covariance top: 98.4% of lines (2,559 of 2,600) and 96.0% of branches (1,123 of 1,170); sample top: 98.6% (2,636 of 2,674) and 96.2% (1,150 of 1,195); below 90% in branches: dmn_sum_tree in both tops (16 of 18), for the reason in the test plan, and dmn_sequencer in the covariance top (62 of 71), whose missed arms were not examined; all 53 cover points of the covariance top and all 66 of the sample top hit | `make coverage` |
-| layout, covariance top, small build, two contexts | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corner, 360 MHz | met: 687,913 of 687,913 nets routed, no DRC violation; WC setup +208.6 ps, hold +43.4 ps; BC setup +425.9 ps, hold +12.0 ps; 627,448 standard cells and 26 macros, 103,235 µm² of cells, 42.6% of a 244,409 µm² die; RTL of commit 77baa83 | `make pnr` |
-| layout, sample top, small build, two contexts | as above | met: 674,600 of 674,600 nets routed, no DRC violation; WC setup +0.3 ps, on a path from smp_tvalid into the stream front end's owner queue, hold +44.9 ps; BC setup +312.5 ps, hold +9.2 ps; 613,907 standard cells and 26 macros, 100,892 µm² of cells, 42.6% of a 239,059 µm² die; RTL of commit 77baa83 | `make pnr` |
-| synthesized netlists, one bit-exact test each | pass | pass, two jobs of one set sweeping together in the two contexts, each job's completion, list and records equal to the model's: `ctx_port_pair_k64_l16` (covariance top, 13,892 cycles) and `sample_ctx_port_pair_l16` (13,541 cycles) | `make gate` |
+| layout, covariance top, small build, two contexts | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corner, 360 MHz | met: 687,913 of 687,913 nets routed, no DRC violation; WC setup +208.6 ps, hold +43.4 ps; BC setup +425.9 ps, hold +12.0 ps; 627,448 standard cells and 26 macros, 103,235 µm² of cells, 42.6% of a 244,409 µm² die; RTL of commit 77baa83, which differs from the release RTL only in the stream front end, a unit the covariance top does not hold | `make pnr` |
+| layout, sample top, small build, two contexts | as above | met: 675,014 of 675,014 nets routed, no DRC violation; WC setup +48.9 ps, hold +47.3 ps; BC setup +433.4 ps, hold +10.3 ps; 618,775 standard cells and 26 macros, 101,161 µm² of cells, 42.7% of a 239,064 µm² die; RTL of commit 4b2cfca, the release RTL (a first layout on 77baa83, before the stream front end's last change, met with WC setup +0.3 ps) | `make pnr` |
+| synthesized netlists, one bit-exact test each | pass | pass, two jobs of one set sweeping together in the two contexts, each job's completion, list and records equal to the model's: `ctx_port_pair_k64_l16` (covariance top, 13,892 cycles, RTL of commit 77baa83) and `sample_ctx_port_pair_l16` (release RTL) | `make gate` |
 | netlists out of reset from unknown state | PREADY, PSLVERR, every AXI VALID and READY, smp_tready and irq known | known in all 1,863 checks of each synthesized and each routed netlist of both tops | `make gate` |
-| routed netlists equal to the RTL | proved | proved on both tops, unit by unit: the top's own logic with the kept units as black boxes, each kept unit against its RTL (the scalar element with hints from a second build of it in place), and the routed netlist against the synthesized one; 50 jobs on the covariance top and 51 on the sample top, every one proved, the longest 408 s (the sample top's row broadcast); `make gate` took 11 and 10 minutes | `make gate` |
+| routed netlists equal to the RTL | proved | proved on both tops, unit by unit: the top's own logic with the kept units as black boxes, each kept unit against its RTL (the scalar element with hints from a second build of it in place), and the routed netlist against the synthesized one. Covariance top (RTL of commit 77baa83): all 50 jobs proved in `make gate`, the longest 131 s. Sample top (release RTL): 50 of 51 jobs proved in `make gate`; the row broadcast unit gave no answer within its 1,200 s on a loaded machine, so that `make gate` failed, and the same job run again by hand with three threads and 2,400 s proved in 69 s | `make gate` |
 
 The access figure reads the requirement the way the design review settled
 it: a read served from a wordline's written flag counts as its read, and a
@@ -244,7 +244,16 @@ Each item is listed with its reason. None of them fails CI.
   memory at 9 to 10 GB while the machine ran other work, and none was made
   on a quiet machine. The timing of the context selects at full size is
   therefore checked only on the small build, by the layouts.
-FULLSIZE_ITEM- A build with one context keeps release 1.0's behaviour, cycle counts and
+- `make fullsize` was not run to its end on this release, so the target of
+  3.45 million cycles for two default sample jobs queued together is not
+  measured, and the one-job figures in the table are release 1.0's. On the
+  simulator of record the full build ran at about 6,000 cycles a minute on
+  the loaded machine, so `fullsize_default` (about 4.1 million cycles) would
+  have taken some 11 hours; it was stopped at 400,000 cycles, with no error.
+  A run of `fullsize_sample_two_contexts` under Verilator, built
+  unoptimized as `make test` builds it, was stopped after two hours with no
+  result.
+- A build with one context keeps release 1.0's behaviour, cycle counts and
   memories, shown by the tests, but not its exact area: the q path's b
   select has registers of its own (2 × 64 bits at full size), and a few
   control flops were added. It was not checked for equivalence with the
@@ -298,6 +307,11 @@ FULLSIZE_ITEM- A build with one context keeps release 1.0's behaviour, cycle cou
   hands a flushed job's frame over as a drop has no row in the mutant table;
   the tests that caught its absence are `sample_ctx_sig_retry`,
   `sample_ctx_sig_retry_frame_end` and `sample_ctx_missing_tlast_b`.
+- The stream front end's proof assumes that no job ends while it fills.
+  A halt does end a filling job, in the cycle of its flush, and that case
+  is left to the `sample_halt_*` simulations and the front end's checker,
+  because with it admitted the induction at two contexts ran past half an
+  hour.
 - A completion-write error halts both contexts. The other job stops with no
   completion entry, and its descriptor counts as consumed, as the interface
   chapter says.
@@ -363,23 +377,12 @@ FULLSIZE_ITEM- A build with one context keeps release 1.0's behaviour, cycle cou
   MAC column's b flag hidden in the first cycle after reset, and that the
   sequencer ignores the flag in IDLE, where it is in that cycle, is shown
   by reading.
-- The whole mutant table has not been run since the window fix of the
-  covariance builder. Only its new rows (M92 to M99, drawn on the builder,
-  the stream front end and the pass arbiter) were run on the fixed RTL. The
-  draw took no line of the pass arbiter, so its new lines have no row.
 - The two-context engine bench (`engine_16_k64` and its variants) checks
   each context's records, sweeps, early exit, active count and updates, but
   not the rejected and saturated flags of its statistics. The top-level
   tests check both flags in every completion entry, and the pair runs of
   the datapath bench check the datapath's saturation flags of each context
   after every update.
-- The layouts, gate-level runs and equivalence proofs ran on the RTL of
-  commit 77baa83. The stream front end changed after it (a flushed job now
-  hands its frame over as a drop at once, one more term in the owner
-  queue's update), and the sample top was not laid out again. Its worst
-  slow-corner setup slack, +0.3 ps, is on a path into that queue, so the
-  change may cost the 360 MHz target there. The covariance top has no
-  stream front end.
 - The equivalence proof of the scalar element gets its hints from a second
   synthesis of the unit in place, whose netlist differs from the kept
   module's in about 1% of cells. A planted change of one gate in a row

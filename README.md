@@ -150,7 +150,7 @@ formatted with Verible's formatter and the flags in
 | synthesis, full size, slow corner, sample top (release-1.0 RTL and constraints, one context) | 360 MHz | worst slack +403 ps with ideal clocks, period 1,734 ps by the layout estimate, set by the same PRDATA path; 3,285,775 cells, 328,304 registers, 531,802 µm²; seven ICGx1 gates | `make synth-sample` |
 | deliberate one-line test bugs (mutants), 108 rows | every scored row killed by its test, proved equivalent by eqy or mcy, or one of at most two waived | 86 scored: 77 killed, 8 proved equivalent by eqy (M47, M58, M60, M86, M87, M89, M91, M105), 1 waived (M08); 19 rows whose line is gone with the two-context changes and 3 whose copy does not build are not scored. The whole table ran on the release RTL in 634 s, four rows at a time, in the CI run of commit af7454c | `make mutants` |
 | formal proofs at small sizes | every task proved | 69 tasks. The last whole run, in CI on commit af7454c on a loaded machine, passed 68 in 2,110 s; `dmn_stream_rx:two` ran out of its 30 minutes while its assumptions admitted the halt of a filling job. With that case left to the simulations (commit 7517899), the front end's tasks prove alone in 38 s (one), 436 s (two) and 641 s (two_end). Unbounded: the FIFO, burst queue, arbiter, DMA request cut, DMA bus rules (at one context and at two), the DMA engines' delivery to their clients and to the W channel (one context) and their charge of each response to its context (two), stream front end (the owed count at one context, the owner queue at two), sequencer with its grants, pass arbiter (no overlapping passes, a granted pass inside the source window, turns), job controller with the register file at one context (order, queue, abort, and exactly one completion or halt for every fetched descriptor within 16N + 2 cycles when every wait of its surroundings ends within N, at N = 2, 4 and 6) and at two (fetch rules, aborts, completion or halt within 49N + 34 cycles at N = 2, 6 and 10, the set-change ring at N = 2), power controller, covariance builder and the datapath's context isolation (writes and reads). Bounded: the read engine's last flag to 14 cycles, the DMA engines' delivery at two contexts to 13 cycles (read) and 11 (write), three covariance-builder properties to 18 cycles and the builder with the pass arbiter to 24 cycles. Ten cover tasks | `make formal` |
-| line and branch coverage of the RTL (rtl/ without the macro models), small build under Verilator, and the cover points of the bound checkers | at least 90% of lines and 90% of branches in each top; every cover point hit | covariance top: 98.4% of lines (2,559 of 2,600) and 96.0% of branches (1,123 of 1,170); sample top: 98.6% (2,636 of 2,674) and 96.2% (1,150 of 1,195); below 90% in branches: dmn_sum_tree in both tops (16 of 18), for the reason in the test plan, and dmn_sequencer in the covariance top (62 of 71), whose missed arms were not examined; all 53 cover points of the covariance top and all 66 of the sample top hit | `make coverage` |
+| line and branch coverage of the RTL (rtl/ without the macro models), small build under Verilator, and the cover points of the bound checkers | at least 90% of lines and 90% of branches in each top; every cover point hit | covariance top: 98.9% of lines (2,569 of 2,597) and 96.9% of branches (1,133 of 1,169); sample top: 99.0% (2,655 of 2,681) and 97.0% (1,163 of 1,199); below 90% in branches: dmn_sum_tree in both tops (16 of 18), for the reason in the test plan; all 106 cover points of the covariance top and all 128 of the sample top hit, the two-context points among them; on commit 949582e, the release RTL | `make coverage` |
 | layout, covariance top, small build, two contexts | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corner, 360 MHz | met: 687,913 of 687,913 nets routed, no DRC violation; WC setup +208.6 ps, hold +43.4 ps; BC setup +425.9 ps, hold +12.0 ps; 627,448 standard cells and 26 macros, 103,235 µm² of cells, 42.6% of a 244,409 µm² die; RTL of commit 77baa83, which differs from the release RTL only in the stream front end, a unit the covariance top does not hold | `make pnr` |
 | layout, sample top, small build, two contexts | as above | met: 675,014 of 675,014 nets routed, no DRC violation; WC setup +48.9 ps, hold +47.3 ps; BC setup +433.4 ps, hold +10.3 ps; 618,775 standard cells and 26 macros, 101,161 µm² of cells, 42.7% of a 239,064 µm² die; RTL of commit 4b2cfca, the release RTL (a first layout on 77baa83, before the stream front end's last change, met with WC setup +0.3 ps) | `make pnr` |
 | synthesized netlists, one bit-exact test each | pass | pass, two jobs of one set sweeping together in the two contexts, each job's completion, list and records equal to the model's: `ctx_port_pair_k64_l16` (covariance top, 13,892 cycles, RTL of commit 77baa83) and `sample_ctx_port_pair_l16` (release RTL) | `make gate` |
@@ -162,16 +162,14 @@ it: a read served from a wordline's written flag counts as its read, and a
 wordline is not written in an update whose rank-1 term is zero, which saves
 that share of the Σ⁻¹ write energy.
 
-Coverage by file, from `make coverage`. Two units are below 90% in
-branches. In dmn_sum_tree the `else` of `stage == 1` is taken only by the
-second compression stage of the 128-lane build, which is not measured, and
-the false side of `count > 1` is taken in neither build, because no group
-holds a single vector. dmn_sequencer of the covariance top misses 9 of
-71 branches. Most runs of the coverage plan hold one job at a time, and the
-missed arms were not examined one by one. The exclusions and the rules of
-the count are in the test plan. The wrap arm of `next_ptr` in `dmn_fifo` is
-counted as missed although the FIFOs wrap, because Verilator emits no
-counter increment for an arm of a function that ends in `return`.
+Coverage by file, from `make coverage`. One unit is below 90% in branches.
+In dmn_sum_tree the `else` of `stage == 1` is taken only by the second
+compression stage of the 128-lane build, which is not measured, and the
+false side of `count > 1` is taken in neither build, because no group holds
+a single vector. The exclusions and the rules of the count are in the test
+plan. The wrap arm of `next_ptr` in `dmn_fifo` is counted as missed although
+the FIFOs wrap, because Verilator emits no counter increment for an arm of a
+function that ends in `return`.
 
 | file | covariance top, lines | covariance top, branches | sample top, lines | sample top, branches |
 | --- | --- | --- | --- | --- |
@@ -182,7 +180,7 @@ counter increment for an arm of a function that ends in `return`.
 | dmn_axi_dma_wr.sv | 93/93 (100.0%) | 52/53 (98.1%) | 93/93 (100.0%) | 52/53 (98.1%) |
 | dmn_clock_gate.sv | 3/3 (100.0%) | 2/2 (100.0%) | 3/3 (100.0%) | 2/2 (100.0%) |
 | dmn_core.sv | no procedural code |   | no procedural code |   |
-| dmn_cov_builder.sv | not in this top |   | 120/120 (100.0%) | 49/49 (100.0%) |
+| dmn_cov_builder.sv | not in this top |   | 130/130 (100.0%) | 54/54 (100.0%) |
 | dmn_cov_loader.sv | 174/176 (98.9%) | 69/71 (97.2%) | not in this top |   |
 | dmn_divider.sv | 39/39 (100.0%) | 13/13 (100.0%) | 39/39 (100.0%) | 13/13 (100.0%) |
 | dmn_dma_burst_queue.sv | 45/45 (100.0%) | 21/21 (100.0%) | 45/45 (100.0%) | 21/21 (100.0%) |
@@ -190,7 +188,7 @@ counter increment for an arm of a function that ends in `return`.
 | dmn_dma_request.sv | 30/30 (100.0%) | 16/16 (100.0%) | 30/30 (100.0%) | 16/16 (100.0%) |
 | dmn_engine.sv | 58/58 (100.0%) | 24/24 (100.0%) | 58/58 (100.0%) | 24/24 (100.0%) |
 | dmn_fifo.sv | 18/19 (94.7%) | 13/14 (92.9%) | 18/19 (94.7%) | 13/14 (92.9%) |
-| dmn_job_cpl.sv | 63/63 (100.0%) | 30/32 (93.8%) | 63/63 (100.0%) | 30/32 (93.8%) |
+| dmn_job_cpl.sv | 63/63 (100.0%) | 32/32 (100.0%) | 63/63 (100.0%) | 32/32 (100.0%) |
 | dmn_job_ctrl.sv | 54/55 (98.2%) | 27/28 (96.4%) | 54/55 (98.2%) | 27/28 (96.4%) |
 | dmn_job_fetch.sv | 77/77 (100.0%) | 26/26 (100.0%) | 77/77 (100.0%) | 26/26 (100.0%) |
 | dmn_job_seq.sv | 204/214 (95.3%) | 110/120 (91.7%) | 206/214 (96.3%) | 111/120 (92.5%) |
@@ -200,26 +198,26 @@ counter increment for an arm of a function that ends in `return`.
 | dmn_mac_lane.sv | 215/215 (100.0%) | 93/94 (98.9%) | 215/215 (100.0%) | 93/94 (98.9%) |
 | dmn_mult_pipe.sv | 48/48 (100.0%) | 17/18 (94.4%) | 48/48 (100.0%) | 17/18 (94.4%) |
 | dmn_multiplier.sv | 56/56 (100.0%) | 9/9 (100.0%) | 56/56 (100.0%) | 9/9 (100.0%) |
-| dmn_pass_arbiter.sv | 28/28 (100.0%) | 10/10 (100.0%) | 28/28 (100.0%) | 10/10 (100.0%) |
+| dmn_pass_arbiter.sv | 26/26 (100.0%) | 10/10 (100.0%) | 26/26 (100.0%) | 10/10 (100.0%) |
 | dmn_pkg.sv | no procedural code |   | no procedural code |   |
 | dmn_power_ctrl.sv | 10/10 (100.0%) | 4/4 (100.0%) | 10/10 (100.0%) | 4/4 (100.0%) |
-| dmn_ram_1r1w.sv | 1/1 (100.0%) | none | 1/1 (100.0%) | none |
-| dmn_ram_1rw.sv | 1/1 (100.0%) | none | 1/1 (100.0%) | none |
+| dmn_ram_1r1w.sv | 1/1 (100.0%) | 0/0 (-%) | 1/1 (100.0%) | 0/0 (-%) |
+| dmn_ram_1rw.sv | 1/1 (100.0%) | 0/0 (-%) | 1/1 (100.0%) | 0/0 (-%) |
 | dmn_regs.sv | 230/234 (98.3%) | 107/110 (97.3%) | 233/234 (99.6%) | 109/110 (99.1%) |
 | dmn_reset_sync.sv | 5/5 (100.0%) | 2/2 (100.0%) | 5/5 (100.0%) | 2/2 (100.0%) |
-| dmn_result_writer.sv | 177/184 (96.2%) | 85/91 (93.4%) | 177/184 (96.2%) | 85/91 (93.4%) |
+| dmn_result_writer.sv | 177/184 (96.2%) | 85/91 (93.4%) | 183/184 (99.5%) | 88/91 (96.7%) |
 | dmn_row_bcast.sv | 33/33 (100.0%) | 15/16 (93.8%) | 33/33 (100.0%) | 15/16 (93.8%) |
 | dmn_rr_arbiter.sv | 29/29 (100.0%) | 13/13 (100.0%) | 29/29 (100.0%) | 13/13 (100.0%) |
 | dmn_scalar.sv | 188/188 (100.0%) | 72/72 (100.0%) | 188/188 (100.0%) | 72/72 (100.0%) |
-| dmn_sequencer.sv | 191/202 (94.6%) | 62/71 (87.3%) | 193/202 (95.5%) | 64/71 (90.1%) |
-| dmn_sig_store.sv | 95/99 (96.0%) | 49/52 (94.2%) | 92/99 (92.9%) | 47/52 (90.4%) |
+| dmn_sequencer.sv | 201/201 (100.0%) | 69/70 (98.6%) | 193/201 (96.0%) | 64/70 (91.4%) |
+| dmn_sig_store.sv | 97/99 (98.0%) | 50/52 (96.2%) | 97/99 (98.0%) | 50/52 (96.2%) |
 | dmn_stream_rx.sv | not in this top |   | 127/130 (97.7%) | 44/47 (93.6%) |
 | dmn_sum_tree.sv | 41/41 (100.0%) | 16/18 (88.9%) | 41/41 (100.0%) | 16/18 (88.9%) |
 | dmn_token_pipe.sv | 28/28 (100.0%) | 10/10 (100.0%) | 28/28 (100.0%) | 10/10 (100.0%) |
 | dmn_top_covariance.sv | no procedural code |   | not in this top |   |
 | dmn_top_sample.sv | not in this top |   | no procedural code |   |
 | dmn_tri_mem.sv | 46/47 (97.9%) | 27/28 (96.4%) | 46/47 (97.9%) | 27/28 (96.4%) |
-| **total** | 2559/2600 (98.4%) | 1123/1170 (96.0%) | 2636/2674 (98.6%) | 1150/1195 (96.2%) |
+| **total** | 2569/2597 (98.9%) | 1133/1169 (96.9%) | 2655/2681 (99.0%) | 1163/1199 (97.0%) |
 
 ## Known issues
 

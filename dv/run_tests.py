@@ -10,13 +10,16 @@ random start state add DMN_SIM_RANDOM_INIT (fields {seed} and {top}).
 """
 
 import argparse
+import collections
 import concurrent.futures
 import os
 import re
 import shlex
 import shutil
+import signal
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -239,17 +242,60 @@ def filelist(test, folder):
     return path
 
 
-def run(command, log, cwd, timeout):
-    with open(log, "a") as handle:
-        handle.write(f"$ {command}\n")
+# A log keeps the first LOG_HEAD and the last LOG_TAIL bytes of a command's output,
+# so that a fault that prints in every cycle cannot fill the disk
+LOG_HEAD = 16 << 20
+LOG_TAIL = 4 << 20
+
+
+def run_logged(command, log, cwd, timeout):
+    """Exit status of the command, or None after a wall-clock time-out, which kills its
+    process group. The output is appended to the log, cut in the middle past
+    LOG_HEAD + LOG_TAIL bytes with a line that says how much was left out."""
+    with open(log, "ab") as handle:
+        handle.write(f"$ {command}\n".encode())
         handle.flush()
+        process = subprocess.Popen(command, shell=True, cwd=cwd, stdout=subprocess.PIPE,
+                                   stderr=subprocess.STDOUT, start_new_session=True)
+        tail = collections.deque()
+        kept = {"head": 0, "tail": 0, "left out": 0}
+
+        def drain():
+            for chunk in iter(lambda: process.stdout.read(1 << 16), b""):
+                room = LOG_HEAD - kept["head"]
+                if room > 0:
+                    handle.write(chunk[:room])
+                    kept["head"] += min(room, len(chunk))
+                    chunk = chunk[room:]
+                if chunk:
+                    tail.append(chunk)
+                    kept["tail"] += len(chunk)
+                    while kept["tail"] - len(tail[0]) >= LOG_TAIL:
+                        kept["tail"] -= len(tail[0])
+                        kept["left out"] += len(tail.popleft())
+
+        reader = threading.Thread(target=drain)
+        reader.start()
         try:
-            result = subprocess.run(command, shell=True, cwd=cwd, stdout=handle,
-                                    stderr=subprocess.STDOUT, timeout=timeout)
+            status = process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
-            handle.write(f"timed out after {timeout} s\n")
-            return 124
-    return result.returncode
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            status = None
+        reader.join()
+        process.stdout.close()
+        if kept["left out"]:
+            handle.write(f"\n[{kept['left out']} bytes of output left out here]\n".encode())
+        handle.write(b"".join(tail))
+        if status is None:
+            handle.write(f"wall-clock time-out after {timeout} s\n".encode())
+    return status
+
+
+def run(command, log, cwd, timeout):
+    """Exit status, or 124 after a wall-clock time-out."""
+    status = run_logged(command, log, cwd, timeout)
+    return 124 if status is None else status
 
 
 def fill(template, **fields):

@@ -14,15 +14,13 @@ import concurrent.futures
 import os
 import re
 import shutil
-import signal
-import subprocess
 import sys
 import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv"))
-from run_tests import fill, parse_list  # noqa: E402
+from run_tests import fill, parse_list, run_logged  # noqa: E402
 
 COLUMNS = ["id", "file", "old", "new", "unit", "class", "test", "operator", "waiver"]
 PROVED = "equivalent, proved by eqy"
@@ -36,19 +34,9 @@ UNIT_PASSED = re.compile(r"([A-Za-z_]+: )?[1-9][0-9]* passed, 0 failed")
 
 
 def run(command, log, cwd, timeout):
-    """Exit status of the command, or None after a wall-clock time-out."""
-    with open(log, "a") as handle:
-        handle.write(f"$ {command}\n")
-        handle.flush()
-        process = subprocess.Popen(command, shell=True, cwd=cwd, stdout=handle,
-                                   stderr=subprocess.STDOUT, start_new_session=True)
-        try:
-            return process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            handle.write(f"wall-clock time-out after {timeout} s\n")
-            return None
+    """Exit status of the command, or None after a wall-clock time-out. The log is cut
+    in the middle as the test runner cuts its own."""
+    return run_logged(command, log, cwd, timeout)
 
 
 def copy_tree(source, target, skip=()):

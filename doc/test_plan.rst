@@ -1798,6 +1798,12 @@ own configuration in ``dv/mutants/eqy``, named after the row, and
 ``make mutants`` runs it every time, so a row that claims a proof fails when
 the proof does.
 
+A mutant can make a checker report in every cycle until the watchdog stops
+the run, which once filled the disk of a CI run. The test runner and the
+mutant runner therefore keep only the first 16 MB and the last 4 MB of a
+command's output in its log, with a line that says how much was left out.
+The verdict reads the closing lines, which are always kept.
+
 Rows are drawn by ``dv/mutants/draw.py``. It orders the eligible lines with
 shuf from a named seed, takes the requested number of control and datapath
 lines in that order, and changes each with the first operator of a fixed list

@@ -146,11 +146,11 @@ formatted with Verible's formatter and the flags in
 | two contexts, sample top: a source that holds a frame or pauses in it (full build K = 256 unless noted) | no source behaviour stops both jobs; one beat a clock inside a frame while the source has no gap of 16 cycles or more | the first job completes while the source holds the second frame, before its first beat (L = 16, small build) and mid-frame (L = 16 small build, L = 32); after the source resumes a beat waits at most 1 cycle; in random 75% gaps a beat waits at most 5 cycles at L = 16 (small build, bound W = 8) and 28 cycles at L = 32 (bound 32, 36 beats refused); the second frame held until the first job sweeps waits 1 cycle at its first beat and none inside at L = 32 and 64, and none at all at L = 100 and 128; all jobs bit-exact | `make test` (sample_ctx_hold_*, sample_ctx_random_gap_*, sample_ctx_second_frame_*) |
 | engine clock during the fill, sample top, L = 128 (full build, K = 256, M = 32, 20% stream gaps) | as little power as the algorithm allows (no figure) | runs in 48.5% (2,535) of the 5,226 fill cycles, and the gate closes 14 cycles after a pass's last token; with the former 32-cycle drain count the same test gave 60.4% (3,156) and 33 cycles | `make test` (sample_gate_fill_l128) |
 | operand isolation, L = 32 (full build) | lanes beyond L hold their operands | no operand register of the 96 absent lanes changes over a whole job | `make test` (isolation_l32) |
-| synthesis, full size, slow corner, covariance top (release-1.0 RTL and constraints, one context) | 360 MHz | worst slack +414 ps with ideal clocks (the synthesis tool times with ideal clocks only; the six clock gates, all the kit's ICGx1 cell, are in the netlist), period 1,713 ps by its layout estimate with a clock tree, set by the path from the captured APB address to PRDATA; 3,233,028 cells, 330,925 registers, 524,487 µm² | `make synth` |
-| synthesis, full size, slow corner, sample top (release-1.0 RTL and constraints, one context) | 360 MHz | worst slack +403 ps with ideal clocks, period 1,734 ps by the layout estimate, set by the same PRDATA path; 3,285,775 cells, 328,304 registers, 531,802 µm²; seven ICGx1 gates | `make synth-sample` |
-| deliberate one-line test bugs (mutants), 108 rows | every scored row killed by its test, proved equivalent by eqy or mcy, or one of at most two waived | 86 scored: 77 killed, 8 proved equivalent by eqy (M47, M58, M60, M86, M87, M89, M91, M105), 1 waived (M08); 19 rows whose line is gone with the two-context changes and 3 whose copy does not build are not scored. The whole table ran on the release RTL in 634 s, four rows at a time, in the CI run of commit af7454c | `make mutants` |
-| formal proofs at small sizes | every task proved | 69 tasks. The last whole run, in CI on commit af7454c on a loaded machine, passed 68 in 2,110 s; `dmn_stream_rx:two` ran out of its 30 minutes while its assumptions admitted the halt of a filling job. With that case left to the simulations (commit 7517899), the front end's tasks prove alone in 38 s (one), 436 s (two) and 641 s (two_end). Unbounded: the FIFO, burst queue, arbiter, DMA request cut, DMA bus rules (at one context and at two), the DMA engines' delivery to their clients and to the W channel (one context) and their charge of each response to its context (two), stream front end (the owed count at one context, the owner queue at two), sequencer with its grants, pass arbiter (no overlapping passes, a granted pass inside the source window, turns), job controller with the register file at one context (order, queue, abort, and exactly one completion or halt for every fetched descriptor within 16N + 2 cycles when every wait of its surroundings ends within N, at N = 2, 4 and 6) and at two (fetch rules, aborts, completion or halt within 49N + 34 cycles at N = 2, 6 and 10, the set-change ring at N = 2), power controller, covariance builder and the datapath's context isolation (writes and reads). Bounded: the read engine's last flag to 14 cycles, the DMA engines' delivery at two contexts to 13 cycles (read) and 11 (write), three covariance-builder properties to 18 cycles and the builder with the pass arbiter to 24 cycles. Ten cover tasks | `make formal` |
-| line and branch coverage of the RTL (rtl/ without the macro models), small build under Verilator, and the cover points of the bound checkers | at least 90% of lines and 90% of branches in each top; every cover point hit | covariance top: 98.9% of lines (2,569 of 2,597) and 96.9% of branches (1,133 of 1,169); sample top: 99.0% (2,655 of 2,681) and 97.0% (1,163 of 1,199); below 90% in branches: dmn_sum_tree in both tops (16 of 18), for the reason in the test plan; all 106 cover points of the covariance top and all 128 of the sample top hit, the two-context points among them; on commit 949582e, the release RTL | `make coverage` |
+| synthesis, full size, slow corner, covariance top, two contexts | 360 MHz | worst slack +365 ps with ideal clocks (the synthesis tool times with ideal clocks only; the six clock gates, all the kit's ICGx1 cell, are in the netlist), on the path from apb_penable to apb_pslverr; period 1,817 ps by its layout estimate with a clock tree, set by the path from the captured APB address to PRDATA; 3,425,608 cells, 372,730 registers, 591,819 µm², peak memory 10.2 GB. Release 1.0 with one context gave +414 ps, 1,713 ps, 3,233,028 cells, 330,925 registers and 524,487 µm² | `make synth` |
+| synthesis, full size, slow corner, sample top, two contexts | 360 MHz | worst slack +53 ps with ideal clocks, on the path from the smp_tlast input (with its 40% input budget) to the stream front end's tail drop count; period 2,037 ps by the layout estimate, set by the path from the engine's token register to smp_tready; 3,357,374 cells, 370,061 registers, 589,162 µm²; seven ICGx1 gates. Release 1.0 with one context gave +403 ps and 1,734 ps (the PRDATA path), 3,285,775 cells, 328,304 registers and 531,802 µm² | `make synth-sample` |
+| deliberate one-line test bugs (mutants), 108 rows | every scored row killed by its test, proved equivalent by eqy or mcy, or one of at most two waived | 86 scored: 77 killed, 8 proved equivalent by eqy (M47, M58, M60, M86, M87, M89, M91, M105), 1 waived (M08); 19 rows whose line is gone with the two-context changes and 3 whose copy does not build are not scored. The whole table ran on the release RTL in 519 s, four rows at a time, in a whole CI run (`.ci/run` on a clean clone) of commit 5196645 | `make mutants` |
+| formal proofs at small sizes | every task proved | 69 tasks, all proved in 1,055 s in a whole CI run of commit 5196645 on a machine that ran a synthesis beside it. An earlier run (commit af7454c) had `dmn_stream_rx:two` run out of its 30 minutes while its assumptions admitted the halt of a filling job; that case is now left to the simulations (commit 7517899). Unbounded: the FIFO, burst queue, arbiter, DMA request cut, DMA bus rules (at one context and at two), the DMA engines' delivery to their clients and to the W channel (one context) and their charge of each response to its context (two), stream front end (the owed count at one context, the owner queue at two), sequencer with its grants, pass arbiter (no overlapping passes, a granted pass inside the source window, turns), job controller with the register file at one context (order, queue, abort, and exactly one completion or halt for every fetched descriptor within 16N + 2 cycles when every wait of its surroundings ends within N, at N = 2, 4 and 6) and at two (fetch rules, aborts, completion or halt within 49N + 34 cycles at N = 2, 6 and 10, the set-change ring at N = 2), power controller, covariance builder and the datapath's context isolation (writes and reads). Bounded: the read engine's last flag to 14 cycles, the DMA engines' delivery at two contexts to 13 cycles (read) and 11 (write), three covariance-builder properties to 18 cycles and the builder with the pass arbiter to 24 cycles. Ten cover tasks | `make formal` |
+| line and branch coverage of the RTL (rtl/ without the macro models), small build under Verilator, and the cover points of the bound checkers | at least 90% of lines and 90% of branches in each top; every cover point hit | covariance top: 98.9% of lines (2,569 of 2,597) and 96.9% of branches (1,133 of 1,169); sample top: 99.0% (2,655 of 2,681) and 97.0% (1,163 of 1,199); below 90% in branches: dmn_sum_tree in both tops (16 of 18), for the reason in the test plan; all 106 cover points of the covariance top and all 128 of the sample top hit, the two-context points among them; on commit 949582e, the release RTL, and the same figures in the whole CI run of commit 5196645 | `make coverage` |
 | layout, covariance top, small build, two contexts | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corner, 360 MHz | met: 687,913 of 687,913 nets routed, no DRC violation; WC setup +208.6 ps, hold +43.4 ps; BC setup +425.9 ps, hold +12.0 ps; 627,448 standard cells and 26 macros, 103,235 µm² of cells, 42.6% of a 244,409 µm² die; RTL of commit 77baa83, which differs from the release RTL only in the stream front end, a unit the covariance top does not hold | `make pnr` |
 | layout, sample top, small build, two contexts | as above | met: 675,014 of 675,014 nets routed, no DRC violation; WC setup +48.9 ps, hold +47.3 ps; BC setup +433.4 ps, hold +10.3 ps; 618,775 standard cells and 26 macros, 101,161 µm² of cells, 42.7% of a 239,064 µm² die; RTL of commit 4b2cfca, the release RTL (a first layout on 77baa83, before the stream front end's last change, met with WC setup +0.3 ps) | `make pnr` |
 | synthesized netlists, one bit-exact test each | pass | pass, two jobs of one set sweeping together in the two contexts, each job's completion, list and records equal to the model's: `ctx_port_pair_k64_l16` (covariance top, 13,892 cycles, RTL of commit 77baa83) and `sample_ctx_port_pair_l16` (release RTL) | `make gate` |
@@ -236,12 +236,13 @@ Each item is listed with its reason. None of them fails CI.
   takes as the loader: the oldest job on that set in a context that has
   passed its check and not failed. The rule comes from the interface
   chapter; the block's own charge is not read.
-- `make synth` and `make synth-sample` were not run with two contexts, so
-  their figures above are those of the release-1.0 RTL. Each full-size
-  synthesis needs about 10 GB and an hour; three tries were killed for
-  memory at 9 to 10 GB while the machine ran other work, and none was made
-  on a quiet machine. The timing of the context selects at full size is
-  therefore checked only on the small build, by the layouts.
+- Full-size synthesis with two contexts meets 360 MHz, but the sample top
+  keeps little margin: +53 ps with ideal clocks on the path from smp_tlast
+  to the stream front end's tail drop count, and a layout-estimate period
+  of 2,037 ps set by smp_tready (release 1.0: +403 ps and 1,734 ps). Both
+  paths end in the two-context stream front end. Each synthesis needs about
+  10 GB and half an hour, so it runs only on a machine that has that memory
+  free. No equivalence check, layout or netlist run was made at full size.
 - `make fullsize` was not run to its end on this release, so the target of
   3.45 million cycles for two default sample jobs queued together is not
   measured, and the one-job figures in the table are release 1.0's. On the

@@ -221,8 +221,31 @@ synth:
 synth-sample:
 	$(MAKE) synth TOP=dmn_top_sample TOP_LIST=rtl/dmn_top_sample.f BUILD=$(BUILD)/sample
 
+# Full-size jobs of dv/tests/fullsize.txt, outside CI. They take 2 to 4
+# million cycles, too many for the simulator of record on the full build, so
+# by default they run under Verilator. dv/build_model.py builds the model with
+# the design's code at -O1 and the testbench's test code, one C++ file of some
+# 60 MB, at -O0. That one file needs about 5.5 GB to compile. FULLSIZE_SIM=record
+# runs the jobs on the simulator of record. FULLSIZE_TESTS names the tests to
+# run, all when empty (make fullsize FULLSIZE_TESTS=fullsize_sample), and
+# FULLSIZE_JOBS sets both the compile jobs and the tests run side by side.
+FULLSIZE_SIM := verilator
+FULLSIZE_TESTS :=
+FULLSIZE_JOBS := 3
+FULLSIZE_COMPILE := verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint \
+  -Wno-style --x-assign unique --x-initial unique --output-split-cfuncs 500 \
+  --top-module {top} -f {filelist} -Mdir {build}/obj \
+  && python3 dv/build_model.py {build}/obj --prefix V{top} -j $(FULLSIZE_JOBS) --fast-opt=-O1
+FULLSIZE_ENV_verilator := DMN_SIM_COMPILE='$(FULLSIZE_COMPILE)' DMN_SIM_RUN='$(VERILATOR_RUN)' \
+  DMN_SIM_RANDOM_INIT='$(VERILATOR_RANDOM_INIT)'
+FULLSIZE_ENV_record :=
+
 fullsize:
-	python3 dv/run_tests.py --list dv/tests/fullsize.txt --build-dir $(BUILD)/fullsize
+	@mkdir -p $(BUILD)
+	$(if $(filter verilator record,$(FULLSIZE_SIM)),,$(error FULLSIZE_SIM must be verilator or record))
+	$(FULLSIZE_ENV_$(FULLSIZE_SIM)) python3 dv/run_tests.py --list dv/tests/fullsize.txt \
+	  $(foreach test,$(FULLSIZE_TESTS),--only '^$(test)$$') --build-dir $(BUILD)/fullsize \
+	  -j $(FULLSIZE_JOBS) | tee $(BUILD)/fullsize.log
 
 # Layout of both tops at 16 lanes and 256 users, outside CI. Each top is
 # synthesized on the small build, then laid out by the stock flow from that

@@ -9,6 +9,8 @@ DMN_SIM_RANDOM_INIT := --two-state=random:{seed} --two-state-module {top}
 # Added to the runs of the idle tests, whose dump must hold the arrays too
 DMN_SIM_VCD_ARRAYS := +vcd_arrays
 export DMN_SIM_COMPILE DMN_SIM_RUN DMN_SIM_RANDOM_INIT DMN_SIM_VCD_ARRAYS
+# One simulation thread a run, for long runs side by side on a shared machine
+DMN_SIM_ONE_THREAD := --threads 1 --build-threads 1
 
 # $(call DMN_SIM,file list,top,seed,plusargs,cache folder)
 DMN_SIM = poppy sim --cache $(5) -f $(1) --top $(2) --seed $(3) $(4)

@@ -221,15 +221,16 @@ synth:
 synth-sample:
 	$(MAKE) synth TOP=dmn_top_sample TOP_LIST=rtl/dmn_top_sample.f BUILD=$(BUILD)/sample
 
-# Full-size jobs of dv/tests/fullsize.txt, outside CI. They take 2 to 4
-# million cycles, too many for the simulator of record on the full build, so
-# by default they run under Verilator. dv/build_model.py builds the model with
-# the design's code at -O1 and the testbench's test code, one C++ file of some
-# 60 MB, at -O0. That one file needs about 5.5 GB to compile. FULLSIZE_SIM=record
-# runs the jobs on the simulator of record. FULLSIZE_TESTS names the tests to
-# run, all when empty (make fullsize FULLSIZE_TESTS=fullsize_sample), and
-# FULLSIZE_JOBS sets both the compile jobs and the tests run side by side.
-FULLSIZE_SIM := verilator
+# Full-size jobs of dv/tests/fullsize.txt, outside CI, of 2 to 4 million
+# cycles each. By default they run on the simulator of record with one thread
+# a run, so that the three runs side by side take three cores.
+# FULLSIZE_SIM=verilator runs them under Verilator instead, with the model
+# built by dv/build_model.py: the design's code at -O1 and the testbench's
+# test code, one C++ file of some 60 MB, at -O0. That file alone takes about
+# 6 GB to compile. FULLSIZE_TESTS names the tests to run, all when empty (make
+# fullsize FULLSIZE_TESTS=fullsize_sample), and FULLSIZE_JOBS sets both the
+# compile jobs and the tests run side by side.
+FULLSIZE_SIM := record
 FULLSIZE_TESTS :=
 FULLSIZE_JOBS := 3
 FULLSIZE_COMPILE := verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint \
@@ -238,7 +239,7 @@ FULLSIZE_COMPILE := verilator --cc --exe --main --timing --assert -Wno-fatal -Wn
   && python3 dv/build_model.py {build}/obj --prefix V{top} -j $(FULLSIZE_JOBS) --fast-opt=-O1
 FULLSIZE_ENV_verilator := DMN_SIM_COMPILE='$(FULLSIZE_COMPILE)' DMN_SIM_RUN='$(VERILATOR_RUN)' \
   DMN_SIM_RANDOM_INIT='$(VERILATOR_RANDOM_INIT)'
-FULLSIZE_ENV_record :=
+FULLSIZE_ENV_record := DMN_SIM_RUN='$(DMN_SIM_RUN) $(DMN_SIM_ONE_THREAD)'
 
 fullsize:
 	@mkdir -p $(BUILD)

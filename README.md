@@ -104,7 +104,7 @@ commands.
 | `make synth`, `make synth-sample` | full-size synthesis of either top at the ASAP7 slow corner, 360 MHz |
 | `make pnr` | synthesis and layout of both tops on the small build at 360 MHz, slow and fast corner; outside CI (`make -j 2 pnr` runs the two side by side) |
 | `make gate` | after `make pnr`: the equivalence check of each routed netlist against its RTL through the synthesized netlist (the top's own logic with the large units as black boxes, each of those units alone, then the synthesized netlist against the routed one), a test of each synthesized netlist with two jobs in the two contexts, checked at the ports and registers, and both netlists of each top out of reset from unknown state; outside CI |
-| `make fullsize` | two full-size default jobs on each top, bit-exact, with the whole-job cycle count, and two default sample jobs queued together from reset |
+| `make fullsize` | two full-size default jobs on each top, bit-exact, with the whole-job cycle count, and two default sample jobs queued together from reset; on the simulator of record with one thread a run, three runs side by side in about half an hour, or under Verilator with `FULLSIZE_SIM=verilator` |
 | `make random-long` | longer random job streams than `make test` runs |
 | `make roc` | 100 default trials, equal-error probability of the bit-accurate and the double model |
 | `make wordlength`, `make wordlength-corners`, `make wordlength-input` | the word-length study, at the default scenario, at the corners of the run-time range and at four input levels |
@@ -134,15 +134,15 @@ formatted with Verible's formatter and the flags in
 | --- | --- | --- | --- |
 | cycles per steady-state update, L = 100 (full build, K = 256, one sweep), a job alone | at most 2L + 25 = 225 | 183 (median and maximum over 256 updates, minimum 160), the same with two contexts built in and with one | `make test` (perf_update_l100, perf_update_l100_one_context) |
 | two contexts in steady state, L = 100 (full build, K = 256): cycles for a pair of updates, one of each context | at most 270 | 260 in every one of 501 pairs, timed from the first Σ⁻¹ read of one context's fused pass to that of its next; the interval between one context's γ̂ writes ranges from 237 to 283 (median 260), because the γ̂ write comes at the end of a scalar tail whose length varies | `make test` (ctx_perf_pair_l100) |
-| default sample job, K = 2048, L = 100, M = 196, six sweeps | at most 2,850,000 cycles from descriptor fetch to completion | 2,068,643 and 2,066,540, both bit-exact, on the release-1.0 RTL; not rerun with two contexts | `make fullsize` (fullsize_sample) |
-| two default sample jobs queued together from reset | at most 3,450,000 cycles from the first descriptor fetch to the second completion, both bit-exact | not measured: the run did not end in the time available (see the known issues) | `make fullsize` (fullsize_sample_two_contexts) |
+| default sample job, K = 2048, L = 100, M = 196, six sweeps | at most 2,850,000 cycles from descriptor fetch to completion | 2,068,643 and 2,066,540, both bit-exact, the same as release 1.0 | `make fullsize` (fullsize_sample) |
+| two default sample jobs queued together from reset | at most 3,450,000 cycles from the first descriptor fetch to the second completion, both bit-exact | 3,238,375 cycles, both jobs bit-exact | `make fullsize` (fullsize_sample_two_contexts) |
 | Σ⁻¹ accesses per update, L = 128 (full build, two sweeps) | each wordline read once; written once when the rank-1 term is non-zero, never otherwise | a job alone: 64 reads in every one of 512 updates; writes in exactly the 410 updates whose rank-1 term the model says is non-zero; never two. Two jobs at once (K = 256, one set): context 0 read all 64 wordlines once in each of its 512 updates and wrote them in exactly the model's 390; context 1 likewise in its 256 updates, writing in the model's 196; 255 and 256 of those updates ran while the other context swept | `make test` (perf_access_l128, ctx_perf_access_l128) |
 | Σ⁻¹ storage at L = 128 | at most 55% of the full matrix, for each context | 606,208 bits a context, 50%; both contexts in one double-depth set of 148 fakeregfile_128x64 at full size | none: worked out from the RAM wrappers' parameters |
 | idle: no flop outside the register file toggles over 10,000 cycles | none | no value change of any signal outside the register file (about 14,700 signals on the small build, 101,082 on the full build) after reset, after a completed job, after a bus-error job and after an aborted job, in both tops, and after two jobs that ran at once | `make test` (idle_after_*) |
 | equal-error probability, 100 default trials | at most 1.10 × the double model | 1.013 (0.01791 against 0.01769) | `make roc` |
 | equal-error probability at input levels of 8, 16, 32 and 64 LSB RMS a part (50 default trials each) | at most 1.10 × the double model | 1.021, 1.021, 0.982 and 0.993 (double model 0.01863); at 64 LSB the samples clip in 46 of 50 jobs | `make wordlength-input` |
 | equal-error probability at the corners (K = 256 and 2048, L = 32, 100 and 128, 50 trials each) | at most 1.10 × the double model | 0.998, 1.021 and 1.018 at K = 2048; at K = 256 neither model makes an error | `make wordlength-corners` |
-| bit-exact against the model | K = 64, L = 16 and two full-size jobs | equal on every bit-exact test of both tops on the small build, at K = 256 and L = 100 on the full build, and on the two full-size jobs of each top (covariance top: 2,054,300 and 2,052,576 cycles, release-1.0 RTL); with two contexts, each of two interleaved jobs equal to the model's run of that job alone at K = 64, L = 16 and at L = 100 and 128 on the full build, in both tops | `make test` (ctx_pair_*, sample_ctx_second_frame_*), `make fullsize` |
+| bit-exact against the model | K = 64, L = 16 and two full-size jobs | equal on every bit-exact test of both tops on the small build, at K = 256 and L = 100 on the full build, and on the two full-size jobs of each top (covariance top: 2,054,300 and 2,052,578 cycles, where release 1.0 took 2,052,576 for the second); with two contexts, each of two interleaved jobs equal to the model's run of that job alone at K = 64, L = 16 and at L = 100 and 128 on the full build, in both tops | `make test` (ctx_pair_*, sample_ctx_second_frame_*), `make fullsize` |
 | two contexts, sample top: a source that holds a frame or pauses in it (full build K = 256 unless noted) | no source behaviour stops both jobs; one beat a clock inside a frame while the source has no gap of 16 cycles or more | the first job completes while the source holds the second frame, before its first beat (L = 16, small build) and mid-frame (L = 16 small build, L = 32); after the source resumes a beat waits at most 1 cycle; in random 75% gaps a beat waits at most 5 cycles at L = 16 (small build, bound W = 8) and 28 cycles at L = 32 (bound 32, 36 beats refused); the second frame held until the first job sweeps waits 1 cycle at its first beat and none inside at L = 32 and 64, and none at all at L = 100 and 128; all jobs bit-exact | `make test` (sample_ctx_hold_*, sample_ctx_random_gap_*, sample_ctx_second_frame_*) |
 | engine clock during the fill, sample top, L = 128 (full build, K = 256, M = 32, 20% stream gaps) | as little power as the algorithm allows (no figure) | runs in 48.5% (2,535) of the 5,226 fill cycles, and the gate closes 14 cycles after a pass's last token; with the former 32-cycle drain count the same test gave 60.4% (3,156) and 33 cycles | `make test` (sample_gate_fill_l128) |
 | operand isolation, L = 32 (full build) | lanes beyond L hold their operands | no operand register of the 96 absent lanes changes over a whole job | `make test` (isolation_l32) |
@@ -243,15 +243,11 @@ Each item is listed with its reason. None of them fails CI.
   paths end in the two-context stream front end. Each synthesis needs about
   10 GB and half an hour, so it runs only on a machine that has that memory
   free. No equivalence check, layout or netlist run was made at full size.
-- `make fullsize` was not run to its end on this release, so the target of
-  3.45 million cycles for two default sample jobs queued together is not
-  measured, and the one-job figures in the table are release 1.0's. On the
-  simulator of record the full build ran at about 6,000 cycles a minute on
-  the loaded machine, so `fullsize_default` (about 4.1 million cycles) would
-  have taken some 11 hours; it was stopped at 400,000 cycles, with no error.
-  A run of `fullsize_sample_two_contexts` under Verilator, built
-  unoptimized as `make test` builds it, was stopped after two hours with no
-  result.
+- `make fullsize FULLSIZE_SIM=verilator`, the Verilator stand-in, ends the
+  second job of `fullsize_sample` one cycle later than the simulator of
+  record (2,066,541 against 2,066,540 cycles), both bit-exact, with the
+  same total. The difference was not looked into; the figures above are
+  the simulator of record's.
 - A build with one context keeps release 1.0's behaviour, cycle counts and
   memories, shown by the tests, but not its exact area: the q path's b
   select has registers of its own (2 × 64 bits at full size), and a few

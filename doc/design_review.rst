@@ -290,8 +290,8 @@ Findings
        and ``_b``); unit runs ``job_ctrl_1`` and ``job_ctrl_2``; the job
        controller's two-context proofs, among them this ring
        (``make formal``); ``fullsize_sample_two_contexts`` in
-       ``make fullsize`` (two default sample jobs from reset), which has not
-       been run yet.
+       ``make fullsize`` (two default sample jobs from reset, 3,238,375
+       cycles, both bit-exact).
    * - C4
      - Accumulators handed over at a pass boundary. Context 0 is aborted in
        its fused pass after some wordlines have added their mirror terms,

@@ -26,8 +26,9 @@ VERILATOR_TESTS := '^bitexact_k64_l16_b$$' '^corner_rejected$$' '^bus_error_sign
 # The testbench's test tasks make one very large C++ function, which the
 # compiler took over 20 minutes to optimize. Unoptimized and split, the code
 # builds in about two minutes, and the subset then runs in under two.
-VERILATOR_COMPILE := verilator --binary --timing --assert -j $(TEST_JOBS) -Wno-fatal -Wno-lint \
-  -Wno-style --x-assign unique --x-initial unique --output-split-cfuncs 500 \
+VERILATOR_OPTIONS := --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique \
+  --x-initial unique --output-split-cfuncs 500
+VERILATOR_COMPILE := verilator --binary $(VERILATOR_OPTIONS) -j $(TEST_JOBS) \
   -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --top-module {top} -f {filelist} \
   -Mdir {build}/obj
 VERILATOR_RUN := {build}/obj/V{top} +verilator+seed+{seed} {plusargs}
@@ -195,8 +196,7 @@ formal:
 # minutes. {threads} is each image's share of the cores.
 COVERAGE_TARGET := 90
 COVERAGE_PLAN := dv/tests/coverage.txt
-COVERAGE_COMPILE := verilator --binary --timing --assert -j {threads} -Wno-fatal -Wno-lint \
-  -Wno-style --x-assign unique --x-initial unique --output-split-cfuncs 500 \
+COVERAGE_COMPILE := verilator --binary $(VERILATOR_OPTIONS) -j {threads} \
   --coverage-line --coverage-user -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
   --top-module {top} dv/coverage.vlt -f {filelist} -Mdir {build}/obj
 COVERAGE_RUN := {build}/obj/V{top} +verilator+seed+{seed} \
@@ -233,8 +233,7 @@ synth-sample:
 FULLSIZE_SIM := record
 FULLSIZE_TESTS :=
 FULLSIZE_JOBS := 3
-FULLSIZE_COMPILE := verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint \
-  -Wno-style --x-assign unique --x-initial unique --output-split-cfuncs 500 \
+FULLSIZE_COMPILE := verilator --cc --exe --main $(VERILATOR_OPTIONS) \
   --top-module {top} -f {filelist} -Mdir {build}/obj \
   && python3 dv/build_model.py {build}/obj --prefix V{top} -j $(FULLSIZE_JOBS) --fast-opt=-O1
 FULLSIZE_ENV_verilator := DMN_SIM_COMPILE='$(FULLSIZE_COMPILE)' DMN_SIM_RUN='$(VERILATOR_RUN)' \

@@ -93,8 +93,12 @@ module dmn_job_fetch
   logic              fetch_legal_q;
   logic [ADDR_W-1:0] pitch_min;
   logic [LOGK_W-1:0] desc_log2_users;
+  logic [15:0]       desc_num_groups;
 
   assign pitch_min = ADDR_W'(desc.sig_len) << 2;
+
+  // Users of the job, K / S; the capacity counts users
+  assign desc_num_groups = desc.num_users >> desc.log2_sigs[LOG2_SIGS_W-1:0];
 
   always_comb begin
     check_users = (desc.num_users >= 16'(K_MIN)) && (desc.num_users <= 16'(K_MAX))
@@ -105,7 +109,8 @@ module dmn_job_fetch
     check_align = (desc.sig_base[4:0] == '0) && (desc.sy_base[3:0] == '0)
                && (desc.list_base[3:0] == '0) && (desc.conv_base[3:0] == '0);
     check_other = (desc.sweep_limit != '0) && (desc.inv_sigma2 != '0)
-               && (desc.sample_shift <= 8'd7) && (desc.list_capacity <= desc.num_users)
+               && (desc.sample_shift <= 8'd7) && (desc.log2_sigs <= 8'(LOG2_SIGS_MAX))
+               && (desc.list_capacity <= desc_num_groups)
                && (desc.exit_threshold[63:GAMMA_W] == '0)
                && (desc.decision_threshold[63:GAMMA_W] == '0);
     fields_legal = check_users && check_length && check_antennas && check_pitch && check_align
@@ -137,6 +142,7 @@ module dmn_job_fetch
     desc_params.job_tag            = desc.job_tag;
     desc_params.num_users          = desc.num_users[K_W-1:0];
     desc_params.log2_users         = desc_log2_users;
+    desc_params.log2_sigs          = desc.log2_sigs[LOG2_SIGS_W-1:0];
     desc_params.sig_len            = desc.sig_len[L_W-1:0];
     desc_params.sweep_limit        = desc.sweep_limit;
     desc_params.num_antennas       = desc.num_antennas[M_W-1:0];
@@ -192,7 +198,7 @@ module dmn_job_fetch
   assign desc_data_ready = 1'b1;
 
   logic unused_inputs;
-  assign unused_inputs = ^{desc.reserved_2c, desc.reserved_27, desc_data_last,
+  assign unused_inputs = ^{desc.reserved_2c, desc_data_last,
                            host_cfg.enable, host_cfg.stream_enable, host_cfg.cq_base,
                            host_cfg.cq_size, host_cfg.cq_head};
 

@@ -40,6 +40,12 @@ package dmn_pkg;
   localparam int unsigned SWEEP_W = 8;
   localparam int unsigned COUNT_W = 16;
 
+  // Signatures per user: S = 2**log2_sigs, one data value per signature
+  localparam int unsigned LOG2_SIGS_W = 2;
+  localparam int unsigned LOG2_SIGS_MAX = 3;
+  localparam int unsigned SIGS_MAX = 1 << LOG2_SIGS_MAX;
+  localparam int unsigned SIG_COUNT_W = LOG2_SIGS_MAX + 1;
+
   // Number formats: total width and fraction bits of every stored or
   // exchanged node. Signed two's complement unless noted.
   localparam int unsigned CHIP_W = 2;  // a = j**code
@@ -169,7 +175,7 @@ package dmn_pkg;
     logic [63:0] exit_threshold;      // 0x30, gamma format
     logic [31:0] reserved_2c;         // 0x2c
     logic [31:0] conv_base;           // 0x28
-    logic [7:0]  reserved_27;         // 0x27
+    logic [7:0]  log2_sigs;           // 0x27, signatures per user
     logic [7:0]  sample_shift;        // 0x26
     logic [15:0] list_capacity;       // 0x24
     logic [31:0] list_base;           // 0x20
@@ -212,6 +218,7 @@ package dmn_pkg;
     ring_ptr_t             desc_ptr;
     logic [K_W-1:0]        num_users;
     logic [LOGK_W-1:0]     log2_users;
+    logic [LOG2_SIGS_W-1:0] log2_sigs;
     logic [L_W-1:0]        sig_len;
     logic [SWEEP_W-1:0]    sweep_limit;
     logic [M_W-1:0]        num_antennas;
@@ -255,11 +262,16 @@ package dmn_pkg;
     logic [31:0] job_tag;             // 0x00
   } completion_t;
 
-  // Active-list entry: 16 bytes
+  // Active-list entry: 16 bytes. The user and its largest γ̂ keep their
+  // places of the one-signature list; the other fields are zero at S = 1.
+  localparam int unsigned LIST_SECOND_LSB = 72;
   typedef struct packed {
-    logic [127-32-GAMMA_W:0] reserved_hi;
+    logic [127-LIST_SECOND_LSB-GAMMA_W:0] reserved_hi;
+    gamma_t      second_gamma;        // bits 72 and up
+    logic [LIST_SECOND_LSB-33-GAMMA_W:0] reserved_08;
     gamma_t      gamma;               // bits 32 and up
-    logic [15:0] reserved_02;
+    logic [7:0]  sig_count;           // 0x03, signatures above the threshold
+    logic [7:0]  data;                // 0x02, index of the largest signature
     logic [15:0] user;                // 0x00
   } list_entry_t;
 
@@ -359,6 +371,7 @@ package dmn_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_JOB_EXIT_HI = 12'h068;
   localparam logic [APB_ADDR_W-1:0] REG_JOB_DECIDE_LO = 12'h06c;
   localparam logic [APB_ADDR_W-1:0] REG_JOB_DECIDE_HI = 12'h070;
+  localparam logic [APB_ADDR_W-1:0] REG_JOB_SIGS = 12'h074;
   localparam logic [APB_ADDR_W-1:0] REG_LAST_CYCLES = 12'h080;
   localparam logic [APB_ADDR_W-1:0] REG_LAST_UPDATES = 12'h084;
   localparam logic [APB_ADDR_W-1:0] REG_LAST_SWEEPS = 12'h088;
@@ -376,6 +389,7 @@ package dmn_pkg;
   localparam logic [5:0] REG_CTX_JOB_EXIT_HI = 6'h1c;
   localparam logic [5:0] REG_CTX_JOB_DECIDE_LO = 6'h20;
   localparam logic [5:0] REG_CTX_JOB_DECIDE_HI = 6'h24;
+  localparam logic [5:0] REG_CTX_JOB_SIGS = 6'h28;
 
   // ID: product code "DMN" and the release, major and minor
   localparam logic [23:0] ID_PRODUCT = 24'h44_4d4e;

@@ -148,7 +148,7 @@ module dmn_regs
       REG_ID, REG_BUILD, REG_STATUS, REG_RING_HEAD, REG_CQ_TAIL, REG_SIG_TAG, REG_SIG_BASE,
       REG_SIG_SHAPE, REG_JOB_TAG, REG_JOB_INDEX, REG_JOB_SHAPE, REG_JOB_ANTENNAS,
       REG_JOB_INV_SIGMA2, REG_JOB_EXIT_LO, REG_JOB_EXIT_HI, REG_JOB_DECIDE_LO,
-      REG_JOB_DECIDE_HI, REG_LAST_CYCLES, REG_LAST_UPDATES, REG_LAST_SWEEPS:
+      REG_JOB_DECIDE_HI, REG_JOB_SIGS, REG_LAST_CYCLES, REG_LAST_UPDATES, REG_LAST_SWEEPS:
       apb_access_kind = ACCESS_RO;
       default: apb_access_kind = in_ctx_bank ? ACCESS_RO : ACCESS_NONE;
     endcase
@@ -476,6 +476,7 @@ module dmn_regs
       REG_CTX_JOB_DECIDE_LO: ctx_read_data = bank_params.decision_threshold[31:0];
       REG_CTX_JOB_DECIDE_HI:
       ctx_read_data[GAMMA_W-33:0] = bank_params.decision_threshold[GAMMA_W-1:32];
+      REG_CTX_JOB_SIGS: ctx_read_data[LOG2_SIGS_W-1:0] = bank_params.log2_sigs;
       default: ctx_read_data = '0;
     endcase
   end
@@ -538,6 +539,7 @@ module dmn_regs
       REG_JOB_DECIDE_LO: regs_read_data = job_params.decision_threshold[31:0];
       REG_JOB_DECIDE_HI:
       regs_read_data[GAMMA_W-33:0] = job_params.decision_threshold[GAMMA_W-1:32];
+      REG_JOB_SIGS: regs_read_data[LOG2_SIGS_W-1:0] = job_params.log2_sigs;
       REG_LAST_CYCLES: regs_read_data = host_status.last_cycles;
       REG_LAST_UPDATES: regs_read_data = host_status.last_updates;
       REG_LAST_SWEEPS: regs_read_data[SWEEP_W-1:0] = host_status.last_sweeps;

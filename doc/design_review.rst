@@ -327,6 +327,72 @@ Findings
        wait within W cycles, bit-exact); the pass arbiter's proofs and the
        covariance builder's ``arbiter`` task, bounded (``make formal``).
 
+Several signatures per user (release 1.2)
+-----------------------------------------
+
+Release 1.2 gives each user S signatures and decides its data value from
+them in the list scan (interface chapter, section Users and signatures).
+The plan of this change was reviewed before its RTL was written by one
+reviewer who had no part in it, with a double-precision model of the
+default scenario. Its cases are rows D1 to D3, in the form of the table
+above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - D1
+     - The quality target as first planned took S = 4 with 10% of 512
+       users active, about 51 active signatures against the default's 205.
+       Over 100 trials the double-precision model missed none of 5,100
+       active users and raised no false alarm among 46,100 inactive ones,
+       so the target read 1.10 × 0 and could not judge a word length.
+     - major
+     - The scenario keeps the default load, 205 active users of 512, each
+       sending the signature that its two random data bits pick, with the
+       default channel and power model. A user counts as missed when it is
+       not listed or is listed with the wrong data value. The figure is
+       pooled over 100 trials and reported with the error counts of both
+       models, and the double-precision model must make at least 100
+       errors.
+     - ``make roc`` (the joint equal-error figure at S = 4, with both
+       models' error counts).
+   * - D2
+     - The plan added fields to every list entry, also at S = 1. A release
+       1.1 host reading an S = 1 list would find set bits that it was told
+       are zero, and a reader that assumed a narrower entry would be
+       overrun.
+     - medium
+     - The entry stays 16 bytes, with the user index and the largest γ̂ in
+       their release 1.1 places. At S = 1 every new field is zero, so the
+       entry equals release 1.1's bit for bit. Specified in the interface
+       chapter, section Memory formats.
+     - ``sigs_s1_release_list`` and ``sample_sigs_s1_release_list`` (S = 1
+       jobs bit-exact against release 1.1's expected list); the
+       testbench's list region check on every test (every list write
+       inside 16 bytes per user of the capacity, and no entry after the
+       expected ones).
+   * - D3
+     - The plan had a user pick one of its signatures at random to avoid
+       collisions, and read a count of two or more as another user's
+       collision. Every signature belongs to one user only (u·S to
+       u·S + S − 1), so no other user can send on it. A count of two or
+       more comes only from leakage between non-orthogonal signatures, in
+       0 to 2 users a job at a low threshold with 40% of the users active.
+     - minor
+     - The collision rationale is removed. A count of two or more, or a
+       second largest γ̂ close to the largest, is specified as an uncertain
+       data decision in the interface chapter, section Users and
+       signatures.
+     - ``sigs_two_above`` and ``sample_sigs_two_above`` (two of one user's
+       signatures above the threshold, with the count and the second
+       largest γ̂ checked against the model).
+
 Budgets rechecked
 -----------------
 

@@ -12,7 +12,8 @@ the interrupt. Everything runs on one clock, ``clk``, at 360 MHz.
 Two tops ship. ``dmn_top_covariance`` fetches a precomputed Σ_y matrix over
 AXI4. ``dmn_top_sample`` builds Σ_y from an AXI4-Stream of antenna samples and
 has the same registers and memory formats otherwise. The block is built for
-LANES = 128 lanes and K_MAX = 2048 users. A small build (LANES = 16,
+LANES = 128 lanes and K_MAX = 2048 signatures, one per user unless a job
+groups them (section Users and signatures). A small build (LANES = 16,
 K_MAX = 256, define ``DMN_SMALL``) is used for layout and for fast tests.
 
 Ports
@@ -132,6 +133,7 @@ offset   name              access  reset        fields
 0x068    JOB_EXIT_HI       RO      0            bits 38:32
 0x06C    JOB_DECIDE_LO     RO      0            decision threshold, bits 31:0
 0x070    JOB_DECIDE_HI     RO      0            bits 38:32
+0x074    JOB_SIGS          RO      0            1:0 log2 S
 0x080    LAST_CYCLES       RO      0            cycles of the last completed job
 0x084    LAST_UPDATES      RO      0            coordinate updates of that job
 0x088    LAST_SWEEPS       RO      0            7:0 sweeps of that job
@@ -192,7 +194,7 @@ Little-endian, 64 bytes, 64-byte aligned.
 offset  bits   field               legal values (full build; small build)
 ======  =====  ==================  =================================================
 0x00    32     job tag             any
-0x04    16     K                   power of two, 256–2048; 64–256
+0x04    16     K, signatures       power of two, 256–2048; 64–256
 0x06    8      L                   32–128; 8–16
 0x07    8      sweep limit         1–255
 0x08    16     M                   16–256
@@ -203,9 +205,9 @@ offset  bits   field               legal values (full build; small build)
 0x18    32     Σ_y base            16-byte aligned
 0x1C    32     Σ_y row pitch       bytes, 16-byte multiple, at least 4·L
 0x20    32     active-list base    16-byte aligned
-0x24    16     list capacity       0–K
+0x24    16     list capacity       0–K/S, in users
 0x26    8      sample shift        0–7
-0x27    8      reserved            ignored
+0x27    8      log2 S              0–3 (S = 1, 2, 4 or 8 signatures per user)
 0x28    32     record base         16-byte aligned
 0x2C    32     reserved            ignored
 0x30    64     early-exit thresh.  U17.22 in bits 38:0, bits 63:39 zero
@@ -218,13 +220,62 @@ field, also those they do not use (Σ_y base and pitch in the sample top, M,
 1/M and the sample shift in the covariance top), so that one descriptor is
 valid for either top.
 
+A log2 S of zero means one signature per user, so a release 1.1 descriptor
+keeps its meaning. Release 1.1 ignored byte 0x27, however, and software
+that left it undefined must now write it as zero.
+
+Users and signatures
+--------------------
+
+A job can give each user S = 2^J signatures, with J = log2 S from descriptor
+byte 0x27. K stays the number of signatures in the set, and the job has
+U = K/S users. User u owns signatures u·S to u·S + S − 1 of the set (signature
+k is the one at signature base + 32·k), and signature s of user u carries
+data value s. An active user sends exactly one of its signatures, so its
+choice carries J data bits. At S = 1 every user has one signature and data
+value 0, as in release 1.1.
+
+The sweeps run over all K signatures as before, each treated as a user of
+its own, and only the list scan at the end of the job groups them.
+S is therefore a parameter of the job and not part of the signature set's
+identity (tag, base, K and L). Two jobs on one resident set may use
+different S without a reload, also while both run at once in the two
+contexts. Each context keeps its own job's S, and the scan takes the S of
+the job whose list it writes.
+
+The scan reads the γ̂ store in ascending signature order, one word a cycle
+as in release 1.1, and keeps four values for the user in hand:
+
+* the largest γ̂ of the user's signatures,
+* the index within the user of that signature, replaced only by a strictly
+  greater γ̂, so that a tie goes to the lowest index,
+* the second largest γ̂, the largest of the user's other signatures (equal
+  to the largest on a tie, and zero at S = 1), and
+* the number of the user's signatures whose γ̂ is above the decision
+  threshold.
+
+After the user's last signature, the user is listed when its largest γ̂ is
+above the threshold (strictly greater, the per-signature rule of release
+1.1), and the index becomes the entry's data value. Because the scan still
+takes one γ̂ a cycle, grouping adds no cycle to a job at any S. A job at
+S = 8 takes the same number of cycles as the same job at S = 1. Every user
+starts afresh at its first signature, so a scan that an abort or an error
+ends leaves no user state behind for the next scan of either context.
+
+The signatures are not orthogonal, so some of the energy of the signature
+a user sent leaks into the estimates of its other signatures. A data value
+is therefore uncertain when the entry's count is two or more, or when its
+second largest γ̂ is close to its largest, and software should treat it so.
+No other user can cause such a count, because every signature belongs to
+one user only.
+
 Memory formats
 --------------
 
-**Signatures.** User k's signature is 32 bytes at signature base + 32·k.
+**Signatures.** Signature k is 32 bytes at signature base + 32·k.
 Chip r (0 ≤ r < 128) is the two-bit code in bits 2r+1:2r of that 256-bit
 little-endian word, with a = j^code. Chips at or above L are ignored. A load
-reads all K users, two beats each, in one pass.
+reads all K signatures, two beats each, in one pass.
 
 **Σ_y.** Element (r, j) of the L×L matrix is the 32-bit word at
 Σ_y base + r·pitch + 4·j, with the real part in bits 15:0 and the imaginary
@@ -236,16 +287,55 @@ part. Row r is read from
 column 4·floor(r/4) up to column L − 1 in whole beats; columns at or above L
 in the last beat are ignored. The order of the reads is free.
 
-**Active list.** One 16-byte entry for each user whose final γ̂ is above the
-decision threshold, in ascending user order, up to the list capacity: the
-user index in bits 15:0 and γ̂ (U17.22) in bits 70:32; other bits are zero.
-Entry i is at active-list base + 16·i.
+**Active list.** One 16-byte entry for each user whose largest final γ̂ is
+above the decision threshold (section Users and signatures), in ascending
+user order, up to the list capacity. Entry i is at active-list base + 16·i,
+and its bits are as follows:
+
+=======  ==============================================================
+bits     field
+=======  ==============================================================
+15:0     user index u
+23:16    data value, the index within the user of its largest γ̂
+31:24    count of the user's signatures above the decision threshold
+70:32    largest γ̂ of the user's signatures, U17.22
+71       zero
+110:72   second largest γ̂ of the user's signatures, U17.22
+127:111  zero
+=======  ==============================================================
+
+At S = 1 the data value, the count and the second largest γ̂ are all zero,
+so an entry equals release 1.1's bit for bit. Note that the count is zero
+at S = 1 even though the user's one signature is above the threshold.
+
+For example, take S = 4, a decision threshold of 0.25 (0x100000) and user
+37, which owns signatures 148 to 151. Their final γ̂ are:
+
+=========  ==========  =======  ========
+signature  data value  γ̂        U17.22
+=========  ==========  =======  ========
+148        0           0.03125  0x020000
+149        1           2.6875   0xAC0000
+150        2           0        0x000000
+151        3           0.1875   0x0C0000
+=========  ==========  =======  ========
+
+Only signature 149 is above the threshold, so the entry holds user 37, data
+value 1, count 1, largest γ̂ 0xAC0000 and second largest γ̂ 0x0C0000. Its
+16 bytes, from offset 0x00 up, are::
+
+  25 00 01 01 00 00 ac 00 00 00 00 0c 00 00 00 00
+
+Had signature 151 ended at 0.75 (0x300000), the count would be 2, bytes
+0x03 and 0x0B would read 02 and 30, and the data value would be an
+uncertain one.
 
 **Convergence record.** One 16-byte record for each sweep, written when the
 sweep ends, at record base + 16·(sweep − 1): the sweep number (from 1) in
-bits 7:0, the number of users above the decision threshold at the sweep's end
-in bits 31:16, the sweep's largest \|d\| (U17.22) in bits 70:32 and the number
-of rejected updates of the sweep in bits 111:96; other bits are zero.
+bits 7:0, the number of signatures above the decision threshold at the
+sweep's end in bits 31:16, the sweep's largest \|d\| (U17.22) in bits 70:32
+and the number of rejected updates of the sweep in bits 111:96; other bits
+are zero.
 
 **Completion entry.** 16 bytes:
 
@@ -262,6 +352,17 @@ offset  bits   field
 0x0C    16     list entries written
 0x0E    16     zero
 ======  =====  ================================================================
+
+The count at 0x0A counts users by the listing rule, those whose largest γ̂
+is above the decision threshold, and it is exact also when the list is
+truncated. The count at 0x0C is the number of entries written, at most the
+list capacity, and LIST_OVERFLOW is set when more users are above the
+threshold than the capacity allows. The convergence record keeps counting
+signatures, because the sequencer sees one signature at a time. At S > 1
+the last record's count can therefore exceed the completion's. In the
+example above with signature 151 at 0.75, user 37 adds two to the record's
+count and one to the completion's. At S = 1 the two counts agree, and every
+output of a job equals release 1.1's.
 
 ========  ============  =========================================================
 status    name          meaning
@@ -459,6 +560,7 @@ offset  name                reset  fields
 0x1C    CTX_JOB_EXIT_HI     0      bits 38:32
 0x20    CTX_JOB_DECIDE_LO   0      decision threshold, bits 31:0
 0x24    CTX_JOB_DECIDE_HI   0      bits 38:32
+0x28    CTX_JOB_SIGS        0      1:0 log2 S
 ======  ==================  =====  ================================================
 
 CTX_STATUS.PHASE uses the values of STATUS.PHASE and adds 10, a checked job

@@ -34,6 +34,7 @@
 #define DMN_JOB_EXIT_HI       0x068u
 #define DMN_JOB_DECIDE_LO     0x06Cu
 #define DMN_JOB_DECIDE_HI     0x070u
+#define DMN_JOB_SIGS          0x074u
 #define DMN_LAST_CYCLES       0x080u
 #define DMN_LAST_UPDATES      0x084u
 #define DMN_LAST_SWEEPS       0x088u
@@ -50,6 +51,7 @@
 #define DMN_CTX_JOB_EXIT_HI   0x1Cu
 #define DMN_CTX_JOB_DECIDE_LO 0x20u
 #define DMN_CTX_JOB_DECIDE_HI 0x24u
+#define DMN_CTX_JOB_SIGS      0x28u
 
 #define DMN_ID_VALUE          0x444D4E11u
 
@@ -125,6 +127,10 @@ enum dmn_phase {
 #define DMN_SIG_SHAPE_VALID   (1u << 31)
 #define DMN_JOB_SHAPE_SWEEPS(v) (((v) >> 24) & 0xFFu)
 
+/* JOB_SIGS and CTX_JOB_SIGS: log2 of the signatures per user */
+#define DMN_JOB_SIGS_LOG2(v)  ((v) & 0x3u)
+#define DMN_LOG2_SIGS_MAX     3u
+
 /* Completion status */
 enum dmn_status {
   DMN_STATUS_OK           = 0,
@@ -156,7 +162,7 @@ struct dmn_descriptor {
   uint32_t list_base;
   uint16_t list_capacity;
   uint8_t  sample_shift;
-  uint8_t  reserved_27;
+  uint8_t  log2_sigs;
   uint32_t conv_base;
   uint32_t reserved_2c;
   uint64_t exit_threshold;
@@ -176,15 +182,23 @@ struct dmn_completion {
   uint16_t reserved_0e;
 };
 
-/* Active-list entry, 16 bytes: gamma is gamma_lo plus bits 6:0 of gamma_hi
-   shifted up by 32 */
+/* Active-list entry, 16 bytes. The largest gamma keeps its release 1.1
+   place, so the second largest starts at bit 72 and spans gamma_hi and
+   second_hi. The macros below put both together. data, sig_count and the
+   second largest are zero at one signature per user. */
 struct dmn_list_entry {
   uint16_t user;
-  uint16_t reserved_02;
+  uint8_t  data;
+  uint8_t  sig_count;
   uint32_t gamma_lo;
   uint32_t gamma_hi;
-  uint32_t reserved_0c;
+  uint32_t second_hi;
 };
+
+#define DMN_LIST_GAMMA(e) \
+  ((uint64_t)(e).gamma_lo | ((uint64_t)((e).gamma_hi & 0x7Fu) << 32))
+#define DMN_LIST_SECOND_GAMMA(e) \
+  ((uint64_t)((e).gamma_hi >> 8) | ((uint64_t)((e).second_hi & 0x7FFFu) << 24))
 
 /* Convergence record, 16 bytes: the largest |d| is split like gamma */
 struct dmn_conv_record {

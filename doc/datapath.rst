@@ -206,6 +206,43 @@ early-exit threshold. EARLY_EXIT is set only when the job stops before the
 sweep limit, so a job whose last allowed sweep also meets the threshold does
 not set it.
 
+List scan
+---------
+
+At the end of a job the result writer's list scan reads the context's γ̂
+store once, in ascending signature order, one word a cycle, and groups the
+words into users of S = 2^J signatures by the rule of the interface chapter
+(section Users and signatures). S comes from the parameters of the job whose
+list is scanned, so the two contexts may scan with different S.
+
+The scan has a read stage, a compare stage and an entry stage. In the
+compare stage we compare the word from the RAM with the decision threshold,
+with the largest γ̂ of the user in hand and with its second largest, all
+three at once, and a multiplexer then picks the user's new largest, second
+largest, data value and count. A word greater than the largest takes its
+place and pushes the old largest into second place. A word equal to the
+largest becomes only the second largest, so a tie keeps the lower index. The
+first signature of a user loads the four values instead of updating them,
+which is why a scan cut short by an abort or a bus error leaves nothing
+behind for the next one.
+
+In the cycle after a user's last signature leaves the compare stage, its
+entry goes to the list FIFO if its count of signatures above the threshold
+is not zero, which is the same as its largest γ̂ being above the threshold.
+At S = 4 with a threshold of 1,000, for example, a user whose signatures
+hold 999, 1,002, 1,500 and 1,200 is listed with data value 2, count 3,
+largest γ̂ 1,500 and second largest 1,200. At S = 1 the count is still kept
+(it is 0 or 1), but the entry's data value and count are masked to zero, and
+the second largest is zero because every signature is a user's first. An
+S = 1 entry is therefore release 1.1's, bit for bit.
+
+An entry leaves at the stage where release 1.1 pushed it, so the scan takes
+the same cycles at every S. A read is issued only while the list FIFO has
+room for it and for every read ahead of it, each counted as a possible
+entry, as before. The completion entry's active count, its list count and
+the LIST_OVERFLOW flag count users, while the convergence records go on
+counting signatures above the threshold.
+
 Pass schedule
 -------------
 

@@ -5,9 +5,9 @@
 // request at a time, a sweep's record or a job's list, in the order they are
 // raised. Records wait in a short queue, so a context starts its next sweep
 // while an earlier record or the other context's list is written. For a list
-// we stream the context's store one user a cycle, count every γ̂ above the
-// decision threshold and queue list entries up to the capacity in a FIFO,
-// from which bursts of up to 16 beats are sent that end on 256-byte
+// the list scan streams the context's store one signature a cycle and queues
+// the entries of the users above the decision threshold, up to the capacity,
+// in a FIFO, from which bursts of up to 16 beats are sent that end on 256-byte
 // boundaries. The scan of a list runs as soon as the scan pipeline is free,
 // and its bursts start once every record raised before it has started.
 module dmn_result_writer
@@ -57,9 +57,13 @@ module dmn_result_writer
   localparam int unsigned REC_DEPTH = (CONTEXTS > 1) ? 2 * CONTEXTS : 1;
   localparam int unsigned REC_COUNT_W = $clog2(REC_DEPTH + 1);
 
+  // List entry as queued, without its zero bits
   typedef struct packed {
-    logic [USER_W-1:0] user;
-    gamma_t            gamma;
+    logic [USER_W-1:0]        user;
+    logic [LOG2_SIGS_MAX-1:0] data;
+    logic [SIG_COUNT_W-1:0]   sig_count;
+    gamma_t                   gamma;
+    gamma_t                   second_gamma;
   } list_item_t;
 
   typedef struct packed {
@@ -78,7 +82,7 @@ module dmn_result_writer
   gamma_t       [CONTEXTS-1:0]       ram_rdata;
   gamma_t                            scan_rdata;
 
-  // Scan pipeline
+  // List requests and scan
   ctx_t                              scan_ctx_q;
   job_params_t                       scan_params;
   logic         [CONTEXTS-1:0]       list_raised_q;
@@ -88,23 +92,13 @@ module dmn_result_writer
   logic                              scan_start;
   logic                              scan_flush;
   logic                              results_busy_q;
-  logic                              scan_active_q;
-  logic         [      USER_W-1:0]   scan_user_q;
-  logic                              scan_room;
+  logic                              scan_busy;
   logic                              scan_read;
+  logic         [      USER_W-1:0]   scan_sig;
   logic                              scan_done;
-  logic                              s1_valid_q;
-  logic         [      USER_W-1:0]   s1_user_q;
-  logic                              s2_valid_q;
-  logic                              s2_above_q;
-  logic         [      USER_W-1:0]   s2_user_q;
-  gamma_t                            s2_gamma_q;
-  logic                              s2_hit;
-  logic                              list_room;
   logic                              list_push;
-  logic         [CONTEXTS-1:0][COUNT_W-1:0] active_count_q;
-  logic         [CONTEXTS-1:0][COUNT_W-1:0] list_count_q;
-  logic         [CONTEXTS-1:0]       overflow_q;
+  list_entry_t                       list_push_entry;
+  logic                              list_entry_unused;
   logic                              results_done_q;
   logic         [CONTEXTS-1:0]       results_done_ctx;
 
@@ -173,7 +167,7 @@ module dmn_result_writer
                     || (!engine_gamma_rd_valid[ctx] && !scan_hit[ctx] && ram_we_hold_q);
     assign ram_addr  = engine_gamma_wr_valid[ctx] ? engine_gamma_wr_user[ctx]
                      : engine_gamma_rd_valid[ctx] ? engine_gamma_rd_user[ctx]
-                     : scan_hit[ctx] ? scan_user_q : ram_addr_hold_q;
+                     : scan_hit[ctx] ? scan_sig : ram_addr_hold_q;
     assign ram_wdata = engine_gamma_wr_valid[ctx] ? engine_gamma_wr_data[ctx] : ram_wdata_hold_q;
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -212,10 +206,6 @@ module dmn_result_writer
 
   assign scan_rdata  = ram_rdata[scan_ctx_q];
   assign scan_params = job_params[scan_ctx_q];
-
-  logic scan_params_unused;
-
-  assign scan_params_unused = ^scan_params;
 
   // List requests. A list raised while another one runs waits for the scan
   // pipeline and goes ahead of a list raised later.
@@ -274,98 +264,56 @@ module dmn_result_writer
     assign list_ahead_zero[ctx] = (ahead_q == '0);
   end : g_list
 
-  // Scan issue. A read is issued only while the FIFO has room for it and
-  // for the two reads ahead of it, counting every one as a list entry.
-  assign scan_room = (LIST_COUNT_W + 1)'(list_fifo_count)
-                   + (LIST_COUNT_W + 1)'(s1_valid_q) + (LIST_COUNT_W + 1)'(s2_valid_q)
-                   < (LIST_COUNT_W + 1)'(LIST_FIFO_DEPTH);
-  assign scan_read = scan_active_q && scan_room && !list_draining_q;
-  assign scan_done = results_busy_q && !scan_active_q && !s1_valid_q && !s2_valid_q;
-
+  // List in progress, from its scan start to results_done
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       results_busy_q <= 1'b0;
-      scan_active_q  <= 1'b0;
-      scan_user_q    <= '0;
       scan_ctx_q     <= '0;
     end else if (scan_flush) begin
       results_busy_q <= 1'b0;
-      scan_active_q  <= 1'b0;
     end else if (scan_start) begin
       results_busy_q <= 1'b1;
-      scan_active_q  <= 1'b1;
-      scan_user_q    <= '0;
       scan_ctx_q     <= list_take_ctx;
-    end else begin
-      if (results_done_q) begin
-        results_busy_q <= 1'b0;
-      end
-      if (scan_read) begin
-        scan_user_q <= scan_user_q + USER_W'(1);
-        if (K_W'(scan_user_q) == scan_params.num_users - K_W'(1)) begin
-          scan_active_q <= 1'b0;
-        end
-      end
+    end else if (results_done_q) begin
+      results_busy_q <= 1'b0;
     end
   end
 
-  // Read and compare stages
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s1_valid_q <= 1'b0;
-      s2_valid_q <= 1'b0;
-    end else begin
-      s1_valid_q <= scan_read && !scan_flush;
-      s2_valid_q <= s1_valid_q && !scan_flush;
-    end
-  end
+  assign scan_done = results_busy_q && !scan_busy;
 
-  always_ff @(posedge clk) begin
-    if (scan_read) begin
-      s1_user_q <= scan_user_q;
-    end
-    if (s1_valid_q) begin
-      s2_user_q  <= s1_user_q;
-      s2_gamma_q <= scan_rdata;
-      s2_above_q <= scan_rdata > scan_params.decision_threshold;
-    end
-  end
-
-  // Counts and list entries
-  assign s2_hit    = s2_valid_q && s2_above_q;
-  assign list_room = (USER_W + 1)'(list_count_q[scan_ctx_q]) < scan_params.list_capacity;
-  assign list_push = s2_hit && list_room && !scan_flush;
-
-  for (genvar ctx = 0; ctx < CONTEXTS; ctx++) begin : g_count
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        active_count_q[ctx] <= '0;
-        list_count_q[ctx]   <= '0;
-        overflow_q[ctx]     <= 1'b0;
-      end else if (results_start[ctx]) begin
-        active_count_q[ctx] <= '0;
-        list_count_q[ctx]   <= '0;
-        overflow_q[ctx]     <= 1'b0;
-      end else if (s2_hit && (scan_ctx_q == ctx_t'(ctx))) begin
-        active_count_q[ctx] <= active_count_q[ctx] + COUNT_W'(1);
-        if (list_room) begin
-          list_count_q[ctx] <= list_count_q[ctx] + COUNT_W'(1);
-        end else begin
-          overflow_q[ctx] <= 1'b1;
-        end
-      end
-    end
-  end : g_count
-
-  assign results_active_count = active_count_q;
-  assign results_list_count   = list_count_q;
-  assign results_overflow     = overflow_q;
+  dmn_list_scan #(
+      .CONTEXTS  (CONTEXTS),
+      .LIST_DEPTH(LIST_FIFO_DEPTH)
+  ) u_list_scan (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .scan_params         (scan_params),
+    .scan_ctx            (scan_ctx_q),
+    .results_start       (results_start),
+    .scan_start          (scan_start),
+    .scan_flush          (scan_flush),
+    .scan_hold           (list_draining_q),
+    .list_fifo_count     (list_fifo_count),
+    .scan_busy           (scan_busy),
+    .scan_gamma_rd_valid (scan_read),
+    .scan_gamma_rd_sig   (scan_sig),
+    .gamma_scan_rd_data  (scan_rdata),
+    .scan_list_push      (list_push),
+    .scan_list_entry     (list_push_entry),
+    .results_active_count(results_active_count),
+    .results_list_count  (results_list_count),
+    .results_overflow    (results_overflow)
+  );
 
   // List FIFO. A flush leaves its entries behind, which are popped unseen
   // before the next scan may push.
-  assign list_push_item.user  = s2_user_q;
-  assign list_push_item.gamma = s2_gamma_q;
-  assign list_fifo_pop        = list_pop || (list_draining_q && !list_fifo_empty);
+  assign list_push_item.user         = list_push_entry.user[USER_W-1:0];
+  assign list_push_item.data         = list_push_entry.data[LOG2_SIGS_MAX-1:0];
+  assign list_push_item.sig_count    = list_push_entry.sig_count[SIG_COUNT_W-1:0];
+  assign list_push_item.gamma        = list_push_entry.gamma;
+  assign list_push_item.second_gamma = list_push_entry.second_gamma;
+  assign list_entry_unused           = ^list_push_entry;
+  assign list_fifo_pop               = list_pop || (list_draining_q && !list_fifo_empty);
 
   dmn_fifo #(
       .DEPTH(LIST_FIFO_DEPTH),
@@ -548,10 +496,13 @@ module dmn_result_writer
   always_comb begin
     list_entry_t entry;
 
-    entry       = '0;
-    entry.user  = 16'(list_head.user);
-    entry.gamma = list_head.gamma;
-    res_data    = port_record_q ? DATA_W'(rec_head.record) : DATA_W'(entry);
+    entry              = '0;
+    entry.user         = 16'(list_head.user);
+    entry.data         = 8'(list_head.data);
+    entry.sig_count    = 8'(list_head.sig_count);
+    entry.gamma        = list_head.gamma;
+    entry.second_gamma = list_head.second_gamma;
+    res_data           = port_record_q ? DATA_W'(rec_head.record) : DATA_W'(entry);
   end
 
   // Done once the scan has ended and every write of the context has been
@@ -574,7 +525,7 @@ module dmn_result_writer
   assign results_done = results_done_ctx;
 
   // Busy while any scan, list, record or write is in flight
-  assign writer_busy = results_busy_q || results_done_q || s1_valid_q || s2_valid_q
+  assign writer_busy = results_busy_q || results_done_q || scan_busy
                     || (|list_raised_q) || (|rec_holds_ctx) || rec_head_started_q
                     || (port_state_q != PORT_IDLE) || list_draining_q
                     || !list_fifo_empty || (list_pending_q != '0);

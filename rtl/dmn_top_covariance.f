@@ -40,6 +40,7 @@ rtl/dmn_axi_dma_rd.sv
 rtl/dmn_axi_dma_wr.sv
 rtl/dmn_axi_dma.sv
 rtl/dmn_sig_store.sv
+rtl/dmn_list_scan.sv
 rtl/dmn_result_writer.sv
 rtl/dmn_cov_loader.sv
 rtl/dmn_core.sv

@@ -483,9 +483,23 @@ module dmn_result_writer_checker
   list_above_threshold :
   assert property (@(posedge clk) disable iff (!rst_n)
     beat_fire && !port_record
-    |-> (entry.gamma > port_params.decision_threshold) && (entry.reserved_02 == '0)
-        && (entry.reserved_hi == '0) && (int'(entry.user) < int'(port_params.num_users)))
-  else $error("dmn_result_writer_checker: list entry %0d, γ̂ %h", entry.user, entry.gamma);
+    |-> (entry.gamma > port_params.decision_threshold) && (entry.second_gamma <= entry.gamma)
+        && (entry.reserved_08 == '0) && (entry.reserved_hi == '0)
+        && (int'(entry.user) < (int'(port_params.num_users) >> port_params.log2_sigs)))
+  else $error("dmn_result_writer_checker: list entry %0d, γ̂ %h and %h", entry.user, entry.gamma,
+              entry.second_gamma);
+
+  // Data value, count and second γ̂ are zero at S = 1; above it the user has
+  // at least its largest signature above the threshold
+  list_grouping :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    beat_fire && !port_record
+    |-> (port_params.log2_sigs == '0)
+        ? ((entry.data == '0) && (entry.sig_count == '0) && (entry.second_gamma == '0))
+        : ((int'(entry.data) < (1 << port_params.log2_sigs)) && (entry.sig_count != '0)
+           && (int'(entry.sig_count) <= (1 << port_params.log2_sigs))))
+  else $error("dmn_result_writer_checker: list entry %0d with data %0d, count %0d at log2 S %0d",
+              entry.user, entry.data, entry.sig_count, port_params.log2_sigs);
 
   for (genvar ctx = 0; ctx < CONTEXTS; ctx++) begin : g_ctx
     counts_ordered :

@@ -1,4 +1,4 @@
-// Unit testbench of the result writer with two job contexts
+// Unit testbench of the result writer and its list scan with two job contexts
 module tb_result_writer;
   import dmn_pkg::*;
 
@@ -104,19 +104,34 @@ module tb_result_writer;
     end
   end
 
-  // Results of each context as the job controller sees them
+  // Results of each context as the job controller sees them, the cycles
+  // from results_start to results_done, and to the end of the scan itself
   int unsigned done_count[CONTEXTS];
   int unsigned active_seen[CONTEXTS];
   int unsigned listed_seen[CONTEXTS];
   bit          overflow_seen[CONTEXTS];
+  longint      cycle_now = 0;
+  longint      start_cycle[CONTEXTS];
+  longint      list_cycles[CONTEXTS];
+  longint      scan_cycles[CONTEXTS];
+  bit          scan_busy_q = 1'b0;
 
   always @(posedge clk) begin
+    cycle_now++;
+    if (scan_busy_q && !dut.u_list_scan.scan_busy) begin
+      scan_cycles[dut.scan_ctx_q] = cycle_now - start_cycle[dut.scan_ctx_q];
+    end
+    scan_busy_q = dut.u_list_scan.scan_busy;
     for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
+      if (rst_n && results_start[ctx]) begin
+        start_cycle[ctx] = cycle_now;
+      end
       if (rst_n && results_done[ctx]) begin
         done_count[ctx]++;
         active_seen[ctx]   = results_active_count[ctx];
         listed_seen[ctx]   = results_list_count[ctx];
         overflow_seen[ctx] = results_overflow[ctx];
+        list_cycles[ctx]   = cycle_now - start_cycle[ctx];
       end
     end
   end
@@ -137,10 +152,13 @@ module tb_result_writer;
     repeat (cycles) @(posedge clk);
   endtask
 
-  function automatic void set_job(int ctx, int users, gamma_t threshold, int capacity);
+  // K signatures, capacity in users of S = 2^log2_sigs signatures
+  function automatic void set_job(int ctx, int users, gamma_t threshold, int capacity,
+                                  int log2_sigs = 0);
     job_params[ctx]                    = '0;
     job_params[ctx].num_users          = K_W'(users);
     job_params[ctx].log2_users         = LOGK_W'($clog2(users));
+    job_params[ctx].log2_sigs          = LOG2_SIGS_W'(log2_sigs);
     job_params[ctx].list_base          = LIST_REGION + addr_t'(ctx) * CTX_STRIDE;
     job_params[ctx].list_capacity      = (USER_W + 1)'(capacity);
     job_params[ctx].conv_base          = CONV_REGION + addr_t'(ctx) * CTX_STRIDE;
@@ -179,9 +197,67 @@ module tb_result_writer;
     end
   endtask
 
+  // Store of a context written through the engine port, one word a cycle
+  task automatic load_store(int ctx);
+    for (int sig = 0; sig < int'(job_params[ctx].num_users); sig++) begin
+      @(negedge clk);
+      gamma_wr_valid[ctx] = 1'b1;
+      gamma_wr_user[ctx]  = USER_W'(sig);
+      gamma_wr_data[ctx]  = model_gamma[ctx][sig];
+    end
+    @(negedge clk);
+    gamma_wr_valid[ctx] = 1'b0;
+  endtask
+
+  // γ̂ values drawn from a few levels at and around the threshold, so that
+  // users hold ties, several signatures above the threshold, or none
+  function automatic gamma_t level(gamma_t threshold, bit may_be_above);
+    int unsigned pick;
+    pick = may_be_above ? $urandom_range(9, 0) : $urandom_range(3, 0);
+    case (pick)
+      0: return '0;
+      1: return threshold - gamma_t'(1);
+      2: return threshold;
+      3: return gamma_t'($urandom_range(int'(threshold), 0));
+      4, 5: return threshold + gamma_t'(1);
+      6: return threshold + gamma_t'(2);
+      7: return threshold + gamma_t'($urandom_range(3000, 3));
+      8: return gamma_t'({$urandom(), $urandom()}) | (gamma_t'(1) << (GAMMA_W - 1));
+      default: return '1;
+    endcase
+  endfunction
+
+  // Every user of S signatures may be active with the given chance
+  function automatic void fill_grouped(int ctx, int log2_sigs, int active_pct);
+    int unsigned sigs;
+    sigs = 1 << log2_sigs;
+    for (int user = 0; user < int'(job_params[ctx].num_users) / sigs; user++) begin
+      bit active;
+      active = ($urandom_range(99, 0) < active_pct);
+      for (int sig = 0; sig < sigs; sig++) begin
+        model_gamma[ctx][user * sigs + sig] = level(job_params[ctx].decision_threshold, active);
+      end
+    end
+  endfunction
+
+  // Drop whatever a context's list region holds, so that a list writing
+  // more entries than expected is seen
+  function automatic void clear_list(int ctx);
+    addr_t first;
+    addr_t last;
+    first = job_params[ctx].list_base;
+    last  = first + addr_t'(K_MAX * BEAT_BYTES);
+    foreach (memory[addr]) begin
+      if (addr >= first && addr < last) begin
+        memory.delete(addr);
+      end
+    end
+  endfunction
+
   task automatic run_list(int ctx);
     int waited;
     int start_count;
+    clear_list(ctx);
     start_count = done_count[ctx];
     @(negedge clk);
     results_start[ctx] = 1'b1;
@@ -204,42 +280,92 @@ module tb_result_writer;
     run_list(ctx);
   endtask
 
-  // Memory holds the context's list and records, each written by its own
-  // context, and the counts match the store
-  function automatic void check_context(int ctx, int sweeps);
+  // Reference list: the store taken S signatures at a time, each user
+  // listed when its largest γ̂ is above the threshold. The value, its first
+  // place and the largest of the other values are found with the queue
+  // methods. Returns the number of users above the threshold; the entries
+  // are those that fit the capacity.
+  function automatic int unsigned reference_list(int ctx, ref list_entry_t expected[$]);
+    int unsigned sigs;
+    int unsigned users;
     int unsigned active;
-    int unsigned listed;
-    int unsigned capacity;
-    capacity = int'(job_params[ctx].list_capacity);
-    active = 0;
-    listed = 0;
-    for (int user = 0; user < int'(job_params[ctx].num_users); user++) begin
-      if (model_gamma[ctx][user] > job_params[ctx].decision_threshold) begin
-        active++;
-        if (listed < capacity) begin
-          addr_t       addr;
-          list_entry_t entry;
-          addr = job_params[ctx].list_base + addr_t'(listed * BEAT_BYTES);
-          if (!memory.exists(addr) || writer_of[addr] != ctx_t'(ctx)) begin
-            tb_fail($sformatf("context %0d: list entry %0d missing or written by the other context",
-                              ctx, listed));
-          end else begin
-            entry = list_entry_t'(memory[addr]);
-            if (entry.user != 16'(user) || entry.gamma != model_gamma[ctx][user]) begin
-              tb_fail($sformatf("context %0d: list entry %0d is user %0d, expected %0d", ctx,
-                                listed, entry.user, user));
-            end
-          end
-          listed++;
-        end
+    gamma_t      threshold;
+
+    sigs      = 1 << job_params[ctx].log2_sigs;
+    users     = int'(job_params[ctx].num_users) / sigs;
+    threshold = job_params[ctx].decision_threshold;
+    active    = 0;
+    expected.delete();
+    for (int user = 0; user < users; user++) begin
+      gamma_t      values[$];
+      gamma_t      others[$];
+      gamma_t      top[$];
+      gamma_t      above[$];
+      int          first_top[$];
+      list_entry_t entry;
+
+      for (int sig = 0; sig < sigs; sig++) begin
+        values.push_back(model_gamma[ctx][user * sigs + sig]);
+      end
+      top = values.max();
+      if (top[0] <= threshold) begin
+        continue;
+      end
+      active++;
+      first_top = values.find_first_index(value) with (value == top[0]);
+      above     = values.find(value) with (value > threshold);
+      others    = values;
+      others.delete(first_top[0]);
+      entry       = '0;
+      entry.user  = 16'(user);
+      entry.gamma = top[0];
+      if (sigs > 1) begin
+        top                = others.max();
+        entry.data         = 8'(first_top[0]);
+        entry.sig_count    = 8'(above.size());
+        entry.second_gamma = top[0];
+      end
+      if (expected.size() < int'(job_params[ctx].list_capacity)) begin
+        expected.push_back(entry);
       end
     end
-    if (active_seen[ctx] != active || listed_seen[ctx] != listed
-        || overflow_seen[ctx] != (active > listed)) begin
-      tb_fail($sformatf("context %0d: counts %0d/%0d/%0d, expected %0d/%0d/%0d", ctx,
-                        active_seen[ctx], listed_seen[ctx], overflow_seen[ctx], active, listed,
-                        active > listed));
+    return active;
+  endfunction
+
+  // Memory holds the context's list, entry for entry and nothing after it,
+  // written by its own context, and the counts are the reference's
+  function automatic void check_list(int ctx);
+    list_entry_t expected[$];
+    int unsigned active;
+    addr_t       addr;
+
+    active = reference_list(ctx, expected);
+    foreach (expected[index]) begin
+      addr = job_params[ctx].list_base + addr_t'(index * BEAT_BYTES);
+      if (!memory.exists(addr) || writer_of[addr] != ctx_t'(ctx)) begin
+        tb_fail($sformatf("context %0d: list entry %0d missing or written by the other context",
+                          ctx, index));
+      end else if (memory[addr] != DATA_W'(expected[index])) begin
+        tb_fail($sformatf("context %0d: list entry %0d is %h, expected %h", ctx, index,
+                          memory[addr], expected[index]));
+      end
     end
+    addr = job_params[ctx].list_base + addr_t'(expected.size() * BEAT_BYTES);
+    if (memory.exists(addr)) begin
+      tb_fail($sformatf("context %0d: entry written after the %0d expected", ctx,
+                        expected.size()));
+    end
+    if (active_seen[ctx] != active || listed_seen[ctx] != expected.size()
+        || overflow_seen[ctx] != (active > expected.size())) begin
+      tb_fail($sformatf("context %0d: counts %0d/%0d/%0d, expected %0d/%0d/%0d", ctx,
+                        active_seen[ctx], listed_seen[ctx], overflow_seen[ctx], active,
+                        expected.size(), active > expected.size()));
+    end
+  endfunction
+
+  // List and records of a context
+  function automatic void check_context(int ctx, int sweeps);
+    check_list(ctx);
     for (int sweep = 1; sweep <= sweeps; sweep++) begin
       addr_t        addr;
       conv_record_t record;
@@ -352,6 +478,281 @@ module tb_result_writer;
     end_test();
   endtask
 
+  // One context's list at S = 2^log2_sigs on levels around the threshold
+  task automatic test_grouping(int log2_sigs, int pct);
+    int ctx;
+    int users;
+    ctx = log2_sigs % 2;
+    begin_test($sformatf("grouping_s%0d_context_%0d_ready_%0d", 1 << log2_sigs, ctx, pct));
+    ready_pct = pct;
+    users = K_MAX >> log2_sigs;
+    set_job(ctx, K_MAX, gamma_t'(5000), users, log2_sigs);
+    fill_grouped(ctx, log2_sigs, 50);
+    load_store(ctx);
+    run_list(ctx);
+    check_list(ctx);
+    ready_pct = 100;
+    end_test();
+  endtask
+
+  // Values worked out by hand: ties at the top, two or more signatures above
+  // the threshold, a user at the threshold exactly and the largest γ̂ there
+  // is. The bench's reference must agree with them before the list is run.
+  task automatic test_directed_groups();
+    localparam gamma_t T = gamma_t'(1000);
+    gamma_t      groups[16][4];
+    list_entry_t hand[$];
+    list_entry_t expected[$];
+    int unsigned active;
+
+    begin_test("directed_groups_s4");
+    groups = '{
+        '{T + 5, T + 5, 0, 0},
+        '{0, T + 9, T + 3, T + 9},
+        '{T, T, T, T},
+        '{T + 1, 0, 0, 0},
+        '{0, 0, 0, T + 1},
+        '{T - 1, T + 2, T + 500, T + 200},
+        '{T * 2, T, T * 3, 5},
+        '{'1, '1, '1, '1},
+        '{0, 0, 0, 0},
+        '{T - 1, T - 1, T, 0},
+        '{0, 0, 0, 0},
+        '{0, 0, 0, 0},
+        '{0, 0, 0, 0},
+        '{0, 0, 0, 0},
+        '{0, 0, 0, 0},
+        '{0, T + 1, 0, T + 1}
+    };
+    foreach (groups[user, sig]) begin
+      model_gamma[0][user * 4 + sig] = groups[user][sig];
+    end
+    set_job(0, 64, T, 16, 2);
+
+    // user, data value, count, largest, second largest
+    hand = '{
+        '{reserved_hi: '0, second_gamma: T + 5, reserved_08: '0, gamma: T + 5, sig_count: 2,
+          data: 0, user: 0},
+        '{reserved_hi: '0, second_gamma: T + 9, reserved_08: '0, gamma: T + 9, sig_count: 3,
+          data: 1, user: 1},
+        '{reserved_hi: '0, second_gamma: 0, reserved_08: '0, gamma: T + 1, sig_count: 1,
+          data: 0, user: 3},
+        '{reserved_hi: '0, second_gamma: 0, reserved_08: '0, gamma: T + 1, sig_count: 1,
+          data: 3, user: 4},
+        '{reserved_hi: '0, second_gamma: T + 200, reserved_08: '0, gamma: T + 500, sig_count: 3,
+          data: 2, user: 5},
+        '{reserved_hi: '0, second_gamma: T * 2, reserved_08: '0, gamma: T * 3, sig_count: 2,
+          data: 2, user: 6},
+        '{reserved_hi: '0, second_gamma: '1, reserved_08: '0, gamma: '1, sig_count: 4,
+          data: 0, user: 7},
+        '{reserved_hi: '0, second_gamma: T + 1, reserved_08: '0, gamma: T + 1, sig_count: 2,
+          data: 1, user: 15}
+    };
+    active = reference_list(0, expected);
+    if (active != hand.size() || expected.size() != hand.size()) begin
+      tb_fail($sformatf("reference gives %0d active users, worked out %0d", active, hand.size()));
+    end else begin
+      foreach (hand[index]) begin
+        if (expected[index] != hand[index]) begin
+          tb_fail($sformatf("reference entry %0d is %h, worked out %h", index, expected[index],
+                            hand[index]));
+        end
+      end
+    end
+
+    load_store(0);
+    for (int log2_sigs = 2; log2_sigs >= 0; log2_sigs--) begin
+      set_job(0, 64, T, 64 >> log2_sigs, log2_sigs);
+      run_list(0);
+      check_list(0);
+    end
+    set_job(0, 64, T, 8, 3);
+    run_list(0);
+    check_list(0);
+    end_test();
+  endtask
+
+  // More users above the threshold than the capacity: the list is cut, the
+  // count of users above stays exact
+  task automatic test_truncation(int log2_sigs, int capacity);
+    list_entry_t expected[$];
+    int unsigned active;
+
+    begin_test($sformatf("truncation_s%0d_capacity_%0d", 1 << log2_sigs, capacity));
+    ready_pct = 60;
+    set_job(1, K_MAX, gamma_t'(7000), capacity, log2_sigs);
+    fill_grouped(1, log2_sigs, 70);
+    active = reference_list(1, expected);
+    if (active <= capacity) begin
+      tb_fail($sformatf("only %0d users above the threshold, no truncation", active));
+    end
+    load_store(1);
+    run_list(1);
+    check_list(1);
+    if (active_seen[1] != active || listed_seen[1] != capacity || !overflow_seen[1]) begin
+      tb_fail($sformatf("%0d active, %0d listed, overflow %0d", active_seen[1], listed_seen[1],
+                        overflow_seen[1]));
+    end
+    ready_pct = 100;
+    end_test();
+  endtask
+
+  // A flush in the middle of an S = 8 scan, then S = 2 lists of the other
+  // context and of the same one. The flushed scan's users are all far above
+  // the threshold and the first user of each later list is at zero, so any
+  // group state left behind would show in its first entries.
+  task automatic test_flush_grouped(int flush_at, bit other_waits);
+    begin_test($sformatf("flush_s8_at_%0d_then_s2%s", flush_at,
+                         other_waits ? "_queued" : ""));
+    ready_pct = 70;
+    set_job(0, K_MAX, gamma_t'(4000), K_MAX / 8, 3);
+    for (int sig = 0; sig < K_MAX; sig++) begin
+      model_gamma[0][sig] = gamma_t'(4000 + $urandom_range(900000, 1000));
+    end
+    load_store(0);
+    set_job(1, K_MAX / 2, gamma_t'(4000), K_MAX / 4, 1);
+    fill_grouped(1, 1, 60);
+    model_gamma[1][0] = '0;
+    model_gamma[1][1] = '0;
+    load_store(1);
+    fork
+      begin
+        @(negedge clk);
+        results_start[0] = 1'b1;
+        @(negedge clk);
+        results_start[0] = 1'b0;
+        clock(flush_at);
+        @(negedge clk);
+        job_flush[0] = 1'b1;
+        @(negedge clk);
+        job_flush[0] = 1'b0;
+      end
+      begin
+        if (other_waits) begin
+          clock(2);
+          run_list(1);
+        end
+      end
+    join
+    if (!other_waits) begin
+      run_list(1);
+    end
+    check_list(1);
+
+    set_job(0, K_MAX, gamma_t'(4000), K_MAX / 2, 1);
+    fill_grouped(0, 1, 60);
+    model_gamma[0][0] = '0;
+    model_gamma[0][1] = '0;
+    load_store(0);
+    run_list(0);
+    check_list(0);
+    ready_pct = 100;
+    end_test();
+  endtask
+
+  // Lists of the two contexts at different S raised together or a cycle
+  // apart, so that the second scan follows the first at once
+  task automatic test_back_to_back(int log2_first, int log2_second, int gap, int pct);
+    begin_test($sformatf("back_to_back_s%0d_s%0d_gap_%0d", 1 << log2_first, 1 << log2_second,
+                         gap));
+    ready_pct = pct;
+    set_job(0, K_MAX, gamma_t'(3000), K_MAX >> log2_first, log2_first);
+    set_job(1, K_MAX / 2, gamma_t'(2000), (K_MAX / 2) >> log2_second, log2_second);
+    fill_grouped(0, log2_first, 50);
+    fill_grouped(1, log2_second, 50);
+    load_store(0);
+    load_store(1);
+    fork
+      run_list(0);
+      begin
+        clock(gap);
+        run_list(1);
+      end
+    join
+    check_list(0);
+    check_list(1);
+    ready_pct = 100;
+    end_test();
+  endtask
+
+  // Capacity 0: nothing written, users above the threshold still counted
+  task automatic test_capacity_zero(int log2_sigs);
+    list_entry_t expected[$];
+
+    begin_test($sformatf("capacity_0_s%0d", 1 << log2_sigs));
+    set_job(0, K_MAX / 2, gamma_t'(2500), 0, log2_sigs);
+    fill_grouped(0, log2_sigs, 30);
+    if (reference_list(0, expected) == 0) begin
+      tb_fail("no user above the threshold");
+    end
+    load_store(0);
+    run_list(0);
+    check_list(0);
+    end_test();
+  endtask
+
+  // The same store listed at S = 1, 2, 4 and 8: the scan, from
+  // results_start to its last compare, must take the same cycles at every S.
+  // With at most one signature above the threshold in each group of eight,
+  // every S lists the same users' entries, so the whole list, up to
+  // results_done, must take the same cycles too. With several above in a
+  // group the entry counts differ and so may the last burst.
+  task automatic test_scan_cycles(bit one_per_group);
+    localparam gamma_t T = gamma_t'(6000);
+    longint cycles[4];
+    longint scan_only[4];
+    int     entries[4];
+
+    begin_test(one_per_group ? "scan_cycles_one_per_group" : "scan_cycles_levels");
+    set_job(0, K_MAX, T, K_MAX, 0);
+    if (one_per_group) begin
+      // Above the threshold only in the first three quarters, so that no
+      // full burst is still being written when the scan ends
+      for (int group = 0; group < K_MAX / 8; group++) begin
+        int chosen;
+        chosen = (group < 3 * K_MAX / 32 && $urandom_range(3, 0) != 0) ? $urandom_range(7, 0)
+                                                                        : -1;
+        for (int sig = 0; sig < 8; sig++) begin
+          model_gamma[0][group * 8 + sig] = (sig == chosen) ? T + gamma_t'($urandom_range(5000, 1))
+                                                            : level(T, 1'b0);
+        end
+      end
+    end else begin
+      fill_grouped(0, 3, 60);
+    end
+    load_store(0);
+    for (int log2_sigs = 0; log2_sigs <= LOG2_SIGS_MAX; log2_sigs++) begin
+      list_entry_t expected[$];
+      set_job(0, K_MAX, T, K_MAX >> log2_sigs, log2_sigs);
+      void'(reference_list(0, expected));
+      entries[log2_sigs] = expected.size();
+      run_list(0);
+      check_list(0);
+      cycles[log2_sigs]    = list_cycles[0];
+      scan_only[log2_sigs] = scan_cycles[0];
+      $display("%s: S = %0d, %0d entries, scan %0d cycles, list %0d cycles", test_name,
+               1 << log2_sigs, entries[log2_sigs], scan_only[log2_sigs], cycles[log2_sigs]);
+    end
+    for (int log2_sigs = 1; log2_sigs <= LOG2_SIGS_MAX; log2_sigs++) begin
+      if (scan_only[log2_sigs] != scan_only[0]) begin
+        tb_fail($sformatf("the scan at S = %0d takes %0d cycles, at S = 1 %0d", 1 << log2_sigs,
+                          scan_only[log2_sigs], scan_only[0]));
+      end
+      if (one_per_group && entries[log2_sigs] != entries[0]) begin
+        tb_fail($sformatf("S = %0d lists %0d users, S = 1 lists %0d", 1 << log2_sigs,
+                          entries[log2_sigs], entries[0]));
+      end
+      if (one_per_group && cycles[log2_sigs] != cycles[0]) begin
+        tb_fail($sformatf("the list at S = %0d takes %0d cycles, at S = 1 %0d", 1 << log2_sigs,
+                          cycles[log2_sigs], cycles[0]));
+      end
+    end
+    if (scan_only[0] < K_MAX || (one_per_group && entries[0] == 0)) begin
+      tb_fail($sformatf("scan of %0d cycles with %0d entries", scan_only[0], entries[0]));
+    end
+    end_test();
+  endtask
+
   initial begin
     tests_passed = 0;
     tests_failed = 0;
@@ -369,6 +770,23 @@ module tb_result_writer;
     test_flush_one(5);
     test_flush_one(40);
     test_flush_one(300);
+    for (int log2_sigs = 0; log2_sigs <= LOG2_SIGS_MAX; log2_sigs++) begin
+      test_grouping(log2_sigs, 100);
+      test_grouping(log2_sigs, 40);
+    end
+    test_directed_groups();
+    test_truncation(2, 10);
+    test_truncation(2, 1);
+    test_capacity_zero(1);
+    test_capacity_zero(0);
+    test_flush_grouped(13, 1'b0);
+    test_flush_grouped(77, 1'b1);
+    test_flush_grouped(141, 1'b0);
+    test_back_to_back(2, 3, 0, 100);
+    test_back_to_back(3, 0, 1, 100);
+    test_back_to_back(1, 3, 0, 50);
+    test_scan_cycles(1'b1);
+    test_scan_cycles(1'b0);
 
     // Summary ahead of the error, which stops some simulators at once
     $display("%0d passed, %0d failed", tests_passed, tests_failed);

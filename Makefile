@@ -319,7 +319,7 @@ random-long:
 	python3 dv/run_tests.py --list dv/tests/random_long.txt --build-dir $(BUILD)/random-long -j 2
 
 roc:
-	python3 dv/model/roc.py
+	python3 dv/model/roc.py $(if $(ROC_JOBS),-j $(ROC_JOBS))
 
 # Deliberate test bugs, each applied to a copy of the RTL
 MUTANT_JOBS := 4

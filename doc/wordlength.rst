@@ -500,3 +500,66 @@ figures include the clipping, and in the sample
 variant each of these jobs raises SATURATED. No Σ_y word was clipped at any
 level, and no node of the datapath saturated. Levels below 8 LSB were not
 run.
+
+Several signatures per user
+---------------------------
+
+From release 1.2 a job can give each user S signatures, and an active user
+sends the one that its data value picks (interface chapter, section Users
+and signatures). The sweeps are those of S = 1, and only the list scan groups
+the final γ̂ per user, so no format changes. What is new is the decision: a
+user is listed with the data value of its largest γ̂. We therefore measure
+joint activity and data detection against the double model, with the same
+grouping applied to the γ̂ of both models.
+
+=====================  ==================================================
+parameter              value
+=====================  ==================================================
+signatures K           2048
+signatures per user S  4, so 512 users
+activity               each user active with probability 0.4
+data                   two random bits a user, which pick its signature
+chips, channel, SNR    as in the default scenario
+L, M, sweeps, input    100, 196, 6 and 16 LSB RMS, as in the default
+trials                 100, seeds 1000 to 1099
+=====================  ==================================================
+
+The activity keeps the default's load of about 205 sending users on 2048
+signatures. At 10% of 512 users the load would be a quarter of that, and
+the double model would make too few errors to judge a ratio (see the design
+review, row D1).
+
+A user's score is its largest γ̂ in units of σ², and its data value is the
+index of that signature, the lowest on a tie. An active user counts as
+missed when it is not listed or is listed with the wrong data value, and an
+inactive user as a false alarm when it is listed. Because a wrong data value
+does not depend on the threshold, such a user is missed at every threshold.
+The equal-error point is found over the decision threshold as for activity
+alone (section Scenario). The target is again at most 1.10 times the double
+model, and the double model must make at least 100 errors over the trials
+so that the ratio means something.
+
+``make roc`` runs this figure after the activity figure of section
+Equal-error target. It took 15 minutes for both figures with two processes
+on a heavily shared machine (``make roc ROC_JOBS=2``). Without ROC_JOBS it
+runs one process per core. The counts are pooled over the 100 trials, which
+had 20,302 active users among 51,200, and are taken at each model's own
+equal-error threshold.
+
+==========================  ===========  =========  ======  ==========  ===========  ======  ============
+model                       equal-error  threshold  missed  wrong data  false alarm  errors  listed with
+                            probability  (σ²)                                                count ≥ 2
+==========================  ===========  =========  ======  ==========  ===========  ======  ============
+bit-accurate                0.02810      1.271      551     27          851          1,429   437
+double                      0.02813      1.271      552     27          852          1,431   431
+double, on the rounded Σ_y  0.02815      1.273      552     27          853          1,432   433
+==========================  ===========  =========  ======  ==========  ===========  ======  ============
+
+The ratio is 0.999 and the double model makes 1,431 errors, so the target
+is met. No job raised SATURATED or REJECTED, and no sample or Σ_y word was
+clipped. Wrong data values are rare (27 of 20,302 active users), and the
+joint figure is set by activity, at a threshold near 1.27σ² rather than the
+0.9σ² of the default scenario. About four listed users a job have two or
+more signatures above the threshold. These are the uncertain data decisions
+of the interface chapter, and at most 27 of the 437 carry a wrong data
+value.

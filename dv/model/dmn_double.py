@@ -136,3 +136,16 @@ def run_scenario(scenario, sweeps=6, quantized_input=False, **options):
     model = DoubleModel(scenario.codes, sigma_y, scenario.noise_power, **options)
     gamma, _ = model.run(sweeps)
     return gamma, model
+
+
+def group_users(gamma, sigs_per_user, threshold):
+    """Per user: largest γ̂, its index (the lowest on a tie), the largest of the
+    others and the count above the threshold, as the list scan forms them."""
+    groups = np.asarray(gamma, dtype=float).reshape(-1, sigs_per_user)
+    data = np.argmax(groups, axis=1)
+    largest = groups[np.arange(groups.shape[0]), data]
+    if sigs_per_user == 1:
+        return largest, data, np.zeros_like(largest), np.zeros(largest.size, dtype=int)
+    second = np.sort(groups, axis=1)[:, -2]
+    count = np.sum(groups > threshold, axis=1)
+    return largest, data, second, count

@@ -58,6 +58,8 @@ FLAG_SATURATED = 1 << 1
 FLAG_LIST_OVERFLOW = 1 << 2
 FLAG_EARLY_EXIT = 1 << 3
 
+LOG2_SIGS_MAX = 3
+
 # Per-update saturation bits of the trace
 SAT_B = 1 << 0
 SAT_H = 1 << 1
@@ -108,7 +110,7 @@ DESCRIPTOR_FIELDS = (
     ("list_base", 0x20, 4),
     ("list_capacity", 0x24, 2),
     ("sample_shift", 0x26, 1),
-    ("reserved_27", 0x27, 1),
+    ("log2_sigs", 0x27, 1),
     ("conv_base", 0x28, 4),
     ("reserved_2c", 0x2C, 4),
     ("exit_threshold", 0x30, 8),
@@ -156,10 +158,14 @@ def descriptor_errors(fields, build):
         errors.append("sy_pitch")
     if fields["list_base"] % 16:
         errors.append("list_base")
-    if fields["list_capacity"] > num_users:
+    # The capacity counts users, so it has a bound only when S is legal
+    log2_sigs = fields["log2_sigs"]
+    if log2_sigs <= LOG2_SIGS_MAX and fields["list_capacity"] > num_users >> log2_sigs:
         errors.append("list_capacity")
     if fields["sample_shift"] > 7:
         errors.append("sample_shift")
+    if log2_sigs > LOG2_SIGS_MAX:
+        errors.append("log2_sigs")
     if fields["conv_base"] % 16:
         errors.append("conv_base")
     if fields["exit_threshold"] >> GAMMA_W:
@@ -381,6 +387,7 @@ class Result:
     active_count: int = 0
     sigma_y_saturated: bool = False
     hits: dict = field(default_factory=dict)
+    users: "Users" = None
 
 
 class Engine:
@@ -556,8 +563,38 @@ def completion_entry(tag, index, wrap, status, flags=0, sweeps=0, active=0, list
     return value.to_bytes(16, "little")
 
 
-def list_entry(user, gamma):
-    return (user | gamma << 32).to_bytes(16, "little")
+def list_entry(user, gamma, data=0, count=0, second=0):
+    return (user | data << 16 | count << 24 | gamma << 32 | second << 72).to_bytes(16, "little")
+
+
+@dataclass
+class Users:
+    """The final γ̂ grouped per user, as the list scan sees it."""
+    largest: np.ndarray
+    data: np.ndarray
+    second: np.ndarray
+    count: np.ndarray
+    threshold: int
+
+    @property
+    def above(self):
+        return self.largest > self.threshold
+
+
+def group_users(gamma, sigs_per_user, threshold):
+    """Largest γ̂ of every user, its index (the lowest on a tie), the largest of
+    the others and how many are above the threshold. The last two are zero
+    when a user has one signature."""
+    groups = np.asarray(gamma).reshape(-1, sigs_per_user)
+    data = np.argmax(groups, axis=1)
+    largest = groups[np.arange(groups.shape[0]), data]
+    if sigs_per_user == 1:
+        second = np.zeros_like(largest)
+        count = np.zeros(groups.shape[0], dtype=np.int64)
+    else:
+        second = np.sort(groups, axis=1)[:, -2]
+        count = np.sum(groups > threshold, axis=1)
+    return Users(largest, data, second, count, threshold)
 
 
 def record_entry(sweep, active, largest, rejected):
@@ -582,25 +619,30 @@ def run_job(descriptor, memory, build="full", desc_index=0, desc_wrap=0, keep_tr
 
     engine = Engine(codes, sy_re, sy_im, fields["inv_sigma2"], keep_trace=keep_trace)
     threshold = fields["decision_threshold"]
-    records, active, early_exit = run_engine(engine, fields["sweep_limit"],
-                                             fields["exit_threshold"], threshold)
+    records, _, early_exit = run_engine(engine, fields["sweep_limit"],
+                                        fields["exit_threshold"], threshold)
 
+    # List scan, one entry a user
+    sigs_per_user = 1 << fields["log2_sigs"]
+    users = group_users(engine.gamma, sigs_per_user, threshold)
+    above = np.flatnonzero(users.above)
     capacity = fields["list_capacity"]
-    above = np.flatnonzero(engine.gamma > threshold)
-    listed = [list_entry(int(user), int(engine.gamma[user])) for user in above[:capacity]]
+    listed = [list_entry(int(user), int(users.largest[user]), int(users.data[user]),
+                         int(users.count[user]), int(users.second[user]))
+              for user in above[:capacity]]
 
     flags = 0
     if engine.rejected:
         flags |= FLAG_REJECTED
     if engine.saturated or sy_saturated:
         flags |= FLAG_SATURATED
-    if active > capacity:
+    if above.size > capacity:
         flags |= FLAG_LIST_OVERFLOW
     if early_exit:
         flags |= FLAG_EARLY_EXIT
 
     entry = completion_entry(fields["job_tag"], desc_index, desc_wrap, STATUS_OK, flags,
-                             len(records), active, len(listed))
+                             len(records), int(above.size), len(listed))
     result = Result(STATUS_OK, entry, fields,
                     gamma=engine.gamma.copy(),
                     list_entries=listed,
@@ -608,9 +650,10 @@ def run_job(descriptor, memory, build="full", desc_index=0, desc_wrap=0, keep_tr
                     trace=engine.trace,
                     flags=flags,
                     sweeps=len(records),
-                    active_count=active,
-                    sigma_y_saturated=sy_saturated)
-    result.hits = corner_hits(engine.trace, active > capacity) if keep_trace else {}
+                    active_count=int(above.size),
+                    sigma_y_saturated=sy_saturated,
+                    users=users)
+    result.hits = corner_hits(engine.trace, above.size > capacity) if keep_trace else {}
     return result
 
 

@@ -59,7 +59,15 @@ def parse_arguments(argv):
     parser.add_argument("--exit-offset", type=number, default=0,
                         help="added to the threshold that --exit-from-sweep picks")
     parser.add_argument("--decision-threshold", type=number, help="U17.22")
-    parser.add_argument("--list-capacity", type=number)
+    parser.add_argument("--list-capacity", type=number, help="in users, K/S if not given")
+    parser.add_argument("--sigs-per-user", type=number, choices=(1, 2, 4, 8), default=1,
+                        help="signatures per user S; log2 S goes into the descriptor")
+    parser.add_argument("--two-signature-users", type=number, default=0, metavar="N",
+                        help="the first N active users also send the signature of their "
+                             "data value with the lowest bit flipped, at the same power")
+    parser.add_argument("--tie", action="store_true",
+                        help="signatures 0 and 1, both of user 0, sent at equal power on an "
+                             "otherwise silent Σ_y, so that their γ̂ end equal")
     parser.add_argument("--tag", type=number)
     parser.add_argument("--sig-tag", type=number)
     parser.add_argument("--desc-addr", type=number, default=0x1000)
@@ -107,15 +115,59 @@ def nonpsd_sigma_y(rng, codes, noise):
     return np.round(matrix.real), np.round(matrix.imag)
 
 
+def tie_inputs(args, job, sweeps):
+    """Σ_y of two signatures of user 0 at equal power, and 1/σ².
+
+    Signature 1 takes the chips of signature 0 with half of them negated, so
+    the two are orthogonal. With 1/σ² = 0.5, b of either is an exact multiple
+    of its chips, and every rounding treats the two alike, so their γ̂ stay
+    equal through the sweeps. The Σ_y noise is below σ², so that every other
+    signature ends at zero. The power is raised until the model confirms the
+    tie above the default decision threshold.
+    """
+    sig_len = job.codes.shape[1]
+    rng = np.random.default_rng([args.seed, 13])
+    negate = np.zeros(sig_len, dtype=np.int64)
+    negate[rng.permutation(sig_len)[:sig_len // 2]] = 2
+    job.codes[1] = (job.codes[0] + negate) & 3
+    chips = scenario.chips(job.codes[:2])
+    outer = np.outer(chips[0], chips[0].conj()) + np.outer(chips[1], chips[1].conj())
+    inv_sigma2 = 1 << 28
+    noise = 1
+    decision = int(round(DECISION_SNR * 2 * 2 ** dmn_model.GAMMA_F))
+
+    for power in range(16, 64):
+        sigma_y = noise * np.eye(sig_len) + power * outer
+        sy_re = np.round(sigma_y.real).astype(np.int64)
+        sy_im = np.round(sigma_y.imag).astype(np.int64)
+        engine = dmn_model.Engine(job.codes, sy_re, sy_im, inv_sigma2)
+        dmn_model.run_engine(engine, sweeps, 0, decision)
+        if engine.gamma[0] == engine.gamma[1] > decision:
+            break
+    else:
+        raise SystemExit("--tie found no power that keeps signatures 0 and 1 equal")
+
+    job.active[:] = False
+    job.active[:2] = True
+    job.users_active[:] = False
+    job.users_active[0] = True
+    job.data[:] = 0
+    return sy_re, sy_im, inv_sigma2
+
+
 def make_inputs(args, num_users, sig_len, num_antennas):
     """Signatures, 16-bit Σ_y parts as written to memory, and 1/σ²."""
     rng = np.random.default_rng([args.seed, 7])
     job = scenario.generate(args.seed, num_users, sig_len, num_antennas, args.activity,
                             args.snr, shadowing_db=args.shadowing, no_active=args.no_active,
-                            agc_rms=args.agc_rms)
+                            agc_rms=args.agc_rms, sigs_per_user=args.sigs_per_user,
+                            two_signature_users=args.two_signature_users)
     sy_re = job.sigma_y.real.astype(np.int64)
     sy_im = job.sigma_y.imag.astype(np.int64)
     inv_sigma2 = job.inv_sigma2
+
+    if args.tie:
+        sy_re, sy_im, inv_sigma2 = tie_inputs(args, job, args.sweeps)
 
     if args.nonpsd:
         noise = 8.0
@@ -281,6 +333,44 @@ def probe_exit_threshold(args, fields, memory, build, image_path):
     return descriptor, largest
 
 
+def user_outcome(result, job):
+    """Users of the job as listed against what they sent.
+
+    Returns the summary keys and the lines of users.txt: user, sent (1 when
+    active), sent data value, and for a listed user its data value, count,
+    largest and second largest γ̂.
+    """
+    keys = {"users_above": 0, "listed": len(result.list_entries), "missed": 0,
+            "wrong_data": 0, "false_alarms": 0, "multi_count": 0, "tie": 0, "tie_listed": 0}
+    lines = []
+    users = result.users
+    if result.status != dmn_model.STATUS_OK or users is None:
+        return keys, lines
+    listed = np.zeros(users.largest.size, dtype=bool)
+    listed[[int.from_bytes(entry[:2], "little") for entry in result.list_entries]] = True
+    tie = (users.second == users.largest) & (users.largest > 0)
+    keys.update(users_above=int(np.sum(users.above)),
+                multi_count=int(np.sum(listed & (users.count >= 2))),
+                tie=int(np.sum(tie)),
+                tie_listed=int(np.sum(tie & listed)))
+
+    # An override of log2 S groups the signatures otherwise than they were sent
+    if users.largest.size != job.users_active.size:
+        keys.update(missed="-", wrong_data="-", false_alarms="-")
+        return keys, lines
+    active = job.users_active
+    keys.update(missed=int(np.sum(active & ~listed)),
+                wrong_data=int(np.sum(listed & active & (users.data != job.data))),
+                false_alarms=int(np.sum(listed & ~active)))
+    for user in range(users.largest.size):
+        line = f"{user} {int(active[user])} {int(job.data[user])}"
+        if listed[user]:
+            line += (f" {int(users.data[user])} {int(users.count[user])} "
+                     f"{int(users.largest[user]):010x} {int(users.second[user]):010x}")
+        lines.append(line + "\n")
+    return keys, lines
+
+
 def main(argv=None):
     args = parse_arguments(argv)
     start = time.time()
@@ -289,6 +379,13 @@ def main(argv=None):
     num_users = args.K if args.K is not None else default_k
     sig_len = args.L if args.L is not None else default_l
     num_antennas = args.M if args.M is not None else default_m
+    log2_sigs = args.sigs_per_user.bit_length() - 1
+    if args.two_signature_users and args.sigs_per_user == 1:
+        raise SystemExit("--two-signature-users needs two or more signatures per user")
+    if args.tie and (args.sigs_per_user == 1 or sig_len % 2 or args.variant != "covariance"
+                     or args.nonpsd or args.big):
+        raise SystemExit("--tie needs two or more signatures per user, an even L and the "
+                         "covariance variant's own Σ_y")
     os.makedirs(args.out, exist_ok=True)
 
     job, sy_re, sy_im, inv_sigma2, rng = make_inputs(args, num_users, sig_len, num_antennas)
@@ -308,6 +405,9 @@ def main(argv=None):
     else:
         decision = min(int(round(DECISION_SNR * noise_power * 2 ** 22)), dmn_model.GAMMA_MAX)
 
+    # Byte 0x27 was reserved and drawn at random here. The draw stays, so that
+    # every later draw and with it every existing job is unchanged.
+    rng.integers(0, 256)
     fields = {
         "job_tag": args.tag if args.tag is not None else (0x5A000000 | (args.seed & 0xFFFFFF)),
         "num_users": num_users,
@@ -321,9 +421,10 @@ def main(argv=None):
         "sy_base": sy_base,
         "sy_pitch": pitch,
         "list_base": list_base,
-        "list_capacity": args.list_capacity if args.list_capacity is not None else num_users,
+        "list_capacity": (args.list_capacity if args.list_capacity is not None
+                          else num_users // args.sigs_per_user),
         "sample_shift": args.sample_shift,
-        "reserved_27": int(rng.integers(0, 256)),
+        "log2_sigs": log2_sigs,
         "conv_base": conv_base,
         "reserved_2c": int(rng.integers(0, 1 << 32)),
         "exit_threshold": args.exit_threshold,
@@ -384,6 +485,11 @@ def main(argv=None):
                         f"{update.gamma_new} {rejected} "
                         f"{dmn_model.saturation_names(update.saturated)}\n")
 
+    outcome, user_lines = user_outcome(result, job)
+    with open(os.path.join(args.out, "users.txt"), "w") as users_file:
+        users_file.write("# user sent sent_data [data count largest second, when listed]\n")
+        users_file.writelines(user_lines)
+
     hits = result.hits or {}
     summary = {
         "build": args.build,
@@ -429,6 +535,11 @@ def main(argv=None):
         "exit_probe_sweep": args.exit_from_sweep or 0,
         "exit_probe_largest": probed if probed is not None else "-",
         "exit_at_probe": int(probed is not None and result.sweeps == args.exit_from_sweep),
+        "sigs_per_user": args.sigs_per_user,
+        "log2_sigs": fields["log2_sigs"],
+        "users": num_users // args.sigs_per_user,
+        "active_users": int(np.sum(job.users_active)),
+        **outcome,
         "model_seconds": f"{time.time() - start:.2f}",
     }
     with open(os.path.join(args.out, "job.txt"), "w") as job_file:

@@ -31,12 +31,19 @@ GAMMA_MAX = (1 << 39) - 1
 ERROR_KINDS = (("read", 0, 0), ("read", 1, 3), ("read", 2, 4), ("write", 0, 3))
 
 
-def illegal_values(build, num_users, sig_len):
-    """Descriptor fields just outside their legal values, as (field, value)."""
+def illegal_values(build, num_users, sig_len, users=None):
+    """Descriptor fields just outside their legal values, as (field, value).
+
+    With users given (jobs with several signatures per user) the list capacity
+    is counted in users, and illegal log2 S values join the catalogue.
+    """
     spec = dmn_model.BUILDS[build]
     short_pitch = (4 * sig_len - 1) // 16 * 16
     odd_pitch = 4 * sig_len if sig_len % 4 else 4 * sig_len + 4
-    return [
+    extra = []
+    if users is not None:
+        extra = [("log2_sigs", 4), ("log2_sigs", 128), ("log2_sigs", 255)]
+    return extra + [
         ("num_users", spec.k_min // 2), ("num_users", spec.k_min - 1),
         ("num_users", spec.k_min + 1), ("num_users", spec.k_max - 1),
         ("num_users", spec.k_max + 1), ("num_users", spec.k_max * 2),
@@ -46,7 +53,7 @@ def illegal_values(build, num_users, sig_len):
         ("inv_sigma2", 0),
         ("sig_base", 16), ("sy_base", 8), ("list_base", 8), ("conv_base", 4),
         ("sy_pitch", short_pitch), ("sy_pitch", odd_pitch),
-        ("list_capacity", num_users + 1),
+        ("list_capacity", (num_users if users is None else users) + 1),
         ("sample_shift", 8),
         ("exit_threshold", 1 << 39), ("exit_threshold", 1 << 63),
         ("decision_threshold", 1 << 39), ("decision_threshold", 1 << 63),
@@ -80,6 +87,9 @@ def parse_arguments(argv):
                         help="record: bus errors only on one record write of the job, "
                              "so that they fail that job alone with two jobs in flight; "
                              "own: on one kind of the job's own transfers, named in the plan")
+    parser.add_argument("--random-sigs", action="store_true",
+                        help="draw S, the signatures per user, for every job from 1, 2, 4 "
+                             "and 8, and add illegal log2 S to the parameter errors")
     parser.add_argument("--frame-error-rate", type=float, default=0.0,
                         help="sample variant: share of frames with an early tlast or "
                              "extra beats; such a job runs alone")
@@ -147,9 +157,17 @@ def job_arguments(rng, args, index, ring, chosen, spec):
     if rng.random() < 0.1:
         job.append("--no-active")
 
+    # Users of the job; S is drawn only on request, so other streams keep their draws
+    users = num_users
+    if args.random_sigs:
+        sigs_per_user = 1 << int(rng.integers(0, 4))
+        users = num_users // sigs_per_user
+        job += ["--sigs-per-user", str(sigs_per_user)]
+
     illegal = None
     if rng.random() < args.param_rate:
-        catalogue = illegal_values(args.build, num_users, sig_len)
+        catalogue = illegal_values(args.build, num_users, sig_len,
+                                   users if args.random_sigs else None)
         field, value = catalogue[int(rng.integers(len(catalogue)))]
         if field.endswith("_base"):
             default = {"sig_base": chosen["base"], "sy_base": region + SY_OFFSET,
@@ -186,7 +204,7 @@ def job_arguments(rng, args, index, ring, chosen, spec):
     if choice < 0.15:
         job += ["--list-capacity", "0"]
     elif choice < 0.4:
-        job += ["--list-capacity", str(int(rng.integers(0, num_users + 1)))]
+        job += ["--list-capacity", str(int(rng.integers(0, users + 1)))]
     if rng.random() < 0.1:
         job += ["--override", f"inv_sigma2={int(2 ** rng.uniform(0, 32)) & 0xFFFFFFFF or 1}"]
 
@@ -302,6 +320,8 @@ def main(argv=None):
                      f"barrier {barrier}\n")
         comment = f"# job {index}: K={chosen['K']} L={chosen['L']} sweeps={info['sweeps']} " \
                   f"status={info['status']} flags={info['flags']}"
+        if args.random_sigs:
+            comment += f" S={info['sigs_per_user']}"
         if illegal:
             comment += f" {illegal[0]}={illegal[1]:#x}"
         if frame_error:

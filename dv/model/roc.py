@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Equal-error probability of the bit-accurate model against the double model."""
+"""Equal-error probability of the bit-accurate model against the double model, for
+activity alone and for joint activity and data detection."""
 
 import os
 
@@ -20,6 +21,12 @@ import scenario
 
 TARGET_RATIO = 1.10
 SWEEPS = 6
+
+# Joint figure: 512 users of four signatures at the default load of about
+# 205 active users
+JOINT_SIGS_PER_USER = 4
+JOINT_ACTIVITY = 0.4
+JOINT_MIN_ERRORS = 100
 
 
 def equal_error(scores, actives):
@@ -90,24 +97,70 @@ def run_trial(index, agc_rms=scenario.AGC_RMS, shadowing_db=scenario.SHADOWING_D
     }
 
 
-def main(argv=None):
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--trials", type=int, default=100)
-    parser.add_argument("--jobs", type=int, default=min(3, os.cpu_count() or 1))
-    parser.add_argument("--shadowing", type=float, default=scenario.SHADOWING_DB,
-                        help="spread of the user SNR in dB; 0 gives equal power")
-    parser.add_argument("--agc-rms", type=float, default=scenario.AGC_RMS,
-                        help="sample RMS per part after the AGC, in LSB")
-    parser.add_argument("--save", help="write every trial's estimates to this .npz file")
-    args = parser.parse_args(argv)
-    jobs = max(1, min(3, args.jobs))
-
+def run_joint_trial(index, agc_rms=scenario.AGC_RMS, shadowing_db=scenario.SHADOWING_DB):
+    """One job of the joint figure. Every model's γ̂ is grouped per user, and
+    the user's score is its largest γ̂ in units of σ²."""
+    job = scenario.generate(trial_seed(index), activity=JOINT_ACTIVITY,
+                            sigs_per_user=JOINT_SIGS_PER_USER, agc_rms=agc_rms,
+                            shadowing_db=shadowing_db)
     started = time.time()
-    with multiprocessing.Pool(jobs) as pool:
-        task = functools.partial(run_trial, agc_rms=args.agc_rms, shadowing_db=args.shadowing)
-        trials = pool.map(task, range(args.trials), chunksize=1)
-    elapsed = time.time() - started
 
+    sy_re = job.sigma_y.real.astype(np.int64)
+    sy_im = job.sigma_y.imag.astype(np.int64)
+    engine = dmn_model.Engine(job.codes, sy_re, sy_im, job.inv_sigma2)
+    dmn_model.run_engine(engine, SWEEPS, 0, dmn_model.GAMMA_MAX)
+    users = dmn_model.group_users(engine.gamma, JOINT_SIGS_PER_USER, dmn_model.GAMMA_MAX)
+    noise_fixed = 2.0 ** dmn_model.INV_SIGMA2_F / job.inv_sigma2
+    scale = 2.0 ** dmn_model.GAMMA_F * noise_fixed
+    fixed_seconds = time.time() - started
+
+    trial = {
+        "active": job.users_active,
+        "sent": job.data,
+        "fixed": users.largest / scale,
+        "fixed_data": users.data,
+        "fixed_signatures": engine.gamma / scale,
+        "saturated": engine.saturated,
+        "rejected": engine.rejected,
+        "sample_saturated": job.sample_saturated,
+        "sigma_y_saturated": job.sigma_y_saturated,
+        "fixed_seconds": fixed_seconds,
+    }
+    for name, quantized in (("double", False), ("double_quantized_input", True)):
+        gamma, _ = dmn_double.run_scenario(job, SWEEPS, quantized_input=quantized)
+        gamma = gamma / job.noise_power
+        largest, data, _, _ = dmn_double.group_users(gamma, JOINT_SIGS_PER_USER, np.inf)
+        trial[name] = largest
+        trial[name + "_data"] = data
+        trial[name + "_signatures"] = gamma
+    return trial
+
+
+def joint_scores(trial, name):
+    """Scores for equal_error: an active user with the wrong data value is
+    missed at every threshold."""
+    wrong = trial["active"] & (trial[name + "_data"] != trial["sent"])
+    return np.where(wrong, -np.inf, trial[name])
+
+
+def joint_errors(trials, name, threshold):
+    """Missed, wrong-data and false-alarm users over all trials at one threshold,
+    and listed users with two or more signatures above it."""
+    missed = wrong = alarms = uncertain = 0
+    for trial in trials:
+        listed = trial[name] > threshold
+        active = trial["active"]
+        missed += int(np.sum(active & ~listed))
+        wrong += int(np.sum(active & listed & (trial[name + "_data"] != trial["sent"])))
+        alarms += int(np.sum(~active & listed))
+        _, _, _, count = dmn_double.group_users(trial[name + "_signatures"],
+                                                JOINT_SIGS_PER_USER, threshold)
+        uncertain += int(np.sum(listed & (count >= 2)))
+    return missed, wrong, alarms, uncertain
+
+
+def report_activity(trials, args, elapsed, jobs):
+    """The activity figure at S = 1. Returns True when the target is met."""
     actives = [trial["active"] for trial in trials]
     if args.save:
         np.savez_compressed(args.save, **{
@@ -151,12 +204,103 @@ def main(argv=None):
     print(f"ratio {ratio:.4f}, target {TARGET_RATIO:.2f}")
     if double <= 0:
         print("MISSED: the double model made no error, so the ratio is undefined")
-        return 1
+        return False
     if ratio > TARGET_RATIO:
         print(f"MISSED: bit-accurate equal-error probability is {ratio:.4f} times the double model")
-        return 1
+        return False
     print("met")
-    return 0
+    return True
+
+
+def report_joint(trials, args, elapsed, jobs):
+    """The joint activity and data figure at S = 4. Returns True when the
+    target is met and the double model made enough errors to judge it."""
+    actives = [trial["active"] for trial in trials]
+    labels = {"fixed": "bit-accurate",
+              "double": "double",
+              "double_quantized_input": "double, quantized Sigma_y"}
+    results = {}
+    for name in labels:
+        probability, threshold = equal_error([joint_scores(trial, name) for trial in trials],
+                                             actives)
+        results[name] = (probability, threshold) + joint_errors(trials, name, threshold)
+
+    users = trials[0]["active"].size
+    active_users = sum(int(a.sum()) for a in actives)
+    print(f"joint activity and data detection: K=2048 L=100 M=196, S={JOINT_SIGS_PER_USER}, "
+          f"{users} users, activity {JOINT_ACTIVITY:g}, {SWEEPS} sweeps, mean SNR 10 dB, "
+          f"shadowing {args.shadowing} dB, AGC to {args.agc_rms:g} LSB RMS")
+    print(f"trials {len(trials)} (seeds {trial_seed(0)}..{trial_seed(len(trials) - 1)}), "
+          f"{active_users} active users of {users * len(trials)}, {jobs} processes, "
+          f"{elapsed:.0f} s")
+    print(f"{'model':28s} {'equal-error':>12s} {'threshold':>10s} {'missed':>7s} "
+          f"{'wrong data':>11s} {'false alarm':>12s} {'errors':>7s} {'count >= 2':>11s}")
+    for name, label in labels.items():
+        probability, threshold, missed, wrong, alarms, uncertain = results[name]
+        print(f"{label:28s} {probability:12.5f} {threshold:10.3f} {missed:7d} {wrong:11d} "
+              f"{alarms:12d} {missed + wrong + alarms:7d} {uncertain:11d}")
+    print(f"jobs with SATURATED {sum(t['saturated'] for t in trials)}, "
+          f"with REJECTED {sum(t['rejected'] for t in trials)}, "
+          f"with clipped samples {sum(t['sample_saturated'] for t in trials)}, "
+          f"with clipped Sigma_y {sum(t['sigma_y_saturated'] for t in trials)}")
+
+    fixed = results["fixed"][0]
+    double = results["double"][0]
+    double_errors = sum(results["double"][2:5])
+    ratio = fixed / double if double > 0 else float("inf")
+    print(f"joint ratio {ratio:.4f}, target {TARGET_RATIO:.2f}; double model errors "
+          f"{double_errors}, at least {JOINT_MIN_ERRORS} needed")
+    met = True
+    if double_errors < JOINT_MIN_ERRORS:
+        print(f"MISSED: the double model made {double_errors} errors, too few to judge the ratio")
+        met = False
+    if ratio > TARGET_RATIO:
+        print(f"MISSED: bit-accurate joint equal-error probability is {ratio:.4f} times the "
+              f"double model")
+        met = False
+    if met:
+        print("met")
+    return met
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--trials", type=int, default=100)
+    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1,
+                        help="trials run side by side, the core count if not given")
+    parser.add_argument("--figure", choices=("activity", "joint", "both"), default="both",
+                        help="activity alone at S = 1, joint activity and data at S = 4, "
+                             "or both")
+    parser.add_argument("--shadowing", type=float, default=scenario.SHADOWING_DB,
+                        help="spread of the user SNR in dB; 0 gives equal power")
+    parser.add_argument("--agc-rms", type=float, default=scenario.AGC_RMS,
+                        help="sample RMS per part after the AGC, in LSB")
+    parser.add_argument("--save", help="write every activity trial's estimates to this .npz file")
+    args = parser.parse_args(argv)
+    jobs = max(1, args.jobs)
+    options = {"agc_rms": args.agc_rms, "shadowing_db": args.shadowing}
+
+    # Both figures share one pool, and their wall-clock times overlap
+    started = time.time()
+    met = True
+    with multiprocessing.Pool(jobs) as pool:
+        pending = {}
+        if args.figure in ("activity", "both"):
+            pending["activity"] = pool.map_async(functools.partial(run_trial, **options),
+                                                 range(args.trials), chunksize=1)
+        if args.figure in ("joint", "both"):
+            pending["joint"] = pool.map_async(functools.partial(run_joint_trial, **options),
+                                              range(args.trials), chunksize=1)
+        if "activity" in pending:
+            trials = pending["activity"].get()
+            met &= report_activity(trials, args, time.time() - started, jobs)
+        if "joint" in pending:
+            trials = pending["joint"].get()
+            if "activity" in pending:
+                print()
+            met &= report_joint(trials, args, time.time() - started, jobs)
+    print(f"\n{args.figure}: {'met' if met else 'MISSED'}, {time.time() - started:.0f} s in all")
+    return 0 if met else 1
 
 
 if __name__ == "__main__":

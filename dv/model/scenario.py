@@ -31,6 +31,9 @@ class Scenario:
     inv_m: int                 # U0.16
     sample_saturated: bool
     sigma_y_saturated: bool
+    sigs_per_user: int = 1
+    users_active: np.ndarray = None  # U booleans
+    data: np.ndarray = None          # U data values, the signature each user sends
 
 
 def chips(codes):
@@ -74,17 +77,54 @@ def user_gains(rng, num_users, snr_db, power_model, shadowing_db):
     raise ValueError(f"unknown power model {power_model}")
 
 
+def sent_signatures(rng, num_users, sigs_per_user, activity, snr_db, power_model,
+                    shadowing_db, no_active, two_signature_users):
+    """Activity and power of every signature when users own several.
+
+    Each active user sends the signature that its random data value picks.
+    The first two_signature_users active users also send the one of the data
+    value with the lowest bit flipped, at the same power.
+    """
+    users = num_users // sigs_per_user
+    users_active = rng.random(users) < activity
+    if no_active:
+        users_active[:] = False
+    relative = user_gains(rng, users, snr_db, power_model, shadowing_db)
+    data = rng.integers(0, sigs_per_user, size=users)
+
+    active = np.zeros(num_users, dtype=bool)
+    gamma_rel = np.zeros(num_users)
+    senders = np.flatnonzero(users_active)
+    chosen = senders * sigs_per_user + data[senders]
+    active[chosen] = True
+    gamma_rel[chosen] = relative[senders]
+    extra = senders[:two_signature_users]
+    second = extra * sigs_per_user + (data[extra] ^ 1)
+    active[second] = True
+    gamma_rel[second] = relative[extra]
+    return active, gamma_rel, users_active, data
+
+
 def generate(seed, num_users=2048, sig_len=100, num_antennas=196, activity=0.1,
              snr_db=10.0, power_model="shadowed", shadowing_db=SHADOWING_DB,
-             no_active=False, agc_rms=AGC_RMS):
+             no_active=False, agc_rms=AGC_RMS, sigs_per_user=1, two_signature_users=0):
+    """One job of num_users signatures; with sigs_per_user above 1 the activity
+    applies to the num_users / sigs_per_user users."""
     rng = np.random.default_rng(seed)
 
     codes = rng.integers(0, 4, size=(num_users, sig_len), dtype=np.int64)
-    active = rng.random(num_users) < activity
-    if no_active:
-        active[:] = False
-    relative = user_gains(rng, num_users, snr_db, power_model, shadowing_db)
-    gamma_rel = np.where(active, relative, 0.0)
+    if sigs_per_user == 1:
+        active = rng.random(num_users) < activity
+        if no_active:
+            active[:] = False
+        relative = user_gains(rng, num_users, snr_db, power_model, shadowing_db)
+        gamma_rel = np.where(active, relative, 0.0)
+        users_active = active.copy()
+        data = np.zeros(num_users, dtype=np.int64)
+    else:
+        active, gamma_rel, users_active, data = sent_signatures(
+            rng, num_users, sigs_per_user, activity, snr_db, power_model, shadowing_db,
+            no_active, two_signature_users)
 
     # received signal, σ² = 1 before the AGC
     index = np.flatnonzero(active)
@@ -122,4 +162,7 @@ def generate(seed, num_users=2048, sig_len=100, num_antennas=196, activity=0.1,
         inv_m=inv_m,
         sample_saturated=sample_saturated,
         sigma_y_saturated=sigma_y_saturated,
+        sigs_per_user=sigs_per_user,
+        users_active=users_active,
+        data=data,
     )

@@ -23,13 +23,13 @@
     ACCESS_ABORT
   } reg_access_e;
 
-  localparam logic [APB_ADDR_W-1:0] MAPPED_REGS[32] = '{
+  localparam logic [APB_ADDR_W-1:0] MAPPED_REGS[33] = '{
     REG_ID, REG_BUILD, REG_CTRL, REG_ABORT, REG_STATUS, REG_ERROR, REG_FLAGS, REG_INT_STATUS,
     REG_INT_ENABLE, REG_RING_BASE, REG_RING_SIZE, REG_RING_HEAD, REG_RING_TAIL, REG_CQ_BASE,
     REG_CQ_SIZE, REG_CQ_HEAD, REG_CQ_TAIL, REG_SIG_TAG, REG_SIG_BASE, REG_SIG_SHAPE,
     REG_JOB_TAG, REG_JOB_INDEX, REG_JOB_SHAPE, REG_JOB_ANTENNAS, REG_JOB_INV_SIGMA2,
-    REG_JOB_EXIT_LO, REG_JOB_EXIT_HI, REG_JOB_DECIDE_LO, REG_JOB_DECIDE_HI, REG_LAST_CYCLES,
-    REG_LAST_UPDATES, REG_LAST_SWEEPS
+    REG_JOB_EXIT_LO, REG_JOB_EXIT_HI, REG_JOB_DECIDE_LO, REG_JOB_DECIDE_HI, REG_JOB_SIGS,
+    REG_LAST_CYCLES, REG_LAST_UPDATES, REG_LAST_SWEEPS
   };
 
   logic [31:0] model_value[logic [APB_ADDR_W-1:0]];
@@ -86,6 +86,7 @@
         BANK_STATUS:                            return 32'h0000_00f1;
         BANK_JOB_INDEX:                         return 32'h0001_ffff;
         BANK_JOB_EXIT_HI, BANK_JOB_DECIDE_HI:   return 32'h0000_007f;
+        BANK_JOB_SIGS:                          return 32'h0000_0003;
         default:                                return 32'hffff_ffff;
       endcase
     end
@@ -101,6 +102,7 @@
       REG_JOB_INDEX:                                          return 32'h0001_ffff;
       REG_SIG_SHAPE:                                          return 32'h80ff_ffff;
       REG_JOB_EXIT_HI, REG_JOB_DECIDE_HI:                     return 32'h0000_007f;
+      REG_JOB_SIGS:                                           return 32'h0000_0003;
       REG_LAST_SWEEPS:                                        return 32'h0000_00ff;
       default:                                                return 32'hffff_ffff;
     endcase
@@ -127,7 +129,7 @@
       REG_STATUS, REG_ERROR, REG_FLAGS, REG_INT_STATUS, REG_RING_HEAD, REG_RING_TAIL,
       REG_CQ_HEAD, REG_CQ_TAIL, REG_SIG_TAG, REG_SIG_BASE, REG_SIG_SHAPE, REG_JOB_TAG,
       REG_JOB_INDEX, REG_JOB_SHAPE, REG_JOB_ANTENNAS, REG_JOB_INV_SIGMA2, REG_JOB_EXIT_LO,
-      REG_JOB_EXIT_HI, REG_JOB_DECIDE_LO, REG_JOB_DECIDE_HI, REG_LAST_CYCLES,
+      REG_JOB_EXIT_HI, REG_JOB_DECIDE_LO, REG_JOB_DECIDE_HI, REG_JOB_SIGS, REG_LAST_CYCLES,
       REG_LAST_UPDATES, REG_LAST_SWEEPS
     };
     foreach (moving[i]) begin

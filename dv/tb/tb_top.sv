@@ -610,7 +610,8 @@ module tb_top;
   localparam logic [11:0] BANK_JOB_EXIT_HI = 12'h1c;
   localparam logic [11:0] BANK_JOB_DECIDE_LO = 12'h20;
   localparam logic [11:0] BANK_JOB_DECIDE_HI = 12'h24;
-  localparam int BANK_WORDS = 10;
+  localparam logic [11:0] BANK_JOB_SIGS = 12'h28;
+  localparam int BANK_WORDS = 11;
   localparam logic [3:0] PHASE_WAITING_FOR_SET = 4'd10;
 
   // BUILD.CONTEXTS (bits 10:9) read zero in release 1.0, whose register file
@@ -2460,6 +2461,8 @@ module tb_top;
 
 `include "tb_tests_sample_halt.svh"
 
+`include "tb_tests_sigs.svh"
+
   initial begin
     test_name = arg_str("TEST", "jobs");
     test_mode = arg_int("TEST_MODE", 0) != 0;
@@ -2522,6 +2525,9 @@ module tb_top;
         end
         if (!known) begin
           run_sample_halt_test(test_name, known);
+        end
+        if (!known) begin
+          run_sigs_test(test_name, known);
         end
         if (!known) begin
           fail({"unknown test ", test_name});

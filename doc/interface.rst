@@ -258,7 +258,10 @@ After the user's last signature, the user is listed when its largest γ̂ is
 above the threshold (strictly greater, the per-signature rule of release
 1.1), and the index becomes the entry's data value. Because the scan still
 takes one γ̂ a cycle, grouping adds no cycle to a job at any S. A job at
-S = 8 takes the same number of cycles as the same job at S = 1. Every user
+S = 8 takes the same number of cycles as the same job at S = 1 when both
+write lists of the same length. A list of other length changes only the
+time of its last burst, because a full burst of 16 entries goes out while
+the scan runs and a shorter one waits for the scan's end. Every user
 starts afresh at its first signature, so a scan that an abort or an error
 ends leaves no user state behind for the next scan of either context.
 
@@ -607,6 +610,13 @@ sat_9(rnd(x, shift)) with the descriptor's sample shift, as the datapath
 chapter defines in section Sample variant. A part that saturates sets
 SATURATED.
 
+Each beat taken at the port (smp_tvalid and smp_tready high) first lands in
+a port register of two entries, and the front end acts on it from the next
+cycle on. The front end therefore runs one cycle behind the port. In the
+rest of this section a beat is taken or dropped when the front end takes it
+from the port register, and a beat that waits there belongs to the same
+frame as the beats before it.
+
 The front end keeps a queue of frame owners in job order. When the job
 controller has checked a sample job, it pushes one entry for it: the job's
 context if the job runs, or a drop if it failed its check or its descriptor
@@ -650,37 +660,55 @@ STREAM_ERROR, and the rest of that frame is dropped. ERROR.STREAM is set
 with the completion entry of such a job. Either error ends only the job
 whose frame it was.
 
-smp_tready is high in exactly these cases:
+The front end wants beats in exactly these cases:
 
-* CTRL.STREAM_ENABLE is 0. Every beat is accepted and dropped, and the drop
-  counts are held at zero. Dropping keeps no state, so it needs no clock.
+* CTRL.STREAM_ENABLE is 0. Every beat is accepted at the port and dropped
+  there, the port register is emptied and the drop counts are held at zero.
+  Dropping keeps no state, so it needs no clock.
 * STREAM_ENABLE is 1 and the entry at the head is a drop. Beats are dropped
   through the next tlast.
 * STREAM_ENABLE is 1, the head entry is a context that is filling, from its
   fill start to its last beat (beat M·L, or an early tlast), and the
   covariance builder has room for the frame. Beats are taken at one per
   clock, with no bubble from the design at any L while the source has no
-  gap of 16 cycles or more. The fill starts as the job enters phase 3, so
-  with one context smp_tready rises in the second cycle of phase 3 and falls
-  in the cycle after the last beat is taken.
+  gap of 16 cycles or more.
 
-Otherwise smp_tready is low: while the block is in reset, while the queue is
-empty (a job that has no context yet takes no beat, and the source holds the
-next frame until its job starts to fill), and while the head context has not
-yet started its fill. The builder works on one frame at a time, so it has
-room for the frame of one context only once the last build pass of the other
-context's frame has been written, about W + 10 cycles after that frame's
-last beat. With two contexts, the builder also has no room for a short
+smp_tready is a register output and follows this wish one cycle late. It is
+high in a cycle exactly when, in the cycle before, STREAM_ENABLE was 0, or
+the front end wanted beats, the port register either held no beat or gave
+its first beat to the front end, and no tlast was taken at the port or
+waited in the port register. The second entry of the port register holds
+the beat that the late smp_tready can still let in, so one beat a clock is
+kept. After a tlast the port takes no beat until the front end has taken
+that tlast, so smp_tready is low for at least the two cycles after every
+tlast and the port register never holds beats of two frames. smp_tready is
+low while the block is in reset and in the first cycle after it. The fill
+starts as the job enters phase 3, so with one context smp_tready rises in
+the third cycle of phase 3 and falls in the cycle after the last beat is
+taken at the port.
+
+The front end wants no beat while the queue is empty (a job that has no
+context yet takes no beat, and the source holds the next frame until its job
+starts to fill), and while the head context has not yet started its fill.
+The builder works on one frame at a time, so it has room for the frame of
+one context only once the last build pass of the other context's frame has
+been written, about W + 10 cycles after that frame's last beat. With two contexts, the builder also has no room for a short
 time after a silent source returns, as described below. A dropped frame is
-dropped as soon as its beats arrive.
-smp_tready comes from the held queue, so the front end's clock stays gated
-while the beats of a dropped frame pass, and only its tlast opens it
+dropped as soon as its beats arrive, once the two cycles after the tlast
+before it have passed. smp_tready shows the disabled stream in the cycle in
+which STREAM_ENABLE is set, so a beat offered in that cycle is taken into the
+port register and waits there for the entry of the next frame. Software
+stops the source at a frame boundary before it sets STREAM_ENABLE, so this
+beat can only be the first of the next frame. The port register runs on
+``clk``, and smp_tready needs no gated clock, so the front end's clock stays
+gated while the beats of a dropped frame pass, and only its tlast opens it
 (section Power).
 
-Once a frame has begun, smp_tready is low only in these cycles:
+Once a frame has begun, the front end stops wanting beats only in these
+cycles, and smp_tready is low in the cycle after each of them:
 
 * With two contexts, after a window release, until the pass in flight ends
-  (at most W cycles, described below).
+  (described below).
 * With two contexts, in the two cycles after a beat M·L without tlast. The
   job's flush then makes the rest of the frame a drop.
 * With one context, from the cycle after the flush of a failed job, or after
@@ -710,38 +738,42 @@ window when all of the following hold:
 
 * the head context's frame is open, before its first beat or between two
   beats,
-* smp_tvalid has been low for 16 consecutive cycles and is still low,
+* smp_tvalid has been low for 16 consecutive cycles and is still low, and
+  no beat waits in the port register,
 * no build or scale pass is owed, that is, the last beat taken did not end
   an antenna whose build has yet to issue, and
 * a pass of the other context is waiting that does not fit the window.
 
-While the window is released, smp_tready is low and the arbiter grants
+The builder sees smp_tvalid through the port register, one cycle late, so
+the window is released one cycle after these conditions first hold at the
+port. While the window is released, smp_tready is low and the arbiter grants
 passes as if no frame flowed, so the other job keeps sweeping for as long as
-the source stays silent. The release ends one cycle after smp_tvalid
-rises, so smp_tready is low in the cycle in which the beat is first offered,
-and stays low until the pass in flight ends before the build of the
-current antenna could start. A beat
-offered after a release therefore waits for at most max(1, W + 1 + r − L)
-cycles, where r is the number of beats of the antenna already taken and
-W = min(L, LANES/2). That is one cycle at the start of an antenna and at
-most W cycles anywhere (64 on the full build and 8 on the small build).
-From then on beats are taken at one a clock again. For example, at L = 32 on
-the full build, a source that pauses after beat 12 of an antenna may find
-smp_tready low for up to 13 cycles when it resumes.
+the source stays silent. The release ends two cycles after smp_tvalid
+rises. The front end's wish already counts the release as ended in the
+cycle before, so smp_tready can rise in the cycle in which the release ends.
+It is low in the two cycles in which the beat is first offered, and stays
+low until the pass in flight ends before the build of the current antenna
+could start. A beat offered after a release therefore waits for at most
+max(2, W + 2 + r − L) cycles, where r is the number of beats of the antenna
+already taken and W = min(L, LANES/2). That is two cycles at the start of an
+antenna and at most W + 1 cycles anywhere (65 on the full build and 9 on the
+small build). From then on beats are taken at one a clock again. For
+example, at L = 32 on the full build, a source that pauses after beat 12 of
+an antenna may find smp_tready low for up to 14 cycles when it resumes.
 
 A gap shorter than 16 cycles never releases the window, so a source with
 short gaps, such as a FIFO that runs dry for a few cycles, keeps its full
-rate. A silent source delays the other job by at most 16 cycles before the
+rate. A silent source delays the other job by at most 17 cycles before the
 release. A job that runs alone, and a build with one context, never release
 the window, because no other pass waits. The y buffers are not affected,
 because the build of an antenna still starts in the cycle after its last
 sample lands and a low smp_tready can only delay beats, which widens the
 slack described below.
 
-After reset, STREAM_ENABLE is 0, so the front end accepts and drops every
-beat from the first cycle after reset. Software stops the source at a frame
-boundary and then sets STREAM_ENABLE. From then on frames go to the jobs in
-order. This realigns the stream with the descriptors after a reset in
+After reset, STREAM_ENABLE is 0, so every beat is accepted and dropped from
+the second cycle after the block leaves reset, the first in which smp_tready
+is high. Software stops the source at a frame boundary and then sets
+STREAM_ENABLE. From then on frames go to the jobs in order. This realigns the stream with the descriptors after a reset in
 mid-frame, when the source may still hold the rest of an old frame. Software
 sets STREAM_ENABLE only while no sample job is queued or running. A job
 that starts to fill while STREAM_ENABLE is 0 ends at once with STREAM_ERROR
@@ -765,8 +797,9 @@ this.
 The scaled samples go to two y buffers of LANES samples, antenna m to buffer
 m mod 2, so the build pass of antenna m reads its buffer while antenna m + 1
 arrives in the other. A sample is written into its buffer in the cycle after
-its beat is taken, and the build pass of an antenna starts in the next cycle,
-two cycles after the antenna's last beat was taken. At one beat per clock,
+the front end takes its beat, and the build pass of an antenna starts in the
+next cycle, two cycles after the front end took the antenna's last beat and
+at least three cycles after the port took it. At one beat per clock,
 sample r of a buffer is therefore overwritten exactly L + r cycles after the
 first token of the pass that reads it, and never earlier with gaps in the
 stream. The engine takes a pass's samples within that time. The next
@@ -874,10 +907,14 @@ result writer        a scan, list, record or write is in     results start, flus
 The covariance top has one gate for its Σ_y source, the loader, and the
 sample top has two. The stream front end's gate clocks its frame position
 and owed count, while its job shape and beat data sit on the builder's gate,
-which is open for the whole fill. While a frame is owed and no job fills,
-both gates are closed. The owed frame's beats are accepted on the held count
-(smp_tready needs no clock), and only its tlast opens the front end's gate,
-for the one cycle that counts it off.
+which is open for the whole fill. The port register of the stream has no
+gate. It runs on ``clk``, and its flops load only when a beat is taken with
+STREAM_ENABLE at 1, so it changes nothing while no beat arrives, and with
+STREAM_ENABLE at 0 the beats are dropped at the port without loading it.
+While a frame is owed and no job fills, both gates are closed. The owed
+frame's beats pass the port register and are dropped on the held count, and
+only its tlast opens the front end's gate, for the one cycle in which the
+front end takes it from the port register and counts it off.
 
 The engine has no drain count. Its in-flight indication is the OR of one
 register in each of its pipelined units: the token delay line, the read

@@ -6,11 +6,12 @@
 // consecutive cycles, and after the engine has written the last wordline of
 // the M-th build pass we issue one SCALE pass. The fill is done when the
 // scale pass's last Σ_y write is reported. One frame is built at a time: a
-// c's fill is armed at its fill start and builds once the front end
+// context's fill is armed at its fill start and builds once the front end
 // opens its frame, and we give the front end room for the next frame only
-// when no other c still builds antennas. The window we give the engine's
-// pass arbiter is released while the source stays silent, so that the other
-// context keeps sweeping, and the stream then waits for the pass in flight.
+// when no other context still builds antennas. The window we give the
+// engine's pass arbiter is released while the source stays silent, so that
+// the other context keeps sweeping, and the stream then waits for the pass in
+// flight.
 module dmn_cov_builder
   import dmn_pkg::*;
 #(
@@ -29,6 +30,7 @@ module dmn_cov_builder
   input  ctx_t                                     frame_ctx,
   input  logic                [   ROW_W-1:0]       frame_row,
   output logic                                     frame_room,
+  output logic                                     frame_room_next,
   input  logic                                     source_valid,
   input  logic                                     sample_valid,
   input  ctx_t                                     sample_ctx,
@@ -51,12 +53,12 @@ module dmn_cov_builder
   output logic                                     busy
 );
 
-  // Job shapes, taken at each c's fill start
+  // Job shapes, taken at each context's fill start
   logic       [CONTEXTS-1:0][L_W-1:0]  rows_q;
   logic       [CONTEXTS-1:0][WL_W-1:0] last_wordline_q;
   logic       [CONTEXTS-1:0][M_W-1:0]  last_antenna_q;
 
-  // Fills: armed per c, one building antennas, one scaling
+  // Fills: armed per context, one building antennas, one scaling
   logic       [CONTEXTS-1:0]           armed_q;
   logic                                build_q;
   ctx_t                                build_ctx_q;
@@ -147,8 +149,8 @@ module dmn_cov_builder
     end
   end
 
-  // Build and scale sequence. The scale pass of one c is issued before
-  // the next c's first build, so a write while a c scales is the
+  // Build and scale sequence. The scale pass of one context is issued before
+  // the next context's first build, so a write while a context scales is the
   // end of its scale pass.
   assign build_write_last = src_write_last && !scale_q;
   assign last_build_write = build_q && build_write_last
@@ -292,7 +294,9 @@ module dmn_cov_builder
   // cycles of an open frame, with no source pass owed, and the window stops
   // a pass of the other context, we drop the window and hold tready low. The
   // release is registered, so the arbiter never grants on a beat taken in
-  // the same cycle, and it ends the cycle after the source offers a beat.
+  // the same cycle, and it ends the cycle after source_valid shows a beat.
+  // In the sample top source_valid comes from the port register, one cycle
+  // after the source offers.
   // From then on frame_room waits until the pass in flight ends before the
   // build of the antenna could start. A short gap never releases, so a
   // source with small gaps keeps its rate.
@@ -301,6 +305,7 @@ module dmn_cov_builder
 
     logic [IDLE_W-1:0] idle_q;
     logic              quiet;
+    logic              release_next;
 
     assign quiet = frame_here && !source_valid && !token_q.valid && !pass_start
                 && !sample_valid && !job_flush[frame_ctx];
@@ -315,13 +320,22 @@ module dmn_cov_builder
         end else if (idle_q != IDLE_W'(RELEASE_IDLE)) begin
           idle_q <= idle_q + IDLE_W'(1);
         end
-        release_q <= quiet && (release_q || ((idle_q == IDLE_W'(RELEASE_IDLE)) && src_blocked));
+        release_q <= release_next;
       end
     end
+
+    assign release_next = quiet && (release_q || ((idle_q == IDLE_W'(RELEASE_IDLE))
+                                                  && src_blocked));
+
+    // The front end registers the port's tready from this room, which
+    // already sees a release that begins or ends at the coming edge
+    assign frame_room_next = (!build_q || (build_ctx_q == frame_ctx)) && !release_next
+                          && src_room;
   end else begin : g_release_one
     logic window_unused;
 
-    assign release_q = 1'b0;
+    assign release_q       = 1'b0;
+    assign frame_room_next = frame_room;
     assign window_unused = ^{source_valid, src_blocked, src_room};
   end
 

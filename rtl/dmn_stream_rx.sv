@@ -1,13 +1,13 @@
 // AXI4-Stream front end of the sample top
 //
-// We take one complex sample a beat, antenna by antenna, scale each part to
-// S9.0 and hand the sample to the covariance builder with its c, row
-// and the antenna's end. A short queue of frame owners, pushed in job order,
-// says for every frame whether it goes to a c or is dropped through its
-// tlast; a run of drops shares one entry and its count. While STREAM_ENABLE is
-// clear every beat is dropped without any clocked state. The queue and the
-// frame position run on clk, the job shapes and the beat data on fill_clk,
-// which is the builder's clock.
+// We take one complex sample a beat, antenna by antenna, from the port
+// register in front of us, scale each part to S9.0 and hand the sample to
+// the covariance builder with its context, row and the antenna's end. A short
+// queue of frame owners, pushed in job order, says for every frame whether
+// it goes to a context or is dropped through its tlast; a run of drops shares
+// one entry and its count. While STREAM_ENABLE is clear every beat is dropped
+// without any clocked state. The queue and the frame position run on clk,
+// the job shapes and the beat data on fill_clk, which is the builder's clock.
 module dmn_stream_rx
   import dmn_pkg::*;
 #(
@@ -28,13 +28,15 @@ module dmn_stream_rx
   input  logic                               frame_push_drop,
   input  ctx_t                               frame_push_ctx,
   input  logic                               frame_room,
+  input  logic                               frame_room_next,
   output logic                               frame_open,
   output ctx_t                               frame_ctx,
   output logic                [   ROW_W-1:0] frame_row,
-  input  logic                               smp_tvalid,
-  output logic                               smp_tready,
-  input  logic                [STREAM_W-1:0] smp_tdata,
-  input  logic                               smp_tlast,
+  input  logic                               port_valid,
+  input  logic                [STREAM_W-1:0] port_data,
+  input  logic                               port_last,
+  output logic                               port_ready,
+  output logic                               port_wanted,
   output logic                               sample_valid,
   output ctx_t                               sample_ctx,
   output logic                [   ROW_W-1:0] sample_row,
@@ -56,7 +58,7 @@ module dmn_stream_rx
   typedef logic signed [ROUND_W-1:0] rounded_t;
   typedef logic [DROPS_W-1:0] drops_t;
 
-  // A c that takes a frame, after the frames dropped ahead of it
+  // A context that takes a frame, after the frames dropped ahead of it
   typedef struct packed {
     logic   valid;
     ctx_t   ctx;
@@ -92,7 +94,7 @@ module dmn_stream_rx
     return sum[DROPS_W] ? '1 : sum[DROPS_W-1:0];
   endfunction
 
-  // Job shapes, taken at the start of each c's fill
+  // Job shapes, taken at the start of each context's fill
   logic   [CONTEXTS-1:0][         ROW_W-1:0] last_row_q;
   logic   [CONTEXTS-1:0][           M_W-1:0] last_antenna_q;
   logic   [CONTEXTS-1:0][SAMPLE_SHIFT_W-1:0] shift_q;
@@ -159,18 +161,22 @@ module dmn_stream_rx
     end
   end
 
-  // Ready rules. With the stream disabled the ready is the register bit
-  // alone, so beats are dropped even while our clock is stopped.
-  assign smp_tready = rst_n && (!stream_enable || head_drop || (frame_open && frame_room));
+  // Ready rules for the beat held in the port register. With the stream
+  // disabled the ready is the register bit alone, so beats are dropped even
+  // while our clock is stopped. The port's tready is registered from
+  // port_wanted, which sees the builder's room as it will be after a window
+  // release ends, so that tready can rise in the cycle the release ends.
+  assign port_ready  = !stream_enable || head_drop || (frame_open && frame_room);
+  assign port_wanted = head_drop || (frame_open && frame_room_next);
 
-  assign beat_accept    = smp_tvalid && smp_tready;
+  assign beat_accept    = port_valid && port_ready;
   assign beat_take      = beat_accept && stream_enable && frame_open && frame_room;
-  assign beat_drop_last = beat_accept && stream_enable && head_drop && smp_tlast;
+  assign beat_drop_last = beat_accept && stream_enable && head_drop && port_last;
 
   assign row_end        = (row_q == last_row_q[head_ctx]);
   assign frame_end      = row_end && (antenna_q == last_antenna_q[head_ctx]);
-  assign frame_early    = smp_tlast && !frame_end;
-  assign frame_missing  = frame_end && !smp_tlast;
+  assign frame_early    = port_last && !frame_end;
+  assign frame_missing  = frame_end && !port_last;
 
   // With two contexts a job gives up its frame at its flush, so that the
   // rest of the frame is dropped while the job drains and the other
@@ -208,7 +214,7 @@ module dmn_stream_rx
         tail = tail - DROPS_W'(1);
       end
     end
-    if (beat_take && smp_tlast) begin
+    if (beat_take && port_last) begin
       for (int unsigned index = 0; index < CONTEXTS; index++) begin
         owners[index] = owners[index+1];
       end
@@ -296,7 +302,7 @@ module dmn_stream_rx
     end
   end
 
-  // A c takes beats from its fill start to its frame's last beat
+  // A context takes beats from its fill start to its frame's last beat
   for (genvar c = 0; c < CONTEXTS; c++) begin : g_fill
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -305,7 +311,7 @@ module dmn_stream_rx
         fill_q[c] <= 1'b0;
       end else if (fill_start[c]) begin
         fill_q[c] <= stream_enable;
-      end else if (beat_take && (head_ctx == ctx_t'(c)) && (frame_end || smp_tlast)) begin
+      end else if (beat_take && (head_ctx == ctx_t'(c)) && (frame_end || port_last)) begin
         fill_q[c] <= 1'b0;
       end
     end
@@ -332,7 +338,7 @@ module dmn_stream_rx
       beat_ctx_q         <= head_ctx;
       beat_row_q         <= row_q;
       beat_antenna_end_q <= row_end;
-      beat_data_q        <= smp_tdata;
+      beat_data_q        <= port_data;
     end
   end
 
@@ -352,7 +358,7 @@ module dmn_stream_rx
   // Clock requests. While a frame is dropped, only its tlast or a disabled
   // stream changes the queue, and the other beats are dropped on the held
   // count. Pushes and job ends come with their own requests.
-  assign drop_change = (drops_any && !stream_enable) || (head_drop && smp_tvalid && smp_tlast);
+  assign drop_change = (drops_any && !stream_enable) || (head_drop && port_valid && port_last);
   assign busy        = (fill_q != '0) || beat_valid_q || (fill_error_q != '0) || drop_change;
   assign fill_busy   = (fill_q != '0) || beat_valid_q;
 

@@ -42,6 +42,7 @@ rtl/dmn_axi_dma.sv
 rtl/dmn_sig_store.sv
 rtl/dmn_list_scan.sv
 rtl/dmn_result_writer.sv
+rtl/dmn_stream_skid.sv
 rtl/dmn_stream_rx.sv
 rtl/dmn_cov_builder.sv
 rtl/dmn_core.sv

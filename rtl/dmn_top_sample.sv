@@ -107,6 +107,14 @@ module dmn_top_sample
   assign read_client_unused    = ^{source_req_ready, source_data_valid, source_data,
                                    source_data_last};
 
+  // Port register to front end
+  logic                port_valid;
+  logic [STREAM_W-1:0] port_data;
+  logic                port_last;
+  logic                port_ready;
+  logic                port_wanted;
+  logic                port_offered;
+
   // Front end to builder, builder to engine
   logic        sample_valid;
   logic [ROW_W-1:0] sample_row;
@@ -120,6 +128,7 @@ module dmn_top_sample
   ctx_t        frame_ctx;
   logic [ROW_W-1:0] frame_row;
   logic        frame_room;
+  logic        frame_room_next;
   ctx_t        sample_ctx;
   token_t      builder_token;
   y_line_t [1:0] builder_y_bank;
@@ -242,6 +251,24 @@ module dmn_top_sample
   assign front_clk   = source_clk[0];
   assign builder_clk = source_clk[1];
 
+  // The port register runs on the free clock and loads only on a taken beat,
+  // so beats dropped with no job need neither gate
+  dmn_stream_skid u_stream_skid (
+    .clk          (clk),
+    .rst_n        (rst_n_sync),
+    .stream_enable(stream_enable),
+    .smp_tvalid   (smp_tvalid),
+    .smp_tready   (smp_tready),
+    .smp_tdata    (smp_tdata),
+    .smp_tlast    (smp_tlast),
+    .port_valid   (port_valid),
+    .port_data    (port_data),
+    .port_last    (port_last),
+    .port_ready   (port_ready),
+    .port_wanted  (port_wanted),
+    .port_offered (port_offered)
+  );
+
   dmn_stream_rx #(
       .CONTEXTS(CONTEXTS)
   ) u_stream_rx (
@@ -257,13 +284,15 @@ module dmn_top_sample
     .frame_push_drop    (frame_push_drop),
     .frame_push_ctx     (frame_push_ctx),
     .frame_room         (frame_room),
+    .frame_room_next    (frame_room_next),
     .frame_open         (frame_open),
     .frame_ctx          (frame_ctx),
     .frame_row          (frame_row),
-    .smp_tvalid         (smp_tvalid),
-    .smp_tready         (smp_tready),
-    .smp_tdata          (smp_tdata),
-    .smp_tlast          (smp_tlast),
+    .port_valid         (port_valid),
+    .port_data          (port_data),
+    .port_last          (port_last),
+    .port_ready         (port_ready),
+    .port_wanted        (port_wanted),
     .sample_valid       (sample_valid),
     .sample_ctx         (sample_ctx),
     .sample_row         (sample_row),
@@ -287,7 +316,8 @@ module dmn_top_sample
     .frame_ctx          (frame_ctx),
     .frame_row          (frame_row),
     .frame_room         (frame_room),
-    .source_valid       (smp_tvalid),
+    .frame_room_next    (frame_room_next),
+    .source_valid       (port_offered),
     .sample_valid       (sample_valid),
     .sample_ctx         (sample_ctx),
     .sample_row         (sample_row),

@@ -1,4 +1,20 @@
-// Checker binds for the stream front end and the covariance builder
+// Checker binds for the stream port register, the stream front end and the covariance builder
+
+bind dmn_stream_skid dmn_stream_skid_checker u_stream_skid_checker (
+  .clk          (clk),
+  .rst_n        (rst_n),
+  .stream_enable(stream_enable),
+  .smp_tvalid   (smp_tvalid),
+  .smp_tready   (smp_tready),
+  .smp_tdata    (smp_tdata),
+  .smp_tlast    (smp_tlast),
+  .port_valid   (port_valid),
+  .port_data    (port_data),
+  .port_last    (port_last),
+  .port_ready   (port_ready),
+  .port_wanted  (port_wanted),
+  .port_offered (port_offered)
+);
 
 bind dmn_stream_rx dmn_stream_rx_checker #(
     .CONTEXTS(CONTEXTS)
@@ -14,9 +30,11 @@ bind dmn_stream_rx dmn_stream_rx_checker #(
   .frame_push_drop    (frame_push_drop),
   .frame_push_ctx     (frame_push_ctx),
   .frame_room         (frame_room),
-  .smp_tvalid         (smp_tvalid),
-  .smp_tready         (smp_tready),
-  .smp_tlast          (smp_tlast),
+  .frame_room_next    (frame_room_next),
+  .port_valid         (port_valid),
+  .port_ready         (port_ready),
+  .port_last          (port_last),
+  .port_wanted        (port_wanted),
   .sample_valid       (sample_valid),
   .sample_ctx         (sample_ctx),
   .sample_antenna_end (sample_antenna_end),

@@ -42,8 +42,11 @@ module dmn_stream_checker
 
   // TREADY known out of reset, and low in reset. From a random initial
   // state the flops only clear at the first clock edge, so the reset check
-  // starts after it.
-  logic first_edge_seen = 1'b0;
+  // starts after it. The block leaves reset two cycles after rst_n rises and
+  // registers TREADY, so TREADY is also low at the first three edges after
+  // rst_n rises.
+  logic        first_edge_seen = 1'b0;
+  int unsigned edges_out_of_reset = 0;
 
   always @(posedge clk) begin
     if (first_edge_seen && !rst_n && smp_tready !== 1'b0) begin
@@ -54,7 +57,12 @@ module dmn_stream_checker
       failures++;
       $error("dmn_stream_checker: unknown TREADY");
     end
+    if (first_edge_seen && rst_n && edges_out_of_reset < 3 && smp_tready !== 1'b0) begin
+      failures++;
+      $error("dmn_stream_checker: TREADY high at edge %0d after rst_n rose", edges_out_of_reset);
+    end
     first_edge_seen <= 1'b1;
+    edges_out_of_reset <= rst_n ? edges_out_of_reset + 1 : 0;
   end
 
 endmodule

@@ -1,4 +1,5 @@
-// Stream front end rules: frame owners in job order, ready, and no beat lost while a context fills
+// Stream front end rules: frame owners in job order, ready for the port register's beat, and no
+// beat lost while a context fills
 /* verilator lint_off BLKSEQ */
 /* verilator lint_off PROCASSINIT */
 /* verilator lint_off SYNCASYNCNET */
@@ -22,9 +23,11 @@ module dmn_stream_rx_checker
   input logic                                frame_push_drop,
   input ctx_t                                frame_push_ctx,
   input logic                                frame_room,
-  input logic                                smp_tvalid,
-  input logic                                smp_tready,
-  input logic                                smp_tlast,
+  input logic                                frame_room_next,
+  input logic                                port_valid,
+  input logic                                port_ready,
+  input logic                                port_last,
+  input logic                                port_wanted,
   input logic                                sample_valid,
   input ctx_t                                sample_ctx,
   input logic                                sample_antenna_end,
@@ -57,6 +60,7 @@ module dmn_stream_rx_checker
   logic        take;
   logic        drop_last;
   logic        ready_expected;
+  logic        wanted_expected;
   logic        frame_last;
   int unsigned frame_beats;
   int unsigned run_longest;
@@ -65,9 +69,10 @@ module dmn_stream_rx_checker
   assign head_fill      = (head >= 0) && fill_q[head];
   assign frame_beats    = (head >= 0) ? frame_beats_q[head] : 0;
   assign ready_expected = !stream_enable || (head == DROP) || (head_fill && frame_room);
-  assign accept         = smp_tvalid && smp_tready;
+  assign wanted_expected = (head == DROP) || (head_fill && frame_room_next);
+  assign accept         = port_valid && port_ready;
   assign take           = accept && stream_enable && head_fill && frame_room;
-  assign drop_last      = accept && stream_enable && (head == DROP) && smp_tlast;
+  assign drop_last      = accept && stream_enable && (head == DROP) && port_last;
   assign frame_last     = (beat_q + 1 == frame_beats);
 
   // Owners and drop counts as the front end keeps them
@@ -139,16 +144,16 @@ module dmn_stream_rx_checker
 
       take_q         = take_now && !job_flush[head_now];
       take_ctx_q     = head_now;
-      take_bad_q     = smp_tlast != frame_last_now;
+      take_bad_q     = port_last != frame_last_now;
       take_row_end_q = take_now && (((beat_q + 1) % rows_q[head_now]) == 0);
 
       // Head frame
       if (take_now) begin
         beat_q++;
-        if (smp_tlast || frame_last_now) begin
+        if (port_last || frame_last_now) begin
           fill_q[head_now] = 1'b0;
         end
-        if (smp_tlast) begin
+        if (port_last) begin
           frames_q.pop_front();
         end
       end
@@ -209,33 +214,35 @@ module dmn_stream_rx_checker
     end
   end
 
-  // smp_tready is low in reset and otherwise follows the ready rules
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ready_in_reset : assert (!smp_tready)
-      else begin
-        failures++;
-        $error("dmn_stream_rx_checker: smp_tready high in reset");
-      end
-    end
-  end
-
-  // The reset is sampled here rather than disabling the check, so the
-  // cycle in which the block leaves reset is checked too
+  // The ready for the port register's beat follows the ready rules, and so
+  // does the wish for beats from which the port's tready is registered. The
+  // port's own reset rule is checked on the port register. The reset is
+  // sampled here rather than disabling the check, so the cycle in which the
+  // block leaves reset is checked too.
   ready_rules: assert property (@(posedge clk)
-    rst_n |-> smp_tready == ready_expected)
+    rst_n |-> port_ready == ready_expected)
     else begin
       failures++;
-      $error("dmn_stream_rx_checker: smp_tready %0d, expected %0d (enable %0d, head %0d, room %0d)",
-             smp_tready, ready_expected, stream_enable, head, frame_room);
+      $error("dmn_stream_rx_checker: port_ready %0d, expected %0d (enable %0d, head %0d, room %0d)",
+             port_ready, ready_expected, stream_enable, head, frame_room);
+    end
+
+  // No beat is wished for while no job holds the next frame, so the port
+  // takes none for a job that has no context yet
+  wanted_rules: assert property (@(posedge clk)
+    rst_n && stream_enable |-> port_wanted == wanted_expected)
+    else begin
+      failures++;
+      $error("dmn_stream_rx_checker: port_wanted %0d, expected %0d (head %0d, room %0d)",
+             port_wanted, wanted_expected, head, frame_room_next);
     end
 
   // One beat a clock while a frame flows to a context with room
   ready_while_flowing: assert property (@(posedge clk) disable iff (!rst_n)
-    stream_enable && head_fill && frame_room |-> smp_tready)
+    stream_enable && head_fill && frame_room |-> port_ready)
     else begin
       failures++;
-      $error("dmn_stream_rx_checker: smp_tready low while the frame of context %0d flows", head);
+      $error("dmn_stream_rx_checker: port_ready low while the frame of context %0d flows", head);
     end
 
   // Every beat taken goes on to the builder with its owner's context, or
@@ -315,10 +322,10 @@ module dmn_stream_rx_checker
   cover_owed_two : cover property (@(posedge clk) disable iff (!rst_n) run_longest >= 2);
 
   cover_early_tlast : cover property (@(posedge clk) disable iff (!rst_n)
-    take && smp_tlast && !frame_last);
+    take && port_last && !frame_last);
 
   cover_missing_tlast : cover property (@(posedge clk) disable iff (!rst_n)
-    take && frame_last && !smp_tlast);
+    take && frame_last && !port_last);
 
   cover_fill_disabled : cover property (@(posedge clk) disable iff (!rst_n)
     (fill_start != '0) && !stream_enable);

@@ -1,9 +1,10 @@
-// Formal harness of dmn_stream_rx: ready, the frame-owner queue and the
-// beats a job takes. Frames go to their owners in job order, a dropped
-// frame feeds no context, and a job that is flushed or ends early turns
-// only its own frame into a drop and leaves the other's frame where it was.
-// With one context the queue is driven as the job controller of one context
-// drives it and must follow the owed-frame count.
+// Formal harness of dmn_stream_rx behind the port register: ready for the
+// register's beat, the wish for beats, the frame-owner queue and the beats a
+// job takes. Frames go to their owners in job order, a dropped frame feeds
+// no context, and a job that is flushed or ends early turns only its own
+// frame into a drop and leaves the other's frame where it was. With one
+// context the queue is driven as the job controller of one context drives
+// it and must follow the owed-frame count.
 module dmn_stream_rx_formal
   import dmn_pkg::*;
 #(
@@ -22,19 +23,22 @@ module dmn_stream_rx_formal
   input logic                               any_push_drop,
   input ctx_t                               any_push_ctx,
   input logic                               any_room,
-  input logic                               smp_tvalid,
-  input logic                [STREAM_W-1:0] smp_tdata,
-  input logic                               smp_tlast
+  input logic                               any_room_next,
+  input logic                               port_valid,
+  input logic                [STREAM_W-1:0] port_data,
+  input logic                               port_last
 );
 
   logic                frame_push;
   logic                frame_push_drop;
   ctx_t                frame_push_ctx;
   logic                frame_room;
+  logic                frame_room_next;
   logic                frame_open;
   ctx_t                frame_ctx;
   logic [   ROW_W-1:0] frame_row;
-  logic                smp_tready;
+  logic                port_ready;
+  logic                port_wanted;
   logic                sample_valid;
   ctx_t                sample_ctx;
   logic [   ROW_W-1:0] sample_row;
@@ -58,13 +62,15 @@ module dmn_stream_rx_formal
     .frame_push_drop    (frame_push_drop),
     .frame_push_ctx     (frame_push_ctx),
     .frame_room         (frame_room),
+    .frame_room_next    (frame_room_next),
     .frame_open         (frame_open),
     .frame_ctx          (frame_ctx),
     .frame_row          (frame_row),
-    .smp_tvalid         (smp_tvalid),
-    .smp_tready         (smp_tready),
-    .smp_tdata          (smp_tdata),
-    .smp_tlast          (smp_tlast),
+    .port_valid         (port_valid),
+    .port_data          (port_data),
+    .port_last          (port_last),
+    .port_ready         (port_ready),
+    .port_wanted        (port_wanted),
     .sample_valid       (sample_valid),
     .sample_ctx         (sample_ctx),
     .sample_row         (sample_row),
@@ -124,7 +130,7 @@ module dmn_stream_rx_formal
   logic [FRAME_W-1:0] taken_q;
   logic [FRAME_W-1:0] frame_beats;
 
-  assign accept = smp_tvalid && smp_tready;
+  assign accept = port_valid && port_ready;
   assign take   = u_rx.beat_take;
   assign frame_beats = FRAME_W'(length_q[frame_ctx]) * FRAME_W'(antennas_q[frame_ctx]);
 
@@ -180,9 +186,10 @@ module dmn_stream_rx_formal
   assign frame_push_drop = !fill_start[0];
   assign frame_push_ctx  = '0;
   assign frame_room      = 1'b1;
+  assign frame_room_next = 1'b1;
 
   logic any_unused;
-  assign any_unused = ^{any_push, any_push_drop, any_push_ctx, any_room};
+  assign any_unused = ^{any_push, any_push_drop, any_push_ctx, any_room, any_room_next};
 
   // The owed-frame count of the single-job front end: one owed frame for
   // every job that ends before its tlast, one less for every tlast dropped
@@ -194,8 +201,8 @@ module dmn_stream_rx_formal
   logic               fill_q;
   logic               take_expected;
 
-  assign owed_add      = job_end[0] && !tlast_taken_q && !(take_expected && smp_tlast);
-  assign owed_drop     = accept && stream_enable && (owed_q != '0) && smp_tlast;
+  assign owed_add      = job_end[0] && !tlast_taken_q && !(take_expected && port_last);
+  assign owed_drop     = accept && stream_enable && (owed_q != '0) && port_last;
   assign take_expected = accept && stream_enable && (owed_q == '0) && fill_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -206,7 +213,7 @@ module dmn_stream_rx_formal
     end else begin
       if (job_end[0] || fill_start[0]) begin
         tlast_taken_q <= fill_start[0] && !stream_enable;
-      end else if (take_expected && smp_tlast) begin
+      end else if (take_expected && port_last) begin
         tlast_taken_q <= 1'b1;
       end
 
@@ -222,7 +229,7 @@ module dmn_stream_rx_formal
         fill_q <= 1'b0;
       end else if (fill_start[0]) begin
         fill_q <= stream_enable;
-      end else if (take_expected && (smp_tlast || (taken_q + 1'b1 == frame_beats))) begin
+      end else if (take_expected && (port_last || (taken_q + 1'b1 == frame_beats))) begin
         fill_q <= 1'b0;
       end
     end
@@ -230,9 +237,12 @@ module dmn_stream_rx_formal
 
   always_comb begin
     if (!rst_n) begin
-      ready_in_reset : assert (!smp_tready);
+      wanted_in_reset : assert (!port_wanted);
     end else begin
-      ready_rules : assert (smp_tready == (!stream_enable || (owed_q != '0) || fill_q));
+      ready_rules : assert (port_ready == (!stream_enable || (owed_q != '0) || fill_q));
+      if (stream_enable) begin
+        wanted_rules : assert (port_wanted == ((owed_q != '0) || fill_q));
+      end
       take_follows : assert (take == take_expected);
       owed_count : assert (u_rx.owner_q[0].drops + u_rx.tail_drops_q == owed_q);
       tlast_in_job : assert (!tlast_taken_q || job_filled_q);
@@ -269,6 +279,7 @@ module dmn_stream_rx_formal
   assign frame_push_drop = any_push_drop;
   assign frame_push_ctx  = any_push_ctx;
   assign frame_room      = any_room;
+  assign frame_room_next = any_room_next;
 
   // Our account: which contexts own a frame and which was pushed first,
   // and how many frames are dropped
@@ -291,11 +302,11 @@ module dmn_stream_rx_formal
 
   always_comb begin
     for (int c = 0; c < CONTEXTS; c++) begin
-      tlast_take[c] = take && smp_tlast && (frame_ctx == ctx_t'(c));
+      tlast_take[c] = take && port_last && (frame_ctx == ctx_t'(c));
       ends[c] = leave[c] && owns_q[c] && !tlast_take[c];
     end
     drops_next = drops_q;
-    if (accept && stream_enable && u_rx.head_drop && smp_tlast) begin
+    if (accept && stream_enable && u_rx.head_drop && port_last) begin
       drops_next = drops_next - 1'b1;
     end
     for (int c = 0; c < CONTEXTS; c++) begin
@@ -380,15 +391,23 @@ module dmn_stream_rx_formal
 
   always_comb begin
     if (!rst_n) begin
-      ready_in_reset : assert (!smp_tready);
+      wanted_in_reset : assert (!port_wanted);
     end else begin
-      // No beat while no job holds a frame; one a clock while a frame
-      // flows to a context with room
+      // No beat taken or wished for while no job holds a frame; one a clock
+      // while a frame flows to a context with room
       if (stream_enable && (drops_held == '0) && !u_rx.owner_q[0].valid) begin
-        ready_empty : assert (!smp_tready);
+        ready_empty : assert (!port_ready && !port_wanted);
       end
       if (stream_enable && u_rx.fill_q[frame_ctx] && u_rx.head_deliver && frame_room) begin
-        ready_flowing : assert (smp_tready);
+        ready_flowing : assert (port_ready);
+      end
+      if (stream_enable && u_rx.fill_q[frame_ctx] && u_rx.head_deliver && frame_room_next) begin
+        wanted_flowing : assert (port_wanted);
+      end
+      // A wish only for a dropped frame or the frame of a filling context
+      if (port_wanted) begin
+        wanted_for_owner : assert (u_rx.head_drop || (u_rx.head_deliver
+                                                     && u_rx.fill_q[frame_ctx]));
       end
 
       // Owners in job order, each context at most once, drops counted

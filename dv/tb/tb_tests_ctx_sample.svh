@@ -697,6 +697,9 @@
       fail("the no-context test needs three jobs");
       return;
     end
+    // smp_tready is registered, so it still shows the disabled stream in the
+    // first cycle with STREAM_ENABLE set
+    @(posedge clk);
     expect_ready(1'b0, 64, "STREAM_ENABLE set with no job queued");
     for (int i = 0; i < 3; i++) begin
       sample_submit(i);

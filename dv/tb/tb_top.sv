@@ -2256,9 +2256,10 @@ module tb_top;
       $display("MEASURE after_reset offset=%0d ready_delay=%0d pready_delay=%0d", offset,
                ready_delay, pready_delay);
       // The block leaves reset two cycles after rst_n rises, so the first
-      // edge that may take a beat or complete an APB access is the third
-      if (ready_delay != 2) begin
-        fail($sformatf("smp_tready first high at edge %0d after rst_n rose, expected 2",
+      // edge that may complete an APB access is the third; smp_tready is
+      // registered and first takes a beat at the fourth
+      if (ready_delay != 3) begin
+        fail($sformatf("smp_tready first high at edge %0d after rst_n rose, expected 3",
                        ready_delay));
       end
       if (pready_delay >= 0 && pready_delay < 2) begin

@@ -1,4 +1,4 @@
-// Unit testbench of the stream front end and the covariance builder
+// Unit testbench of the stream front end, behind its port register, and the covariance builder
 module tb_stream;
   import dmn_pkg::*;
 
@@ -42,10 +42,13 @@ module tb_stream;
   ctx_t                frame_ctx;
   logic [   ROW_W-1:0] frame_row;
   logic                frame_room;
-  logic                smp_tvalid = 1'b0;
-  logic                smp_tready;
-  logic [STREAM_W-1:0] smp_tdata = '0;
-  logic                smp_tlast = 1'b0;
+  logic                port_valid = 1'b0;
+  logic                port_ready;
+  logic [STREAM_W-1:0] port_data = '0;
+  logic                port_last = 1'b0;
+  logic                port_wanted;
+  logic                port_take;
+  logic                frame_room_next;
   logic                sample_valid;
   ctx_t                sample_ctx;
   logic [   ROW_W-1:0] sample_row;
@@ -80,13 +83,15 @@ module tb_stream;
     .frame_push_drop    (frame_push_drop),
     .frame_push_ctx     (frame_push_ctx),
     .frame_room         (frame_room),
+    .frame_room_next    (frame_room_next),
     .frame_open         (frame_open),
     .frame_ctx          (frame_ctx),
     .frame_row          (frame_row),
-    .smp_tvalid         (smp_tvalid),
-    .smp_tready         (smp_tready),
-    .smp_tdata          (smp_tdata),
-    .smp_tlast          (smp_tlast),
+    .port_valid         (port_valid),
+    .port_data          (port_data),
+    .port_last          (port_last),
+    .port_ready         (port_ready),
+    .port_wanted        (port_wanted),
     .sample_valid       (sample_valid),
     .sample_ctx         (sample_ctx),
     .sample_row         (sample_row),
@@ -108,7 +113,8 @@ module tb_stream;
     .frame_ctx          (frame_ctx),
     .frame_row          (frame_row),
     .frame_room         (frame_room),
-    .source_valid       (smp_tvalid),
+    .frame_room_next    (frame_room_next),
+    .source_valid       (port_valid),
     .sample_valid       (sample_valid),
     .sample_ctx         (sample_ctx),
     .sample_row         (sample_row),
@@ -129,6 +135,8 @@ module tb_stream;
     .fill_saturated     (fill_saturated),
     .busy               (builder_busy)
   );
+
+  assign port_take = port_valid && port_ready && rst_n;
 
   // Results
   int unsigned tb_errors = 0;
@@ -207,8 +215,9 @@ module tb_stream;
     end
   endtask
 
-  // Stream source. It is not reset, so it keeps presenting beats while the
-  // block is in reset, and it only stops at a hold line.
+  // Stream source in place of the port register. It is not reset, so it
+  // keeps presenting beats while the block is in reset, and it only stops at
+  // a hold line. Like the port register, it hands over no beat in reset.
   int source_index = 0;
   int source_releases = 0;
   bit source_at_hold = 1'b0;
@@ -218,18 +227,18 @@ module tb_stream;
     bit released;
     next_index = source_index;
     released = 1'b0;
-    if (smp_tvalid && smp_tready) begin
+    if (port_take) begin
       next_index = source_index + 1;
       source_index <= next_index;
     end
     source_at_hold <= 1'b0;
-    if (smp_tvalid && !smp_tready) begin
+    if (port_valid && !port_take) begin
       // hold the beat until it is taken
     end else if (next_index >= beat_data.size() && !hold_before.exists(next_index)) begin
-      smp_tvalid <= 1'b0;
+      port_valid <= 1'b0;
     end else if (hold_before.exists(next_index) && !hold_passed.exists(next_index)
                  && (source_releases == 0)) begin
-      smp_tvalid     <= 1'b0;
+      port_valid     <= 1'b0;
       source_at_hold <= 1'b1;
     end else begin
       if (hold_before.exists(next_index) && !hold_passed.exists(next_index)) begin
@@ -239,13 +248,13 @@ module tb_stream;
       end
       // No gap right after a hold, so that a step can time the held beat
       if (next_index >= beat_data.size()) begin
-        smp_tvalid <= 1'b0;
+        port_valid <= 1'b0;
       end else if (!released && (gaps_percent != 0) && ($urandom_range(99, 0) < gaps_percent)) begin
-        smp_tvalid <= 1'b0;
+        port_valid <= 1'b0;
       end else begin
-        smp_tvalid <= 1'b1;
-        smp_tdata  <= beat_data[next_index];
-        smp_tlast  <= beat_last[next_index];
+        port_valid <= 1'b1;
+        port_data  <= beat_data[next_index];
+        port_last  <= beat_last[next_index];
       end
     end
   end
@@ -409,14 +418,18 @@ module tb_stream;
   // Port and hand-off monitors
   always @(posedge clk) begin
     if (!rst_n) begin
-      if (smp_tready) begin
-        tb_fail("smp_tready high in reset");
+      if (port_wanted) begin
+        tb_fail("beats wanted in reset");
       end
     end else begin
-      if (!stream_enable && !smp_tready) begin
-        tb_fail("smp_tready low while the stream is disabled");
+      if (!stream_enable && !port_ready) begin
+        tb_fail("port_ready low while the stream is disabled");
       end
-      if (job_filling && !smp_tready) begin
+      // No window release here, so the wish for beats is the ready itself
+      if (stream_enable && port_ready != port_wanted) begin
+        tb_fail($sformatf("port_wanted %0d unlike port_ready %0d", port_wanted, port_ready));
+      end
+      if (job_filling && !port_ready) begin
         ready_low[cycle] = 1'b1;
       end
       if (sample_valid && !pair_mode) begin
@@ -427,7 +440,7 @@ module tb_stream;
         if (job_last_sample >= 0) begin
           for (longint gap = job_last_sample; gap <= cycle - 2; gap++) begin
             if (ready_low.exists(gap)) begin
-              tb_fail($sformatf("smp_tready low in cycle %0d within the frame", gap));
+              tb_fail($sformatf("port_ready low in cycle %0d within the frame", gap));
             end
           end
         end
@@ -451,7 +464,7 @@ module tb_stream;
   int unsigned owed_crossings = 0;
 
   always @(posedge clk) begin
-    if (rst_n && job_end[0] && !job_filling && smp_tvalid && smp_tready && smp_tlast) begin
+    if (rst_n && job_end[0] && !job_filling && port_take && port_last) begin
       owed_crossings++;
     end
   end
@@ -879,8 +892,8 @@ module tb_stream;
         wait_cycles(2);
         for (int step = 0; step < fields[0]; step++) begin
           checks++;
-          if (smp_tready) begin
-            tb_fail("smp_tready high between jobs with nothing owed");
+          if (port_ready || port_wanted) begin
+            tb_fail("port_ready or port_wanted high between jobs with nothing owed");
           end
           @(posedge clk);
         end

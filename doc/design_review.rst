@@ -317,7 +317,8 @@ Findings
        sweeping context pauses for most of the fill. So that a source that
        holds a frame cannot stop the sweeping job as well, the builder
        releases the window after 16 silent cycles with no source pass owed,
-       and smp_tready then waits for the pass in flight (at most W cycles).
+       and smp_tready then waits for the pass in flight (at most W + 1
+       cycles, one of them the port register's).
      - ``sample_ctx_second_frame_l16``, ``_l32``, ``_l64``, ``_l100`` and
        ``_l128`` (smp_tready never low inside the frame, the first beat
        waits at most one cycle, both jobs bit-exact);

@@ -74,8 +74,8 @@ TESTS = [(r"dmn_(scalar|divider|multiplier) ", "scalar_full"),
          (r"dmn_reset_sync ", "reset_mid_traffic"),
          (r"dmn_(job_ctrl|job_fetch|job_seq|job_cpl|sig_store) ", "job_ctrl_2"),
          (r"dmn_(engine|sequencer|pass_arbiter) ", "engine_16_k64"),
-         (r"dmn_cov_loader ", "cov_loader"), (r"dmn_result_writer ", "result_writer"),
-         (r"dmn_stream_rx ", "stream_16"), (r"dmn_cov_builder ", "sample_bitexact_a"),
+         (r"dmn_cov_loader ", "cov_loader"), (r"dmn_(result_writer|list_scan) ", "result_writer"),
+         (r"dmn_stream_rx ", "stream_16"), (r"dmn_(cov_builder|stream_skid) ", "sample_bitexact_a"),
          (r"dmn_power_ctrl ", "idle_after_two_jobs"), (r"", "datapath_pair_16_16")]
 
 IF_HEADER = re.compile(r"(end\s+)?(else\s+)?if\s*\((?P<region>.*)\)(\s*begin)?")

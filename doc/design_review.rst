@@ -354,7 +354,8 @@ above.
        active users and raised no false alarm among 46,100 inactive ones,
        so the target read 1.10 × 0 and could not judge a word length.
      - major
-     - The scenario keeps the default load, 205 active users of 512, each
+     - The scenario keeps the default load, about 205 active users of 512
+       (each user active with probability 0.4), each
        sending the signature that its two random data bits pick, with the
        default channel and power model. A user counts as missed when it is
        not listed or is listed with the wrong data value. The figure is
@@ -383,8 +384,10 @@ above.
        collisions, and read a count of two or more as another user's
        collision. Every signature belongs to one user only (u·S to
        u·S + S − 1), so no other user can send on it. A count of two or
-       more comes only from leakage between non-orthogonal signatures, in
-       0 to 2 users a job at a low threshold with 40% of the users active.
+       more comes only from leakage between non-orthogonal signatures. The
+       review's model found 0 to 2 such users a job at a low threshold
+       with 40% of the users active; the bit-accurate model's runs of the
+       joint figure show about 4 a job at its equal-error threshold.
      - minor
      - The collision rationale is removed. A count of two or more, or a
        second largest γ̂ close to the largest, is specified as an uncertain

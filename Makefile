@@ -12,25 +12,37 @@ DEFINES_full1 := +define+DMN_ONE_CONTEXT
 DEFINES_small1 := +define+DMN_SMALL +define+DMN_ONE_CONTEXT
 BUILD := build
 UNIT_TIMEOUT := 1800
-# Unit runs and top-level tests run side by side, one per core
+# Unit runs and top-level tests run side by side, one per core. Under make -j
+# the runners also take every job from make's job slots, so that all steps
+# together keep to that one limit.
 TEST_JOBS := $(shell nproc)
+# Compiled Verilator images, shared by the test subset and coverage
+IMAGES := $(BUILD)/images
+# Runs on the simulator of record take a lower priority. The simulator spreads
+# each run over two threads, and under make -j the proofs and the coverage runs,
+# which set the length of a whole run, would otherwise share their cores.
+SIM_NICE := nice -n 10
+
+# Start and end time of a step in the log, for the time breakdown of a run
+step_begin = started=$$(date +%s);
+step_end = status=$$?; echo "step $@: $$(date -d @$$started +%T) to $$(date +%T)," \
+  "$$(( $$(date +%s) - started )) s"; exit $$status
 
 include tools/flow.mk
 
 LINT_WAIVERS := rtl/lint_waivers.vlt
 
-# The same top-level testbench under Verilator, on a subset of the tests
+# The same top-level testbench under Verilator, on a subset of the tests. The
+# subset runs on the coverage image of the covariance top, which is built once
+# for both steps.
 VERILATOR_TESTS := '^bitexact_k64_l16_b$$' '^corner_rejected$$' '^bus_error_signature$$' \
   '^abort_mid_sweep$$' '^reset_mid_traffic$$' '^registers$$' '^gate_wake$$' '^gate_close$$' \
   '^test_mode_job$$'
 # The testbench's test tasks make one very large C++ function, which the
-# compiler took over 20 minutes to optimize. Unoptimized and split, the code
-# builds in about two minutes, and the subset then runs in under two.
+# compiler took over 20 minutes to optimize. Unoptimized and split, that file
+# alone builds in about five minutes.
 VERILATOR_OPTIONS := --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique \
   --x-initial unique --output-split-cfuncs 500
-VERILATOR_COMPILE := verilator --binary $(VERILATOR_OPTIONS) -j $(TEST_JOBS) \
-  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --top-module {top} -f {filelist} \
-  -Mdir {build}/obj
 VERILATOR_RUN := {build}/obj/V{top} +verilator+seed+{seed} {plusargs}
 VERILATOR_RANDOM_INIT := +verilator+rand+reset+2
 BUILDS := full small full1 small1
@@ -104,99 +116,93 @@ all: lint test elab
 lint: $(LINT_VERILATOR) $(LINT_SLANG)
 
 $(LINT_VERILATOR): lint-verilator-%:
-	verilator --lint-only -Wall --top-module $(call stem_top,$*) $(call stem_defines,$*) \
-	  $(LINT_WAIVERS) -f rtl/$(call stem_top,$*).f
+	@$(step_begin) verilator --lint-only -Wall --top-module $(call stem_top,$*) \
+	  $(call stem_defines,$*) $(LINT_WAIVERS) -f rtl/$(call stem_top,$*).f; $(step_end)
 
 $(LINT_SLANG): lint-slang-%:
-	slang --quiet -Werror --top $(call stem_top,$*) $(call stem_defines,$*) \
-	  -f rtl/$(call stem_top,$*).f
+	@$(step_begin) slang --quiet -Werror --top $(call stem_top,$*) $(call stem_defines,$*) \
+	  -f rtl/$(call stem_top,$*).f; $(step_end)
 
-# Unit runs, then the system tests. Every unit testbench needs a run in
+# Unit runs, the system tests of both tops and the Verilator subset, in four
+# parts that make -j runs side by side. Every unit testbench needs a run in
 # UNIT_RUNS. A unit run passes only if its vectors are written, the simulator
-# succeeds and the closing count shows checks and no failure. The last line
-# totals unit runs and system tests.
-test:
-	@mkdir -p $(BUILD); passed=0; failed=0; running=0; \
-	for list in dv/unit/tb_*.f; do \
-	  bench=$$(basename $$list .f); \
-	  if ! grep -Eq "\| *$$bench *\|" <<< "$$UNIT_RUNS"; then \
-	    echo "FAIL unit $$bench: no run in UNIT_RUNS"; failed=$$((failed + 1)); \
-	  fi; \
-	done; \
-	names=(); \
-	while IFS='|' read -r name bench build generator plusargs; do \
-	  name=$$(echo $$name); bench=$$(echo $$bench); build=$$(echo $$build); \
-	  [[ -n $$name ]] || continue; \
-	  names+=($$name); \
-	  out=$(abspath $(BUILD))/unit/$$name; \
-	  rm -rf $$out; mkdir -p $$out; \
-	  { case $$build in small) echo '$(DEFINES_small)';; full1) echo '$(DEFINES_full1)';; \
-	    small1) echo '$(DEFINES_small1)';; esac; cat dv/unit/$$bench.f; } > $$out/files.f; \
-	  generator=$${generator//\{out\}/$$out}; plusargs=$${plusargs//\{out\}/$$out}; \
-	  { if { [[ -z $${generator// /} ]] || python3 $$generator > $$out/vectors.log 2>&1; } \
-	    && timeout $(UNIT_TIMEOUT) $(call DMN_SIM,$$out/files.f,$$bench,1,$$plusargs,$(abspath $(BUILD))/unit/cache) \
-	      > $$out/sim.log 2>&1 \
-	    && tail -n 20 $$out/sim.log | grep -Eq '^([A-Za-z_]+: )?[1-9][0-9]* passed, 0 failed$$'; then \
-	    echo "PASS unit $$name" > $$out/result; \
-	  else \
-	    echo "FAIL unit $$name (see $$out)" > $$out/result; \
-	  fi; } & \
-	  running=$$((running + 1)); \
-	  if (( running >= $(TEST_JOBS) )); then wait -n; running=$$((running - 1)); fi; \
-	done <<< "$$UNIT_RUNS"; \
-	wait; \
-	for name in "$${names[@]}"; do \
-	  result=$$(cat $(BUILD)/unit/$$name/result 2>/dev/null || echo "FAIL unit $$name: no result"); \
-	  echo "$$result"; \
-	  if [[ $$result == PASS* ]]; then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
-	done; \
-	python3 dv/run_tests.py --list dv/tests/tests.txt --build-dir $(BUILD)/test -j $(TEST_JOBS) \
-	  | tee $(BUILD)/test.log; \
-	status=$$?; \
-	python3 dv/run_tests.py --list dv/tests/tests_sample.txt --build-dir $(BUILD)/test-sample \
-	  -j $(TEST_JOBS) \
-	  | tee $(BUILD)/test-sample.log; \
-	(( status |= $$? )); \
-	DMN_SIM_COMPILE='$(VERILATOR_COMPILE)' DMN_SIM_RUN='$(VERILATOR_RUN)' \
-	  DMN_SIM_RANDOM_INIT='$(VERILATOR_RANDOM_INIT)' \
-	  python3 dv/run_tests.py --list dv/tests/tests.txt $(addprefix --only ,$(VERILATOR_TESTS)) \
-	  --build-dir $(BUILD)/verilator -j $(TEST_JOBS) | tee $(BUILD)/verilator.log; \
-	(( status |= $$? )); \
-	for log in $(BUILD)/test.log $(BUILD)/test-sample.log $(BUILD)/verilator.log; do \
-	  counts=$$(grep -E '^([A-Za-z_]+: )?[0-9]+ passed, [0-9]+ failed' $$log | tail -n 1); \
+# succeeds and the closing count shows checks and no failure. Each part keeps
+# its log and exit status, and the last line totals unit runs and system tests.
+TEST_PARTS := test-units test-covariance test-sample test-verilator
+.PHONY: $(TEST_PARTS)
+
+test: $(TEST_PARTS)
+	@passed=0; failed=0; status=0; \
+	for part in $(TEST_PARTS); do \
+	  cat $(BUILD)/$$part.log; \
+	  [[ $$(cat $(BUILD)/$$part.status 2>/dev/null) == 0 ]] || status=1; \
+	  counts=$$(grep -E '^([A-Za-z_]+: )?[0-9]+ passed, [0-9]+ failed' $(BUILD)/$$part.log | tail -n 1); \
 	  if [[ $$counts =~ ([0-9]+)\ passed,\ ([0-9]+)\ failed ]]; then \
 	    passed=$$((passed + BASH_REMATCH[1])); failed=$$((failed + BASH_REMATCH[2])); \
 	  else \
-	    echo "FAIL $$log: no closing count"; failed=$$((failed + 1)); \
+	    echo "FAIL $(BUILD)/$$part.log: no closing count"; failed=$$((failed + 1)); \
 	  fi; \
 	done; \
 	echo "$$passed passed, $$failed failed"; \
 	[[ $$status -eq 0 && $$failed -eq 0 ]]
 
+# A part fails only through its status file, so that the total is printed under make -k
+test_part_begin = mkdir -p $(BUILD); rm -f $(BUILD)/$@.status; $(step_begin)
+test_part_end = > $(BUILD)/$@.log 2>&1; echo $$? > $(BUILD)/$@.status; $(step_end)
+
+test-units:
+	@$(test_part_begin) $(SIM_NICE) python3 dv/run_units.py --build-dir $(BUILD)/unit -j $(TEST_JOBS) \
+	  --timeout $(UNIT_TIMEOUT) $(test_part_end)
+
+test-covariance:
+	@$(test_part_begin) $(SIM_NICE) python3 dv/run_tests.py --list dv/tests/tests.txt \
+	  --build-dir $(BUILD)/test -j $(TEST_JOBS) $(test_part_end)
+
+test-sample:
+	@$(test_part_begin) $(SIM_NICE) python3 dv/run_tests.py --list dv/tests/tests_sample.txt \
+	  --build-dir $(BUILD)/test-sample -j $(TEST_JOBS) $(test_part_end)
+
+test-verilator:
+	@$(test_part_begin) DMN_SIM_COMPILE='$(COVERAGE_COMPILE)' DMN_SIM_RUN='$(COVERAGE_RUN)' \
+	  DMN_SIM_RANDOM_INIT='$(VERILATOR_RANDOM_INIT)' \
+	  python3 dv/run_tests.py --list dv/tests/tests.txt $(addprefix --only ,$(VERILATOR_TESTS)) \
+	  --build-dir $(BUILD)/verilator --image-dir $(IMAGES) -j $(TEST_JOBS) $(test_part_end)
+
 # Elaboration of both builds as synthesis reads them
 elab: $(ELAB)
 
 $(ELAB): elab-%:
-	$(call ELAB_CMD,$(call stem_top,$*),rtl/$(call stem_top,$*).f,$(call stem_defines,$*))
+	@$(step_begin) $(call ELAB_CMD,$(call stem_top,$*),rtl/$(call stem_top,$*).f,$(call stem_defines,$*)); \
+	  $(step_end)
 
 # Formal proofs: every task of every .sby file under dv/formal, side by
 # side; each must end PASS. The induction of the stream front end's owner
 # queue at two contexts takes 11 to 15 minutes, close to the default limit.
+# The runner starts the slowest tasks first.
 FORMAL_JOBS := $(shell nproc)
 formal:
-	python3 dv/formal/run.py --build-dir $(BUILD)/formal -j $(FORMAL_JOBS) --timeout 1800
+	@$(step_begin) python3 dv/formal/run.py --build-dir $(BUILD)/formal -j $(FORMAL_JOBS) \
+	  --timeout 1800; $(step_end)
 
 # Line, branch and cover-point coverage of both tops under Verilator: the
 # tests and unit runs of dv/tests/coverage.txt, each image built once, runs
 # side by side, data merged per top. Fails below COVERAGE_TARGET percent of
 # lines or branches in either top, on a failed run and on a cover point with
 # no hit. Exclusions and their reasons are in dv/coverage_waivers.txt.
-# The images build unoptimized, as the Verilator subset of the tests does:
-# at -O1 the testbench's largest C++ file had not compiled after five
-# minutes. {threads} is each image's share of the cores.
+# dv/build_model.py builds the top-level testbench with the design's code at
+# -O1 and the test code at -O0, as for the full-size runs: at -O1 that one
+# file had not compiled after five minutes, and with everything at -O0 the
+# runs took six to eight times as long. The unit benches, whose runs are short,
+# build unoptimized and in one piece. {threads} is each image's share of the
+# cores. The covariance top's image also serves the Verilator subset of the
+# tests, and whichever step comes first builds it.
 COVERAGE_TARGET := 90
 COVERAGE_PLAN := dv/tests/coverage.txt
-COVERAGE_COMPILE := verilator --binary $(VERILATOR_OPTIONS) -j {threads} \
+COVERAGE_COMPILE := verilator --cc --exe --main $(VERILATOR_OPTIONS) -j {threads} \
+  --coverage-line --coverage-user --top-module {top} dv/coverage.vlt -f {filelist} \
+  -Mdir {build}/obj && python3 dv/build_model.py {build}/obj --prefix V{top} -j {threads} \
+  --fast-opt=-O1
+COVERAGE_UNIT_COMPILE := verilator --binary $(VERILATOR_OPTIONS) -j {threads} \
   --coverage-line --coverage-user -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
   --top-module {top} dv/coverage.vlt -f {filelist} -Mdir {build}/obj
 COVERAGE_RUN := {build}/obj/V{top} +verilator+seed+{seed} \
@@ -204,11 +210,13 @@ COVERAGE_RUN := {build}/obj/V{top} +verilator+seed+{seed} \
 COVERAGE_MERGE := verilator_coverage --write {out} {inputs}
 
 coverage:
-	@mkdir -p $(BUILD)
-	DMN_SIM_COMPILE='$(COVERAGE_COMPILE)' DMN_SIM_RUN='$(COVERAGE_RUN)' \
-	  DMN_SIM_RANDOM_INIT='$(VERILATOR_RANDOM_INIT)' COVERAGE_MERGE='$(COVERAGE_MERGE)' \
+	@mkdir -p $(BUILD); $(step_begin) \
+	  DMN_SIM_COMPILE='$(COVERAGE_COMPILE)' DMN_SIM_UNIT_COMPILE='$(COVERAGE_UNIT_COMPILE)' \
+	  DMN_SIM_RUN='$(COVERAGE_RUN)' DMN_SIM_RANDOM_INIT='$(VERILATOR_RANDOM_INIT)' \
+	  COVERAGE_MERGE='$(COVERAGE_MERGE)' \
 	  python3 dv/coverage.py --plan $(COVERAGE_PLAN) --build-dir $(BUILD)/coverage \
-	  --target $(COVERAGE_TARGET) -j $(TEST_JOBS) | tee $(BUILD)/coverage.log
+	  --image-dir $(IMAGES) --target $(COVERAGE_TARGET) -j $(TEST_JOBS) \
+	  | tee $(BUILD)/coverage.log; $(step_end)
 
 # Full-size synthesis at the slow corner; results in build/synth
 synth:
@@ -326,8 +334,9 @@ MUTANT_JOBS := 4
 # Rows to run, all when empty (make mutants MUTANTS="M55 M56")
 MUTANTS :=
 mutants:
-	@mkdir -p $(BUILD)
-	python3 dv/mutants/run.py --build-dir $(BUILD)/mutants -j $(MUTANT_JOBS) $(addprefix --only ,$(MUTANTS)) | tee $(BUILD)/mutants.log
+	@mkdir -p $(BUILD); $(step_begin) \
+	  $(SIM_NICE) python3 dv/mutants/run.py --build-dir $(BUILD)/mutants -j $(MUTANT_JOBS) \
+	  $(addprefix --only ,$(MUTANTS)) | tee $(BUILD)/mutants.log; $(step_end)
 
 wordlength:
 	python3 dv/model/wordlength.py

@@ -18,6 +18,7 @@ from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 import run_tests  # noqa: E402
+from job_slots import JobSlots  # noqa: E402
 
 ROOT = run_tests.ROOT
 TOPS = {"covariance": "dv/tests/tests.txt", "sample": "dv/tests/tests_sample.txt"}
@@ -68,26 +69,14 @@ def unit_tops(bench):
     return tops
 
 
-def unit_filelist(bench, build, folder):
+def unit_filelist(bench, build):
     lines = {"small": ["+define+DMN_SMALL"], "one": ["+define+DMN_ONE_CONTEXT"]}.get(build, [])
     for entry in list_entries(f"dv/unit/{bench}.f"):
         lines.append(entry if entry.startswith("+") else str(ROOT / entry))
-    path = folder / "files.f"
-    path.write_text("\n".join(lines) + "\n")
-    return path
+    return lines
 
 
 # Build and run
-
-def compile_image(command, folder):
-    folder.mkdir(parents=True, exist_ok=True)
-    log = folder / "compile.log"
-    if log.exists():
-        log.unlink()
-    started = time.time()
-    status = run_tests.run(command, log, ROOT, 3600)
-    return status, time.time() - started
-
 
 def run_unit(name, run, image, build_dir):
     folder = build_dir / "unit" / name
@@ -114,7 +103,7 @@ def run_unit(name, run, image, build_dir):
     return "fail", run_tests.first_error(text) or f"exit status {status}", time.time() - started
 
 
-def build_and_run(plan, build_dir, jobs):
+def build_and_run(plan, build_dir, image_dir, jobs):
     """Returns the coverage files of each top and the number of failures."""
     unit_runs = parse_unit_runs(os.environ.get("UNIT_RUNS", ""))
     tests = {variant: {test.name: test for test in run_tests.parse_list(ROOT / path)}
@@ -131,66 +120,76 @@ def build_and_run(plan, build_dir, jobs):
             selected.append((kind, tests[kind][name]))
 
     # One image per top and build, and one per unit bench and build
-    template = os.environ["DMN_SIM_COMPILE"]
+    # Unit benches may have a compile command of their own
+    templates = {"top": os.environ["DMN_SIM_COMPILE"],
+                 "unit": os.environ.get("DMN_SIM_UNIT_COMPILE") or os.environ["DMN_SIM_COMPILE"]}
+
+    def folder_of(key):
+        template = templates["unit" if key.startswith("unit-") else "top"]
+        return run_tests.image_folder(image_dir, key, template), template
+
     images = {}
+    runs = defaultdict(list)
     for kind, item in selected:
         if kind == "unit":
             key = f"unit-{item['bench']}-{item['build']}"
             if key not in images:
-                folder = build_dir / f"sim-{key}"
-                folder.mkdir(parents=True, exist_ok=True)
-                files = unit_filelist(item["bench"], item["build"], folder)
-                images[key] = (folder, fill_compile(template, files, item["bench"], folder))
+                images[key] = (unit_filelist(item["bench"], item["build"]), item["bench"])
         else:
             key = item.target
             if key not in images:
-                folder = build_dir / f"sim-{key}"
-                folder.mkdir(parents=True, exist_ok=True)
                 probe = run_tests.Test(f"sim-{key}", item.build, 1, [], [], "", False, 0,
                                        item.variant)
-                files = run_tests.filelist(probe, folder)
-                images[key] = (folder, fill_compile(template, files, run_tests.TOP, folder))
-    images = share_threads(images, jobs)
-    failures = 0
-    built = set()
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, jobs)) as pool:
-        futures = {pool.submit(compile_image, command, folder): key
-                   for key, (folder, command) in images.items()}
-        for future in concurrent.futures.as_completed(futures):
-            key = futures[future]
-            status, elapsed = future.result()
-            if status == 0:
-                built.add(key)
-                print(f"BUILT {key} ({elapsed:.0f} s)", flush=True)
-            else:
-                failures += 1
-                print(f"FAIL build {key} (see {images[key][0]}/compile.log)", flush=True)
+                images[key] = (run_tests.filelist_lines(probe), run_tests.TOP)
+        runs[key].append((kind, item))
+    threads = max(1, -(-jobs // max(1, len(images))))
+    slots = JobSlots(jobs)
 
-    # Every test and unit run side by side
+    def build(key):
+        lines, top = images[key]
+        folder, template = folder_of(key)
+        started = time.time()
+        status, kept = run_tests.build_image(template, lines, top, folder, slots, threads)
+        return status, kept, time.time() - started
+
+    # The testbench images take longest, so they start first. The runs of each
+    # image start as soon as it is built, the longest first.
     generator = ROOT / "dv" / "model" / "gen_job.py"
+    failures = 0
     data = defaultdict(list)
     results = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, jobs)) as pool:
-        futures = {}
-        for kind, item in selected:
-            if kind == "unit":
-                key = f"unit-{item['bench']}-{item['build']}"
-                label = f"unit {item['name']}"
-                if key not in built:
+    pending = {}
+    order = sorted(images, key=lambda key: key.startswith("unit-"))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs + len(images)) as pool:
+        builds = {pool.submit(build, key): key for key in order}
+        for future in concurrent.futures.as_completed(builds):
+            key = builds[future]
+            folder = folder_of(key)[0]
+            status, kept, elapsed = future.result()
+            if status != 0:
+                failures += 1
+                print(f"FAIL build {key} (see {folder}/compile.log)", flush=True)
+                for kind, item in runs[key]:
+                    label = f"unit {item['name']}" if kind == "unit" else f"{kind} {item.name}"
                     results[label] = ("fail", "image not built", 0.0)
-                    continue
-                future = pool.submit(run_unit, item["name"], item, images[key][0], build_dir)
-                futures[future] = (label, build_dir / "unit" / item["name"], unit_tops(item["bench"]))
-            else:
-                label = f"{kind} {item.name}"
-                if item.target not in built:
-                    results[label] = ("fail", "image not built", 0.0)
-                    continue
-                compiled = {item.target: images[item.target][0] / "files.f"}
-                future = pool.submit(run_tests.run_test, item, build_dir, compiled, generator)
-                futures[future] = (label, build_dir / item.name, [item.variant])
-        for future in concurrent.futures.as_completed(futures):
-            label, folder, tops = futures[future]
+                continue
+            print(f"{'KEPT' if kept else 'BUILT'} {key} ({elapsed:.0f} s)", flush=True)
+            ordered = sorted(runs[key], key=lambda run: (0,) if run[0] == "unit"
+                             else run_tests.expected_length(run[1]))
+            for kind, item in ordered:
+                if kind == "unit":
+                    label = f"unit {item['name']}"
+                    task = pool.submit(slots.run, run_unit, item["name"], item, folder, build_dir)
+                    pending[task] = (label, build_dir / "unit" / item["name"],
+                                     unit_tops(item["bench"]))
+                else:
+                    label = f"{kind} {item.name}"
+                    compiled = {item.target: folder / "files.f"}
+                    task = pool.submit(slots.run, run_tests.run_test, item, build_dir, compiled,
+                                       generator)
+                    pending[task] = (label, build_dir / item.name, [item.variant])
+        for future in concurrent.futures.as_completed(pending):
+            label, folder, tops = pending[future]
             try:
                 outcome = future.result()
             except Exception as error:  # a crash of the runner fails the run
@@ -213,17 +212,6 @@ def build_and_run(plan, build_dir, jobs):
             failures += 1
             print(f"FAIL {label}: {reason}")
     return data, failures
-
-
-def fill_compile(template, files, top, folder):
-    return run_tests.fill(template, filelist=files, top=top, build=folder, seed=1, plusargs="")
-
-
-def share_threads(images, jobs):
-    """The images build side by side, so each compile gets a share of the cores."""
-    threads = max(1, -(-jobs // max(1, len(images))))
-    return {key: (folder, command.replace("{threads}", str(threads)))
-            for key, (folder, command) in images.items()}
 
 
 def merge(data, build_dir):
@@ -435,6 +423,9 @@ def main():
     parser.add_argument("--build-dir", default="build/coverage")
     parser.add_argument("--target", type=float, default=90.0, help="percent of lines and branches")
     parser.add_argument("-j", "--jobs", type=int, default=1)
+    parser.add_argument("--image-dir",
+                        help="folder of the compiled images, which other runners may share "
+                             "(the build folder when not given)")
     parser.add_argument("--report-only", action="store_true",
                         help="report the merged data of an earlier run")
     options = parser.parse_args()
@@ -459,7 +450,9 @@ def collect_and_report(options, build_dir):
         for name in ("DMN_SIM_COMPILE", "DMN_SIM_RUN", "COVERAGE_MERGE"):
             if not os.environ.get(name):
                 raise RuntimeError(f"{name} is not set")
-        data, failures = build_and_run(parse_plan(options.plan), build_dir, options.jobs)
+        image_dir = Path(options.image_dir).resolve() if options.image_dir else build_dir
+        data, failures = build_and_run(parse_plan(options.plan), build_dir, image_dir,
+                                       options.jobs)
         merged = merge(data, build_dir)
     return failures + report(merged, options.waivers, options.target)
 

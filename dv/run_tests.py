@@ -12,6 +12,8 @@ random start state add DMN_SIM_RANDOM_INIT (fields {seed} and {top}).
 import argparse
 import collections
 import concurrent.futures
+import fcntl
+import hashlib
 import os
 import re
 import shlex
@@ -22,6 +24,9 @@ import sys
 import threading
 import time
 from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+from job_slots import JobSlots  # noqa: E402
 
 ROOT = Path(__file__).resolve().parent.parent
 TOP = "tb_top"
@@ -206,6 +211,12 @@ def count_pending_writes(folder):
 
 
 def filelist(test, folder):
+    path = folder / "files.f"
+    path.write_text("\n".join(filelist_lines(test)) + "\n")
+    return path
+
+
+def filelist_lines(test):
     lines = []
     if test.build == "small":
         lines.append("+define+DMN_SMALL")
@@ -237,9 +248,71 @@ def filelist(test, folder):
     for line in lines:
         if not line.startswith("+") and not Path(line).exists():
             raise FileNotFoundError(f"{line} is missing")
-    path = folder / "files.f"
-    path.write_text("\n".join(lines) + "\n")
-    return path
+    return lines
+
+
+def sources_digest(lines, command):
+    """Digest of every file that an image is built from: the file list's entries, the
+    files of its include folders and the other files that the command names."""
+    paths = []
+    for entry in lines:
+        if entry.startswith("+incdir+"):
+            paths += sorted(path for path in Path(entry[len("+incdir+"):]).glob("*")
+                            if path.is_file())
+        elif not entry.startswith("+"):
+            paths.append(Path(entry))
+    paths += [ROOT / word for word in shlex.split(command)
+              if (ROOT / word).is_file() and not word.endswith(".f")]
+    digest = hashlib.sha256()
+    for path in paths:
+        digest.update(str(path).encode() + b"\0" + path.read_bytes())
+    return digest.hexdigest()
+
+
+def image_folder(image_dir, key, template):
+    """Folder of one image. Its name holds a digest of the compile command, so that
+    runners with the same command share the image and others keep their own."""
+    return image_dir / f"{key}-{hashlib.sha256(template.encode()).hexdigest()[:10]}"
+
+
+def build_image(template, lines, top, folder, slots, threads=1):
+    """Compiles one image into its folder, or keeps the image there when the same
+    command built it from the same sources. Returns the exit status and whether the
+    image was kept.
+
+    The folder is locked while the image is built, so that a runner that needs the
+    same image waits for the one that builds it. It takes a job slot only once it
+    holds the lock, to avoid idling a slot while it waits."""
+    folder.mkdir(parents=True, exist_ok=True)
+    files = folder / "files.f"
+    text = "\n".join(lines) + "\n"
+    command = fill(template, filelist=files, top=top, build=folder, seed=1, plusargs="")
+    with open(folder / "lock", "w") as lock:
+        try:
+            fcntl.flock(lock, fcntl.LOCK_EX | fcntl.LOCK_NB)
+        except BlockingIOError:
+            # Another runner builds the image, and our own slot would idle meanwhile
+            lent = slots.lend()
+            try:
+                fcntl.flock(lock, fcntl.LOCK_EX)
+            finally:
+                if lent:
+                    slots.reclaim()
+        stamp = folder / "stamp"
+        expected = command + "\n" + sources_digest(lines, command) + "\n"
+        if stamp.exists() and stamp.read_text() == expected and files.exists() \
+                and files.read_text() == text:
+            return 0, True
+        if stamp.exists():
+            stamp.unlink()
+        files.write_text(text)
+        log = folder / "compile.log"
+        if log.exists():
+            log.unlink()
+        status = slots.run(run, command.replace("{threads}", str(threads)), log, ROOT, 3600)
+        if status == 0:
+            stamp.write_text(expected)
+        return status, False
 
 
 # A log keeps the first LOG_HEAD and the last LOG_TAIL bytes of a command's output,
@@ -369,13 +442,14 @@ def run_test(test, build_dir, compiled, generator):
         files = compiled.get(test.target) or filelist(test, folder)
     except FileNotFoundError as error:
         return "fail", str(error), [], time.time() - started
+    image = Path(files).parent if test.target in compiled else build_dir / f"sim-{test.target}"
     plusargs = [f"+CASE={folder}", f"+JOBS={job_count}"] + test.plusargs + extra_plusargs
     if DESIGN_LIST:
         # The Σ_y check reads the engine's write port through a probe
         plusargs.append("+SY_CHECK=0")
     command = fill(sim_run, filelist=files, top=TOP, seed=test.seed,
                    plusargs=" ".join(shlex.quote(arg) for arg in plusargs),
-                   build=build_dir / f"sim-{test.target}", folder=folder)
+                   build=image, folder=folder)
     if test.random_init:
         random_init = os.environ.get("DMN_SIM_RANDOM_INIT", "")
         if not random_init:
@@ -431,26 +505,57 @@ def first_error(text):
     return ""
 
 
-def compile_builds(tests, build_dir):
-    """Compile once per build when the simulator has a separate compile step."""
+def expected_length(test):
+    """Sort key that puts the longest tests first: full-build tests take minutes,
+    streams and lists of several jobs longer than one small job."""
+    stream = bool(test.jobs) and test.jobs[0][:1] == ["stream"]
+    return test.build != "full", not stream, -len(test.jobs)
+
+
+def compile_builds(tests, build_dir, image_dir, slots, jobs):
+    """One file list for each target that has more than one test, in the folder of its
+    image, so that its tests share one compiled image. With a separate compile step
+    the targets' images are compiled side by side; the simulator of record keeps its
+    compiled image in that folder by itself."""
     compiled = {}
+    failures = []
+    targets = {}
+    for test in tests:
+        targets.setdefault(test.target, []).append(test)
     template = os.environ.get("DMN_SIM_COMPILE", "").strip()
     if not template:
-        return compiled, []
-    failures = []
-    for target in sorted({test.target for test in tests}):
-        first = next(test for test in tests if test.target == target)
-        folder = build_dir / f"sim-{target}"
-        folder.mkdir(parents=True, exist_ok=True)
+        for target, members in targets.items():
+            if len(members) > 1:
+                folder = build_dir / f"sim-{target}"
+                folder.mkdir(parents=True, exist_ok=True)
+                try:
+                    compiled[target] = filelist(members[0], folder)
+                except FileNotFoundError:
+                    pass  # each test then fails with the missing file
+        return compiled, failures
+
+    def compile_target(target):
+        first = targets[target][0]
         probe = Test(f"sim-{target}", first.build, 1, [], [], "", False, 0, first.variant,
                      first.one_context)
-        files = filelist(probe, folder)
-        log = folder / "compile.log"
-        if log.exists():
-            log.unlink()
-        command = fill(template, filelist=files, top=TOP, build=folder, seed=1, plusargs="")
-        if run(command, log, ROOT, 3600) != 0:
+        folder = image_folder(image_dir, target, template) if image_dir \
+            else build_dir / f"sim-{target}"
+        try:
+            lines = filelist_lines(probe)
+        except FileNotFoundError as error:
+            print(f"FAIL compile {target}: {error}", flush=True)
+            return folder / "files.f", 1, False
+        status, kept = build_image(template, lines, TOP, folder, slots,
+                                   max(1, jobs // len(targets)))
+        return folder / "files.f", status, kept
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=len(targets)) as pool:
+        results = dict(zip(sorted(targets), pool.map(compile_target, sorted(targets))))
+    for target, (files, status, kept) in sorted(results.items()):
+        if status != 0:
             failures.append(target)
+        elif kept:
+            print(f"image of {target} kept from an earlier build ({files.parent})", flush=True)
         compiled[target] = files
     return compiled, failures
 
@@ -467,6 +572,9 @@ def main():
     parser.add_argument("--design-list",
                         help="file list of a netlist with its cell and macro models, "
                              "run in place of the RTL without checkers or probes")
+    parser.add_argument("--image-dir",
+                        help="folder of compiled images shared with other runners, "
+                             "for a simulator with a separate compile step")
     options = parser.parse_args()
     if options.design_list:
         global DESIGN_LIST
@@ -483,7 +591,9 @@ def main():
         print("0 passed, 1 failed")
         return 1
 
-    compiled, compile_failures = compile_builds(tests, build_dir)
+    slots = JobSlots(options.jobs)
+    image_dir = Path(options.image_dir).resolve() if options.image_dir else None
+    compiled, compile_failures = compile_builds(tests, build_dir, image_dir, slots, options.jobs)
     passed = 0
     failed = 0
     results = {}
@@ -495,8 +605,9 @@ def main():
             runnable.append(test)
     workers = max(1, options.jobs)
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        futures = {pool.submit(run_test, test, build_dir, compiled,
-                               Path(options.generator)): test for test in runnable}
+        futures = {pool.submit(slots.run, run_test, test, build_dir, compiled,
+                               Path(options.generator)): test
+                   for test in sorted(runnable, key=expected_length)}
         for future in concurrent.futures.as_completed(futures):
             test = futures[future]
             try:

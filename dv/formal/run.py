@@ -16,6 +16,25 @@ import time
 from pathlib import Path
 
 HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE.parent))
+from job_slots import JobSlots  # noqa: E402
+
+# Tasks that took a minute or more, slowest first. They start ahead of the
+# rest, which follow in name order, so that no long task starts late.
+SLOW_TASKS = [
+    "dmn_stream_rx:two_end",
+    "dmn_stream_rx:two",
+    "dmn_engine_isolation:cover",
+    "dmn_axi_dma_rd:last",
+    "dmn_cov_builder:arbiter",
+    "dmn_cov_builder:bmc",
+    "dmn_job_ctrl_contexts:cover",
+    "dmn_job_ctrl:bound_cover",
+    "dmn_job_ctrl:cover",
+    "dmn_job_ctrl_contexts:bound_cover",
+    "dmn_axi_dma_rd_contexts:client",
+    "dmn_axi_dma_wr_contexts:client",
+]
 
 
 def tasks_of(sby):
@@ -73,20 +92,27 @@ def run_task(sby, task, build, timeout):
     with open(log, "w") as out:
         process = subprocess.Popen(command, cwd=HERE, env=env, stdout=out,
                                    stderr=subprocess.STDOUT, start_new_session=True)
-        try:
-            process.wait(timeout=timeout)
-            status_file = workdir / "status"
-            status = status_file.read_text().split()[0] if status_file.exists() else "NO_STATUS"
-        except subprocess.TimeoutExpired:
-            for pid in [process.pid] + descendants(process.pid):
-                try:
-                    os.kill(pid, signal.SIGKILL)
-                except ProcessLookupError:
-                    pass
-            process.wait()
-            status = "TIMEOUT"
+        # wait4 gives the CPU time of sby and of every solver it waited for
+        while True:
+            pid, wait_status, usage = os.wait4(process.pid, os.WNOHANG)
+            if pid:
+                status_file = workdir / "status"
+                status = status_file.read_text().split()[0] if status_file.exists() \
+                    else "NO_STATUS"
+                break
+            if time.monotonic() - start > timeout:
+                for pid in [process.pid] + descendants(process.pid):
+                    try:
+                        os.kill(pid, signal.SIGKILL)
+                    except ProcessLookupError:
+                        pass
+                _, wait_status, usage = os.wait4(process.pid, 0)
+                status = "TIMEOUT"
+                break
+            time.sleep(0.5)
+        process.returncode = os.waitstatus_to_exitcode(wait_status)
     seconds = time.monotonic() - start
-    return name, status, kind, seconds, log
+    return name, status, kind, seconds, usage.ru_utime + usage.ru_stime, log
 
 
 def main():
@@ -101,23 +127,29 @@ def main():
     build.mkdir(parents=True, exist_ok=True)
     jobs = [(sby, task) for sby in sorted(HERE.glob("*.sby")) if args.only in sby.stem
             for task in tasks_of(sby)]
+    rank = {name: position for position, name in enumerate(SLOW_TASKS)}
+    jobs.sort(key=lambda job: rank.get(job[0].stem + (f":{job[1]}" if job[1] else ""),
+                                       len(rank)))
     if not jobs:
         print("FAIL formal: no .sby file found")
         return 1
 
     passed = failed = 0
     start = time.monotonic()
+    slots = JobSlots(args.jobs)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_task, sby, task, build, args.timeout) for sby, task in jobs]
+        futures = [pool.submit(slots.run, run_task, sby, task, build, args.timeout)
+                   for sby, task in jobs]
         for future in concurrent.futures.as_completed(futures):
-            name, status, kind, seconds, log = future.result()
+            name, status, kind, seconds, cpu, log = future.result()
             if status == "PASS":
                 passed += 1
-                print(f"PASS formal {name} ({kind}, {seconds:.0f} s)", flush=True)
+                print(f"PASS formal {name} ({kind}, {seconds:.0f} s, {cpu:.0f} s CPU)",
+                      flush=True)
             else:
                 failed += 1
-                print(f"FAIL formal {name}: {status} ({kind}, {seconds:.0f} s, see {log})",
-                      flush=True)
+                print(f"FAIL formal {name}: {status} ({kind}, {seconds:.0f} s, {cpu:.0f} s CPU, "
+                      f"see {log})", flush=True)
     print(f"formal: {passed} passed, {failed} failed in {time.monotonic() - start:.0f} s")
     return 0 if failed == 0 else 1
 

@@ -20,6 +20,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv"))
+from job_slots import JobSlots  # noqa: E402
 from run_tests import fill, parse_list, run_logged  # noqa: E402
 
 COLUMNS = ["id", "file", "old", "new", "unit", "class", "test", "operator", "waiver"]
@@ -145,7 +146,8 @@ def main():
     waived = [row for row in table if row["waiver"] and not row["waiver"].startswith(PROVED)]
     build_dir = options.build_dir.resolve()
     snapshot = build_dir / "snapshot"
-    copy_tree(ROOT, snapshot, {(ROOT / "build").resolve(), build_dir})
+    # The whole build folder stays out, since other steps may write it meanwhile
+    copy_tree(ROOT, snapshot, {(ROOT / "build").resolve(), build_dir, build_dir.parent})
 
     # Unit runs of the Makefile and top-level tests, with their builds and lists
     if "UNIT_RUNS" not in os.environ or "DMN_SIM_RUN" not in os.environ:
@@ -173,12 +175,7 @@ def main():
                                    lists)
         return outcome, reason, time.time() - begun
 
-    with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
-        product = dict(zip(tests, pool.map(product_run, tests)))
-    for test, (outcome, reason, elapsed) in product.items():
-        built = "" if elaborates[build_of[test]] else ", does not build"
-        print(f"product {test} ({build_of[test]} build{built}): {outcome} in {elapsed:.0f} s "
-              f"{reason}".rstrip())
+    product = {}
 
     def mutant(row):
         """Outcome and reason of one row."""
@@ -201,17 +198,51 @@ def main():
         outcome, reason = run_test(folder / "tree", test, folder / "run", timeout, units, lists)
         return {"pass": "survived", "fail": "killed"}.get(outcome, outcome), reason
 
+    def proof(row):
+        begun = time.time()
+        try:
+            return prove(row, snapshot, build_dir / "eqy" / row["id"], 1), time.time() - begun
+        except OSError:
+            return False, time.time() - begun
+
     def timed(row):
+        """Outcome, reason and time of one row, then its proof where it claims one."""
         begun = time.time()
         try:
             outcome, reason = mutant(row)
         except Exception as error:  # a crash of the runner fails the mutant
             outcome, reason = "error", f"runner error: {error!r}"
         print(f"  {row['id']} {outcome}", file=sys.stderr, flush=True)
-        return outcome, reason, time.time() - begun
+        elapsed = time.time() - begun
+        claimed = row["waiver"].startswith(PROVED) and outcome in ("survived", "killed")
+        return outcome, reason, elapsed, proof(row) if claimed else None
 
+    # Every row starts as soon as its test has passed on the product, and its
+    # proof, one solver process, right after it. Tests with the most rows run
+    # first, so that the most rows can start early.
+    rows_of = collections.defaultdict(list)
+    for index, row in enumerate(rows):
+        rows_of[row["test"]].append(index)
+    slots = JobSlots(options.jobs)
+    pending = {}
     with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
-        results = list(pool.map(timed, rows))
+        runs = {pool.submit(slots.run, product_run, test): test
+                for test in sorted(tests, key=lambda test: -len(rows_of[test]))}
+        for test in set(rows_of) - set(tests):
+            for index in rows_of[test]:
+                pending[index] = pool.submit(slots.run, timed, rows[index])
+        for future in concurrent.futures.as_completed(runs):
+            test = runs[future]
+            product[test] = future.result()
+            for index in rows_of[test]:
+                pending[index] = pool.submit(slots.run, timed, rows[index])
+        for test in tests:
+            outcome, reason, elapsed = product[test]
+            built = "" if elaborates[build_of[test]] else ", does not build"
+            print(f"product {test} ({build_of[test]} build{built}): {outcome} in {elapsed:.0f} s "
+                  f"{reason}".rstrip(), flush=True)
+        outcomes = [pending[index].result() for index in range(len(rows))]
+    results = [outcome[:3] for outcome in outcomes]
 
     # A kill passes. A survivor fails unless it is waived or proved equivalent.
     counts = collections.Counter(outcome for outcome, _, _ in results)
@@ -223,19 +254,8 @@ def main():
               + (f" [waived: {waiver}]" if waiver else ""))
         failed += outcome in ("survived", "timeout", "no-run", "error") and not waiver
 
-    # Proofs side by side, one solver process each
-    def proof(row):
-        begun = time.time()
-        try:
-            return prove(row, snapshot, build_dir / "eqy" / row["id"], 1), time.time() - begun
-        except OSError:
-            return False, time.time() - begun
-
-    claimed = [row for row, (outcome, _, _) in zip(rows, results)
-               if row["waiver"].startswith(PROVED) and outcome in ("survived", "killed")]
-    with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
-        proofs = list(pool.map(proof, claimed))
-    for row, (proved, elapsed) in zip(claimed, proofs):
+    claimed = [(row, outcome[3]) for row, outcome in zip(rows, outcomes) if outcome[3]]
+    for row, (proved, elapsed) in claimed:
         print(f"{row['id']} equivalence {'proved' if proved else 'not proved'} by eqy "
               f"({elapsed:.0f} s)")
         failed += not proved

@@ -1393,6 +1393,95 @@ into every engine and keeps the same shadow, and in the lane and column
 checkers. It compares whole words where the proof watches a low bit. The
 values written are not checked here.
 
+Formal proof of the list scan
+-----------------------------
+
+``dmn_list_scan`` is proved in ``dmn_list_scan.sby`` at K = 16 signatures,
+two contexts and a list FIFO of 4 entries (32 in ``control_depth32``, the
+result writer's depth). The harness plays the result writer. A context
+raises its list with ``results_start``, the scan takes it when free, and
+``scan_ctx`` and the parameters change in the cycle after the start, so the
+scan sees stale ones in the start cycle, as in the writer. A flush comes
+only while a list runs. Each context's S, decision threshold and capacity
+(0 to K/S users) are free and hold while its list is raised or scanned, so
+S can differ between the contexts and from one scan to the next. The γ̂ word
+in the cycle after each read is free. The FIFO model pops at will, drains
+unseen after a flush and gives ``list_fifo_count`` and ``scan_hold``.
+
+The expected values come from ``dmn_list_scan_expect``, which the proof and
+the simulation checker share. It folds each word into the user in hand by
+the rule of the interface chapter and decides the user in the cycle after
+its last word, the scan's entry stage, two cycles after the last read. The
+properties are these:
+
+- Reads go in ascending signature order from 0, each once, never in the
+  start cycle or after a flush, and ``scan_busy`` stays high while a read or
+  a decision is left.
+- An entry is pushed exactly when a user above the threshold is decided
+  with fewer users than the capacity listed before it, never in or after the
+  cycle of a flush, never into a full FIFO or while it drains, and in
+  ascending user order. The next scan, of either context, pushes exactly its
+  own users.
+- The entry holds the user, the data value (lowest index on a tie), the
+  count, the largest and the second largest γ̂, and zero elsewhere, with the
+  data value and count zero at S = 1.
+- While a context is scanned its active count, list count and
+  LIST_OVERFLOW follow the users decided so far. After a whole scan they
+  equal the users above the threshold, the lesser of that and the capacity,
+  and more users than the capacity, until the context raises its next list,
+  also while the other context scans.
+
+=================  ==========================================  ===============================  ==========
+task               properties                                  engine and depth                 CPU time
+=================  ==========================================  ===============================  ==========
+control            reads, pushes, their order, FIFO room and   abc pdr, unbounded               193 s
+                   counts, at any S
+control_depth32    the same with a FIFO of 32 entries          abc pdr, unbounded               172 s
+entry_s1 to _s8    entry fields but the second largest, one    abc pdr, unbounded               3 to 136 s
+                   task for each S
+second_s1, _s2     second largest γ̂                            abc pdr, unbounded               2 and 6 s
+second_s4, _s8     second largest γ̂, a pop at least every      smtbmc yices, k-induction of     13 and 74 s
+                   other cycle while the FIFO holds entries    depth 24
+second_bounded     second largest γ̂, S free                    abc bmc3, 30 cycles from reset   342 s
+cover              reach of the proofs                         smtbmc yices, 48 cycles          31 s
+=================  ==========================================  ===============================  ==========
+
+The times are process times from ``dv/formal/run.py``, measured with two
+tasks side by side on a loaded machine. The entry and second-largest tasks
+assume the properties of ``control`` in every cycle, which that task
+proves. abc pdr did not prove the second largest at S = 4 or 8 in 10
+minutes, because the proof needs the ordering of two stored words, which
+its clauses cannot state compactly. A k-induction needs every word of the
+user in its window, so those two tasks bound the FIFO's wait for a pop to
+two cycles, and a scan stalled longer than that on a full FIFO is covered
+only by ``second_bounded``. Its 30 cycles hold a whole scan at S = 8 and
+the start of the next. The cover task reaches, for each S, a whole scan cut
+at its capacity, a scan flushed after a push followed by a whole scan of
+the other context, a FIFO full in the middle of a scan, a pushed tie with a
+count of two, and the counts of whole scans in both contexts at different
+S. That a scan ends at all is not proved, and a FIFO that never pops holds
+it forever.
+
+As deliberate test bugs we changed the scan's outputs in a scratch copy of
+the harness (the second largest replaced by the largest at a count of two,
+the data value's low bit flipped at S = 4, the push of user 3 dropped, and
+an active count of 5 in context 1 shown as 6), and each copy failed within
+30 cycles. In a scratch copy of ``dmn_list_scan_expect`` that keeps the old
+second largest when a word beats the largest, the ``result_writer`` unit
+bench and ``sigs_tie`` failed on ``proof_entry_exact``.
+
+The simulation copy is ``dmn_list_scan_proof_checker``, bound to every
+``dmn_list_scan``, with the same account and a concurrent assertion for
+each property. The top-level runner builds every checker in
+``dv/checkers``, so it runs in every top-level test. The unit bench's own
+file list (``dv/unit/tb_result_writer.f``) does not name the two new files
+yet, so the ``result_writer`` unit run does not hold them. With them added
+to a copy of that list the run passes its 29 tests. ``sigs_ctx_s1_s8``,
+``sigs_ctx_s8_s1_k256``, ``sigs_tie``, ``sigs_capacity_s4``,
+``sigs_scan_abort``, ``sigs_ctx_s1_s8_one_context``, ``perf_update_l100``
+(full build), ``sample_sigs_ctx_s1_s8``, ``sample_sigs_capacity_s4`` and
+``sample_sigs_scan_abort`` pass with the checker in.
+
 Line and branch coverage
 ------------------------
 
@@ -1775,6 +1864,46 @@ cycles after the last build pass. These distances were measured before the
 builder learned to release its window on a silent source, and none of them
 is proved.
 
+Several signatures per user (``dmn_sigs_cover``, bound to the result
+writer). A list point counts lists written whole at that S in that context.
+``cover_sigs_contexts_differ`` counts cycles in which one context's scan
+runs while the other context holds a job of another S, seen as a γ̂ store
+access of its sweeps or as its list raised and waiting. The entry points
+count pushed entries with a count of two or more, and at S > 1 with the
+second largest γ̂ equal to a non-zero largest. ``cover_sigs_truncated``
+counts lists at S > 1 written whole with LIST_OVERFLOW, and
+``cover_sigs_scan_flush`` counts flushes, by an abort or a bus error, while
+a scan at S > 1 still runs. The tests named were read from the coverage
+data of nine runs of each top under Verilator, from ``make coverage`` on a
+plan of those runs alone: the six of the table, which are now in
+``dv/tests/coverage.txt``, and ``sigs_two_above``, ``sigs_scan_bus_error``
+and ``sigs_back_to_back`` with their sample twins. With the six added, the
+whole ``make coverage`` hits all 13 points in both tops.
+
+====================================  ================================  ================================
+point                                 covariance top                    sample top
+====================================  ================================  ================================
+``cover_sigs_s1_context0``            sigs_ctx_s1_s8                    sample_sigs_ctx_s1_s8
+``cover_sigs_s2_context0``            sigs_ctx_s2_s4                    sample_sigs_ctx_s2_s4
+``cover_sigs_s4_context0``            sigs_capacity_s4                  sample_sigs_capacity_s4
+``cover_sigs_s8_context0``            sigs_ctx_s8_s1_k256               sample_sigs_ctx_s8_s1_k256
+``cover_sigs_s1_context1``            sigs_ctx_s8_s1_k256               sample_sigs_ctx_s8_s1_k256
+``cover_sigs_s2_context1``            sigs_scan_abort                   sample_sigs_scan_abort
+``cover_sigs_s4_context1``            sigs_ctx_s2_s4                    sample_sigs_ctx_s2_s4
+``cover_sigs_s8_context1``            sigs_ctx_s1_s8                    sample_sigs_ctx_s1_s8
+``cover_sigs_contexts_differ``        sigs_ctx_s1_s8                    sample_sigs_ctx_s1_s8
+``cover_sigs_count_two``              sigs_ctx_s8_s1_k256               sample_sigs_ctx_s8_s1_k256
+``cover_sigs_tie``                    sigs_tie                          sample_sigs_tie
+``cover_sigs_truncated``              sigs_capacity_s4                  sample_sigs_capacity_s4
+``cover_sigs_scan_flush``             sigs_scan_abort                   sample_sigs_scan_abort
+====================================  ================================  ================================
+
+In these runs a job alone took context 0, so the points of context 1 come
+from the runs with two jobs at once. No point tells an abort from a bus
+error, because the result writer sees both as a flush. ``sigs_scan_bus_error``
+and its sample twin hit ``cover_sigs_scan_flush`` too, but are not in the
+plan.
+
 Mutants
 -------
 
@@ -1954,6 +2083,215 @@ M108   ``frame_here`` is low for the       ``sample_ctx_hold_mid_frame_l16``  su
 No survivor showed a fault in the design, and none needed a new test. The
 other rows of the table were not run again.
 
+Draw on several signatures per user
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Rows M109 to M116 were drawn from the lines changed since release 1.1
+(``--since a50111c``) in the list scan, the result writer, the job fetch and
+the register file, 4 in control logic and 4 in the datapath. The list scan
+is a new unit, so every line of it could be drawn. The changed lines of the
+job fetch and of the register file are shifts, case items and conditions
+that span several lines, which no operator of the list changes, so the draw
+took none of them. The draw knows no test of the list scan and named
+``datapath_pair_16_16``, whose bench does not contain it. The six scan rows
+therefore name ``result_writer``, whose bench runs the scan at S = 1 to 8
+against its own reference, with the scan checker bound.
+
+We ran the eight rows with ``make mutants MUTANTS="M109 ... M116"
+MUTANT_JOBS=2`` in 92 s. Every row was killed by its first test, out of the
+29 cases of the bench:
+
+=====  ==================================  ============================================
+row    change                              result
+=====  ==================================  ============================================
+M109   the list's busy flag drops in       killed in all 29 cases: results_done never
+       every cycle without results_done    comes, and the bench's watchdog stops the
+                                           case
+M110   the scan counts as done while no    killed in all 29: the writer checker sees
+       scan runs                           results_done with writes left
+M111   the counts of a context are         killed in all 29: the counts read zero
+       cleared in every cycle but a
+       results start
+M112   the read pointer moves only in      killed: the scan checker sees signature 0
+       cycles without a read               read again
+M113   the scan ends after its first       killed in all 29: list entries are missing
+       read
+M114   the data value and count are        killed in 27: the scan checker sees a data
+       written at S = 1 and left zero      value or count at S = 1. The two
+       at S > 1                            capacity-zero cases at S = 1 and 2 list
+                                           nothing and pass
+M115   every signature is taken as the     killed in all 29: the list entries differ
+       last of its user                    from the reference
+M116   one user more than the capacity     killed in 9: the cases whose list is cut
+       is listed                           (two contexts, flush, truncation and
+                                           capacity zero), by the scan checker and
+                                           the bench
+=====  ==================================  ============================================
+
+No row survived, so no test or proof was added.
+
+Draw on the registered stream port
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Once the port register of the sample stream (``dmn_stream_skid``) was in,
+rows M117 to M122 were drawn from its lines and from the lines of the stream
+front end changed since release 1.1 (``--since a50111c``), 3 in control logic
+and 3 in the datapath. The stream unit bench drives the front end through a
+port model of its own, without the port register, and the draw knows no test
+of the register, so the two register rows first named ``sample_bitexact_a``,
+the fastest sample test that requires one beat a clock. The front end rows
+kept the draw's ``stream_16``.
+
+The first run, ``make mutants MUTANTS="M117 ... M122" MUTANT_JOBS=2``, killed
+four rows in 142 s. The two survivors showed no fault in the design, and each
+is killed by an existing test:
+
+=====  ==================================  ===================================  ==========================================
+row    change                              test                                 result
+=====  ==================================  ===================================  ==========================================
+M117   a beat taken while the head         ``sample_ctx_missing_tlast_b``       survived ``sample_bitexact_a``, where the
+       register is held is lost, because                                        register never holds two beats. Killed by
+       the second register's valid flag                                         the named test: in the two cycles of low
+       is not set                                                               tready after a beat M·L without tlast a
+                                                                                beat lands in the second register, and
+                                                                                the port register checker sees it lost
+M118   a context's fill ends at any beat   ``stream_16``                        killed: the front end checker sees the
+       taken, or at the end of its frame                                        port refused while the frame flows
+       without a beat                                                           and the bench's watchdog stops it
+M119   a beat counts as accepted while     ``stream_16``                        killed: the front end checker sees a
+       none is held                                                             stream error without a bad beat
+M120   the front end asks for its clock    ``sample_abort_idle``                survived ``stream_16``, which runs the
+       whenever a frame is owed or the                                          front end on the free clock and reads no
+       stream is disabled                                                       clock request. Killed by the named test:
+                                                                                the source gate checker sees the gate
+                                                                                open while an owed frame waits
+M121   a held beat stops the port as a     ``sample_bitexact_a``                killed: the port register checker sees
+       tlast would                                                              tready low where the front end wished
+                                                                                for a beat
+M122   the port is wished open only for    ``stream_16``                        killed: the bench and the front end
+       a drop that is also a flowing                                            checker see port_wanted low while the
+       frame                                                                    frame flows
+=====  ==================================  ===================================  ==========================================
+
+M120 also opens the front end's gate whenever STREAM_ENABLE is clear.
+``idle_after_reset_sample``, ``idle_after_job_sample`` and
+``idle_after_abort_sample`` all passed under it, so no idle test shows that
+the gate stays closed while the stream is disabled and no frame is owed.
+
+With the final test columns, all fourteen rows of the two draws were run
+together with ``make mutants MUTANTS="M109 ... M122" MUTANT_JOBS=2`` and all
+fourteen were killed, in 70 s. No row of the two draws needed a new test, a
+proof or a waiver, and the table's waivers stay at M08 and M57 (whose line
+is gone). The other rows of the table were not run again.
+
+CI time
+-------
+
+CI runs the six steps of the test command in one make call,
+``make -k -j N --output-sync=target formal coverage mutants test lint elab``,
+with N the number of cores. Make starts the steps in that order, the slowest
+first, and every runner takes each of its jobs from make's job slots, so that
+N jobs run at once across all steps. The log keeps each step's output
+together, and every step ends with a line that gives its start and end time
+and length (``step coverage: 10:02:11 to 10:15:40, 809 s``). The CI script
+adds the start and end of the whole run. The requirements aim at half an hour
+for a whole run on a clean clone.
+
+Release 1.1 ran the steps one after the other and took 42 minutes on a quiet
+machine of eight cores. Much of that time the machine waited on one job: the
+Verilator build of the test subset, the coverage images, the two stream front
+end inductions, which came last in name order, and the longest coverage runs.
+
+Breakdown
+~~~~~~~~~
+
+We measured each step alone on a clone of commit c557a9e, with at most three
+cores (``taskset -c 0-2``) of a machine that other jobs loaded to a load
+average of 5 to 45. The CPU time is the user and system time of the step and
+of all it started, which varies less with the load than the wall-clock time
+and is what the cores of a CI run must share.
+
+=========================  ==========================  =======  ========  =====================================
+make target                jobs                        CPU (s)  wall (s)  longest job, wall (s)
+=========================  ==========================  =======  ========  =====================================
+``make lint``              16                          158      64        one Verilator lint, 30
+``make elab``              8                           17       7
+``make test``, unit runs   45                          281      95        datapath_build_128_128_m256_sat, 21
+``make test``, covariance  161 tests                   2,158    833       early_exit_full_exact, 118
+``make test``, sample top  123 tests                   1,437    598       sample_ctx_second_frame_l100, 104
+``make test``, Verilator   one image, 9 tests          488      399       the image, 309
+``make coverage``          five images, 95 runs        3,360    1,623     ctx_stream_c, 411, after its image, 396
+``make formal``            69 tasks                    2,294    1,179     ``dmn_stream_rx:two_end``, 447
+``make mutants``           29 product runs, 108 rows   1,005    344       M62, 30
+=========================  ==========================  =======  ========  =====================================
+
+In all the steps took 11,200 CPU seconds, or 23 minutes of eight busy cores.
+The simulator of record spreads each run over two threads, so a test's CPU
+time is about twice its length on a free machine. The inductions
+``dmn_stream_rx:two`` and ``two_end`` took 269 s and 447 s here, at the end of
+the run when the load had fallen. The Makefile gives 11 to 15 minutes for the
+first of them from earlier runs, so both start first.
+
+Schedule
+~~~~~~~~
+
+- All steps run side by side under the one job limit of make. The test
+  runner, the unit runner (``dv/run_units.py``), the coverage, proof and
+  mutant runners read make's job slots through ``dv/job_slots.py`` and fall
+  back to their own ``-j`` when make has none.
+- The longest jobs of each step start first. ``dv/formal/run.py`` starts the
+  twelve tasks that took a minute or more, slowest first, ahead of the rest.
+  The test runner starts full-build tests first, then job streams, then tests
+  with more jobs. A runner's jobs get their slots in the order it asked for
+  them. Coverage builds the two testbench images before the unit images,
+  and the runs of each image start as soon as that image is built.
+- The coverage images of the top-level testbench are built by
+  ``dv/build_model.py`` with the design's code at -O1 and the test code at
+  -O0, in place of everything at -O0. In ``make coverage`` the 95 runs then
+  took 464 s in all in place of 3,001 s, and ``ctx_stream_c`` 46 s in place
+  of 411 s (the second run saw a lighter load). The report was the same to
+  the last hit count. An image takes
+  about 520 CPU seconds to build, on two cores in about nine minutes.
+- The Verilator subset of ``make test`` runs on the covariance top's coverage
+  image, so that image is built once. Images are kept in ``build/images``,
+  in a folder named after the compile command. A runner locks the folder
+  while it builds, and a second runner waits for the lock, handing its job
+  slot back to make meanwhile, and then keeps the image. A stamp of the
+  command and a digest of the sources decide whether an image in the folder
+  can be kept, so a later ``make test`` or ``make coverage`` also reuses it
+  while no source has changed.
+- The simulator of record keeps its compiled image under the path of the
+  file list. Each test used to write its own list, so every test compiled
+  the testbench again, one to five CPU seconds each. The test runner now
+  writes one list for each build, top and context count that has more than
+  one test (``build/test/sim-<build>``), and the unit runner one for each
+  bench and build, so that their runs share one compiled image.
+- ``make test`` runs as four parts, ``test-units``, ``test-covariance``,
+  ``test-sample`` and ``test-verilator``, which make runs side by side. The
+  ``test`` target prints the parts' logs in that order and the same total
+  line as before.
+- The rows of ``make mutants`` start as soon as their test has passed on the
+  product, and the eqy proof of a row right after it.
+- The test parts and the mutants run at a lower priority (``nice -n 10``),
+  because each simulator run takes two threads. The proofs and the coverage
+  runs, which set the length of the whole run, then keep a core each.
+
+A whole ``.ci/run`` with these changes, on a clean clone of commit c557a9e
+with an empty HOME, ran on three cores of the shared machine (``taskset -c
+0-2``, so that make ran with ``-j 3``). Every step passed, with the same
+counts as before (338 tests and unit runs, 69 proofs, 77 mutants killed and
+the same coverage to the last hit count), in 3,285 s. It used 9,784 CPU
+seconds, so the three cores were busy 99% of the time.
+
+We expect a whole run on a quiet machine of eight cores to take 21 to 23
+minutes. The 9,784 CPU seconds fill eight cores for 20.4 minutes. The longest
+chains start in the first minute and are shorter: the coverage image of the
+covariance top and then its longest run (about ten minutes), and the slowest
+induction (7.5 to 15 minutes). The run is therefore bounded by the total
+work, plus a tail of a minute or two in which fewer than eight jobs are left.
+No whole run on eight free cores has been made yet, and the step lines of
+the next CI run give the real figure.
+
 Netlists
 --------
 
@@ -1982,3 +2320,118 @@ together, bit-exact, and reads only ports and registers. They pass on the RTL
 in the mode that ``make gate`` uses (a design list in place of the top's
 file list, so without probes and bound checkers, and the cell models' timing
 off), and ``make gate`` runs them on the synthesized netlists.
+
+Several signatures per user
+---------------------------
+
+From release 1.2 a job can give each user S = 1, 2, 4 or 8 signatures
+(interface chapter, section Users and signatures). The sweeps do not
+change, so the tests of this section look at the list scan, the registers
+that show S, and the faults that can end a scan. They are named ``sigs_*``
+in the covariance list and ``sample_sigs_*`` in the sample list, which runs
+the same cases on the sample top, and their test tasks are in
+``dv/tb/tb_tests_sigs.svh``. The jobs use K = 64 and L = 16 on the small
+build unless the table says otherwise. The generator draws the active
+users and their data values per user and writes log2 S into descriptor
+byte 0x27.
+
+Every list is compared with the model bit for bit, as in every other test.
+On top of that, the testbench groups the model's final γ̂ of every
+signature (the ``gamma`` lines of ``expect.hex``) by the rule of the
+interface chapter and compares the result with the model's list, with the
+model's completion counts and LIST_OVERFLOW flag, and with the list the
+design wrote. Before the first job it checks the rule against the worked
+example of that chapter (user 37 at S = 4), so a slip shared by the model
+and the RTL cannot pass unseen. Each test prints how many written entries
+had a count of two or more and how many had a tie (``MEASURE sigs_list``).
+
+The end of every test checks each write burst in the memory model's log
+against the job regions: a list write must lie below list base + 16 ×
+capacity, with the capacity in users. A reset inside a test clears that
+log, so the bursts before the reset went unchecked. The new include
+therefore also checks every result burst as its address is taken, in every
+test of both lists, by the same rule.
+
+============================  ==================================================
+test                          case
+============================  ==================================================
+``sigs_bitexact_*``           one job at each S at K = 64, and S = 8 at K = 256
+                              (32 users); after each job JOB_SIGS and both
+                              banks' CTX_JOB_SIGS read the S of the last job
+                              that passed its check, and zero in the unused
+                              bank
+``sigs_s1_release_list``      an S = 1 job whose list must equal, bit for bit,
+                              the list that release 1.1's model wrote for the
+                              same job (design review row D2). The stored list
+                              is in ``dv/tests/cases``, with the command that
+                              made it, and ``+EXPECT_LIST`` names it
+``sigs_back_to_back``         S of 8, 1, 4 and 2 in turn on one resident set,
+                              which is read only once
+``sigs_ctx_s1_s8``,           two jobs on one set with different S, one in each
+``sigs_ctx_s2_s4``,           context, sweeping together and both bit-exact.
+``sigs_ctx_s8_s1_k256``       While both contexts hold their jobs, each bank's
+                              CTX_JOB_SIGS shows its own job's S and JOB_SIGS
+                              that of the job checked last, and the banks keep
+                              them after the jobs end. The ``_one_context``
+                              line runs the first pair on a build with one
+                              context
+``sigs_two_above``            design review row D3: three users that send two
+                              of their signatures, with the count and the
+                              second largest γ̂ in the list
+``sigs_tie``                  two signatures of one user at equal power, whose
+                              γ̂ end equal, and two whose γ̂ saturate; the data
+                              value must be the lower index and the second
+                              largest equal to the largest
+``sigs_capacity_s4``          at S = 4 a capacity of 3 users, reached with the
+                              count of users above the threshold exact, and a
+                              capacity of 0
+``sigs_param_contexts``       log2 S of 4, 5, 128 and 255 fail their check in
+                              context 1 while context 0 runs a job at S = 4,
+                              and again in context 0 while context 1 runs one;
+                              a capacity of K/S + 1 fails and one of K/S runs.
+                              The context of each failed job is derived from
+                              the jobs running at its fetch, whose contexts
+                              are read from the banks, and no failed field may
+                              reach JOB_SIGS or CTX_JOB_SIGS
+``sigs_scan_abort``,          job 0 (K = 256, S = 8) aborted, answered with
+``sigs_scan_bus_error``,      SLVERR or reset 200 cycles after its context shows
+``sigs_scan_reset``           phase 5, while job 1 on the same set (S = 2)
+                              sweeps in context 1. Job 1 scans after the
+                              fault and job 2 (S = 2) follows in context 0,
+                              and both must be exact. After the reset an APB
+                              read runs in the first cycle, every register and
+                              both banks read zero, and two jobs reload the
+                              set
+``sigs_same_cycles``          the same job at S = 1 and at S = 8, in two pairs
+                              of runs with a reset and an empty memory before
+                              each run; the whole-job cycle counts of a pair
+                              must be equal
+``sigs_ctx_stream_*``,        the random two-context streams with S drawn for
+``sigs_random_faults``        every job (``--random-sigs``), and illegal log2 S
+                              among the parameter errors
+============================  ==================================================
+
+The scan reads one γ̂ a cycle from the end of the sweeps, so a fault less
+than K cycles after phase 5 shows lands inside it, less the few cycles the
+polling of the bank takes. The scan tests require the fault within
+K − 32 cycles and a list burst of job 0 before it, which shows that the scan
+had begun. With the abort at 300 cycles instead of 200 the job had already
+completed, so the scan of 256 signatures ends between the two. In the bus
+error test the error response is that of job 0's last record write, held
+from before the scan until the fault cycle, so it lands in the scan
+whatever the list bursts do.
+
+The cycle test runs the bus model with no stalls, a fixed latency and no
+reordering, and gives both runs of a pair the same list capacity, none in
+the first pair and 8 users in the second, which both runs fill. The list
+bursts are then the same, and only the scan could differ. Runs whose lists
+differ in length write different bursts, so their cycle counts differ for
+that reason alone, and such pairs are not compared.
+
+One case runs in the covariance top only. The tie at equal power needs a
+Σ_y built from two signatures alone, which no stream of samples gives, so
+the sample top has only the saturated tie.
+
+The random streams draw every S in each list, but with their seeds only
+``sample_sigs_ctx_random`` draws an illegal log2 S. The field's check is
+tested by ``sigs_param_contexts`` and ``sample_sigs_param_contexts``.

@@ -10,12 +10,17 @@ baseband chip: 128 complex MAC lanes, one 360 MHz clock, APB4 registers, a
 `dmn_top_covariance` fetches a precomputed Σ_y triangle over AXI4, and
 `dmn_top_sample` builds Σ_y from an AXI4-Stream of antenna samples.
 
-This is release 1.1. It adds a second job context to release 1.0: two jobs
-can run at once, interleaved on the one datapath, so that the scalar tail of
-one job's update runs under the other's passes. The ID register reads
-0x444D4E11 on both tops, with the revision in bits 7:0 (major 1, minor 1).
-The results table below says what was measured on this release and what
-still stands from release 1.0, and the known issues list what was not run.
+This is release 1.1 with the first feature of release 1.2 built in. Release
+1.1 added a second job context to release 1.0: two jobs can run at once,
+interleaved on the one datapath, so that the scalar tail of one job's update
+runs under the other's passes. The feature added since gives each user
+several signatures, so that the list reports which one an active user sent
+(joint activity and data detection), and the sample top's stream port is
+now registered. The release 1.2 sign-off runs (layout, netlists) have not
+been made on it, so the ID register still reads 0x444D4E11 on both tops,
+with the revision in bits 7:0 (major 1, minor 1). The results table below
+says what was measured on this code and what still stands from release 1.1
+or 1.0, and the known issues list what was not run.
 
 ```
             APB4                          AXI4 master (128 bit)
@@ -52,6 +57,13 @@ still stands from release 1.0, and the known issues list what was not run.
   order jobs end, an abort names its job by ring pointer, and a bus error
   fails only its own context's job. The sample stream keeps a queue of
   frame owners in job order.
+- Several signatures per user (S = 1, 2, 4 or 8, from descriptor byte
+  0x27). The sweeps run over all K signatures as before, and the list scan
+  groups them: user u owns signatures u·S to u·S + S − 1, and its entry
+  gives the data value (which of them has the largest γ̂), how many are
+  above the decision threshold and the second largest γ̂, still one γ̂ a
+  cycle, so no cycle is added. At S = 1 every output equals release 1.1's.
+  The two contexts may run jobs of different S on one signature set.
 - Folded triangular storage of Σ⁻¹ (37+37 bits) and Σ_y (15+15 bits): each
   triangle takes 50% of the full-matrix bits.
 - Fused pass: the rank-1 write-back of one user and the b product of the
@@ -62,9 +74,12 @@ still stands from release 1.0, and the known issues list what was not run.
 - Sample variant: one complex sample a clock with no bubble at every L, the
   programmable shift with rounding and saturation, frames owed after failed
   jobs, and Σ_y accumulated in the Σ⁻¹ memory through the lanes' build and
-  scale passes while the next antenna arrives. With two contexts, a source
-  that stays silent for 16 cycles in a frame lets the other job sweep, so
-  no source behaviour can stop both jobs.
+  scale passes while the next antenna arrives. The stream port is
+  registered: smp_tready comes from a flop, and every beat lands in a
+  two-beat port register before the front end sees it, one cycle later
+  than in release 1.1. With two contexts, a source that stays silent for
+  16 cycles in a frame lets the other job sweep, so no source behaviour
+  can stop both jobs.
 - Power controller: a clock gate for each unit outside the register file,
   opened in the cycle of the first event aimed at the unit, quiet SRAM mode
   between jobs, and operand isolation of the lanes beyond L. The engine's
@@ -89,10 +104,12 @@ still stands from release 1.0, and the known issues list what was not run.
 
 ## Build and test
 
-The test command is `make lint test elab coverage formal mutants`, which CI
-runs through `.ci/run`. The tools each step uses, and their versions, are
-listed in tools/README.rst; the make include `tools/flow.mk` holds their
-commands.
+The test command is
+`make -k -j $(nproc) --output-sync=target formal coverage mutants test lint elab`,
+which CI runs through `.ci/run`. The slowest steps come first, and every step
+takes its jobs from make's job slots, so the whole run keeps to one job a core.
+The tools each step uses, and their versions, are listed in tools/README.rst;
+the make include `tools/flow.mk` holds their commands.
 
 | target | what it does |
 | --- | --- |
@@ -135,19 +152,22 @@ formatted with Verible's formatter and the flags in
 | cycles per steady-state update, L = 100 (full build, K = 256, one sweep), a job alone | at most 2L + 25 = 225 | 183 (median and maximum over 256 updates, minimum 160), the same with two contexts built in and with one | `make test` (perf_update_l100, perf_update_l100_one_context) |
 | two contexts in steady state, L = 100 (full build, K = 256): cycles for a pair of updates, one of each context | at most 270 | 260 in every one of 501 pairs, timed from the first Σ⁻¹ read of one context's fused pass to that of its next; the interval between one context's γ̂ writes ranges from 237 to 283 (median 260), because the γ̂ write comes at the end of a scalar tail whose length varies | `make test` (ctx_perf_pair_l100) |
 | default sample job, K = 2048, L = 100, M = 196, six sweeps | at most 2,850,000 cycles from descriptor fetch to completion | 2,068,643 and 2,066,540, both bit-exact, the same as release 1.0 | `make fullsize` (fullsize_sample) |
+| default sample job at four signatures per user, K = 2048 signatures (512 users, each active with probability 0.4), L = 100, M = 196, six sweeps | bit-exact, at most 2,850,000 cycles | 2,065,267 cycles, bit-exact | `make fullsize` (fullsize_sample_s4) |
 | two default sample jobs queued together from reset | at most 3,450,000 cycles from the first descriptor fetch to the second completion, both bit-exact | 3,238,375 cycles, both jobs bit-exact | `make fullsize` (fullsize_sample_two_contexts) |
 | Σ⁻¹ accesses per update, L = 128 (full build, two sweeps) | each wordline read once; written once when the rank-1 term is non-zero, never otherwise | a job alone: 64 reads in every one of 512 updates; writes in exactly the 410 updates whose rank-1 term the model says is non-zero; never two. Two jobs at once (K = 256, one set): context 0 read all 64 wordlines once in each of its 512 updates and wrote them in exactly the model's 390; context 1 likewise in its 256 updates, writing in the model's 196; 255 and 256 of those updates ran while the other context swept | `make test` (perf_access_l128, ctx_perf_access_l128) |
 | Σ⁻¹ storage at L = 128 | at most 55% of the full matrix, for each context | 606,208 bits a context, 50%; both contexts in one double-depth set of 148 fakeregfile_128x64 at full size | none: worked out from the RAM wrappers' parameters |
 | idle: no flop outside the register file toggles over 10,000 cycles | none | no value change of any signal outside the register file (about 14,700 signals on the small build, 101,082 on the full build) after reset, after a completed job, after a bus-error job and after an aborted job, in both tops, and after two jobs that ran at once | `make test` (idle_after_*) |
 | equal-error probability, 100 default trials | at most 1.10 × the double model | 1.013 (0.01791 against 0.01769) | `make roc` |
+| joint activity and data detection, S = 4: K = 2048 signatures, 512 users each active with probability 0.4 (20,302 active over the 100 trials), each sending the signature its two data bits pick; 100 fixed-seed trials pooled | joint equal-error probability at most 1.10 × the double model's, the double model making at least 100 errors | 0.999 (0.02810 against 0.02813); bit-accurate model 551 missed, 27 wrong data, 851 false alarms; double model 552, 27, 852 | `make roc` |
+| list scan at S > 1 | no cycle added to a job against S = 1 on the same γ̂ | equal whole-job cycles at S = 8 and S = 1 on the same descriptor and memory, in both tops, with lists of equal length; the scan alone takes the same cycles at every S in the unit bench | `make test` (sigs_same_cycles, sample_sigs_same_cycles, unit run result_writer) |
 | equal-error probability at input levels of 8, 16, 32 and 64 LSB RMS a part (50 default trials each) | at most 1.10 × the double model | 1.021, 1.021, 0.982 and 0.993 (double model 0.01863); at 64 LSB the samples clip in 46 of 50 jobs | `make wordlength-input` |
 | equal-error probability at the corners (K = 256 and 2048, L = 32, 100 and 128, 50 trials each) | at most 1.10 × the double model | 0.998, 1.021 and 1.018 at K = 2048; at K = 256 neither model makes an error | `make wordlength-corners` |
 | bit-exact against the model | K = 64, L = 16 and two full-size jobs | equal on every bit-exact test of both tops on the small build, at K = 256 and L = 100 on the full build, and on the two full-size jobs of each top (covariance top: 2,054,300 and 2,052,578 cycles, where release 1.0 took 2,052,576 for the second); with two contexts, each of two interleaved jobs equal to the model's run of that job alone at K = 64, L = 16 and at L = 100 and 128 on the full build, in both tops | `make test` (ctx_pair_*, sample_ctx_second_frame_*), `make fullsize` |
 | two contexts, sample top: a source that holds a frame or pauses in it (full build K = 256 unless noted) | no source behaviour stops both jobs; one beat a clock inside a frame while the source has no gap of 16 cycles or more | the first job completes while the source holds the second frame, before its first beat (L = 16, small build) and mid-frame (L = 16 small build, L = 32); after the source resumes a beat waits at most 1 cycle; in random 75% gaps a beat waits at most 5 cycles at L = 16 (small build, bound W = 8) and 28 cycles at L = 32 (bound 32, 36 beats refused); the second frame held until the first job sweeps waits 1 cycle at its first beat and none inside at L = 32 and 64, and none at all at L = 100 and 128; all jobs bit-exact | `make test` (sample_ctx_hold_*, sample_ctx_random_gap_*, sample_ctx_second_frame_*) |
 | engine clock during the fill, sample top, L = 128 (full build, K = 256, M = 32, 20% stream gaps) | as little power as the algorithm allows (no figure) | runs in 48.5% (2,535) of the 5,226 fill cycles, and the gate closes 14 cycles after a pass's last token; with the former 32-cycle drain count the same test gave 60.4% (3,156) and 33 cycles | `make test` (sample_gate_fill_l128) |
 | operand isolation, L = 32 (full build) | lanes beyond L hold their operands | no operand register of the 96 absent lanes changes over a whole job | `make test` (isolation_l32) |
-| synthesis, full size, slow corner, covariance top, two contexts | 360 MHz | worst slack +365 ps with ideal clocks (the synthesis tool times with ideal clocks only; the six clock gates, all the kit's ICGx1 cell, are in the netlist), on the path from apb_penable to apb_pslverr; period 1,817 ps by its layout estimate with a clock tree, set by the path from the captured APB address to PRDATA; 3,425,608 cells, 372,730 registers, 591,819 µm², peak memory 10.2 GB. Release 1.0 with one context gave +414 ps, 1,713 ps, 3,233,028 cells, 330,925 registers and 524,487 µm² | `make synth` |
-| synthesis, full size, slow corner, sample top, two contexts | 360 MHz | worst slack +53 ps with ideal clocks, on the path from the smp_tlast input (with its 40% input budget) to the stream front end's tail drop count; period 2,037 ps by the layout estimate, set by the path from the engine's token register to smp_tready; 3,357,374 cells, 370,061 registers, 589,162 µm²; seven ICGx1 gates. Release 1.0 with one context gave +403 ps and 1,734 ps (the PRDATA path), 3,285,775 cells, 328,304 registers and 531,802 µm² | `make synth-sample` |
+| synthesis, full size, slow corner, covariance top, two contexts, several signatures per user | 360 MHz | worst slack +365 ps with ideal clocks (the synthesis tool times with ideal clocks only; the six clock gates, all the kit's ICGx1 cell, are in the netlist), on the path from apb_psel to apb_pslverr; period 1,791 ps by its layout estimate with a clock tree, set by the path from the captured APB address to PRDATA; 3,418,608 cells, 375,033 registers, 591,182 µm², peak memory 10.4 GB. Release 1.1 gave +365 ps, 1,817 ps, 3,425,608 cells, 372,730 registers and 591,819 µm² | `make synth` |
+| synthesis, full size, slow corner, sample top, two contexts, several signatures per user, registered stream port | 360 MHz | worst slack +414 ps with ideal clocks, on the path from apb_psel to apb_pslverr; period 1,922 ps by the layout estimate, set by the stream front end's path from its owner queue to the tail drop count; 3,399,809 cells, 372,434 registers, 589,656 µm², peak memory 10.0 GB. Release 1.1, with the stream port unregistered, gave +53 ps on the path from the smp_tlast input to the tail drop count and 2,037 ps set by smp_tready, 3,357,374 cells, 370,061 registers and 589,162 µm² | `make synth-sample` |
 | deliberate one-line test bugs (mutants), 108 rows | every scored row killed by its test, proved equivalent by eqy or mcy, or one of at most two waived | 86 scored: 77 killed, 8 proved equivalent by eqy (M47, M58, M60, M86, M87, M89, M91, M105), 1 waived (M08); 19 rows whose line is gone with the two-context changes and 3 whose copy does not build are not scored. The whole table ran on the release RTL in 519 s, four rows at a time, in a whole CI run (`.ci/run` on a clean clone) of commit 5196645 | `make mutants` |
 | formal proofs at small sizes | every task proved | 69 tasks, all proved in 1,055 s in a whole CI run of commit 5196645 on a machine that ran a synthesis beside it. An earlier run (commit af7454c) had `dmn_stream_rx:two` run out of its 30 minutes while its assumptions admitted the halt of a filling job; that case is now left to the simulations (commit 7517899). Unbounded: the FIFO, burst queue, arbiter, DMA request cut, DMA bus rules (at one context and at two), the DMA engines' delivery to their clients and to the W channel (one context) and their charge of each response to its context (two), stream front end (the owed count at one context, the owner queue at two), sequencer with its grants, pass arbiter (no overlapping passes, a granted pass inside the source window, turns), job controller with the register file at one context (order, queue, abort, and exactly one completion or halt for every fetched descriptor within 16N + 2 cycles when every wait of its surroundings ends within N, at N = 2, 4 and 6) and at two (fetch rules, aborts, completion or halt within 49N + 34 cycles at N = 2, 6 and 10, the set-change ring at N = 2), power controller, covariance builder and the datapath's context isolation (writes and reads). Bounded: the read engine's last flag to 14 cycles, the DMA engines' delivery at two contexts to 13 cycles (read) and 11 (write), three covariance-builder properties to 18 cycles and the builder with the pass arbiter to 24 cycles. Ten cover tasks | `make formal` |
 | line and branch coverage of the RTL (rtl/ without the macro models), small build under Verilator, and the cover points of the bound checkers | at least 90% of lines and 90% of branches in each top; every cover point hit | covariance top: 98.9% of lines (2,569 of 2,597) and 96.9% of branches (1,133 of 1,169); sample top: 99.0% (2,655 of 2,681) and 97.0% (1,163 of 1,199); below 90% in branches: dmn_sum_tree in both tops (16 of 18), for the reason in the test plan; all 106 cover points of the covariance top and all 128 of the sample top hit, the two-context points among them; on commit 949582e, the release RTL, and the same figures in the whole CI run of commit 5196645 | `make coverage` |
@@ -236,13 +256,32 @@ Each item is listed with its reason. None of them fails CI.
   takes as the loader: the oldest job on that set in a context that has
   passed its check and not failed. The rule comes from the interface
   chapter; the block's own charge is not read.
-- Full-size synthesis with two contexts meets 360 MHz, but the sample top
-  keeps little margin: +53 ps with ideal clocks on the path from smp_tlast
-  to the stream front end's tail drop count, and a layout-estimate period
-  of 2,037 ps set by smp_tready (release 1.0: +403 ps and 1,734 ps). Both
-  paths end in the two-context stream front end. Each synthesis needs about
-  10 GB and half an hour, so it runs only on a machine that has that memory
-  free. No equivalence check, layout or netlist run was made at full size.
+- Each full-size synthesis needs about 10 GB and half an hour, so it runs
+  only on a machine that has that memory free. No equivalence check, layout
+  or netlist run was made at full size, and none of the layout, netlist and
+  equivalence runs of `make pnr` and `make gate` was made on the code with
+  several signatures per user and the registered stream port. The figures
+  of those rows are release 1.1's.
+- The port register still uses smp_tvalid and smp_tlast in the next state
+  of its own flops (which register takes the beat, and a stop of smp_tready
+  after a taken tlast, about two gates deep). No other logic sees the port
+  before the register. The stop keeps beats of two frames out of the
+  register, so that a frame whose job has no context yet is never taken.
+- The port register and the stream front end are proved separately. If a
+  source resumes in exactly the cycle in which the front end sees its
+  16-cycle silence end, a one-cycle window release still happens; the tests
+  keep within the stated bound, but this case is not proved.
+- With the stream disabled and no frame owed, the front end's clock gate
+  may open without any idle test noticing, because the idle tests count
+  value changes, not clock edges (shown by mutant M120, which the source
+  gate checker of `sample_abort_idle` kills).
+- A job at S = 8 takes the same cycles as at S = 1 only when both write
+  lists of the same length, because a full 16-entry burst leaves while the
+  scan runs and a shorter one waits for the scan's end. The tests compare
+  jobs with equal list lengths.
+- A tie between two of a user's signatures at equal power needs a Σ_y that
+  no sample stream gives, so the sample top tests a tie only where both γ̂
+  saturate (`sample_sigs_tie`); the covariance top tests both kinds.
 - `make fullsize FULLSIZE_SIM=verilator`, the Verilator stand-in, ends the
   second job of `fullsize_sample` one cycle later than the simulator of
   record (2,066,541 against 2,066,540 cycles), both bit-exact, with the
@@ -311,8 +350,8 @@ Each item is listed with its reason. None of them fails CI.
   completion entry, and its descriptor counts as consumed, as the interface
   chapter says.
 - With two contexts, a source that pauses 16 cycles or more inside a frame
-  may find smp_tready low for up to W cycles when it resumes (64 on the
-  full build), each time. At a random gap rate of 50% such a pause comes
+  may find smp_tready low for up to W + 1 cycles when it resumes (65 on the
+  full build), each time; the extra cycle is the port register's. At a random gap rate of 50% such a pause comes
   about once in 65,000 cycles.
 - The builder reserves its window cautiously (none from a frame's last beat
   until its scale pass), and the arbiter adds the scale pass's four-cycle

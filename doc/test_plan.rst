@@ -1434,41 +1434,45 @@ properties are these:
 =================  ==========================================  ===============================  ==========
 task               properties                                  engine and depth                 CPU time
 =================  ==========================================  ===============================  ==========
-control            reads, pushes, their order, FIFO room and   abc pdr, unbounded               193 s
+control            reads, pushes, their order, FIFO room and   abc pdr, unbounded               275 s
                    counts, at any S
-control_depth32    the same with a FIFO of 32 entries          abc pdr, unbounded               172 s
-entry_s1 to _s8    entry fields but the second largest, one    abc pdr, unbounded               3 to 136 s
-                   task for each S
-second_s1, _s2     second largest γ̂                            abc pdr, unbounded               2 and 6 s
-second_s4, _s8     second largest γ̂, a pop at least every      smtbmc yices, k-induction of     13 and 74 s
-                   other cycle while the FIFO holds entries    depth 24
-second_bounded     second largest γ̂, S free                    abc bmc3, 30 cycles from reset   342 s
-cover              reach of the proofs                         smtbmc yices, 48 cycles          31 s
+control_depth32    the same with a FIFO of 32 entries          abc pdr, unbounded               217 s
+entry_s1,          the entry's fields at S = 1 and 2           abc pdr, unbounded               4 and 14 s
+entry_s2
+entry_s4,          the entry's fields at S = 4 and 8, with a   smtbmc yices, k-induction of     17 and 127 s
+entry_s8           pop at least every other cycle while the    depth 24
+                   FIFO holds entries
+entry_bounded      the entry's fields at any S                 abc bmc3, 30 cycles from reset   188 s
+cover              reach of the proofs                         smtbmc yices, 48 cycles          23 s
 =================  ==========================================  ===============================  ==========
 
-The times are process times from ``dv/formal/run.py``, measured with two
-tasks side by side on a loaded machine. The entry and second-largest tasks
-assume the properties of ``control`` in every cycle, which that task
-proves. abc pdr did not prove the second largest at S = 4 or 8 in 10
-minutes, because the proof needs the ordering of two stored words, which
-its clauses cannot state compactly. A k-induction needs every word of the
-user in its window, so those two tasks bound the FIFO's wait for a pop to
-two cycles, and a scan stalled longer than that on a full FIFO is covered
-only by ``second_bounded``. Its 30 cycles hold a whole scan at S = 8 and
-the start of the next. The cover task reaches, for each S, a whole scan cut
-at its capacity, a scan flushed after a push followed by a whole scan of
-the other context, a FIFO full in the middle of a scan, a pushed tie with a
-count of two, and the counts of whole scans in both contexts at different
-S. That a scan ends at all is not proved, and a FIFO that never pops holds
-it forever.
+The times are process times from ``dv/formal/run.py``, the runner of
+``make formal``, run with ``--only dmn_list_scan`` and two tasks side by
+side on a loaded machine. The entry tasks assume the properties of
+``control`` in every cycle, which that task proves. At S = 4 and 8 the proof
+of the entry needs the largest, the second largest and the index of the user
+in hand as invariants. abc pdr proved the entry at S = 4 but the second
+largest in 48 and 136 s in two runs, and had no answer after 19 minutes in a
+third, after a change that touched only comments and the harness's cover
+code. The second largest alone had no answer at S = 4 or 8 after 10 minutes.
+A k-induction needs every word of the user in its window instead, so those
+two tasks bound the FIFO's wait for a pop to two cycles, and a scan stalled
+longer on a full FIFO is covered only by ``entry_bounded``. Its 30 cycles
+hold a whole scan at S = 8 and the start of the next. The cover task
+reaches, for each S, a whole scan cut at its capacity, a scan flushed after
+a push followed by a whole scan of the other context, a FIFO full in the
+middle of a scan, a pushed tie with a count of two, and the counts of whole
+scans in both contexts at different S. That a scan ends at all is not
+proved, and a FIFO that never pops holds it forever.
 
 As deliberate test bugs we changed the scan's outputs in a scratch copy of
 the harness (the second largest replaced by the largest at a count of two,
 the data value's low bit flipped at S = 4, the push of user 3 dropped, and
-an active count of 5 in context 1 shown as 6), and each copy failed within
-30 cycles. In a scratch copy of ``dmn_list_scan_expect`` that keeps the old
-second largest when a word beats the largest, the ``result_writer`` unit
-bench and ``sigs_tie`` failed on ``proof_entry_exact``.
+an active count of 5 in context 1 shown as 6), and a bounded check of each
+copy failed within 11 cycles of reset. In a scratch copy of
+``dmn_list_scan_expect`` that keeps the old second largest when a word beats
+the largest, the ``result_writer`` unit bench and ``sigs_tie`` failed on
+``proof_entry_exact``.
 
 The simulation copy is ``dmn_list_scan_proof_checker``, bound to every
 ``dmn_list_scan``, with the same account and a concurrent assertion for
@@ -2232,6 +2236,13 @@ time is about twice its length on a free machine. The inductions
 the run when the load had fallen. The Makefile gives 11 to 15 minutes for the
 first of them from earlier runs, so both start first.
 
+On commit bccb8f3 the list scan proof added tasks of 210 to 311 CPU seconds
+(``control``, ``control_depth32`` and ``second_bounded``, run by
+``dv/formal/run.py --only dmn_list_scan`` as ``make formal`` runs it), and
+its task ``entry_s4`` ran out of the runner's 30 minutes on three loaded
+cores. While one task takes that long, it alone sets the length of a whole
+run, so it starts first.
+
 Schedule
 ~~~~~~~~
 
@@ -2240,7 +2251,7 @@ Schedule
   mutant runners read make's job slots through ``dv/job_slots.py`` and fall
   back to their own ``-j`` when make has none.
 - The longest jobs of each step start first. ``dv/formal/run.py`` starts the
-  twelve tasks that took a minute or more, slowest first, ahead of the rest.
+  tasks that took a minute or more, slowest first, ahead of the rest.
   The test runner starts full-build tests first, then job streams, then tests
   with more jobs. A runner's jobs get their slots in the order it asked for
   them. Coverage builds the two testbench images before the unit images,

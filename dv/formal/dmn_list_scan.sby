@@ -5,11 +5,7 @@ entry_s1
 entry_s2
 entry_s4
 entry_s8
-second_s1
-second_s2
-second_s4
-second_s8
-second_bounded
+entry_bounded
 cover
 
 [options]
@@ -18,35 +14,28 @@ control_depth32: mode prove
 entry_s1: mode prove
 entry_s2: mode prove
 entry_s4: mode prove
+entry_s4: depth 24
 entry_s8: mode prove
-second_s1: mode prove
-second_s2: mode prove
-second_s4: mode prove
-second_s4: depth 24
-second_s8: mode prove
-second_s8: depth 24
-second_bounded: mode bmc
-second_bounded: depth 30
+entry_s8: depth 24
+entry_bounded: mode bmc
+entry_bounded: depth 30
 cover: mode cover
 cover: depth 48
 
-# The second largest γ̂ at S = 4 and 8 needs an ordering of two words as an
-# invariant, which abc pdr did not find in 10 minutes. Those two tasks are
-# k-inductions of depth 24 with a pop at least every other cycle while the
-# FIFO holds entries, and second_bounded checks every S with free pops for
-# 30 cycles from reset. The other tasks are unbounded with free pops.
+# The entry at S = 4 and 8 needs the largest, second largest and index of the
+# user in hand as invariants, which abc pdr found only now and then. Those
+# two tasks are k-inductions of depth 24 with a pop at least every other
+# cycle while the FIFO holds entries, and entry_bounded checks every S with
+# free pops for 30 cycles from reset. The other tasks are unbounded with
+# free pops.
 [engines]
 control: abc pdr
 control_depth32: abc pdr
 entry_s1: abc pdr
 entry_s2: abc pdr
-entry_s4: abc pdr
-entry_s8: abc pdr
-second_s1: abc pdr
-second_s2: abc pdr
-second_s4: smtbmc yices
-second_s8: smtbmc yices
-second_bounded: abc bmc3
+entry_s4: smtbmc yices
+entry_s8: smtbmc yices
+entry_bounded: abc bmc3
 cover: smtbmc yices
 
 [script]
@@ -54,13 +43,9 @@ control: read_slang -D DMN_SMALL --top dmn_list_scan_formal dmn_pkg.sv dmn_forma
 control_depth32: read_slang -D DMN_SMALL -G LIST_DEPTH=32 --top dmn_list_scan_formal dmn_pkg.sv dmn_formal_start.sv dmn_list_scan.sv dmn_list_scan_expect.sv dmn_list_scan_formal.sv
 entry_s1: read_slang -D DMN_SMALL -D LIST_SCAN_ENTRY -D LIST_SCAN_SIGS=0 --top dmn_list_scan_formal dmn_pkg.sv dmn_formal_start.sv dmn_list_scan.sv dmn_list_scan_expect.sv dmn_list_scan_formal.sv
 entry_s2: read_slang -D DMN_SMALL -D LIST_SCAN_ENTRY -D LIST_SCAN_SIGS=1 --top dmn_list_scan_formal dmn_pkg.sv dmn_formal_start.sv dmn_list_scan.sv dmn_list_scan_expect.sv dmn_list_scan_formal.sv
-entry_s4: read_slang -D DMN_SMALL -D LIST_SCAN_ENTRY -D LIST_SCAN_SIGS=2 --top dmn_list_scan_formal dmn_pkg.sv dmn_formal_start.sv dmn_list_scan.sv dmn_list_scan_expect.sv dmn_list_scan_formal.sv
-entry_s8: read_slang -D DMN_SMALL -D LIST_SCAN_ENTRY -D LIST_SCAN_SIGS=3 --top dmn_list_scan_formal dmn_pkg.sv dmn_formal_start.sv dmn_list_scan.sv dmn_list_scan_expect.sv dmn_list_scan_formal.sv
-second_s1: read_slang -D DMN_SMALL -D LIST_SCAN_SECOND -D LIST_SCAN_SIGS=0 --top dmn_list_scan_formal dmn_pkg.sv dmn_formal_start.sv dmn_list_scan.sv dmn_list_scan_expect.sv dmn_list_scan_formal.sv
-second_s2: read_slang -D DMN_SMALL -D LIST_SCAN_SECOND -D LIST_SCAN_SIGS=1 --top dmn_list_scan_formal dmn_pkg.sv dmn_formal_start.sv dmn_list_scan.sv dmn_list_scan_expect.sv dmn_list_scan_formal.sv
-second_s4: read_slang -D DMN_SMALL -D LIST_SCAN_SECOND -D LIST_SCAN_SIGS=2 -D LIST_SCAN_POP_WAIT=2 --top dmn_list_scan_formal dmn_pkg.sv dmn_formal_start.sv dmn_list_scan.sv dmn_list_scan_expect.sv dmn_list_scan_formal.sv
-second_s8: read_slang -D DMN_SMALL -D LIST_SCAN_SECOND -D LIST_SCAN_SIGS=3 -D LIST_SCAN_POP_WAIT=2 --top dmn_list_scan_formal dmn_pkg.sv dmn_formal_start.sv dmn_list_scan.sv dmn_list_scan_expect.sv dmn_list_scan_formal.sv
-second_bounded: read_slang -D DMN_SMALL -D LIST_SCAN_SECOND --top dmn_list_scan_formal dmn_pkg.sv dmn_formal_start.sv dmn_list_scan.sv dmn_list_scan_expect.sv dmn_list_scan_formal.sv
+entry_s4: read_slang -D DMN_SMALL -D LIST_SCAN_ENTRY -D LIST_SCAN_SIGS=2 -D LIST_SCAN_POP_WAIT=2 --top dmn_list_scan_formal dmn_pkg.sv dmn_formal_start.sv dmn_list_scan.sv dmn_list_scan_expect.sv dmn_list_scan_formal.sv
+entry_s8: read_slang -D DMN_SMALL -D LIST_SCAN_ENTRY -D LIST_SCAN_SIGS=3 -D LIST_SCAN_POP_WAIT=2 --top dmn_list_scan_formal dmn_pkg.sv dmn_formal_start.sv dmn_list_scan.sv dmn_list_scan_expect.sv dmn_list_scan_formal.sv
+entry_bounded: read_slang -D DMN_SMALL -D LIST_SCAN_ENTRY --top dmn_list_scan_formal dmn_pkg.sv dmn_formal_start.sv dmn_list_scan.sv dmn_list_scan_expect.sv dmn_list_scan_formal.sv
 cover: read_slang -D DMN_SMALL -D LIST_SCAN_COVER --top dmn_list_scan_formal dmn_pkg.sv dmn_formal_start.sv dmn_list_scan.sv dmn_list_scan_expect.sv dmn_list_scan_formal.sv
 prep -top dmn_list_scan_formal
 

@@ -274,8 +274,8 @@ module dmn_list_scan_formal
   end
 `endif
 
-  // Properties, as in dmn_list_scan_proof_checker. The entry task takes the
-  // others as proved by the control task and checks the entry's fields.
+  // Properties, as in dmn_list_scan_proof_checker. The entry tasks take the
+  // others as proved by the control task and check the entry's fields.
   logic control_holds;
 
   always_comb begin
@@ -317,13 +317,9 @@ module dmn_list_scan_formal
         assert (scan_list_entry.gamma == expect_entry.gamma);
         assert (scan_list_entry.sig_count == expect_entry.sig_count);
         assert (scan_list_entry.data == expect_entry.data);
+        assert (scan_list_entry.second_gamma == expect_entry.second_gamma);
         assert (scan_list_entry.reserved_08 == '0);
         assert (scan_list_entry.reserved_hi == '0);
-      end
-`elsif LIST_SCAN_SECOND
-      assume (control_holds);
-      if (scan_list_push) begin
-        assert (scan_list_entry.second_gamma == expect_entry.second_gamma);
       end
 `elsif LIST_SCAN_COVER
       assume (control_holds);

@@ -22,8 +22,12 @@ from job_slots import JobSlots  # noqa: E402
 # Tasks that took a minute or more, slowest first. They start ahead of the
 # rest, which follow in name order, so that no long task starts late.
 SLOW_TASKS = [
+    "dmn_list_scan:entry_s4",
     "dmn_stream_rx:two_end",
+    "dmn_list_scan:entry_bounded",
     "dmn_stream_rx:two",
+    "dmn_list_scan:control",
+    "dmn_list_scan:control_depth32",
     "dmn_engine_isolation:cover",
     "dmn_axi_dma_rd:last",
     "dmn_cov_builder:arbiter",
@@ -31,6 +35,7 @@ SLOW_TASKS = [
     "dmn_job_ctrl_contexts:cover",
     "dmn_job_ctrl:bound_cover",
     "dmn_job_ctrl:cover",
+    "dmn_list_scan:entry_s8",
     "dmn_job_ctrl_contexts:bound_cover",
     "dmn_axi_dma_rd_contexts:client",
     "dmn_axi_dma_wr_contexts:client",
@@ -106,13 +111,15 @@ def run_task(sby, task, build, timeout):
                         os.kill(pid, signal.SIGKILL)
                     except ProcessLookupError:
                         pass
+                # The killed solvers are no longer sby's children, so their time is unknown
                 _, wait_status, usage = os.wait4(process.pid, 0)
                 status = "TIMEOUT"
                 break
             time.sleep(0.5)
         process.returncode = os.waitstatus_to_exitcode(wait_status)
     seconds = time.monotonic() - start
-    return name, status, kind, seconds, usage.ru_utime + usage.ru_stime, log
+    cpu = None if status == "TIMEOUT" else usage.ru_utime + usage.ru_stime
+    return name, status, kind, seconds, cpu, log
 
 
 def main():
@@ -148,7 +155,8 @@ def main():
                       flush=True)
             else:
                 failed += 1
-                print(f"FAIL formal {name}: {status} ({kind}, {seconds:.0f} s, {cpu:.0f} s CPU, "
+                cpu_text = "" if cpu is None else f", {cpu:.0f} s CPU"
+                print(f"FAIL formal {name}: {status} ({kind}, {seconds:.0f} s{cpu_text}, "
                       f"see {log})", flush=True)
     print(f"formal: {passed} passed, {failed} failed in {time.monotonic() - start:.0f} s")
     return 0 if failed == 0 else 1

@@ -2301,7 +2301,11 @@ covariance top and then its longest run (about ten minutes), and the slowest
 induction (7.5 to 15 minutes). The run is therefore bounded by the total
 work, plus a tail of a minute or two in which fewer than eight jobs are left.
 No whole run on eight free cores has been made yet, and the step lines of
-the next CI run give the real figure.
+the next CI run give the real figure. A whole ``.ci/run`` on a clean clone
+of commit bccb8f3, with the code of several signatures per user, ran on the
+eight cores beside other jobs (load average about 25) and passed in
+2,213 s: mutants by 1,669 s, coverage by 1,530 s, formal by 2,043 s (83
+tasks), and the top-level tests of the covariance top last, at 2,213 s.
 
 Netlists
 --------

@@ -94,12 +94,12 @@ and a write to a configuration register while the engine is enabled or busy;
 such writes have no effect. Reads of unmapped addresses, and of bits that no
 field defines, return zero.
 
-The ID register reads 0x444D4E11 on both tops.
+The ID register reads 0x444D4E12 on both tops.
 
 =======  ================  ======  ===========  =====================================
 offset   name              access  reset        fields
 =======  ================  ======  ===========  =====================================
-0x000    ID                RO      0x444D4E11   7:0 revision (7:4 major, 3:0 minor),
+0x000    ID                RO      0x444D4E12   7:0 revision (7:4 major, 3:0 minor),
                                                 31:8 product code 0x444D4E ("DMN")
 0x004    BUILD             RO      build        7:0 LANES, 8 sample variant,
                                                 10:9 CONTEXTS, 31:16 K_MAX

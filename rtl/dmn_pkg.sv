@@ -394,7 +394,7 @@ package dmn_pkg;
   // ID: product code "DMN" and the release, major and minor
   localparam logic [23:0] ID_PRODUCT = 24'h44_4d4e;
   localparam logic [3:0] ID_MAJOR = 4'd1;
-  localparam logic [3:0] ID_MINOR = 4'd1;
+  localparam logic [3:0] ID_MINOR = 4'd2;
   localparam logic [31:0] ID_VALUE = {ID_PRODUCT, ID_MAJOR, ID_MINOR};
 
   // Job phases, as shown in STATUS

@@ -53,7 +53,7 @@
 #define DMN_CTX_JOB_DECIDE_HI 0x24u
 #define DMN_CTX_JOB_SIGS      0x28u
 
-#define DMN_ID_VALUE          0x444D4E11u
+#define DMN_ID_VALUE          0x444D4E12u
 
 /* ID */
 #define DMN_ID_PRODUCT(v)     ((v) >> 8)

@@ -117,7 +117,7 @@
       model_value[bank_reg(i)] = '0;
       model_known[bank_reg(i)] = 1'b1;
     end
-    model_value[REG_ID] = ID_VALUE;
+    model_value[REG_ID] = ID_EXPECTED;
     model_value[REG_BUILD] = {16'(K_MAX), 5'd0, 2'(CONTEXTS), SAMPLE_TOP, 8'(LANES)};
     model_jobs = 1'b0;
   endfunction

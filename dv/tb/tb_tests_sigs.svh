@@ -549,7 +549,7 @@
     stream_after_reset();
     @(negedge clk);
     apb.transfer(1'b0, REG_ID, '0, '0, value, slverr);
-    if (value !== ID_VALUE || slverr !== 1'b0 || apb.last_waits != 0) begin
+    if (value !== ID_EXPECTED || slverr !== 1'b0 || apb.last_waits != 0) begin
       fail($sformatf("APB read in the first cycle after reset: %h, PSLVERR %0d, %0d waits",
                      value, slverr, apb.last_waits));
     end

@@ -253,6 +253,9 @@ module tb_top;
     .smp_tlast  (smp_tlast)
   );
 
+  // ID register of this release, from the interface chapter
+  localparam logic [31:0] ID_EXPECTED = 32'h444D_4E12;
+
   // Memory map of the rings
   localparam logic [31:0] RING_BASE_ADDR = 32'h0000_1000;
   localparam logic [31:0] CQ_BASE_ADDR = 32'h0008_0000;
@@ -1374,7 +1377,7 @@ module tb_top;
       rst_n = 1'b1;
       repeat (offset) @(negedge clk);
       apb.read(REG_ID, value, 0);
-      if (value != ID_VALUE) begin
+      if (value != ID_EXPECTED) begin
         fail($sformatf("ID read with setup %0d cycles after reset release: %h", offset, value));
       end
       apb.write(REG_INT_ENABLE, 32'h3, 4'hf, 0);
@@ -2247,7 +2250,7 @@ module tb_top;
       stream_after_reset();
       repeat (offset) @(negedge clk);
       apb.read(REG_ID, value, 0);
-      if (value != ID_VALUE) begin
+      if (value != ID_EXPECTED) begin
         fail($sformatf("ID read with setup %0d cycles after reset release: %h", offset, value));
       end
       while (!src.idle()) begin

@@ -2236,12 +2236,14 @@ time is about twice its length on a free machine. The inductions
 the run when the load had fallen. The Makefile gives 11 to 15 minutes for the
 first of them from earlier runs, so both start first.
 
-On commit bccb8f3 the list scan proof added tasks of 210 to 311 CPU seconds
-(``control``, ``control_depth32`` and ``second_bounded``, run by
-``dv/formal/run.py --only dmn_list_scan`` as ``make formal`` runs it), and
-its task ``entry_s4`` ran out of the runner's 30 minutes on three loaded
-cores. While one task takes that long, it alone sets the length of a whole
-run, so it starts first.
+On commit bccb8f3, with the registered stream port and the list scan proof,
+``dmn_stream_rx:two`` took 1,290 s (1,210 s CPU) and ``two_end`` 390 s, the
+list scan proof added tasks of 210 to 311 CPU seconds (``control``,
+``control_depth32`` and ``second_bounded``), and its task ``entry_s4`` ran
+out of the runner's 30 minutes. These ran with ``dv/formal/run.py --only``
+as ``make formal`` runs it, on three loaded cores. A task of 20 minutes sets
+the length of a whole run by itself, so the slowest tasks start first, and
+every minute added to the slowest one adds a minute to CI.
 
 Schedule
 ~~~~~~~~
@@ -2261,8 +2263,8 @@ Schedule
   -O0, in place of everything at -O0. In ``make coverage`` the 95 runs then
   took 464 s in all in place of 3,001 s, and ``ctx_stream_c`` 46 s in place
   of 411 s (the second run saw a lighter load). The report was the same to
-  the last hit count. An image takes
-  about 520 CPU seconds to build, on two cores in about nine minutes.
+  the last hit count. An image takes about 520 CPU seconds to build, on two
+  cores in about nine minutes.
 - The Verilator subset of ``make test`` runs on the covariance top's coverage
   image, so that image is built once. Images are kept in ``build/images``,
   in a folder named after the compile command. A runner locks the folder
@@ -2294,8 +2296,10 @@ counts as before (338 tests and unit runs, 69 proofs, 77 mutants killed and
 the same coverage to the last hit count), in 3,285 s. It used 9,784 CPU
 seconds, so the three cores were busy 99% of the time.
 
-We expect a whole run on a quiet machine of eight cores to take 21 to 23
-minutes. The 9,784 CPU seconds fill eight cores for 20.4 minutes. The longest
+We expect a whole run of commit c557a9e on a quiet machine of eight cores to
+take 21 to 23 minutes, and of commit bccb8f3, once ``entry_s4`` is decided
+in time, 24 to 27 minutes. The 9,784 CPU seconds fill eight cores for 20.4
+minutes, and the proofs of bccb8f3 add about 2,000. The longest
 chains start in the first minute and are shorter: the coverage image of the
 covariance top and then its longest run (about ten minutes), and the slowest
 induction (7.5 to 15 minutes). The run is therefore bounded by the total

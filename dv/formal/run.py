@@ -23,9 +23,9 @@ from job_slots import JobSlots  # noqa: E402
 # rest, which follow in name order, so that no long task starts late.
 SLOW_TASKS = [
     "dmn_list_scan:entry_s4",
+    "dmn_stream_rx:two",
     "dmn_stream_rx:two_end",
     "dmn_list_scan:entry_bounded",
-    "dmn_stream_rx:two",
     "dmn_list_scan:control",
     "dmn_list_scan:control_depth32",
     "dmn_engine_isolation:cover",

@@ -8,8 +8,10 @@ case. A second review of the corrected plan followed, and its cases are
 rows 10 to 13. A third review took the sample variant's covariance build
 through the lanes and the power controller as built, and its cases are rows
 14 to 19. The second job context was reviewed the same way before its RTL
-was written, and its cases are rows C1 to C5. The table keeps every finding, its fix and the test or run
-that covers it. Test names refer to the top-level test lists
+was written, and its cases are rows C1 to C5. So were several signatures
+per user in release 1.2, whose cases are rows D1 to D3 in a table of their
+own below. The tables keep every finding, its fix and the test or run that
+covers it. Test names refer to the top-level test lists
 (``dv/tests/tests.txt`` and ``dv/tests/tests_sample.txt``) unless a unit
 run or a make target is named.
 
@@ -290,7 +292,7 @@ Findings
        and ``_b``); unit runs ``job_ctrl_1`` and ``job_ctrl_2``; the job
        controller's two-context proofs, among them this ring
        (``make formal``); ``fullsize_sample_two_contexts`` in
-       ``make fullsize`` (two default sample jobs from reset, 3,238,375
+       ``make fullsize`` (two default sample jobs from reset, 3,238,380
        cycles, both bit-exact).
    * - C4
      - Accumulators handed over at a pass boundary. Context 0 is aborted in
@@ -333,10 +335,9 @@ Several signatures per user (release 1.2)
 
 Release 1.2 gives each user S signatures and decides its data value from
 them in the list scan (interface chapter, section Users and signatures).
-The plan of this change was reviewed before its RTL was written by one
-reviewer who had no part in it, with a double-precision model of the
-default scenario. Its cases are rows D1 to D3, in the form of the table
-above.
+The plan of this change was reviewed before its RTL was written, with a
+double-precision model of the default scenario. Its cases are rows D1 to
+D3, in the form of the table above.
 
 .. list-table::
    :header-rows: 1

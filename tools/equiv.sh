@@ -23,7 +23,7 @@ budget_s=${DMN_EQUIV_BUDGET_S:-3600}
 unit_threads=${DMN_EQUIV_UNIT_THREADS:-2}
 unit_budget_s=${DMN_EQUIV_UNIT_BUDGET_S:-1200}
 unit_jobs=${DMN_EQUIV_UNIT_JOBS:-2}
-placed_units=(${DMN_EQUIV_PLACED_UNITS-dmn_scalar})
+placed_units=(${DMN_EQUIV_PLACED_UNITS-dmn_scalar dmn_row_bcast})
 
 # eqcheck refuses inputs in its working folder and paths through links, so
 # each job runs in a real folder with its inputs one folder below
@@ -394,8 +394,9 @@ unit_job() {
   unit_keys "${module%%__*}" "$module" "$job/in/net.v" | run_job "$job" "$unit_threads" "$unit_budget_s"
 }
 
-# The units of DMN_EQUIV_PLACED_UNITS (the scalar element) stay open without
-# hints. Each is synthesized again under a wrapper that takes the name of its
+# The units of DMN_EQUIV_PLACED_UNITS (the scalar element and the row
+# broadcast) get no answer without hints, or not within the budget every
+# time. Each is synthesized again under a wrapper that takes the name of its
 # kept parent and puts it at the instance paths of the layout's build, with
 # the times at its ports from that build's borders file, so that it comes out
 # close to the kept module. The job then proves the wrapper with the layout's

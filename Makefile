@@ -291,8 +291,8 @@ $(PNR): pnr-%:
 # checked at the ports and registers alone, since a netlist has none of the
 # probes that the other two-context tests read.
 GATE := $(addprefix gate-,$(PNR_TOPS))
-GATE_TEST_dmn_top_covariance := --list dv/tests/tests.txt --only '^ctx_port_pair_k64_l16$$'
-GATE_TEST_dmn_top_sample := --list dv/tests/tests_sample.txt --only '^sample_ctx_port_pair_l16$$'
+GATE_TEST_dmn_top_covariance := --list dv/tests/tests.txt --only '^ctx_port_pair_sigs_k64_l16$$'
+GATE_TEST_dmn_top_sample := --list dv/tests/tests_sample.txt --only '^sample_ctx_port_pair_sigs_l16$$'
 GATE_DEFINES_dmn_top_sample := +define+DMN_SAMPLE_TOP
 GATE_CELL_MODELS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v

@@ -648,6 +648,8 @@ port-level pair        ``ctx_port_pair_k64_l16``: two jobs on one set that
                        must both show phase 4 in their banks at one time.
                        Only ports and registers are read, so the test runs
                        on a netlist (section Netlists).
+                       ``ctx_port_pair_sigs_k64_l16`` does the same with
+                       the jobs at S = 2 and 8.
 set race               ``ctx_set_race_abort`` and ``_error``: job A loads S1
                        with its signature data held, and B, also on S1, has
                        its descriptor held. B's descriptor is let go, and A
@@ -796,7 +798,9 @@ test                              case
                                   ``_frame_end`` the tlast of A's frame must be
                                   taken before A's completion write appears on the
                                   bus.
-``sample_ctx_port_pair_l16``      ``ctx_port_pair_k64_l16`` in the sample top
+``sample_ctx_port_pair_l16``      ``ctx_port_pair_k64_l16`` in the sample top,
+                                  and ``sample_ctx_port_pair_sigs_l16`` the
+                                  same at S = 8 and 2
 ``sample_ctx_set_race_abort``,    ``ctx_set_race_abort`` and ``_error`` in the
 ``_error``                        sample top. The source is held until A has
                                   failed, so A's frame is dropped whole and B
@@ -1477,10 +1481,11 @@ the largest, the ``result_writer`` unit bench and ``sigs_tie`` failed on
 The simulation copy is ``dmn_list_scan_proof_checker``, bound to every
 ``dmn_list_scan``, with the same account and a concurrent assertion for
 each property. The top-level runner builds every checker in
-``dv/checkers``, so it runs in every top-level test. The unit bench's own
-file list (``dv/unit/tb_result_writer.f``) does not name the two new files
-yet, so the ``result_writer`` unit run does not hold them. With them added
-to a copy of that list the run passes its 29 tests. ``sigs_ctx_s1_s8``,
+``dv/checkers``, so it runs in every top-level test. The unit bench's file list
+(``dv/unit/tb_result_writer.f``) names both files, so the
+``result_writer`` unit run holds the checker too and passes its 29 tests.
+With the expected data bit at S = 4 flipped in a scratch copy of
+``dmn_list_scan_expect``, that run failed on ``proof_entry_exact``. ``sigs_ctx_s1_s8``,
 ``sigs_ctx_s8_s1_k256``, ``sigs_tie``, ``sigs_capacity_s4``,
 ``sigs_scan_abort``, ``sigs_ctx_s1_s8_one_context``, ``perf_update_l100``
 (full build), ``sample_sigs_ctx_s1_s8``, ``sample_sigs_capacity_s4`` and
@@ -1908,6 +1913,42 @@ error, because the result writer sees both as a flush. ``sigs_scan_bus_error``
 and its sample twin hit ``cover_sigs_scan_flush`` too, but are not in the
 plan.
 
+Port register of the sample stream (``dmn_stream_skid_checker``, bound to
+the sample top so that it also sees the builder's room). ``cover_two_held``
+counts cycles with both registers full, and ``cover_full_source_stalled``
+those of them in which the source still offers a beat against a low
+smp_tready. ``cover_held_room_low`` counts cycles in which a beat waits in
+the register because the front end's frame is open but the builder has no
+room for it (``frame_room`` low). ``cover_disabled_drop`` counts beats taken
+and dropped while STREAM_ENABLE is 0, and ``cover_held_at_disable`` a beat
+still held in the cycle the stream is disabled. The tests named were read
+from the coverage data of the 134 small-build sample tests other than the
+idle tests, run under Verilator with ``make coverage`` on a plan of those
+tests.
+
+====================================  ================================  ================================================
+point                                 covariance top                    sample top
+====================================  ================================  ================================================
+``cover_two_held``                    (not in this top)                 sample_missing_tlast
+``cover_full_source_stalled``         (not in this top)                 sample_missing_tlast
+``cover_held_room_low``               (not in this top)                 sample_ctx_random_gap_l16, sample_halt_a_b_flowing
+``cover_disabled_drop``               (not in this top)                 sample_after_reset
+``cover_held_at_disable``             (not in this top)                 sample_missing_tlast
+====================================  ================================  ================================================
+
+Both registers fill only when the front end refuses a beat that it wanted
+in the cycle before. In these runs that happened only after a beat M·L
+without tlast, in ``sample_missing_tlast``, ``sample_ctx_missing_tlast_b``,
+``sample_sigs_ctx_random`` and ``sample_sigs_random_faults``. The builder's
+room never filled them, so that case has no point. smp_tready follows the
+front end's wish, and the wish already counts the builder's room of the next
+cycle. A single beat can still wait for room. In ``sample_halt_a_b_flowing``
+on the simulator of record, a probe in a scratch copy showed the beat let
+in as a window release ended, and a pass of the other context, granted in
+the release's last cycle, kept the room low for four cycles. That the
+register never fills for lack of room is not proved, and the full-build
+sample tests were not run for these counts.
+
 Mutants
 -------
 
@@ -2321,9 +2362,10 @@ layout's synthesis keeps the large units as modules, so the proof runs unit
 by unit: the top's own logic against the RTL with the kept units as black
 boxes, each kept unit against its RTL, and the routed netlist against the
 synthesized one. Every job proves on both tops. The synthesized netlist of
-each top runs one bit-exact test with two jobs (``ctx_port_pair_k64_l16``
-and ``sample_ctx_port_pair_l16``) on the simulator with the kit's cell
-models and our macro models. The testbench then has no internal probes and only the
+each top runs one bit-exact test with two jobs at different signatures per
+user (``ctx_port_pair_sigs_k64_l16`` at S = 2 and 8, and
+``sample_ctx_port_pair_sigs_l16`` at S = 8 and 2) on the simulator with the
+kit's cell models and our macro models. The testbench then has no internal probes and only the
 checkers that it places itself, because the binds name RTL modules, so the
 sample top's Σ_y triangle is not compared before the sweeps. The results in
 memory and the completion entry are compared as in every bit-exact test. The
@@ -2331,14 +2373,15 @@ bench ``tb_gate_reset`` starts each synthesized and routed netlist with no
 initial value anywhere, memories included, and checks that PREADY, PSLVERR,
 every AXI VALID and READY, ``smp_tready`` and ``irq`` are known from the
 second cycle of reset to 200 cycles after its release. Both targets were
-run end to end on the two-context RTL of commit 77baa83.
+run end to end on the release 1.2 RTL (commit 3666e7d).
 
-With two contexts, the tests for the netlists are ``ctx_port_pair_k64_l16``
-and ``sample_ctx_port_pair_l16``. Each runs two jobs on one set that sweep
-together, bit-exact, and reads only ports and registers. They pass on the RTL
-in the mode that ``make gate`` uses (a design list in place of the top's
-file list, so without probes and bound checkers, and the cell models' timing
-off), and ``make gate`` runs them on the synthesized netlists.
+The netlist tests run two jobs on one set that sweep together, bit-exact,
+and read only ports and registers. Every job of the two tests requires the
+model to list a user with two signatures above the threshold, so the list
+entries carry data values, counts and second largest γ̂ that the comparison
+with the model's entries must match. ``ctx_port_pair_k64_l16`` and
+``sample_ctx_port_pair_l16``, the netlist tests of release 1.1, stay in the
+test lists.
 
 Several signatures per user
 ---------------------------

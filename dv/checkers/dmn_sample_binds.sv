@@ -1,8 +1,9 @@
 // Checker binds for the stream port register, the stream front end and the covariance builder
 
-bind dmn_stream_skid dmn_stream_skid_checker u_stream_skid_checker (
+// Bound to the top, which also holds the builder's room for the open frame
+bind dmn_top_sample dmn_stream_skid_checker u_stream_skid_checker (
   .clk          (clk),
-  .rst_n        (rst_n),
+  .rst_n        (rst_n_sync),
   .stream_enable(stream_enable),
   .smp_tvalid   (smp_tvalid),
   .smp_tready   (smp_tready),
@@ -13,7 +14,9 @@ bind dmn_stream_skid dmn_stream_skid_checker u_stream_skid_checker (
   .port_last    (port_last),
   .port_ready   (port_ready),
   .port_wanted  (port_wanted),
-  .port_offered (port_offered)
+  .port_offered (port_offered),
+  .frame_open   (frame_open),
+  .frame_room   (frame_room)
 );
 
 bind dmn_stream_rx dmn_stream_rx_checker #(

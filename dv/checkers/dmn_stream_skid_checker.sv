@@ -21,7 +21,9 @@ module dmn_stream_skid_checker
   input logic                port_last,
   input logic                port_ready,
   input logic                port_wanted,
-  input logic                port_offered
+  input logic                port_offered,
+  input logic                frame_open,
+  input logic                frame_room
 );
 
   // Failures seen, for testbenches that count them
@@ -145,6 +147,19 @@ module dmn_stream_skid_checker
 
   cover_held_at_disable : cover property (@(posedge clk) disable iff (!rst_n)
     port_valid && !stream_enable);
+
+  // Both registers full, with the source still offering a beat
+  cover_full_source_stalled : cover property (@(posedge clk) disable iff (!rst_n)
+    stream_enable && (held == 2) && smp_tvalid && !smp_tready);
+
+  // A beat left waiting because the builder has no room for the open frame.
+  // We found no way for both registers to fill for this reason, because
+  // tready follows the front end's wish, which already counts the room of
+  // the next cycle. With one context the room never falls.
+`ifndef DMN_ONE_CONTEXT
+  cover_held_room_low : cover property (@(posedge clk) disable iff (!rst_n)
+    stream_enable && (held != 0) && frame_open && !frame_room && !port_ready);
+`endif
 
 endmodule
 /* verilator lint_on SYNCASYNCNET */

@@ -9,6 +9,8 @@ rtl/dmn_list_scan.sv
 rtl/dmn_result_writer.sv
 dv/checkers/dmn_host_units_checker.sv
 dv/checkers/dmn_list_scan_checker.sv
+dv/checkers/dmn_list_scan_expect.sv
+dv/checkers/dmn_list_scan_proof_checker.sv
 dv/checkers/dmn_dma_checker.sv
 dv/checkers/dmn_dma_binds.sv
 dv/unit/tb_result_writer.sv

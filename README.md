@@ -10,17 +10,15 @@ baseband chip: 128 complex MAC lanes, one 360 MHz clock, APB4 registers, a
 `dmn_top_covariance` fetches a precomputed Σ_y triangle over AXI4, and
 `dmn_top_sample` builds Σ_y from an AXI4-Stream of antenna samples.
 
-This is release 1.1 with the first feature of release 1.2 built in. Release
-1.1 added a second job context to release 1.0: two jobs can run at once,
-interleaved on the one datapath, so that the scalar tail of one job's update
-runs under the other's passes. The feature added since gives each user
-several signatures, so that the list reports which one an active user sent
-(joint activity and data detection), and the sample top's stream port is
-now registered. The release 1.2 sign-off runs (layout, netlists) have not
-been made on it, so the ID register still reads 0x444D4E11 on both tops,
-with the revision in bits 7:0 (major 1, minor 1). The results table below
-says what was measured on this code and what still stands from release 1.1
-or 1.0, and the known issues list what was not run.
+This is release 1.2. Release 1.1 added a second job context to release
+1.0: two jobs can run at once, interleaved on the one datapath, so that the
+scalar tail of one job's update runs under the other's passes. Release 1.2
+gives each user several signatures, so that the list reports which one an
+active user sent (joint activity and data detection), and registers the
+sample top's stream port. The ID register reads 0x444D4E12 on both tops,
+with the revision in bits 7:0 (major 1, minor 2). The results table below
+gives each figure with the make target and code that measured it, and the
+known issues list what was not run.
 
 ```
             APB4                          AXI4 master (128 bit)
@@ -121,9 +119,9 @@ the make include `tools/flow.mk` holds their commands.
 | `make synth`, `make synth-sample` | full-size synthesis of either top at the ASAP7 slow corner, 360 MHz |
 | `make pnr` | synthesis and layout of both tops on the small build at 360 MHz, slow and fast corner; outside CI (`make -j 2 pnr` runs the two side by side) |
 | `make gate` | after `make pnr`: the equivalence check of each routed netlist against its RTL through the synthesized netlist (the top's own logic with the large units as black boxes, each of those units alone, then the synthesized netlist against the routed one), a test of each synthesized netlist with two jobs in the two contexts, checked at the ports and registers, and both netlists of each top out of reset from unknown state; outside CI |
-| `make fullsize` | two full-size default jobs on each top, bit-exact, with the whole-job cycle count, and two default sample jobs queued together from reset; on the simulator of record with one thread a run, three runs side by side in about half an hour, or under Verilator with `FULLSIZE_SIM=verilator` |
+| `make fullsize` | two full-size default jobs on each top, bit-exact, with the whole-job cycle count, two default sample jobs queued together from reset, and one default sample job at four signatures per user; on the simulator of record with one thread a run, `FULLSIZE_JOBS` (3) side by side, or under Verilator with `FULLSIZE_SIM=verilator` |
 | `make random-long` | longer random job streams than `make test` runs |
-| `make roc` | 100 default trials, equal-error probability of the bit-accurate and the double model |
+| `make roc` | 100 default trials, equal-error probability of the bit-accurate and the double model, and the joint activity and data figure at four signatures per user |
 | `make wordlength`, `make wordlength-corners`, `make wordlength-input` | the word-length study, at the default scenario, at the corners of the run-time range and at four input levels |
 | `make model-check` | the double model's Σ⁻¹ against a direct inverse after every update |
 | `make coverage` | line and branch coverage of both tops under Verilator, on the runs of `dv/tests/coverage.txt`, and the hit count of every cover point |
@@ -151,9 +149,9 @@ formatted with Verible's formatter and the flags in
 | --- | --- | --- | --- |
 | cycles per steady-state update, L = 100 (full build, K = 256, one sweep), a job alone | at most 2L + 25 = 225 | 183 (median and maximum over 256 updates, minimum 160), the same with two contexts built in and with one | `make test` (perf_update_l100, perf_update_l100_one_context) |
 | two contexts in steady state, L = 100 (full build, K = 256): cycles for a pair of updates, one of each context | at most 270 | 260 in every one of 501 pairs, timed from the first Σ⁻¹ read of one context's fused pass to that of its next; the interval between one context's γ̂ writes ranges from 237 to 283 (median 260), because the γ̂ write comes at the end of a scalar tail whose length varies | `make test` (ctx_perf_pair_l100) |
-| default sample job, K = 2048, L = 100, M = 196, six sweeps | at most 2,850,000 cycles from descriptor fetch to completion | 2,068,643 and 2,066,540, both bit-exact, the same as release 1.0 | `make fullsize` (fullsize_sample) |
+| default sample job, K = 2048, L = 100, M = 196, six sweeps | at most 2,850,000 cycles from descriptor fetch to completion | 2,068,645 and 2,066,541, both bit-exact (release 1.1, before the port register, gave 2,068,643 and 2,066,540) | `make fullsize` (fullsize_sample) |
 | default sample job at four signatures per user, K = 2048 signatures (512 users, each active with probability 0.4), L = 100, M = 196, six sweeps | bit-exact, at most 2,850,000 cycles | 2,065,267 cycles, bit-exact | `make fullsize` (fullsize_sample_s4) |
-| two default sample jobs queued together from reset | at most 3,450,000 cycles from the first descriptor fetch to the second completion, both bit-exact | 3,238,375 cycles, both jobs bit-exact | `make fullsize` (fullsize_sample_two_contexts) |
+| two default sample jobs queued together from reset | at most 3,450,000 cycles from the first descriptor fetch to the second completion, both bit-exact | 3,238,380 cycles, both jobs bit-exact | `make fullsize` (fullsize_sample_two_contexts) |
 | Σ⁻¹ accesses per update, L = 128 (full build, two sweeps) | each wordline read once; written once when the rank-1 term is non-zero, never otherwise | a job alone: 64 reads in every one of 512 updates; writes in exactly the 410 updates whose rank-1 term the model says is non-zero; never two. Two jobs at once (K = 256, one set): context 0 read all 64 wordlines once in each of its 512 updates and wrote them in exactly the model's 390; context 1 likewise in its 256 updates, writing in the model's 196; 255 and 256 of those updates ran while the other context swept | `make test` (perf_access_l128, ctx_perf_access_l128) |
 | Σ⁻¹ storage at L = 128 | at most 55% of the full matrix, for each context | 606,208 bits a context, 50%; both contexts in one double-depth set of 148 fakeregfile_128x64 at full size | none: worked out from the RAM wrappers' parameters |
 | idle: no flop outside the register file toggles over 10,000 cycles | none | no value change of any signal outside the register file (about 14,700 signals on the small build, 101,082 on the full build) after reset, after a completed job, after a bus-error job and after an aborted job, in both tops, and after two jobs that ran at once | `make test` (idle_after_*) |
@@ -166,16 +164,16 @@ formatted with Verible's formatter and the flags in
 | two contexts, sample top: a source that holds a frame or pauses in it (full build K = 256 unless noted) | no source behaviour stops both jobs; one beat a clock inside a frame while the source has no gap of 16 cycles or more | the first job completes while the source holds the second frame, before its first beat (L = 16, small build) and mid-frame (L = 16 small build, L = 32); after the source resumes a beat waits at most 1 cycle; in random 75% gaps a beat waits at most 5 cycles at L = 16 (small build, bound W = 8) and 28 cycles at L = 32 (bound 32, 36 beats refused); the second frame held until the first job sweeps waits 1 cycle at its first beat and none inside at L = 32 and 64, and none at all at L = 100 and 128; all jobs bit-exact | `make test` (sample_ctx_hold_*, sample_ctx_random_gap_*, sample_ctx_second_frame_*) |
 | engine clock during the fill, sample top, L = 128 (full build, K = 256, M = 32, 20% stream gaps) | as little power as the algorithm allows (no figure) | runs in 48.5% (2,535) of the 5,226 fill cycles, and the gate closes 14 cycles after a pass's last token; with the former 32-cycle drain count the same test gave 60.4% (3,156) and 33 cycles | `make test` (sample_gate_fill_l128) |
 | operand isolation, L = 32 (full build) | lanes beyond L hold their operands | no operand register of the 96 absent lanes changes over a whole job | `make test` (isolation_l32) |
-| synthesis, full size, slow corner, covariance top, two contexts, several signatures per user | 360 MHz | worst slack +365 ps with ideal clocks (the synthesis tool times with ideal clocks only; the six clock gates, all the kit's ICGx1 cell, are in the netlist), on the path from apb_psel to apb_pslverr; period 1,791 ps by its layout estimate with a clock tree, set by the path from the captured APB address to PRDATA; 3,418,608 cells, 375,033 registers, 591,182 µm², peak memory 10.4 GB. Release 1.1 gave +365 ps, 1,817 ps, 3,425,608 cells, 372,730 registers and 591,819 µm² | `make synth` |
-| synthesis, full size, slow corner, sample top, two contexts, several signatures per user, registered stream port | 360 MHz | worst slack +414 ps with ideal clocks, on the path from apb_psel to apb_pslverr; period 1,922 ps by the layout estimate, set by the stream front end's path from its owner queue to the tail drop count; 3,399,809 cells, 372,434 registers, 589,656 µm², peak memory 10.0 GB. Release 1.1, with the stream port unregistered, gave +53 ps on the path from the smp_tlast input to the tail drop count and 2,037 ps set by smp_tready, 3,357,374 cells, 370,061 registers and 589,162 µm² | `make synth-sample` |
+| synthesis, full size, slow corner, covariance top, two contexts, several signatures per user | 360 MHz | worst slack +365 ps with ideal clocks (the synthesis tool times with ideal clocks only; the six clock gates, all the kit's ICGx1 cell, are in the netlist), on the path from apb_psel to apb_pslverr; period 1,791 ps by its layout estimate with a clock tree, set by the path from the captured APB address to PRDATA; 3,418,608 cells, 375,033 registers, 591,182 µm², peak memory 10.4 GB. Measured before the ID register was set to 1.2, the only RTL change since. Release 1.1 gave +365 ps, 1,817 ps, 3,425,608 cells, 372,730 registers and 591,819 µm² | `make synth` |
+| synthesis, full size, slow corner, sample top, two contexts, several signatures per user, registered stream port | 360 MHz | worst slack +414 ps with ideal clocks, on the path from apb_psel to apb_pslverr; period 1,922 ps by the layout estimate, set by the stream front end's path from its owner queue to the tail drop count; 3,399,809 cells, 372,434 registers, 589,656 µm², peak memory 10.0 GB. Measured before the ID register was set to 1.2, as above. Release 1.1, with the stream port unregistered, gave +53 ps on the path from the smp_tlast input to the tail drop count and 2,037 ps set by smp_tready, 3,357,374 cells, 370,061 registers and 589,162 µm² | `make synth-sample` |
 | deliberate one-line test bugs (mutants), 108 rows | every scored row killed by its test, proved equivalent by eqy or mcy, or one of at most two waived | 86 scored: 77 killed, 8 proved equivalent by eqy (M47, M58, M60, M86, M87, M89, M91, M105), 1 waived (M08); 19 rows whose line is gone with the two-context changes and 3 whose copy does not build are not scored. The whole table ran on the release RTL in 519 s, four rows at a time, in a whole CI run (`.ci/run` on a clean clone) of commit 5196645 | `make mutants` |
 | formal proofs at small sizes | every task proved | 69 tasks, all proved in 1,055 s in a whole CI run of commit 5196645 on a machine that ran a synthesis beside it. An earlier run (commit af7454c) had `dmn_stream_rx:two` run out of its 30 minutes while its assumptions admitted the halt of a filling job; that case is now left to the simulations (commit 7517899). Unbounded: the FIFO, burst queue, arbiter, DMA request cut, DMA bus rules (at one context and at two), the DMA engines' delivery to their clients and to the W channel (one context) and their charge of each response to its context (two), stream front end (the owed count at one context, the owner queue at two), sequencer with its grants, pass arbiter (no overlapping passes, a granted pass inside the source window, turns), job controller with the register file at one context (order, queue, abort, and exactly one completion or halt for every fetched descriptor within 16N + 2 cycles when every wait of its surroundings ends within N, at N = 2, 4 and 6) and at two (fetch rules, aborts, completion or halt within 49N + 34 cycles at N = 2, 6 and 10, the set-change ring at N = 2), power controller, covariance builder and the datapath's context isolation (writes and reads). Bounded: the read engine's last flag to 14 cycles, the DMA engines' delivery at two contexts to 13 cycles (read) and 11 (write), three covariance-builder properties to 18 cycles and the builder with the pass arbiter to 24 cycles. Ten cover tasks | `make formal` |
 | line and branch coverage of the RTL (rtl/ without the macro models), small build under Verilator, and the cover points of the bound checkers | at least 90% of lines and 90% of branches in each top; every cover point hit | covariance top: 98.9% of lines (2,569 of 2,597) and 96.9% of branches (1,133 of 1,169); sample top: 99.0% (2,655 of 2,681) and 97.0% (1,163 of 1,199); below 90% in branches: dmn_sum_tree in both tops (16 of 18), for the reason in the test plan; all 106 cover points of the covariance top and all 128 of the sample top hit, the two-context points among them; on commit 949582e, the release RTL, and the same figures in the whole CI run of commit 5196645 | `make coverage` |
-| layout, covariance top, small build, two contexts | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corner, 360 MHz | met: 687,913 of 687,913 nets routed, no DRC violation; WC setup +208.6 ps, hold +43.4 ps; BC setup +425.9 ps, hold +12.0 ps; 627,448 standard cells and 26 macros, 103,235 µm² of cells, 42.6% of a 244,409 µm² die; RTL of commit 77baa83, which differs from the release RTL only in the stream front end, a unit the covariance top does not hold | `make pnr` |
-| layout, sample top, small build, two contexts | as above | met: 675,014 of 675,014 nets routed, no DRC violation; WC setup +48.9 ps, hold +47.3 ps; BC setup +433.4 ps, hold +10.3 ps; 618,775 standard cells and 26 macros, 101,161 µm² of cells, 42.7% of a 239,064 µm² die; RTL of commit 4b2cfca, the release RTL (a first layout on 77baa83, before the stream front end's last change, met with WC setup +0.3 ps) | `make pnr` |
-| synthesized netlists, one bit-exact test each | pass | pass, two jobs of one set sweeping together in the two contexts, each job's completion, list and records equal to the model's: `ctx_port_pair_k64_l16` (covariance top, 13,892 cycles, RTL of commit 77baa83) and `sample_ctx_port_pair_l16` (release RTL) | `make gate` |
-| netlists out of reset from unknown state | PREADY, PSLVERR, every AXI VALID and READY, smp_tready and irq known | known in all 1,863 checks of each synthesized and each routed netlist of both tops | `make gate` |
-| routed netlists equal to the RTL | proved | proved on both tops, unit by unit: the top's own logic with the kept units as black boxes, each kept unit against its RTL (the scalar element with hints from a second build of it in place), and the routed netlist against the synthesized one. Covariance top (RTL of commit 77baa83): all 50 jobs proved in `make gate`, the longest 131 s. Sample top (release RTL): 50 of 51 jobs proved in `make gate`; the row broadcast unit gave no answer within its 1,200 s on a loaded machine, so that `make gate` failed, and the same job run again by hand with three threads and 2,400 s proved in 69 s | `make gate` |
+| layout, covariance top, small build, two contexts | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corner, 360 MHz | met: 692,602 of 692,602 nets routed, no DRC violation; WC setup +171.9 ps, hold +45.4 ps; BC setup +424.0 ps, hold +10.3 ps; 632,254 standard cells and 26 macros, 104,228 µm² of cells, 42.6% of a 246,884 µm² die; release RTL (commit 3666e7d), one attempt | `make pnr` |
+| layout, sample top, small build, two contexts | as above | met: 686,870 of 686,870 nets routed, no DRC violation; WC setup +88.3 ps, hold +44.1 ps; BC setup +438.7 ps, hold +10.3 ps; 630,504 standard cells and 26 macros, 102,599 µm² of cells, 42.9% of a 241,540 µm² die; release RTL (commit 3666e7d). The first run was stopped by the machine running out of memory during detailed routing, and the second run of the same netlist met every target. Release 1.1's worst path, from smp_tvalid at +0.3 ps, is gone with the registered port | `make pnr` |
+| synthesized netlists, one bit-exact test each | pass | pass, two jobs of one set at different signatures per user sweeping together in the two contexts, each job's completion, list (data values, counts and second γ̂ included) and records equal to the model's: `ctx_port_pair_sigs_k64_l16` (covariance top, S = 2 and 8, 14,062 cycles) and `sample_ctx_port_pair_sigs_l16` (sample top, S = 8 and 2, 14,221 cycles), release RTL | `make gate` |
+| netlists out of reset from unknown state | PREADY, PSLVERR, every AXI VALID and READY, smp_tready and irq known | known in all 1,863 checks of each synthesized and each routed netlist of both tops, release RTL | `make gate` |
+| routed netlists equal to the RTL | proved | proved on both tops, unit by unit: the top's own logic with the kept units as black boxes, each kept unit against its RTL (the scalar element and the row broadcast unit with hints from a second build of each in place), and the routed netlist against the synthesized one. All 50 jobs of the covariance top and all 51 of the sample top proved as `make gate` runs them, the longest in 35 s; release RTL | `make gate` |
 
 The access figure reads the requirement the way the design review settled
 it: a read served from a wordline's written flag counts as its read, and a
@@ -258,10 +256,9 @@ Each item is listed with its reason. None of them fails CI.
   chapter; the block's own charge is not read.
 - Each full-size synthesis needs about 10 GB and half an hour, so it runs
   only on a machine that has that memory free. No equivalence check, layout
-  or netlist run was made at full size, and none of the layout, netlist and
-  equivalence runs of `make pnr` and `make gate` was made on the code with
-  several signatures per user and the registered stream port. The figures
-  of those rows are release 1.1's.
+  or netlist run was made at full size. The layout of the small build takes
+  up to 8 GB in detailed routing, and a compile of the testbench's
+  Verilator model beside it can take the rest of a 24 GB machine.
 - The port register still uses smp_tvalid and smp_tlast in the next state
   of its own flops (which register takes the beat, and a stop of smp_tready
   after a taken tlast, about two gates deep). No other logic sees the port
@@ -282,13 +279,15 @@ Each item is listed with its reason. None of them fails CI.
 - A tie between two of a user's signatures at equal power needs a Σ_y that
   no sample stream gives, so the sample top tests a tie only where both γ̂
   saturate (`sample_sigs_tie`); the covariance top tests both kinds.
-- `make fullsize FULLSIZE_SIM=verilator`, the Verilator stand-in, ends the
-  second job of `fullsize_sample` one cycle later than the simulator of
-  record (2,066,541 against 2,066,540 cycles), both bit-exact, with the
-  same total. The difference was not looked into; the figures above are
-  the simulator of record's.
+- `make fullsize FULLSIZE_SIM=verilator`, the Verilator stand-in, was last
+  run on release 1.1, where it ended the second job of `fullsize_sample`
+  one cycle later than the simulator of record (2,066,541 against
+  2,066,540 cycles), both bit-exact. The difference was not looked into,
+  and the stand-in was not run on release 1.2. The figures above are the
+  simulator of record's.
 - A build with one context keeps release 1.0's behaviour, cycle counts and
-  memories, shown by the tests, but not its exact area: the q path's b
+  memories, shown by the tests, but for the sample top's port register,
+  which adds one cycle to the stream, and not its exact area: the q path's b
   select has registers of its own (2 × 64 bits at full size), and a few
   control flops were added. It was not checked for equivalence with the
   release.
@@ -332,9 +331,10 @@ Each item is listed with its reason. None of them fails CI.
   select) 34 and 35 cycles from reset. The simulation copies in the engine,
   lane and column checkers compare whole words on every test.
 - With one context, a job that fails inside its frame holds smp_tready low
-  from the cycle after its flush until the second cycle after its
-  completion is issued, as in release 1.0. No test requires a length for
-  that wait. With two contexts, smp_tready is low inside a frame only after
+  from about its flush until about its completion, as in release 1.0, plus
+  the port register's cycle. No test requires a length for that wait, and
+  its exact length was not measured again after the port register was
+  added. With two contexts, smp_tready is low inside a frame only after
   a window release and in the two cycles after a beat M·L without tlast.
   `sample_ctx_missing_tlast_b` requires exactly those two cycles, and
   `sample_missing_tlast` counts them but requires no number. The line that

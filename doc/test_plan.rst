@@ -728,17 +728,19 @@ test                              case
                                   L = 32, 64, 100 and 128. The second frame must
                                   end before the first job's completion, with no
                                   smp_tready bubble inside it, its first beat
-                                  may wait at most FIRST_WAIT cycles (1 at L = 32
+                                  may wait at most FIRST_WAIT cycles (2 at L = 32
                                   and 64, where the window was released while the
-                                  source held), and both jobs must match.
+                                  source held, one of them the port register's),
+                                  and both jobs must match.
 ``sample_ctx_hold_*``             the source holds the second job's frame until
                                   the first job has completed, before the frame's
                                   first beat (``first``, L = 16) or in the middle
                                   of an antenna (``mid_frame``, beat 200 at L = 16
                                   and beat 300 at L = 32 on the full build). The
                                   first job must complete while the source holds,
-                                  a beat inside the frame may wait at most one
-                                  cycle after the source resumes, and both jobs
+                                  a beat inside the frame may wait at most
+                                  READY_WAIT (2) cycles after the source resumes,
+                                  one of them the port register's, and both jobs
                                   must match.
 ``sample_ctx_random_gap_*``       the source idles 75% of its cycles at random, so
                                   gaps of 16 cycles and more release the window
@@ -2351,6 +2353,38 @@ of commit bccb8f3, with the code of several signatures per user, ran on the
 eight cores beside other jobs (load average about 25) and passed in
 2,213 s: mutants by 1,669 s, coverage by 1,530 s, formal by 2,043 s (83
 tasks), and the top-level tests of the covariance top last, at 2,213 s.
+
+Release 1.2
+~~~~~~~~~~~
+
+The landing CI run of commit bece76c, on a clean clone and a machine of
+eight cores with nothing else running, passed in 1,436 s. Its step lines
+were not kept, so we measured again: a whole ``.ci/run`` on a clean clone
+of commit 69d3bce (release 1.2), with ``CI=true``, an empty HOME and no
+other work on the eight cores, passed in 1,312 s (21.9 minutes), within
+the half hour of the requirements. Every step started in the first second
+and ended as follows.
+
+===========================  ===========  =====================================================
+step                         ended at     longest job, wall (s)
+===========================  ===========  =====================================================
+``make test``, unit runs     270 s        45 runs
+``make test``, Verilator     488 s        one image and 9 tests
+lint and elab                875 s        16 lints and 8 elaborations, each waiting for a slot
+``make mutants``             1,067 s      122 rows, 99 scored
+``make coverage``            1,153 s      two images of the top-level testbench, 109 runs
+``make formal``              1,173 s      ``dmn_stream_rx:two``, 864
+``make test``, sample top    1,214 s      ``sample_ctx_second_frame_l100``, 120
+``make test``, covariance    1,312 s      ``param_error_full``, 127
+===========================  ===========  =====================================================
+
+The machine was busy from start to end, and the covariance top's tests
+end last because their runs take their slots at a lower priority. The
+slowest single job is the stream front end's two-context induction, which
+starts first and ends at 864 s, so there is room for the whole run to
+grow by about a third before one job bounds it. The CPU time of this run
+was not measured. Each new feature adds to the total work, so its tests
+must share the cores in the same way.
 
 Netlists
 --------

@@ -114,7 +114,7 @@ the make include `tools/flow.mk` holds their commands.
 | `make lint` | Verilator `-Wall` and slang on both tops, full and small build, with two job contexts and with one |
 | `make test` | unit testbenches, the top-level tests of both tops on the simulator of record, and a subset under Verilator, side by side on every core |
 | `make elab` | each top and build, with two contexts and with one, read by synthesis: no latch, loop, undriven or multiply driven net |
-| `make formal` | formal proofs at small sizes of the FIFO, the DMA units, the stream front end, the sequencer, the pass arbiter, the job controller (with the register file at one context, alone at two), the power controller, the covariance builder and the context isolation of the datapath, every task side by side |
+| `make formal` | formal proofs at small sizes of the FIFO, the DMA units, the stream port register and front end, the sequencer, the pass arbiter, the job controller (with the register file at one context, alone at two), the power controller, the covariance builder, the list scan and the context isolation of the datapath, every task side by side |
 | `make mutants` | deliberate one-line test bugs, each applied to a copy of the RTL and run against its test |
 | `make synth`, `make synth-sample` | full-size synthesis of either top at the ASAP7 slow corner, 360 MHz |
 | `make pnr` | synthesis and layout of both tops on the small build at 360 MHz, slow and fast corner; outside CI (`make -j 2 pnr` runs the two side by side) |
@@ -161,14 +161,14 @@ formatted with Verible's formatter and the flags in
 | equal-error probability at input levels of 8, 16, 32 and 64 LSB RMS a part (50 default trials each) | at most 1.10 × the double model | 1.021, 1.021, 0.982 and 0.993 (double model 0.01863); at 64 LSB the samples clip in 46 of 50 jobs | `make wordlength-input` |
 | equal-error probability at the corners (K = 256 and 2048, L = 32, 100 and 128, 50 trials each) | at most 1.10 × the double model | 0.998, 1.021 and 1.018 at K = 2048; at K = 256 neither model makes an error | `make wordlength-corners` |
 | bit-exact against the model | K = 64, L = 16 and two full-size jobs | equal on every bit-exact test of both tops on the small build, at K = 256 and L = 100 on the full build, and on the two full-size jobs of each top (covariance top: 2,054,300 and 2,052,578 cycles, where release 1.0 took 2,052,576 for the second); with two contexts, each of two interleaved jobs equal to the model's run of that job alone at K = 64, L = 16 and at L = 100 and 128 on the full build, in both tops | `make test` (ctx_pair_*, sample_ctx_second_frame_*), `make fullsize` |
-| two contexts, sample top: a source that holds a frame or pauses in it (full build K = 256 unless noted) | no source behaviour stops both jobs; one beat a clock inside a frame while the source has no gap of 16 cycles or more | the first job completes while the source holds the second frame, before its first beat (L = 16, small build) and mid-frame (L = 16 small build, L = 32); after the source resumes a beat waits at most 1 cycle; in random 75% gaps a beat waits at most 5 cycles at L = 16 (small build, bound W = 8) and 28 cycles at L = 32 (bound 32, 36 beats refused); the second frame held until the first job sweeps waits 1 cycle at its first beat and none inside at L = 32 and 64, and none at all at L = 100 and 128; all jobs bit-exact | `make test` (sample_ctx_hold_*, sample_ctx_random_gap_*, sample_ctx_second_frame_*) |
-| engine clock during the fill, sample top, L = 128 (full build, K = 256, M = 32, 20% stream gaps) | as little power as the algorithm allows (no figure) | runs in 48.5% (2,535) of the 5,226 fill cycles, and the gate closes 14 cycles after a pass's last token; with the former 32-cycle drain count the same test gave 60.4% (3,156) and 33 cycles | `make test` (sample_gate_fill_l128) |
+| two contexts, sample top: a source that holds a frame or pauses in it (full build K = 256 unless noted) | no source behaviour stops both jobs; one beat a clock inside a frame while the source has no gap of 16 cycles or more | the first job completes while the source holds the second frame, before its first beat (L = 16, small build) and mid-frame (L = 16 small build, L = 32); after the source resumes a beat waits at most 2 cycles, one of them the port register's; in random 75% gaps a beat waits at most 7 cycles at L = 16 (small build, bound W = 8) and 30 cycles at L = 32 (bound 32, 37 beats refused); the second frame held until the first job sweeps waits 2 cycles at its first beat and none inside at L = 32 and 64, and none at all at L = 16, 100 and 128; all jobs bit-exact, release RTL | `make test` (sample_ctx_hold_*, sample_ctx_random_gap_*, sample_ctx_second_frame_*) |
+| engine clock during the fill, sample top, L = 128 (full build, K = 256, M = 32, 20% stream gaps) | as little power as the algorithm allows (no figure) | runs in 48.5% (2,535) of the 5,228 fill cycles (release RTL), and the gate closes 14 cycles after a pass's last token; with the former 32-cycle drain count the same test gave 60.4% (3,156) and 33 cycles | `make test` (sample_gate_fill_l128) |
 | operand isolation, L = 32 (full build) | lanes beyond L hold their operands | no operand register of the 96 absent lanes changes over a whole job | `make test` (isolation_l32) |
 | synthesis, full size, slow corner, covariance top, two contexts, several signatures per user | 360 MHz | worst slack +365 ps with ideal clocks (the synthesis tool times with ideal clocks only; the six clock gates, all the kit's ICGx1 cell, are in the netlist), on the path from apb_psel to apb_pslverr; period 1,791 ps by its layout estimate with a clock tree, set by the path from the captured APB address to PRDATA; 3,418,608 cells, 375,033 registers, 591,182 µm², peak memory 10.4 GB. Measured before the ID register was set to 1.2, the only RTL change since. Release 1.1 gave +365 ps, 1,817 ps, 3,425,608 cells, 372,730 registers and 591,819 µm² | `make synth` |
 | synthesis, full size, slow corner, sample top, two contexts, several signatures per user, registered stream port | 360 MHz | worst slack +414 ps with ideal clocks, on the path from apb_psel to apb_pslverr; period 1,922 ps by the layout estimate, set by the stream front end's path from its owner queue to the tail drop count; 3,399,809 cells, 372,434 registers, 589,656 µm², peak memory 10.0 GB. Measured before the ID register was set to 1.2, as above. Release 1.1, with the stream port unregistered, gave +53 ps on the path from the smp_tlast input to the tail drop count and 2,037 ps set by smp_tready, 3,357,374 cells, 370,061 registers and 589,162 µm² | `make synth-sample` |
-| deliberate one-line test bugs (mutants), 108 rows | every scored row killed by its test, proved equivalent by eqy or mcy, or one of at most two waived | 86 scored: 77 killed, 8 proved equivalent by eqy (M47, M58, M60, M86, M87, M89, M91, M105), 1 waived (M08); 19 rows whose line is gone with the two-context changes and 3 whose copy does not build are not scored. The whole table ran on the release RTL in 519 s, four rows at a time, in a whole CI run (`.ci/run` on a clean clone) of commit 5196645 | `make mutants` |
-| formal proofs at small sizes | every task proved | 69 tasks, all proved in 1,055 s in a whole CI run of commit 5196645 on a machine that ran a synthesis beside it. An earlier run (commit af7454c) had `dmn_stream_rx:two` run out of its 30 minutes while its assumptions admitted the halt of a filling job; that case is now left to the simulations (commit 7517899). Unbounded: the FIFO, burst queue, arbiter, DMA request cut, DMA bus rules (at one context and at two), the DMA engines' delivery to their clients and to the W channel (one context) and their charge of each response to its context (two), stream front end (the owed count at one context, the owner queue at two), sequencer with its grants, pass arbiter (no overlapping passes, a granted pass inside the source window, turns), job controller with the register file at one context (order, queue, abort, and exactly one completion or halt for every fetched descriptor within 16N + 2 cycles when every wait of its surroundings ends within N, at N = 2, 4 and 6) and at two (fetch rules, aborts, completion or halt within 49N + 34 cycles at N = 2, 6 and 10, the set-change ring at N = 2), power controller, covariance builder and the datapath's context isolation (writes and reads). Bounded: the read engine's last flag to 14 cycles, the DMA engines' delivery at two contexts to 13 cycles (read) and 11 (write), three covariance-builder properties to 18 cycles and the builder with the pass arbiter to 24 cycles. Ten cover tasks | `make formal` |
-| line and branch coverage of the RTL (rtl/ without the macro models), small build under Verilator, and the cover points of the bound checkers | at least 90% of lines and 90% of branches in each top; every cover point hit | covariance top: 98.9% of lines (2,569 of 2,597) and 96.9% of branches (1,133 of 1,169); sample top: 99.0% (2,655 of 2,681) and 97.0% (1,163 of 1,199); below 90% in branches: dmn_sum_tree in both tops (16 of 18), for the reason in the test plan; all 106 cover points of the covariance top and all 128 of the sample top hit, the two-context points among them; on commit 949582e, the release RTL, and the same figures in the whole CI run of commit 5196645 | `make coverage` |
+| deliberate one-line test bugs (mutants), 122 rows | every scored row killed by its test, proved equivalent by eqy or mcy, or one of at most two waived | 99 scored: 90 killed, 8 proved equivalent by eqy (M47, M58, M60, M86, M87, M89, M91, M105), 1 waived (M08); 20 rows whose line is gone with later changes and 3 whose copy does not build are not scored (M57, the table's second waiver, is among the lines gone). The draws for several signatures per user (M109 to M116) and the registered stream port (M117 to M122) are all killed. The whole table ran in 1,067 s, four rows at a time, in a whole CI run (`.ci/run` on a clean clone) of commit 69d3bce | `make mutants` |
+| formal proofs at small sizes | every task proved | 79 tasks, all proved in 1,170 s in a whole CI run of commit 69d3bce (release RTL). Unbounded: the FIFO, burst queue, arbiter, DMA request cut, DMA bus rules (at one context and at two), the DMA engines' delivery to their clients and to the W channel (one context) and their charge of each response to its context (two), stream front end (the owed count at one context, the owner queue at two), sequencer with its grants, pass arbiter (no overlapping passes, a granted pass inside the source window, turns), job controller with the register file at one context (order, queue, abort, and exactly one completion or halt for every fetched descriptor within 16N + 2 cycles when every wait of its surroundings ends within N, at N = 2, 4 and 6) and at two (fetch rules, aborts, completion or halt within 49N + 34 cycles at N = 2, 6 and 10, the set-change ring at N = 2), power controller, covariance builder, the datapath's context isolation (writes and reads), the stream port register (no beat lost, duplicated or reordered, smp_tready low in reset) and the list scan at K = 16 (control, order, counts and flush at S = 1 to 8, and each entry at S = 1 and 2). The list scan's entries at S = 4 and 8 are proved by k-induction of depth 24 only for surroundings that pop the list FIFO at least every other cycle while it holds entries, and with free pops every S is checked to 30 cycles from reset. Bounded: the read engine's last flag to 14 cycles, the DMA engines' delivery at two contexts to 13 cycles (read) and 11 (write), three covariance-builder properties to 18 cycles and the builder with the pass arbiter to 24 cycles. Twelve cover tasks | `make formal` |
+| line and branch coverage of the RTL (rtl/ without the macro models), small build under Verilator, and the cover points of the bound checkers | at least 90% of lines and 90% of branches in each top; every cover point hit | covariance top: 98.9% of lines (2,605 of 2,633) and 97.0% of branches (1,149 of 1,185); sample top: 99.1% (2,724 of 2,749) and 97.2% (1,198 of 1,233); below 90% in branches: dmn_sum_tree in both tops (16 of 18), for the reason in the test plan; all 119 cover points of the covariance top and all 146 of the sample top hit, those of several signatures per user and of the port register among them; whole CI run of commit 69d3bce | `make coverage` |
 | layout, covariance top, small build, two contexts | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corner, 360 MHz | met: 692,602 of 692,602 nets routed, no DRC violation; WC setup +171.9 ps, hold +45.4 ps; BC setup +424.0 ps, hold +10.3 ps; 632,254 standard cells and 26 macros, 104,228 µm² of cells, 42.6% of a 246,884 µm² die; release RTL (commit 3666e7d), one attempt | `make pnr` |
 | layout, sample top, small build, two contexts | as above | met: 686,870 of 686,870 nets routed, no DRC violation; WC setup +88.3 ps, hold +44.1 ps; BC setup +438.7 ps, hold +10.3 ps; 630,504 standard cells and 26 macros, 102,599 µm² of cells, 42.9% of a 241,540 µm² die; release RTL (commit 3666e7d). The first run was stopped by the machine running out of memory during detailed routing, and the second run of the same netlist met every target. Release 1.1's worst path, from smp_tvalid at +0.3 ps, is gone with the registered port | `make pnr` |
 | synthesized netlists, one bit-exact test each | pass | pass, two jobs of one set at different signatures per user sweeping together in the two contexts, each job's completion, list (data values, counts and second γ̂ included) and records equal to the model's: `ctx_port_pair_sigs_k64_l16` (covariance top, S = 2 and 8, 14,062 cycles) and `sample_ctx_port_pair_sigs_l16` (sample top, S = 8 and 2, 14,221 cycles), release RTL | `make gate` |
@@ -197,9 +197,9 @@ function that ends in `return`.
 | dmn_axi_dma_rd.sv | 70/70 (100.0%) | 34/35 (97.1%) | 70/70 (100.0%) | 34/35 (97.1%) |
 | dmn_axi_dma_wr.sv | 93/93 (100.0%) | 52/53 (98.1%) | 93/93 (100.0%) | 52/53 (98.1%) |
 | dmn_clock_gate.sv | 3/3 (100.0%) | 2/2 (100.0%) | 3/3 (100.0%) | 2/2 (100.0%) |
-| dmn_core.sv | no procedural code |   | no procedural code |   |
-| dmn_cov_builder.sv | not in this top |   | 130/130 (100.0%) | 54/54 (100.0%) |
-| dmn_cov_loader.sv | 174/176 (98.9%) | 69/71 (97.2%) | not in this top |   |
+| dmn_core.sv | no procedural code |    | no procedural code |    |
+| dmn_cov_builder.sv | not in this top |    | 130/130 (100.0%) | 54/54 (100.0%) |
+| dmn_cov_loader.sv | 174/176 (98.9%) | 69/71 (97.2%) | not in this top |    |
 | dmn_divider.sv | 39/39 (100.0%) | 13/13 (100.0%) | 39/39 (100.0%) | 13/13 (100.0%) |
 | dmn_dma_burst_queue.sv | 45/45 (100.0%) | 21/21 (100.0%) | 45/45 (100.0%) | 21/21 (100.0%) |
 | dmn_dma_ctx_track.sv | 18/18 (100.0%) | 15/15 (100.0%) | 18/18 (100.0%) | 15/15 (100.0%) |
@@ -208,34 +208,36 @@ function that ends in `return`.
 | dmn_fifo.sv | 18/19 (94.7%) | 13/14 (92.9%) | 18/19 (94.7%) | 13/14 (92.9%) |
 | dmn_job_cpl.sv | 63/63 (100.0%) | 32/32 (100.0%) | 63/63 (100.0%) | 32/32 (100.0%) |
 | dmn_job_ctrl.sv | 54/55 (98.2%) | 27/28 (96.4%) | 54/55 (98.2%) | 27/28 (96.4%) |
-| dmn_job_fetch.sv | 77/77 (100.0%) | 26/26 (100.0%) | 77/77 (100.0%) | 26/26 (100.0%) |
-| dmn_job_seq.sv | 204/214 (95.3%) | 110/120 (91.7%) | 206/214 (96.3%) | 111/120 (92.5%) |
+| dmn_job_fetch.sv | 78/78 (100.0%) | 26/26 (100.0%) | 78/78 (100.0%) | 26/26 (100.0%) |
+| dmn_job_seq.sv | 204/214 (95.3%) | 110/120 (91.7%) | 207/214 (96.7%) | 112/120 (93.3%) |
 | dmn_lane_role.sv | 17/17 (100.0%) | 5/5 (100.0%) | 17/17 (100.0%) | 5/5 (100.0%) |
+| dmn_list_scan.sv | 70/70 (100.0%) | 31/31 (100.0%) | 70/70 (100.0%) | 31/31 (100.0%) |
 | dmn_mac_array.sv | 38/38 (100.0%) | 13/14 (92.9%) | 38/38 (100.0%) | 13/14 (92.9%) |
 | dmn_mac_column.sv | 52/52 (100.0%) | 26/27 (96.3%) | 52/52 (100.0%) | 26/27 (96.3%) |
 | dmn_mac_lane.sv | 215/215 (100.0%) | 93/94 (98.9%) | 215/215 (100.0%) | 93/94 (98.9%) |
 | dmn_mult_pipe.sv | 48/48 (100.0%) | 17/18 (94.4%) | 48/48 (100.0%) | 17/18 (94.4%) |
 | dmn_multiplier.sv | 56/56 (100.0%) | 9/9 (100.0%) | 56/56 (100.0%) | 9/9 (100.0%) |
 | dmn_pass_arbiter.sv | 26/26 (100.0%) | 10/10 (100.0%) | 26/26 (100.0%) | 10/10 (100.0%) |
-| dmn_pkg.sv | no procedural code |   | no procedural code |   |
+| dmn_pkg.sv | no procedural code |    | no procedural code |    |
 | dmn_power_ctrl.sv | 10/10 (100.0%) | 4/4 (100.0%) | 10/10 (100.0%) | 4/4 (100.0%) |
 | dmn_ram_1r1w.sv | 1/1 (100.0%) | 0/0 (-%) | 1/1 (100.0%) | 0/0 (-%) |
 | dmn_ram_1rw.sv | 1/1 (100.0%) | 0/0 (-%) | 1/1 (100.0%) | 0/0 (-%) |
-| dmn_regs.sv | 230/234 (98.3%) | 107/110 (97.3%) | 233/234 (99.6%) | 109/110 (99.1%) |
+| dmn_regs.sv | 232/236 (98.3%) | 109/112 (97.3%) | 235/236 (99.6%) | 111/112 (99.1%) |
 | dmn_reset_sync.sv | 5/5 (100.0%) | 2/2 (100.0%) | 5/5 (100.0%) | 2/2 (100.0%) |
-| dmn_result_writer.sv | 177/184 (96.2%) | 85/91 (93.4%) | 183/184 (99.5%) | 88/91 (96.7%) |
+| dmn_result_writer.sv | 140/147 (95.2%) | 68/74 (91.9%) | 146/147 (99.3%) | 71/74 (95.9%) |
 | dmn_row_bcast.sv | 33/33 (100.0%) | 15/16 (93.8%) | 33/33 (100.0%) | 15/16 (93.8%) |
 | dmn_rr_arbiter.sv | 29/29 (100.0%) | 13/13 (100.0%) | 29/29 (100.0%) | 13/13 (100.0%) |
 | dmn_scalar.sv | 188/188 (100.0%) | 72/72 (100.0%) | 188/188 (100.0%) | 72/72 (100.0%) |
 | dmn_sequencer.sv | 201/201 (100.0%) | 69/70 (98.6%) | 193/201 (96.0%) | 64/70 (91.4%) |
 | dmn_sig_store.sv | 97/99 (98.0%) | 50/52 (96.2%) | 97/99 (98.0%) | 50/52 (96.2%) |
-| dmn_stream_rx.sv | not in this top |   | 127/130 (97.7%) | 44/47 (93.6%) |
+| dmn_stream_rx.sv | not in this top |    | 127/130 (97.7%) | 44/47 (93.6%) |
+| dmn_stream_skid.sv | not in this top |    | 32/32 (100.0%) | 18/18 (100.0%) |
 | dmn_sum_tree.sv | 41/41 (100.0%) | 16/18 (88.9%) | 41/41 (100.0%) | 16/18 (88.9%) |
 | dmn_token_pipe.sv | 28/28 (100.0%) | 10/10 (100.0%) | 28/28 (100.0%) | 10/10 (100.0%) |
-| dmn_top_covariance.sv | no procedural code |   | not in this top |   |
-| dmn_top_sample.sv | not in this top |   | no procedural code |   |
+| dmn_top_covariance.sv | no procedural code |    | not in this top |    |
+| dmn_top_sample.sv | not in this top |    | no procedural code |    |
 | dmn_tri_mem.sv | 46/47 (97.9%) | 27/28 (96.4%) | 46/47 (97.9%) | 27/28 (96.4%) |
-| **total** | 2569/2597 (98.9%) | 1133/1169 (96.9%) | 2655/2681 (99.0%) | 1163/1199 (97.0%) |
+| **total** | 2605/2633 (98.9%) | 1149/1185 (97.0%) | 2724/2749 (99.1%) | 1198/1233 (97.2%) |
 
 ## Known issues
 
@@ -268,6 +270,13 @@ Each item is listed with its reason. None of them fails CI.
   source resumes in exactly the cycle in which the front end sees its
   16-cycle silence end, a one-cycle window release still happens; the tests
   keep within the stated bound, but this case is not proved.
+- The port register never fills with both beats because the builder has no
+  room: smp_tready follows the front end's wish one cycle late, and that
+  wish already counts the room of the next cycle. This was reasoned and
+  seen in every small-build sample test under Verilator, not proved, so the
+  cover point for that case is a single beat held while the room is low
+  (`cover_held_room_low`), and both beats are held only after a beat M·L
+  without tlast (`cover_two_held`).
 - With the stream disabled and no frame owed, the front end's clock gate
   may open without any idle test noticing, because the idle tests count
   value changes, not clock edges (shown by mutant M120, which the source

@@ -2386,6 +2386,17 @@ grow by about a third before one job bounds it. The CPU time of this run
 was not measured. Each new feature adds to the total work, so its tests
 must share the cores in the same way.
 
+A later whole ``.ci/run`` on a clean clone of commit 4a836fb (release 1.2
+with its documents), with an empty HOME and no other work, on a machine of
+eight cores that reports a 2.00 GHz Xeon, passed with every test, proof,
+cover point and mutant of the run above, but in 3,036 s (50.6 minutes),
+outside the half hour. Every step took about 2.3 times as long as above:
+unit runs ended at 701 s, the Verilator tests at 968 s, mutants at
+2,473 s, formal at 2,542 s, the sample top's tests at 2,805 s and the
+covariance top's at 3,036 s. The work was the same, so the machine was
+slower; its cause was not looked into, and the earlier machine's clock was
+not recorded. The half hour is met on the first machine only.
+
 Netlists
 --------
 

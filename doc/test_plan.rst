@@ -2390,12 +2390,13 @@ A later whole ``.ci/run`` on a clean clone of commit 4a836fb (release 1.2
 with its documents), with an empty HOME and no other work, on a machine of
 eight cores that reports a 2.00 GHz Xeon, passed with every test, proof,
 cover point and mutant of the run above, but in 3,036 s (50.6 minutes),
-outside the half hour. Every step took about 2.3 times as long as above:
-unit runs ended at 701 s, the Verilator tests at 968 s, mutants at
-2,473 s, formal at 2,542 s, the sample top's tests at 2,805 s and the
-covariance top's at 3,036 s. The work was the same, so the machine was
-slower; its cause was not looked into, and the earlier machine's clock was
-not recorded. The half hour is met on the first machine only.
+outside the half hour. Each step took 2.0 to 2.6 times as long as above
+(2.3 for the whole run): unit runs ended at 701 s, the Verilator tests at
+968 s, mutants at 2,473 s, formal at 2,542 s, the sample top's tests at
+2,805 s and the covariance top's at 3,036 s. Both runs did the same work;
+what made the second machine slower was not looked into, and the earlier
+machine's clock was not recorded. The half hour is met on the first
+machine only.
 
 Netlists
 --------

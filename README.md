@@ -257,8 +257,8 @@ Each item is listed with its reason. None of them fails CI.
   passed its check and not failed. The rule comes from the interface
   chapter; the block's own charge is not read.
 - A whole `.ci/run` on a clean clone of release 1.2 passed in 1,312 s on
-  one machine of eight cores and in 3,036 s on another, where every step
-  took about 2.3 times as long with the same work (the test plan gives
+  one machine of eight cores and in 3,036 s on another, where each step
+  took 2.0 to 2.6 times as long with the same work (the test plan gives
   both). The requirements' half hour is met on the first machine only.
 - Each full-size synthesis needs about 10 GB and half an hour, so it runs
   only on a machine that has that memory free. No equivalence check, layout

@@ -198,7 +198,7 @@ module dmn_job_fetch
   assign desc_data_ready = 1'b1;
 
   logic unused_inputs;
-  assign unused_inputs = ^{desc.reserved_2c, desc_data_last,
+  assign unused_inputs = ^{desc.ap_word, desc_data_last,
                            host_cfg.enable, host_cfg.stream_enable, host_cfg.cq_base,
                            host_cfg.cq_size, host_cfg.cq_head};
 

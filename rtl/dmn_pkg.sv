@@ -25,6 +25,21 @@ package dmn_pkg;
 `endif
   localparam int unsigned CONTEXTS_MAX = 2;
   localparam int unsigned CTX_W = 1;
+
+  // Banks: the Σ⁻¹ and Σ_y triangles, β column, pending update and scalar
+  // state of one access point. An ordinary job holds one bank, a cell-free
+  // job one per access point. Context 0 takes banks from 0 upward, context 1
+  // from NBANKS - 1 downward.
+`ifdef DMN_ONE_CONTEXT
+  localparam int unsigned NBANKS = 1;
+`else
+  localparam int unsigned NBANKS = 4;
+`endif
+  localparam int unsigned NBANKS_MAX = 4;
+  localparam int unsigned AP_BANK_W = 2;
+  localparam int unsigned APS_W = 3;  // B, 0 to NBANKS_MAX
+  typedef logic [AP_BANK_W-1:0] ap_bank_t;
+  typedef logic [NBANKS_MAX-1:0] bank_mask_t;
   localparam int unsigned M_MAX = 256;
 
   // Derived index widths
@@ -73,6 +88,12 @@ package dmn_pkg;
   localparam int unsigned G_W = 52;  // S22.30
   localparam int unsigned G_F = 30;
   localparam int unsigned RECIP_T = 32;  // reciprocal mantissa bits
+  localparam int unsigned BETA_W = 16;  // U1.15, 1.0 = 0x8000
+  localparam int unsigned BETA_F = 15;
+  localparam int unsigned WEIGHT_W = 16;  // U1.15, 1.0 = 0x8000
+  localparam int unsigned WEIGHT_F = 15;
+  localparam logic [BETA_W-1:0] BETA_ONE = 16'h8000;
+  localparam logic [WEIGHT_W-1:0] WEIGHT_ONE = 16'h8000;
 
   // Exact row sums of the Σ_y pass: doubled product of S15 and b
   // summed over LANES lanes, fraction B_F
@@ -89,6 +110,8 @@ package dmn_pkg;
   typedef logic signed [E_W-1:0] e_value_t;
   typedef logic signed [G_W-1:0] g_value_t;
   typedef logic signed [T_W-1:0] t_part_t;
+  typedef logic [BETA_W-1:0] beta_t;
+  typedef logic [WEIGHT_W-1:0] weight_t;
 
   typedef struct packed {
     sy_part_t im;
@@ -173,7 +196,7 @@ package dmn_pkg;
   typedef struct packed {
     logic [63:0] decision_threshold;  // 0x38, gamma format
     logic [63:0] exit_threshold;      // 0x30, gamma format
-    logic [31:0] reserved_2c;         // 0x2c
+    logic [31:0] ap_word;             // 0x2c, AP table address | B
     logic [31:0] conv_base;           // 0x28
     logic [7:0]  log2_sigs;           // 0x27, signatures per user
     logic [7:0]  sample_shift;        // 0x26
@@ -191,6 +214,36 @@ package dmn_pkg;
     logic [15:0] num_users;           // 0x04
     logic [31:0] job_tag;             // 0x00
   } desc_t;
+
+  // AP word: B in bits 4:0, the 32-byte aligned AP table address above.
+  // Zero for an ordinary job.
+  localparam int unsigned AP_WORD_B_W = 5;
+  localparam int unsigned AP_TABLE_ALIGN = 32;
+
+  // AP table: a 32-byte header, then one 32-byte record per access point.
+  // The β table holds one column of K/S 16-bit entries per access point,
+  // column b at beta_base + b·2·K/S.
+  localparam int unsigned AP_HEADER_BYTES = 32;
+  localparam int unsigned AP_RECORD_BYTES = 32;
+
+  typedef struct packed {
+    logic [191:0] reserved_08;        // 0x08
+    logic [31:0]  reserved_04;        // 0x04
+    logic [31:0]  beta_base;          // 0x00, 16-byte aligned
+  } ap_header_t;
+
+  typedef struct packed {
+    logic [63:0] reserved_18;         // 0x18
+    logic [31:0] sy_pitch;            // 0x14
+    logic [31:0] sy_base;             // 0x10
+    logic [31:0] reserved_0c;         // 0x0c
+    logic [7:0]  reserved_0b;         // 0x0b
+    logic [7:0]  sample_shift;        // 0x0a
+    logic [15:0] weight;              // 0x08, U1.15
+    logic [31:0] inv_sigma2;          // 0x04
+    logic [15:0] inv_m;               // 0x02
+    logic [15:0] num_antennas;        // 0x00
+  } ap_record_t;
 
   // Ring indices carry a wrap bit above the index
   localparam int unsigned RING_IDX_W = 16;
@@ -212,8 +265,24 @@ package dmn_pkg;
     return next;
   endfunction
 
+  // Checked parameters of one access point. An ordinary job has one, taken
+  // from its descriptor with weight 1.0.
+  typedef struct packed {
+    logic [M_W-1:0]          num_antennas;
+    logic [INV_M_W-1:0]      inv_m;
+    logic [INV_SIGMA2_W-1:0] inv_sigma2;
+    weight_t                 weight;
+    logic [3:0]              sample_shift;
+    logic [ADDR_W-1:0]       sy_base;
+    logic [ADDR_W-1:0]       sy_pitch;
+  } ap_params_t;
+
   // Shadow parameters of the running job, decoded and checked
   typedef struct packed {
+    logic [APS_W-1:0]      num_aps;     // B of the AP word, 0 for an ordinary job
+    ap_bank_t              first_bank;
+    logic [ADDR_W-1:0]     beta_base;
+    ap_params_t [NBANKS_MAX-1:0] aps;
     logic [31:0]           job_tag;
     ring_ptr_t             desc_ptr;
     logic [K_W-1:0]        num_users;
@@ -320,6 +389,7 @@ package dmn_pkg;
     logic             first;
     logic             last;
     logic             bank;  // y buffer of a build pass
+    ap_bank_t         ap_bank;
   } token_t;
 
   // Token of one wordline of a pass, from the sequencer or the Σ_y source
@@ -338,6 +408,7 @@ package dmn_pkg;
     token.first = wordline == '0;
     token.last = wordline == last;
     token.bank = bank;
+    token.ap_bank = '0;
     return token;
   endfunction
 
@@ -390,6 +461,7 @@ package dmn_pkg;
   localparam logic [5:0] REG_CTX_JOB_DECIDE_LO = 6'h20;
   localparam logic [5:0] REG_CTX_JOB_DECIDE_HI = 6'h24;
   localparam logic [5:0] REG_CTX_JOB_SIGS = 6'h28;
+  localparam logic [5:0] REG_CTX_JOB_APS = 6'h2c;
 
   // ID: product code "DMN" and the release, major and minor
   localparam logic [23:0] ID_PRODUCT = 24'h44_4d4e;
@@ -409,7 +481,8 @@ package dmn_pkg;
     PHASE_COMPLETE   = 4'd7,
     PHASE_CQ_WAIT    = 4'd8,
     PHASE_HALTED     = 4'd9,
-    PHASE_SET_WAIT   = 4'd10
+    PHASE_SET_WAIT   = 4'd10,
+    PHASE_BANK_WAIT  = 4'd11
   } job_phase_e;
 
   // Register file to job controller
@@ -453,6 +526,14 @@ package dmn_pkg;
     logic       stream_error;
     logic [7:0] flags;
   } host_events_t;
+
+  // Bank of AP i of a job in the given context
+  function automatic ap_bank_t job_bank(ctx_t ctx, logic [AP_BANK_W-1:0] ap);
+    if (ctx == '0) begin
+      return ap;
+    end
+    return ap_bank_t'(NBANKS - 1) - ap;
+  endfunction
 
   // Resident signature set
   typedef struct packed {

@@ -562,6 +562,10 @@ module dmn_regs
     job_params.list_base,
     job_params.list_capacity,
     job_params.conv_base,
+    job_params.num_aps,
+    job_params.first_bank,
+    job_params.beta_base,
+    job_params.aps,
     bank_params
   };
 

@@ -624,6 +624,9 @@ module dmn_engine
       .result_valid       (result_valid[ctx]),
       .result_d           (result_d[ctx]),
       .result_g           (result_g[ctx]),
+      // verilator lint_off PINCONNECTEMPTY
+      .result_g_all       (),
+      // verilator lint_on PINCONNECTEMPTY
       .result_gamma       (result_gamma[ctx]),
       .result_rejected    (result_rejected[ctx]),
       .result_saturated   (result_saturated[ctx]),

@@ -25,6 +25,7 @@ rtl/dmn_tri_mem.sv
 rtl/dmn_pass_arbiter.sv
 rtl/dmn_sequencer.sv
 rtl/dmn_divider.sv
+rtl/dmn_scalar_combine.sv
 rtl/dmn_scalar.sv
 rtl/dmn_engine.sv
 rtl/dmn_regs.sv
@@ -40,6 +41,8 @@ rtl/dmn_axi_dma_rd.sv
 rtl/dmn_axi_dma_wr.sv
 rtl/dmn_axi_dma.sv
 rtl/dmn_sig_store.sv
+rtl/dmn_beta_loader.sv
+rtl/dmn_beta_store.sv
 rtl/dmn_list_scan.sv
 rtl/dmn_result_writer.sv
 rtl/dmn_stream_skid.sv

@@ -3,18 +3,24 @@ module dmn_scalar_checker
   import dmn_pkg::*;
 #(
     parameter int unsigned LATENCY_MAX = 34,
-    parameter int unsigned PASS_MIN = 20
+    parameter int unsigned PASS_MIN = 20,
+    parameter int unsigned CLUSTER_EXTRA = 7
 ) (
     input logic     clk,
     input logic     rst_n,
     input logic     flush,
     input logic     c_valid,
+    input logic     c_first,
+    input logic     [APS_W-1:0] cluster_count,
+    input beta_t    [NBANKS_MAX-1:0] cluster_beta,
+    input weight_t  [NBANKS_MAX-1:0] cluster_weight,
     input gamma_t   gamma_old,
     input logic     q_valid,
     input logic     q_last,
     input logic     result_valid,
     input e_value_t result_d,
     input g_value_t result_g,
+    input g_value_t [NBANKS_MAX-1:0] result_g_all,
     input gamma_t   result_gamma,
     input logic     result_rejected,
     input logic     result_saturated,
@@ -27,9 +33,14 @@ module dmn_scalar_checker
 
   localparam int unsigned TIMER_W = 8;
 
-  // Update tracking
+  // Update tracking: c and pass counts of the open update
   logic open;
   logic last_seen;
+  logic [APS_W-1:0] count;
+  logic [APS_W-1:0] c_seen;
+  logic [APS_W-1:0] passes_seen;
+  logic unit;
+  logic [TIMER_W-1:0] latency_limit;
   gamma_t gamma_expected;
   logic [TIMER_W-1:0] since_c;
   logic [TIMER_W-1:0] since_last;
@@ -55,7 +66,7 @@ module dmn_scalar_checker
       end else if (open && since_c != '1) begin
         since_c <= since_c + 1'b1;
       end
-      if (q_valid && q_last) begin
+      if (q_valid && q_last && passes_seen + 1'b1 == count) begin
         last_seen   <= 1'b1;
         since_last  <= TIMER_W'(1);
         pass_length <= since_c + 1'b1;
@@ -66,17 +77,49 @@ module dmn_scalar_checker
   end
 
   always_ff @(posedge clk) begin
-    if (c_valid) begin
+    if (c_valid && c_first) begin
       gamma_expected <= gamma_old;
+      count          <= cluster_count;
+      unit           <= cluster_count == APS_W'(1) && cluster_beta[0] == BETA_ONE
+          && cluster_weight[0] == WEIGHT_ONE;
     end
   end
 
-  // Handshake order
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      c_seen      <= '0;
+      passes_seen <= '0;
+    end else if (c_valid && c_first) begin
+      c_seen      <= APS_W'(1);
+      passes_seen <= '0;
+    end else begin
+      if (c_valid) begin
+        c_seen <= c_seen + 1'b1;
+      end
+      if (q_valid && q_last) begin
+        passes_seen <= passes_seen + 1'b1;
+      end
+    end
+  end
+
+  assign latency_limit = unit ? TIMER_W'(LATENCY_MAX)
+                              : TIMER_W'(LATENCY_MAX + CLUSTER_EXTRA) + TIMER_W'(count) - 1'b1;
+
+  // Handshake order: c_1, Y_1, c_2, Y_2, ... up to the cluster count
   a_c_not_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) c_valid |-> !open && !result_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) c_valid && c_first |-> !open && !result_valid);
+
+  a_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      c_valid && c_first |-> cluster_count >= APS_W'(1) && cluster_count <= APS_W'(NBANKS_MAX));
+
+  a_c_continues :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      c_valid && !c_first |-> open && c_seen < count && passes_seen == c_seen);
 
   a_q_in_update :
-  assert property (@(posedge clk) disable iff (!rst_n) q_valid |-> open && !last_seen);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      q_valid |-> open && !last_seen && passes_seen < c_seen && !c_valid);
 
   a_last_with_valid :
   assert property (@(posedge clk) disable iff (!rst_n) q_last |-> q_valid);
@@ -98,11 +141,11 @@ module dmn_scalar_checker
   // Latency from q_last; a short pass may wait for 1/c^2
   a_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
-      open && last_seen && pass_length >= TIMER_W'(PASS_MIN) |-> since_last <= TIMER_W'(LATENCY_MAX));
+      open && last_seen && pass_length >= TIMER_W'(PASS_MIN) |-> since_last <= latency_limit);
 
   a_latency_short :
   assert property (@(posedge clk) disable iff (!rst_n)
-      open && last_seen |-> since_last <= TIMER_W'(LATENCY_MAX + PASS_MIN));
+      open && last_seen |-> since_last <= latency_limit + TIMER_W'(PASS_MIN + CLUSTER_EXTRA));
 
   // Results
   a_result_known :
@@ -112,12 +155,26 @@ module dmn_scalar_checker
 
   a_rejected_keeps :
   assert property (@(posedge clk) disable iff (!rst_n)
-      result_valid && result_rejected |-> result_d == '0 && result_g == '0
+      result_valid && result_rejected |-> result_d == '0 && result_g_all == '0
           && result_gamma == gamma_expected);
 
   a_no_move_no_g :
   assert property (@(posedge clk) disable iff (!rst_n)
-      result_valid && result_d == '0 |-> result_g == '0);
+      result_valid && result_d == '0 |-> result_g_all == '0);
+
+  a_g_first_position :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      result_valid |-> result_g == result_g_all[0]);
+
+  for (genvar pos = 1; pos < NBANKS_MAX; pos++) begin : g_position
+    a_g_past_count :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        result_valid && APS_W'(pos) >= count |-> result_g_all[pos] == '0);
+
+    a_g_opposes_d :
+    assert property (@(posedge clk) disable iff (!rst_n) result_valid |->
+        (result_d > 0 -> result_g_all[pos] <= 0) && (result_d < 0 -> result_g_all[pos] >= 0));
+  end
 
   // γ̂_new = γ̂_old + d keeps the estimate inside [0, 2^39 - 1]
   a_gamma_moves_by_d :

@@ -6,6 +6,7 @@ rtl/dmn_ram_1rw.sv
 rtl/dmn_ram_1r1w.sv
 rtl/dmn_multiplier.sv
 rtl/dmn_divider.sv
+rtl/dmn_scalar_combine.sv
 rtl/dmn_scalar.sv
 rtl/dmn_add_select.sv
 rtl/dmn_token_pipe.sv

@@ -7,6 +7,8 @@ module tb_scalar;
   localparam int unsigned PASS_MIN = 20;
   localparam int unsigned WATCHDOG = 500;
   localparam int unsigned FLUSH_QUIET = 60;
+  // weighted N and dβ after the last q, and one cycle for each further position
+  localparam int unsigned CLUSTER_EXTRA = 7;
 
   typedef struct {
     int      gap;
@@ -25,7 +27,11 @@ module tb_scalar;
   // verilator lint_on SYNCASYNCNET
   logic     flush;
   logic     c_valid;
+  logic     c_first;
   c_value_t c_value;
+  logic     [APS_W-1:0] cluster_count;
+  beta_t    [NBANKS_MAX-1:0] cluster_beta;
+  weight_t  [NBANKS_MAX-1:0] cluster_weight;
   gamma_t   gamma_old;
   logic     q_valid;
   logic     q_last;
@@ -38,6 +44,7 @@ module tb_scalar;
   logic     result_valid;
   e_value_t result_d;
   g_value_t result_g;
+  g_value_t [NBANKS_MAX-1:0] result_g_all;
   gamma_t   result_gamma;
   logic     result_rejected;
   logic     result_saturated;
@@ -47,8 +54,12 @@ module tb_scalar;
       .rst_n(rst_n),
       .flush(flush),
       .c_valid(c_valid),
+      .c_first(c_first),
       .c_value(c_value),
       .gamma_old(gamma_old),
+      .cluster_count(cluster_count),
+      .cluster_beta(cluster_beta),
+      .cluster_weight(cluster_weight),
       .q_valid(q_valid),
       .q_last(q_last),
       .q_native_present(q_native_present),
@@ -60,6 +71,7 @@ module tb_scalar;
       .result_valid(result_valid),
       .result_d(result_d),
       .result_g(result_g),
+      .result_g_all(result_g_all),
       .result_gamma(result_gamma),
       .result_rejected(result_rejected),
       .result_saturated(result_saturated)
@@ -98,6 +110,10 @@ module tb_scalar;
     q_t_reflected       = $bits(t_word_t)'({$urandom, $urandom, $urandom, $urandom});
     c_value             = C_W'({$urandom, $urandom});
     gamma_old           = GAMMA_W'({$urandom, $urandom});
+    c_first             = 1'($urandom);
+    cluster_count       = APS_W'($urandom);
+    cluster_beta        = $bits(cluster_beta)'({$urandom, $urandom});
+    cluster_weight      = $bits(cluster_weight)'({$urandom, $urandom});
   endtask
 
   int passed;
@@ -106,6 +122,9 @@ module tb_scalar;
   int latency_max;
   int latency_short_max;
   int flush_cases;
+  int cluster_cases;
+  int cluster_latency_max;
+  int single_latency[string];
 
   task automatic fail(input string name, input string what);
     failed++;
@@ -137,9 +156,13 @@ module tb_scalar;
     end
 
     repeat (idle) @(negedge clk);
-    c_valid   = 1'b1;
-    c_value   = c;
-    gamma_old = gamma;
+    c_valid        = 1'b1;
+    c_first        = 1'b1;
+    c_value        = c;
+    gamma_old      = gamma;
+    cluster_count  = APS_W'(1);
+    cluster_beta   = {NBANKS_MAX{BETA_ONE}};
+    cluster_weight = {NBANKS_MAX{WEIGHT_ONE}};
     @(negedge clk);
     c_cycle = cycle;
     c_valid = 1'b0;
@@ -201,6 +224,10 @@ module tb_scalar;
     end
 
     latency = cycle - last_cycle + 1;
+    single_latency[name] = latency;
+    if (result_g_all !== {{(NBANKS_MAX - 1) {G_W'(0)}}, exp_g}) begin
+      fail(name, $sformatf("g of positions 1 and up %h, want zero", result_g_all));
+    end
     if (result_d !== exp_d || result_g !== exp_g || result_gamma !== exp_gamma
         || result_rejected !== exp_rej || result_saturated !== exp_sat) begin
       fail(name, $sformatf(
@@ -248,6 +275,173 @@ module tb_scalar;
     end
   endtask
 
+  typedef struct {
+    c_value_t c;
+    beta_t    beta;
+    weight_t  weight;
+    int       first_gap;
+    int       lead_gap;
+    g_value_t exp_g;
+    row_cycle_t rows[$];
+  } position_t;
+
+  // One cluster update: c_1, Y_1, c_2, Y_2, ... as the positions' gaps say,
+  // an optional flush, and the result of the whole update
+  task automatic run_cluster(input string name, input int idle, input int count,
+                             input gamma_t gamma, input int flush_at, input position_t pos[],
+                             input e_value_t exp_d, input gamma_t exp_gamma,
+                             input logic exp_rej, input logic exp_sat);
+    int c_at[$];
+    int q_at[$];
+    int q_pos[$];
+    int q_row[$];
+    int offset;
+    int last_q;
+    int now;
+    int c_next;
+    int q_next;
+    int first_cycle;
+    int last_cycle;
+    int latency;
+    int limit;
+    int waited;
+    int seen_before;
+    bit flushed;
+    string single;
+    g_value_t [NBANKS_MAX-1:0] exp_g;
+
+    // schedule, in cycles after c_1
+    offset = 0;
+    last_q = 0;
+    for (int k = 0; k < count; k++) begin
+      if (k > 0) offset = last_q + pos[k].lead_gap;
+      c_at.push_back(offset);
+      offset += pos[k].first_gap;
+      foreach (pos[k].rows[i]) begin
+        if (i > 0) offset += pos[k].rows[i].gap + 1;
+        q_at.push_back(offset);
+        q_pos.push_back(k);
+        q_row.push_back(i);
+      end
+      last_q = offset;
+    end
+    for (int k = 0; k < NBANKS_MAX; k++) begin
+      exp_g[k] = k < count ? pos[k].exp_g : '0;
+    end
+
+    repeat (idle) @(negedge clk);
+    first_cycle = cycle;
+    now = 0;
+    c_next = 0;
+    q_next = 0;
+    flushed = 1'b0;
+    last_cycle = 0;
+    while ((c_next < count || q_next < q_at.size()) && !flushed) begin
+      if (now == flush_at && now > 0) begin
+        flush   = 1'b1;
+        flushed = 1'b1;
+      end else if (c_next < count && c_at[c_next] == now) begin
+        c_valid = 1'b1;
+        c_first = c_next == 0;
+        c_value = pos[c_next].c;
+        if (c_next == 0) begin
+          gamma_old = gamma;
+          cluster_count = APS_W'(count);
+          for (int k = 0; k < NBANKS_MAX; k++) begin
+            cluster_beta[k]   = pos[k].beta;
+            cluster_weight[k] = pos[k].weight;
+          end
+        end
+        c_next++;
+      end else if (q_next < q_at.size() && q_at[q_next] == now) begin
+        q_valid             = 1'b1;
+        q_last              = q_row[q_next] == pos[q_pos[q_next]].rows.size() - 1;
+        q_native_present    = pos[q_pos[q_next]].rows[q_row[q_next]].native_present;
+        q_b_native          = pos[q_pos[q_next]].rows[q_row[q_next]].b_native;
+        q_t_native          = pos[q_pos[q_next]].rows[q_row[q_next]].t_native;
+        q_reflected_present = pos[q_pos[q_next]].rows[q_row[q_next]].reflected_present;
+        q_b_reflected       = pos[q_pos[q_next]].rows[q_row[q_next]].b_reflected;
+        q_t_reflected       = pos[q_pos[q_next]].rows[q_row[q_next]].t_reflected;
+        q_next++;
+      end
+      @(negedge clk);
+      last_cycle = cycle;
+      c_valid = 1'b0;
+      flush = 1'b0;
+      drive_idle();
+      now++;
+    end
+
+    waited = 0;
+    while (!flushed && !result_valid) begin
+      if (now == flush_at) begin
+        flush   = 1'b1;
+        flushed = 1'b1;
+      end
+      @(negedge clk);
+      flush = 1'b0;
+      now++;
+      waited++;
+      if (waited > WATCHDOG) begin
+        fail(name, "no result within the watchdog");
+        return;
+      end
+    end
+
+    if (flushed) begin
+      flush_cases++;
+      @(negedge clk);
+      seen_before = results_seen;
+      repeat (FLUSH_QUIET) @(negedge clk);
+      if (results_seen != seen_before) begin
+        fail(name, "result after flush");
+      end else begin
+        passed++;
+      end
+      return;
+    end
+
+    // a cluster of one with weight and β one takes the single update's cycles
+    cluster_cases++;
+    latency = cycle - last_cycle + 1;
+    limit = LATENCY_MAX + CLUSTER_EXTRA + count - 1;
+    if (last_cycle - first_cycle - c_at[count-1] < PASS_MIN) begin
+      limit += PASS_MIN + CLUSTER_EXTRA;
+    end
+    single = "";
+    if (name.len() > 11 && name.substr(name.len() - 11, name.len() - 1) == "_as_cluster") begin
+      single = name.substr(0, name.len() - 12);
+    end
+    if (result_d !== exp_d || result_g_all !== exp_g || result_g !== exp_g[0]
+        || result_gamma !== exp_gamma || result_rejected !== exp_rej
+        || result_saturated !== exp_sat) begin
+      fail(name, $sformatf(
+           "got d %h g %h gamma %h rej %b sat %b, want d %h g %h gamma %h rej %b sat %b",
+           result_d, result_g_all, result_gamma, result_rejected, result_saturated,
+           exp_d, exp_g, exp_gamma, exp_rej, exp_sat));
+    end else if (latency > limit) begin
+      fail(name, $sformatf("latency %0d cycles after the last q, limit %0d", latency, limit));
+    end else if (single != "" && !single_latency.exists(single)) begin
+      fail(name, $sformatf("no single update %s ran before it", single));
+    end else if (single != "" && single_latency[single] != latency) begin
+      fail(name, $sformatf("latency %0d cycles, %0d as a single update", latency,
+                           single_latency[single]));
+    end else begin
+      passed++;
+    end
+    if (last_cycle - first_cycle - c_at[count-1] >= PASS_MIN && latency > cluster_latency_max) begin
+      cluster_latency_max = latency;
+    end
+    @(negedge clk);
+    now++;
+    while (now <= flush_at) begin
+      if (now == flush_at) flush = 1'b1;
+      @(negedge clk);
+      flush = 1'b0;
+      now++;
+    end
+  endtask
+
   initial begin
     string path;
     string line;
@@ -270,6 +464,13 @@ module tb_scalar;
     q_value_t exp_q;
     row_cycle_t rows[$];
     row_cycle_t one;
+    position_t positions[];
+    int count_field;
+    logic [63:0] c_field;
+    logic [15:0] beta_field;
+    logic [15:0] weight_field;
+    int lead_gap;
+    logic [63:0] g_field;
     int gap;
     logic [63:0] parts[8];
 
@@ -279,6 +480,8 @@ module tb_scalar;
     latency_max = 0;
     latency_short_max = 0;
     flush_cases = 0;
+    cluster_cases = 0;
+    cluster_latency_max = 0;
     rst_n = 1'b0;
     flush = 1'b0;
     c_valid = 1'b0;
@@ -300,6 +503,46 @@ module tb_scalar;
     while ($fgets(
         line, fd
     ) != 0) begin
+      if (line.len() > 0 && line[0] == "X") begin
+        fields = $sscanf(line, "X %d %d %h %d %h %h %d %d %s", idle, count_field, gamma,
+                         flush_at, exp_d, exp_gamma, exp_rej, exp_sat, name);
+        if (fields != 9) $fatal(1, "unparsed cluster line: %s", line);
+        positions = new[NBANKS_MAX];
+        for (int k = 0; k < NBANKS_MAX; k++) begin
+          if ($fgets(line, fd) == 0) $fatal(1, "vector file ends inside %s", name);
+          fields = $sscanf(line, "P %h %h %h %d %d %d %h", c_field, beta_field, weight_field,
+                           first_gap, lead_gap, count, g_field);
+          if (fields != 7) $fatal(1, "unparsed position line in %s: %s", name, line);
+          positions[k].c = C_W'(c_field);
+          positions[k].beta = beta_field;
+          positions[k].weight = weight_field;
+          positions[k].first_gap = first_gap;
+          positions[k].lead_gap = lead_gap;
+          positions[k].exp_g = G_W'(g_field);
+          for (int i = 0; i < count; i++) begin
+            if ($fgets(line, fd) == 0) $fatal(1, "vector file ends inside %s", name);
+            fields = $sscanf(line, "Q %d %d %h %h %h %h %d %h %h %h %h", gap, native_present,
+                             parts[0], parts[1], parts[2], parts[3], reflected_present,
+                             parts[4], parts[5], parts[6], parts[7]);
+            if (fields != 11) $fatal(1, "unparsed row line in %s: %s", name, line);
+            one.gap = gap;
+            one.native_present = native_present;
+            one.b_native.re = B_W'(parts[0]);
+            one.b_native.im = B_W'(parts[1]);
+            one.t_native.re = T_W'(parts[2]);
+            one.t_native.im = T_W'(parts[3]);
+            one.reflected_present = reflected_present;
+            one.b_reflected.re = B_W'(parts[4]);
+            one.b_reflected.im = B_W'(parts[5]);
+            one.t_reflected.re = T_W'(parts[6]);
+            one.t_reflected.im = T_W'(parts[7]);
+            positions[k].rows.push_back(one);
+          end
+        end
+        run_cluster(name, idle, count_field, gamma, flush_at, positions, exp_d, exp_gamma,
+                    exp_rej, exp_sat);
+        continue;
+      end
       if (line.len() == 0 || line[0] != "U") continue;
       fields = $sscanf(
           line,
@@ -364,6 +607,8 @@ module tb_scalar;
         "latency after q_last: %0d..%0d cycles for passes of %0d cycles or more, %0d at most for shorter ones",
         latency_min, latency_max, PASS_MIN, latency_short_max);
     $display("flush cases: %0d", flush_cases);
+    $display("cluster updates checked: %0d, latency after the last q at most %0d cycles",
+             cluster_cases, cluster_latency_max);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $error("scalar testbench failed");
@@ -376,12 +621,17 @@ module tb_scalar;
       .rst_n(rst_n),
       .flush(flush),
       .c_valid(c_valid),
+      .c_first(c_first),
+      .cluster_count(cluster_count),
+      .cluster_beta(cluster_beta),
+      .cluster_weight(cluster_weight),
       .gamma_old(gamma_old),
       .q_valid(q_valid),
       .q_last(q_last),
       .result_valid(result_valid),
       .result_d(result_d),
       .result_g(result_g),
+      .result_g_all(result_g_all),
       .result_gamma(result_gamma),
       .result_rejected(result_rejected),
       .result_saturated(result_saturated),

@@ -111,7 +111,12 @@ module dmn_axi_dma
                         && (axi_rresp inside {AXI_RESP_SLVERR, AXI_RESP_DECERR});
   assign wr_error_now = axi_bvalid && axi_bready
                         && (axi_bresp inside {AXI_RESP_SLVERR, AXI_RESP_DECERR});
-  assign rd_id_known = (axi_rid < AXI_ID_W'(NUM_RD));
+  // With a client on every ID each response has its owner
+  if (NUM_RD >= (1 << AXI_ID_W)) begin : g_rd_ids_full
+    assign rd_id_known = 1'b1;
+  end else begin : g_rd_ids_spare
+    assign rd_id_known = (axi_rid < AXI_ID_W'(NUM_RD));
+  end
   assign wr_id_known = (axi_bid < AXI_ID_W'(NUM_WR));
 
   for (genvar ctx = 0; ctx < CONTEXTS; ctx++) begin : g_error

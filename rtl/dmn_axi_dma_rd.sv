@@ -274,7 +274,11 @@ module dmn_axi_dma_rd
     end
   end
 
-  assign r_done_s1 = r_valid_s1_q && r_tag_s1_q.last && (r_tag_s1_q.id < AXI_ID_W'(NUM_RD));
+  if (NUM_RD >= (1 << AXI_ID_W)) begin : g_ids_full
+    assign r_done_s1 = r_valid_s1_q && r_tag_s1_q.last;
+  end else begin : g_ids_spare
+    assign r_done_s1 = r_valid_s1_q && r_tag_s1_q.last && (r_tag_s1_q.id < AXI_ID_W'(NUM_RD));
+  end
 
   // Outstanding bursts
   always_ff @(posedge clk or negedge rst_n) begin

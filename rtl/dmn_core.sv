@@ -1,8 +1,8 @@
 // Detector core shared by both tops
 //
 // The core holds everything except the Σ_y source: registers and job
-// control, the AXI4 master, the signature store, the coordinate-update
-// engine and the result writer. A top adds its own Σ_y source, which gets a
+// control, the AXI4 master, the signature store, the β loader and store, the
+// coordinate-update engine and the result writer. A top adds its own Σ_y source, which gets a
 // DMA read client, each context's fill start and flush, and the engine's Σ_y
 // write port. The sample source gets a second gated clock, for its
 // covariance builder, and the frame owners in job order.
@@ -113,7 +113,10 @@ module dmn_core
   logic sig_ram_quiet;
   logic [CONTEXTS-1:0] gamma_ram_quiet;
   logic                si_ram_quiet;
-  logic [CONTEXTS-1:0] sy_ram_quiet;
+  logic [NBANKS-1:0]   sy_ram_quiet;
+  logic [NBANKS-1:0]   beta_ram_quiet;
+  logic [CONTEXTS-1:0] engine_sy_ram_quiet;
+  logic                beta_clk;
 
   // Register file and job control
   host_cfg_t    regs_ctrl_cfg;
@@ -149,6 +152,29 @@ module dmn_core
   ctx_t                         desc_req_ctx;
   ctx_t                         cpl_req_ctx;
   ctx_t                         sig_req_ctx;
+  ctx_t                         beta_req_ctx;
+
+  // Fill done towards the job controller: the Σ_y source's and the β
+  // loader's, whichever comes last
+  logic [CONTEXTS-1:0] fill_done;
+  logic [CONTEXTS-1:0] sy_fill_seen_q;
+  logic [CONTEXTS-1:0] sy_fill_seen;
+  logic [CONTEXTS-1:0] beta_done;
+  logic                beta_busy;
+
+  // Banks of each context's job
+  bank_mask_t [CONTEXTS-1:0] banks_held;
+  logic       [CONTEXTS-1:0] ctx_cell_free;
+
+  // β loader to the β store, and the sequencers' read port
+  logic                                beta_wr_valid;
+  ap_bank_t                            beta_wr_bank;
+  logic [USER_W-1:0]                   beta_wr_user;
+  beta_t                               beta_wr_data;
+  logic [CONTEXTS-1:0]                 beta_rd_valid;
+  logic [CONTEXTS-1:0][USER_W-1:0]     beta_rd_user;
+  beta_t [NBANKS-1:0]                  beta_rd_data;
+  logic                                beta_rd_data_unused;
 
   logic [CONTEXTS-1:0] engine_busy;
   logic         engine_inflight;
@@ -244,7 +270,7 @@ module dmn_core
     .sig_load_ctx         (sig_load_ctx),
     .sig_load_done        (sig_load_done),
     .fill_start           (source_fill_start),
-    .fill_done            (source_fill_done),
+    .fill_done            (fill_done),
     .fill_saturated       (source_fill_saturated),
     .fill_error           (source_fill_error),
     .job_end              (source_job_end),
@@ -286,6 +312,81 @@ module dmn_core
   );
 
   assign source_job_flush     = ctx_flush;
+
+  always_ff @(posedge ctrl_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sy_fill_seen_q <= '0;
+    end else begin
+      sy_fill_seen_q <= sy_fill_seen & ~fill_done & ~source_fill_start & ~ctx_flush;
+    end
+  end
+
+  assign sy_fill_seen = sy_fill_seen_q | source_fill_done;
+  assign fill_done    = sy_fill_seen & beta_done;
+
+  // A context holds its job's banks while it is busy. The job controller
+  // will drive this once it waits for banks.
+  for (genvar ctx = 0; ctx < CONTEXTS; ctx++) begin : g_banks
+    localparam int unsigned FIRST_BANK = (ctx == 0) ? 0 : NBANKS - 1;
+
+    always_comb begin
+      banks_held[ctx] = '0;
+      for (int ap = 0; ap < NBANKS; ap++) begin
+        if (ctrl_regs_ctx_status[ctx].busy
+            && ((ap == 0) || (APS_W'(ap) < ctx_params[ctx].num_aps))) begin
+          banks_held[ctx][job_bank(ctx_t'(ctx), AP_BANK_W'(ap))] = 1'b1;
+        end
+      end
+    end
+
+    assign ctx_cell_free[ctx]       = ctx_params[ctx].num_aps != '0;
+    assign engine_sy_ram_quiet[ctx] = sy_ram_quiet[FIRST_BANK];
+  end : g_banks
+
+  dmn_beta_loader #(
+      .CONTEXTS(CONTEXTS)
+  ) u_beta_loader (
+    .clk             (beta_clk),
+    .rst_n           (rst_n),
+    .job_params      (ctx_params),
+    .fill_start      (source_fill_start),
+    .job_flush       (ctx_flush),
+    .beta_done       (beta_done),
+    .beta_busy       (beta_busy),
+    .beta_req_valid  (rd_req_valid[RD_BETA]),
+    .beta_req_ready  (rd_req_ready[RD_BETA]),
+    .beta_req_addr   (rd_req_addr[RD_BETA]),
+    .beta_req_beats  (rd_req_beats[RD_BETA]),
+    .beta_req_ctx    (beta_req_ctx),
+    .beta_data_valid (rd_data_valid[RD_BETA]),
+    .beta_data_ready (rd_data_ready[RD_BETA]),
+    .beta_data       (rd_data[RD_BETA]),
+    .beta_data_last  (rd_data_last[RD_BETA]),
+    .beta_wr_valid   (beta_wr_valid),
+    .beta_wr_bank    (beta_wr_bank),
+    .beta_wr_user    (beta_wr_user),
+    .beta_wr_data    (beta_wr_data)
+  );
+
+  // The sequencers do not read β yet
+  assign beta_rd_valid       = '0;
+  assign beta_rd_user        = '0;
+  assign beta_rd_data_unused = ^beta_rd_data;
+
+  dmn_beta_store #(
+      .CONTEXTS(CONTEXTS)
+  ) u_beta_store (
+    .clk            (engine_clk),
+    .beta_ram_quiet (beta_ram_quiet),
+    .banks_held     (banks_held),
+    .beta_wr_valid  (beta_wr_valid),
+    .beta_wr_bank   (beta_wr_bank),
+    .beta_wr_user   (beta_wr_user),
+    .beta_wr_data   (beta_wr_data),
+    .beta_rd_valid  (beta_rd_valid),
+    .beta_rd_user   (beta_rd_user),
+    .beta_rd_data   (beta_rd_data)
+  );
   assign source_stream_enable = regs_ctrl_cfg.stream_enable;
 
   // Σ_y source read client
@@ -302,6 +403,7 @@ module dmn_core
   assign rd_req_ctx[RD_DESC]     = desc_req_ctx;
   assign rd_req_ctx[RD_SIG]      = sig_req_ctx;
   assign rd_req_ctx[RD_SY]       = source_req_ctx;
+  assign rd_req_ctx[RD_BETA]     = beta_req_ctx;
   assign wr_req_ctx[WR_COMPLETION] = cpl_req_ctx;
 
   dmn_axi_dma #(
@@ -405,7 +507,7 @@ module dmn_core
     .engine_start    (engine_start),
     .job_flush       (ctx_flush),
     .si_ram_quiet    (si_ram_quiet),
-    .sy_ram_quiet    (sy_ram_quiet),
+    .sy_ram_quiet    (engine_sy_ram_quiet),
     .engine_done     (engine_done),
     .engine_stats    (engine_stats),
     .engine_busy     (engine_busy),
@@ -494,7 +596,8 @@ module dmn_core
   // Events aimed at the source, the engine and the result writer
   assign source_event = source_data_valid || (source_job_end != '0) || source_frame_push;
   assign builder_event = source_write_last || source_saturated;
-  assign engine_event = source_sy_wr_valid || source_token.valid || source_flags_clear;
+  assign engine_event = source_sy_wr_valid || source_token.valid || source_flags_clear
+                     || beta_wr_valid;
   assign writer_engine_access = engine_gamma_rd_valid | engine_gamma_wr_valid
                              | engine_writer_rec_valid;
 
@@ -541,6 +644,10 @@ module dmn_core
     .axi_response         (axi_rvalid || axi_bvalid),
     .sig_busy             (sig_busy),
     .sig_engine_read      (engine_sig_rd_valid),
+    .banks_held           (banks_held),
+    .ctx_cell_free        (ctx_cell_free),
+    .beta_busy            (beta_busy),
+    .beta_event           (rd_data_valid[RD_BETA]),
     .source_busy          (source_busy[0]),
     .source_event         (source_event),
     .builder_busy         (builder_busy),
@@ -554,6 +661,7 @@ module dmn_core
     .ctrl_clk             (ctrl_clk),
     .dma_clk              (dma_clk),
     .sig_clk              (sig_clk),
+    .beta_clk             (beta_clk),
     .source_clk           (source_clk[0]),
     .builder_clk          (builder_clk),
     .engine_clk           (engine_clk),
@@ -561,7 +669,8 @@ module dmn_core
     .sig_ram_quiet        (sig_ram_quiet),
     .gamma_ram_quiet      (gamma_ram_quiet),
     .si_ram_quiet         (si_ram_quiet),
-    .sy_ram_quiet         (sy_ram_quiet)
+    .sy_ram_quiet         (sy_ram_quiet),
+    .beta_ram_quiet       (beta_ram_quiet)
   );
 
 endmodule

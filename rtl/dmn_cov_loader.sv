@@ -1,12 +1,15 @@
 // Σ_y loader of the covariance top
 //
 // The loader reads the upper triangle of Σ_y one row per DMA request, row w
-// and then row LANES-1-w, and folds both rows into wordline w of the engine's
+// and then row LANES-1-w, and folds both rows into wordline w of a bank's
 // Σ_y triangle. Requests run ahead of the data, so the DMA always has rows
 // queued. Every beat is saturated to S15, masked to the triangle and to the
 // job's L, and written into a line register, which goes to the engine once
-// the wordline's last beat is in and is cleared behind it. One fill runs at a
-// time, for the context that started it, whose flush alone stops it.
+// the wordline's last beat is in and is cleared behind it. A cell-free job
+// fills one triangle per access point, AP i's into bank job_bank(ctx, i),
+// back to back; an ordinary job fills its one triangle from the descriptor.
+// One fill runs at a time, for the context that started it, whose flush
+// alone stops it.
 module dmn_cov_loader
   import dmn_pkg::*;
 #(
@@ -30,7 +33,7 @@ module dmn_cov_loader
   input  logic                      [ DATA_W-1:0]  sy_data,
   input  logic                                     sy_data_last,
   output logic                                     sy_wr_valid,
-  output ctx_t                                     sy_wr_ctx,
+  output ap_bank_t                                 sy_wr_bank,
   output logic                      [   WL_W-1:0]  sy_wr_wordline,
   output sy_line_t                                 sy_wr_line
 );
@@ -86,6 +89,7 @@ module dmn_cov_loader
   logic     [    L_W-1:0] reflect_first_q;
   logic     [  GROUP_W:0] row_groups_q;
   logic     [ ADDR_W-1:0] pitch_q;
+  ap_bank_t               last_triangle_q;
 
   // Request side
   logic     [        1:0] req_setup_q;
@@ -104,6 +108,13 @@ module dmn_cov_loader
   logic                   req_load;
   group_t                 req_group;
   logic                   req_reflect_next;
+  ap_bank_t               req_triangle_q;
+  ap_bank_t               req_triangle_next;
+  logic                   req_triangle_end;
+  logic     [ ADDR_W-1:0] start_base;
+  logic     [ ADDR_W-1:0] start_pitch;
+  logic     [ ADDR_W-1:0] next_base;
+  logic     [ ADDR_W-1:0] next_pitch;
 
   // Data side
   logic                   data_active_q;
@@ -115,12 +126,15 @@ module dmn_cov_loader
   group_t                 data_group;
   logic                   data_reflect_next;
   logic                   data_wordline_end;
+  ap_bank_t               data_triangle_q;
+  logic                   data_triangle_end;
 
   // Beat stage
   logic                   beat_valid_q;
   logic                   beat_wordline_end_q;
   logic                   beat_fill_end_q;
   logic     [   WL_W-1:0] beat_wordline_q;
+  ap_bank_t               beat_bank_q;
   group_t                 beat_group_q;
   sy_word_t [  ELEMS-1:0] beat_word_q;
   logic     [  ELEMS-1:0] beat_re_en_q;
@@ -142,6 +156,7 @@ module dmn_cov_loader
   logic                   emit_q;
   logic                   emit_last_q;
   logic     [   WL_W-1:0] emit_wordline_q;
+  ap_bank_t               emit_bank_q;
   logic                   fill_done_q;
   logic     [CONTEXTS-1:0] fill_saturated_q;
 
@@ -187,13 +202,14 @@ module dmn_cov_loader
       last_wordline_q <= '0;
       reflect_first_q <= '0;
       row_groups_q    <= '0;
-      pitch_q         <= '0;
+      last_triangle_q <= '0;
     end else if (fill_take) begin
       last_wordline_q <= (start_params.sig_len >= L_W'(HALF)) ? WL_W'(HALF - 1)
                                                             : WL_W'(start_params.sig_len - L_W'(1));
       reflect_first_q <= L_W'(LANES) - start_params.sig_len;
       row_groups_q <= (GROUP_W + 1)'((start_params.sig_len + L_W'(ELEMS - 1)) >> ELEM_W);
-      pitch_q <= start_params.sy_pitch;
+      last_triangle_q <= (start_params.num_aps == '0) ? '0
+                                                      : AP_BANK_W'(start_params.num_aps - 1'b1);
     end
   end
 
@@ -203,6 +219,17 @@ module dmn_cov_loader
   assign req_group = wordline_group(req_wordline_q[WL_W-1:ELEM_W], req_reflected_q);
   assign req_reflect_next = !req_reflected_q && (L_W'(req_wordline_q) >= reflect_first_q);
   assign req_load = req_pending_q && !req_valid_q;
+  assign req_triangle_end = (req_wordline_q == last_wordline_q) && !req_reflect_next;
+  assign req_triangle_next = req_triangle_q + 1'b1;
+
+  // Σ_y base and pitch of a triangle: its AP's record for a cell-free job,
+  // the descriptor's own fields otherwise
+  assign start_base  = (start_params.num_aps != '0) ? start_params.aps[0].sy_base
+                                                    : start_params.sy_base;
+  assign start_pitch = (start_params.num_aps != '0) ? start_params.aps[0].sy_pitch
+                                                    : start_params.sy_pitch;
+  assign next_base   = fill_params.aps[req_triangle_next].sy_base;
+  assign next_pitch  = fill_params.aps[req_triangle_next].sy_pitch;
 
   // Row addresses. The adders see only flops, and the start and the
   // handshake only pick their results. Row LANES-1 is reached in two setup
@@ -221,13 +248,17 @@ module dmn_cov_loader
       req_reflected_q  <= 1'b0;
       native_addr_q    <= '0;
       reflected_addr_q <= '0;
+      pitch_q          <= '0;
+      req_triangle_q   <= '0;
     end else if (fill_take) begin
       req_setup_q      <= 2'b01;
       req_pending_q    <= 1'b0;
       req_wordline_q   <= '0;
       req_reflected_q  <= 1'b0;
-      native_addr_q    <= start_params.sy_base;
-      reflected_addr_q <= start_params.sy_base;
+      native_addr_q    <= start_base;
+      reflected_addr_q <= start_base;
+      pitch_q          <= start_pitch;
+      req_triangle_q   <= '0;
     end else if (fill_flush) begin
       req_setup_q   <= '0;
       req_pending_q <= 1'b0;
@@ -246,8 +277,17 @@ module dmn_cov_loader
         req_wordline_q   <= req_wordline_q + WL_W'(1);
         native_addr_q    <= native_step_addr;
         reflected_addr_q <= reflected_step_addr;
-        if (req_wordline_q == last_wordline_q) begin
+        if (req_triangle_end) begin
           req_pending_q <= 1'b0;
+        end
+        // Next triangle: its own base and pitch, and the two setup steps
+        if (req_triangle_end && (req_triangle_q != last_triangle_q)) begin
+          req_setup_q      <= 2'b01;
+          req_wordline_q   <= '0;
+          req_triangle_q   <= req_triangle_next;
+          native_addr_q    <= next_base;
+          reflected_addr_q <= next_base;
+          pitch_q          <= next_pitch;
         end
       end
     end
@@ -281,6 +321,7 @@ module dmn_cov_loader
   assign data_group        = data_row[ROW_W-1:ELEM_W] + data_beat_q;
   assign data_reflect_next = !data_reflected_q && (L_W'(data_wordline_q) >= reflect_first_q);
   assign data_wordline_end = sy_data_last && !data_reflect_next;
+  assign data_triangle_end = data_wordline_end && (data_wordline_q == last_wordline_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -288,11 +329,13 @@ module dmn_cov_loader
       data_wordline_q  <= '0;
       data_reflected_q <= 1'b0;
       data_beat_q      <= '0;
+      data_triangle_q  <= '0;
     end else if (fill_take) begin
       data_active_q    <= 1'b1;
       data_wordline_q  <= '0;
       data_reflected_q <= 1'b0;
       data_beat_q      <= '0;
+      data_triangle_q  <= '0;
     end else if (fill_flush) begin
       data_active_q <= 1'b0;
     end else if (data_accept) begin
@@ -306,7 +349,11 @@ module dmn_cov_loader
         data_reflected_q <= 1'b0;
         data_wordline_q  <= data_wordline_q + WL_W'(1);
         if (data_wordline_q == last_wordline_q) begin
-          data_active_q <= 1'b0;
+          data_wordline_q <= '0;
+          data_triangle_q <= data_triangle_q + 1'b1;
+          if (data_triangle_q == last_triangle_q) begin
+            data_active_q <= 1'b0;
+          end
         end
       end
     end
@@ -365,13 +412,14 @@ module dmn_cov_loader
     end else begin
       beat_valid_q <= data_accept && !fill_flush;
       beat_wordline_end_q <= data_accept && data_wordline_end;
-      beat_fill_end_q <= data_accept && data_wordline_end && (data_wordline_q == last_wordline_q);
+      beat_fill_end_q <= data_accept && data_triangle_end && (data_triangle_q == last_triangle_q);
     end
   end
 
   always_ff @(posedge clk) begin
     if (data_accept) begin
       beat_wordline_q <= data_wordline_q;
+      beat_bank_q     <= job_bank(fill_ctx_q, data_triangle_q);
       beat_group_q    <= beat_group;
       beat_word_q     <= beat_word;
       beat_re_en_q    <= beat_re_en;
@@ -380,8 +428,10 @@ module dmn_cov_loader
     end
   end
 
-  // Line register, cleared behind each wordline
-  assign line_clear = emit_q || fill_take;
+  // Line register, cleared behind each wordline. A fill's start clears it
+  // ahead of a beat still in the beat stage, which can only belong to a fill
+  // flushed in this cycle.
+  assign line_clear = emit_q;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     localparam int unsigned SLOT = lane % ELEMS;
@@ -392,7 +442,9 @@ module dmn_cov_loader
     assign hit = beat_valid_q && (beat_group_q == GROUP);
 
     always_ff @(posedge clk) begin
-      if (hit && beat_re_en_q[SLOT]) begin
+      if (fill_take) begin
+        line_q[lane].re <= '0;
+      end else if (hit && beat_re_en_q[SLOT]) begin
         line_q[lane].re <= beat_word_q[SLOT].re;
       end else if (line_clear) begin
         line_q[lane].re <= '0;
@@ -400,7 +452,9 @@ module dmn_cov_loader
     end
 
     always_ff @(posedge clk) begin
-      if (hit && beat_im_en_q[SLOT]) begin
+      if (fill_take) begin
+        line_q[lane].im <= '0;
+      end else if (hit && beat_im_en_q[SLOT]) begin
         line_q[lane].im <= beat_word_q[SLOT].im;
       end else if (line_clear) begin
         line_q[lane].im <= '0;
@@ -414,6 +468,7 @@ module dmn_cov_loader
       emit_q          <= 1'b0;
       emit_last_q     <= 1'b0;
       emit_wordline_q <= '0;
+      emit_bank_q     <= '0;
       fill_done_q     <= 1'b0;
     end else begin
       emit_q      <= beat_valid_q && beat_wordline_end_q && !fill_flush;
@@ -421,6 +476,7 @@ module dmn_cov_loader
       if (beat_valid_q && beat_wordline_end_q) begin
         emit_last_q     <= beat_fill_end_q;
         emit_wordline_q <= beat_wordline_q;
+        emit_bank_q     <= beat_bank_q;
       end
     end
   end
@@ -440,7 +496,7 @@ module dmn_cov_loader
   end : g_ctx
 
   assign sy_wr_valid    = emit_q;
-  assign sy_wr_ctx      = fill_ctx_q;
+  assign sy_wr_bank     = emit_bank_q;
   assign sy_wr_wordline = emit_wordline_q;
   assign sy_wr_line     = line_q;
   assign fill_saturated = fill_saturated_q;

@@ -176,10 +176,11 @@ package dmn_pkg;
   localparam int unsigned APB_DATA_W = 32;
 
   // Read and write clients of the DMA; the client number is the AXI ID
-  localparam int unsigned NUM_RD = 3;
+  localparam int unsigned NUM_RD = 4;
   localparam int unsigned RD_DESC = 0;
   localparam int unsigned RD_SIG = 1;
   localparam int unsigned RD_SY = 2;
+  localparam int unsigned RD_BETA = 3;
   localparam int unsigned NUM_WR = 2;
   localparam int unsigned WR_RESULT = 0;
   localparam int unsigned WR_COMPLETION = 1;

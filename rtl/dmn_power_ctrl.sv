@@ -6,8 +6,10 @@
 // A gate enabled in cycle n clocks the edge that ends cycle n, exactly like a
 // flop enable, so the event is taken with no lost cycle. The register file and
 // this controller stay on the free clock. A RAM is quiet while every unit that
-// drives its pins has its clock stopped. With two contexts the Σ_y set and the
-// γ̂ store of a context are also quiet while that context has no job.
+// drives its pins has its clock stopped. With two contexts the γ̂ store of a
+// context is also quiet while that context has no job, and the Σ_y and β
+// RAMs of a bank while no active context holds the bank. The β RAM of a
+// bank held by an ordinary job stays quiet, as that job never uses it.
 module dmn_power_ctrl
   import dmn_pkg::*;
 #(
@@ -47,6 +49,14 @@ module dmn_power_ctrl
   input  logic         sig_busy,
   input  logic         sig_engine_read,
 
+  // Banks held by each context's job, and whether that job is cell-free
+  input  bank_mask_t [CONTEXTS-1:0] banks_held,
+  input  logic [CONTEXTS-1:0] ctx_cell_free,
+
+  // β loader
+  input  logic         beta_busy,
+  input  logic         beta_event,
+
   // Σ_y source, and the sample source's covariance builder
   input  logic         source_busy,
   input  logic         source_event,
@@ -67,6 +77,7 @@ module dmn_power_ctrl
   output logic         ctrl_clk,
   output logic         dma_clk,
   output logic         sig_clk,
+  output logic         beta_clk,
   output logic         source_clk,
   output logic         builder_clk,
   output logic         engine_clk,
@@ -76,7 +87,8 @@ module dmn_power_ctrl
   output logic                sig_ram_quiet,
   output logic [CONTEXTS-1:0] gamma_ram_quiet,
   output logic                si_ram_quiet,
-  output logic [CONTEXTS-1:0] sy_ram_quiet
+  output logic [NBANKS-1:0]   sy_ram_quiet,
+  output logic [NBANKS-1:0]   beta_ram_quiet
 );
 
   logic               power_started_q;
@@ -87,6 +99,7 @@ module dmn_power_ctrl
   logic               ctrl_enable;
   logic               dma_enable;
   logic               sig_enable;
+  logic               beta_enable;
   logic               source_enable;
   logic               builder_enable;
   logic               engine_enable;
@@ -96,6 +109,8 @@ module dmn_power_ctrl
   logic               any_load_start;
   logic               any_flush;
   logic [CONTEXTS-1:0] ctx_idle;
+  logic [NBANKS-1:0]  sy_bank_active;
+  logic [NBANKS-1:0]  beta_bank_active;
 
   assign any_fill_start = |fill_start;
   assign any_load_start = sig_load_start || any_fill_start;
@@ -147,6 +162,9 @@ module dmn_power_ctrl
   // Signature store
   assign sig_enable = !power_started_q || sig_busy || any_load_start || any_flush
                    || sig_engine_read;
+
+  // β loader, from the fill start until its last entry is written
+  assign beta_enable = !power_started_q || beta_busy || any_fill_start || any_flush || beta_event;
 
   // Σ_y source. In the sample top this is the stream front end, which asks
   // for its clock only while it fills or an owed frame's tlast arrives.
@@ -203,6 +221,13 @@ module dmn_power_ctrl
     .clk_gated(sig_clk)
   );
 
+  dmn_clock_gate u_beta_gate (
+    .clk      (clk),
+    .enable   (beta_enable),
+    .test_mode(test_mode),
+    .clk_gated(beta_clk)
+  );
+
   dmn_clock_gate u_source_gate (
     .clk      (clk),
     .enable   (source_enable),
@@ -233,14 +258,41 @@ module dmn_power_ctrl
                            && !writer_engine_access[ctx];
   end : g_ctx_idle
 
+  // Banks in use. A context's first bank counts as held whenever the
+  // context is active, so an ordinary job's triangle wakes with its context
+  // exactly as before banks, even in the cycles around the job where the
+  // held mask is already clear.
+  always_comb begin
+    sy_bank_active   = '0;
+    beta_bank_active = '0;
+    for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
+      for (int bank = 0; bank < NBANKS; bank++) begin
+        if (!ctx_idle[ctx] && (banks_held[ctx][bank]
+                               || (job_bank(ctx_t'(ctx), '0) == ap_bank_t'(bank)))) begin
+          sy_bank_active[bank] = 1'b1;
+        end
+        if (!ctx_idle[ctx] && banks_held[ctx][bank] && ctx_cell_free[ctx]) begin
+          beta_bank_active[bank] = 1'b1;
+        end
+      end
+    end
+  end
+
+  logic held_unused;
+
+  assign held_unused = ^banks_held;
+
   // RAM quiet mode. The Σ_y triangle is written by the source and read by
-  // the engine, so it is quiet only while both are stopped. Test mode leaves
-  // the RAMs to their units.
+  // the engine, so it is quiet only while both are stopped; the β column
+  // likewise with the β loader and the engine. Test mode leaves the RAMs to
+  // their units.
   assign sig_ram_quiet   = !sig_enable && !test_mode;
   assign si_ram_quiet    = !engine_enable && !test_mode;
   assign gamma_ram_quiet = {CONTEXTS{!test_mode}} & ({CONTEXTS{!writer_enable}} | ctx_idle);
-  assign sy_ram_quiet    = {CONTEXTS{!test_mode}}
-                           & ({CONTEXTS{!engine_enable && !source_enable && !builder_enable}}
-                              | ctx_idle);
+  assign sy_ram_quiet    = {NBANKS{!test_mode}}
+                           & ({NBANKS{!engine_enable && !source_enable && !builder_enable}}
+                              | ~sy_bank_active);
+  assign beta_ram_quiet  = {NBANKS{!test_mode}}
+                           & ({NBANKS{!engine_enable && !beta_enable}} | ~beta_bank_active);
 
 endmodule

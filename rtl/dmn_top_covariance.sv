@@ -79,6 +79,7 @@ module dmn_top_covariance
   sy_line_t    loader_sy_wr_line;
   ctx_t        loader_req_ctx;
   ctx_t        loader_sy_wr_ctx;
+  ap_bank_t    loader_sy_wr_bank;
 
   // No stream in this variant
   /* verilator lint_off UNUSEDSIGNAL */
@@ -188,6 +189,11 @@ module dmn_top_covariance
     .source_room           (room_unused)
   );
 
+  // The engine still keeps one Σ_y triangle per context, so a bank write
+  // goes to the context whose ordinary job uses that bank
+  assign loader_sy_wr_ctx = ((CONTEXTS > 1) && (loader_sy_wr_bank == job_bank(ctx_t'(1), '0)))
+                          ? ctx_t'(1) : ctx_t'(0);
+
   dmn_cov_loader #(
       .CONTEXTS(CONTEXTS)
   ) u_cov_loader (
@@ -209,7 +215,7 @@ module dmn_top_covariance
     .sy_data        (loader_data),
     .sy_data_last   (loader_data_last),
     .sy_wr_valid    (loader_sy_wr_valid),
-    .sy_wr_ctx      (loader_sy_wr_ctx),
+    .sy_wr_bank     (loader_sy_wr_bank),
     .sy_wr_wordline (loader_sy_wr_wordline),
     .sy_wr_line     (loader_sy_wr_line)
   );

@@ -405,7 +405,7 @@ module dmn_axi_dma_checker
           end
         end
       end
-      if (axi_rvalid && axi_rready && axi_rresp[1] && axi_rid >= AXI_ID_W'(NUM_RD)) begin
+      if (axi_rvalid && axi_rready && axi_rresp[1] && int'(axi_rid) >= NUM_RD) begin
         error_now = '1;
       end
       for (int id = 0; id < NUM_WR; id++) begin
@@ -572,7 +572,7 @@ module dmn_axi_dma_checker
     end
 
   ids_in_use: assert property (@(posedge clk) disable iff (!rst_n)
-    (!axi_arvalid || axi_arid < AXI_ID_W'(NUM_RD)) && (!axi_awvalid || axi_awid < AXI_ID_W'(NUM_WR)))
+    (!axi_arvalid || int'(axi_arid) < NUM_RD) && (!axi_awvalid || axi_awid < AXI_ID_W'(NUM_WR)))
     else begin
       failures++;
       $error("dmn_axi_dma_checker: AR ID %0d or AW ID %0d names no client", axi_arid, axi_awid);
@@ -582,7 +582,7 @@ module dmn_axi_dma_checker
   // each context's count of bursts awaiting data or a response holds
   // exactly its own
   rd_error_charged_to_burst: assert property (@(posedge clk) disable iff (!rst_n)
-    (axi_rvalid && axi_rid < AXI_ID_W'(NUM_RD) && rd_head_valid[axi_rid])
+    (axi_rvalid && int'(axi_rid) < NUM_RD && rd_head_valid[axi_rid])
     |-> (rd_bus_ctx == rd_head_ctx[axi_rid]))
     else begin
       failures++;

@@ -159,7 +159,7 @@ module dmn_cov_loader_checker
   input logic                                     sy_data_ready,
   input logic                                     sy_data_last,
   input logic                                     sy_wr_valid,
-  input ctx_t                                     sy_wr_ctx,
+  input ap_bank_t                                 sy_wr_bank,
   input logic                      [   WL_W-1:0]  sy_wr_wordline,
   input sy_line_t                                 sy_wr_line,
   input logic                      [  ROW_W-1:0]  data_row,
@@ -168,7 +168,8 @@ module dmn_cov_loader_checker
 
   logic                   busy_q;
   ctx_t                   ctx_q;
-  logic        [HALF-1:0] written_q;
+  logic        [NBANKS_MAX-1:0][HALF-1:0] written_q;
+  bank_mask_t             fill_banks;
   int unsigned            wordlines;
   job_params_t            params;
   logic                   start_any;
@@ -178,6 +179,16 @@ module dmn_cov_loader_checker
 
   assign params    = job_params[ctx_q];
   assign wordlines = (int'(params.sig_len) < HALF) ? int'(params.sig_len) : HALF;
+
+  // Banks of the fill: one per access point, or the context's first bank
+  always_comb begin
+    fill_banks = '0;
+    for (int ap = 0; ap < NBANKS; ap++) begin
+      if ((ap == 0) || (ap < int'(params.num_aps))) begin
+        fill_banks[job_bank(ctx_q, AP_BANK_W'(ap))] = 1'b1;
+      end
+    end
+  end
 
   // A start of a context not flushed in the same cycle, the lowest first.
   // It is taken while no fill runs or in the cycle the running one is
@@ -219,10 +230,13 @@ module dmn_cov_loader_checker
     return 1'b1;
   endfunction
 
-  function automatic logic all_written(input logic [HALF-1:0] written, input int unsigned count);
-    for (int unsigned w = 0; w < HALF; w++) begin
-      if ((w < count) != written[w]) begin
-        return 1'b0;
+  function automatic logic all_written(input logic [NBANKS_MAX-1:0][HALF-1:0] written,
+                                       input bank_mask_t banks, input int unsigned count);
+    for (int unsigned bank = 0; bank < NBANKS_MAX; bank++) begin
+      for (int unsigned w = 0; w < HALF; w++) begin
+        if ((banks[bank] && (w < count)) != written[bank][w]) begin
+          return 1'b0;
+        end
       end
     end
     return 1'b1;
@@ -244,7 +258,7 @@ module dmn_cov_loader_checker
         busy_q <= 1'b0;
       end
       if (sy_wr_valid) begin
-        written_q[sy_wr_wordline] <= 1'b1;
+        written_q[sy_wr_bank][sy_wr_wordline] <= 1'b1;
       end
     end
   end
@@ -259,13 +273,13 @@ module dmn_cov_loader_checker
   // Wordline writes
   wordline_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-    sy_wr_valid |-> busy_q && !written_q[sy_wr_wordline] && (int'(sy_wr_wordline) < wordlines)
-                    && (sy_wr_ctx == ctx_q))
+    sy_wr_valid |-> busy_q && !written_q[sy_wr_bank][sy_wr_wordline]
+                    && (int'(sy_wr_wordline) < wordlines) && fill_banks[sy_wr_bank])
   else
     $error(
-        "dmn_cov_loader_checker: wordline %0d of context %0d written twice, out of range or outside a fill",
+        "dmn_cov_loader_checker: wordline %0d of bank %0d written twice, out of range or outside a fill",
         sy_wr_wordline,
-        sy_wr_ctx
+        sy_wr_bank
     );
 
   absent_lanes_clear :
@@ -277,7 +291,7 @@ module dmn_cov_loader_checker
   done_after_every_wordline :
   assert property (@(posedge clk) disable iff (!rst_n)
     (fill_done != '0) |-> busy_q && (fill_done == (CONTEXTS'(1) << ctx_q))
-                          && all_written(written_q, wordlines))
+                          && all_written(written_q, fill_banks, wordlines))
   else $error("dmn_cov_loader_checker: fill_done %b with wordlines %b written", fill_done,
               written_q);
 
@@ -658,7 +672,7 @@ bind dmn_cov_loader dmn_cov_loader_checker #(
   .sy_data_ready (sy_data_ready),
   .sy_data_last  (sy_data_last),
   .sy_wr_valid   (sy_wr_valid),
-  .sy_wr_ctx     (sy_wr_ctx),
+  .sy_wr_bank    (sy_wr_bank),
   .sy_wr_wordline(sy_wr_wordline),
   .sy_wr_line    (sy_wr_line),
   .data_row      (data_row),

@@ -3,6 +3,7 @@ bus
 client0 client
 client1 client
 client2 client
+client3 client
 last
 cover
 
@@ -22,13 +23,14 @@ last: abc bmc3
 cover: smtbmc yices
 
 [script]
-# Each client task tracks one client; OBSERVED=3 (NUM_RD) tracks them all
+# Each client task tracks one client; OBSERVED=4 (NUM_RD) tracks them all
 bus: read_slang --top dmn_axi_dma_rd_formal dmn_pkg.sv dmn_formal_start.sv dmn_fifo.sv dmn_dma_request.sv dmn_dma_burst_queue.sv dmn_dma_ctx_track.sv dmn_rr_arbiter.sv dmn_axi_dma_rd.sv dmn_axi_dma_rd_formal.sv
 client0: read_slang --top dmn_axi_dma_rd_formal -G OBSERVED=0 -G BURST_QUEUE_DEPTH=1 -G REQUEST_BEATS_MAX=4 -G PAGE_END=1 dmn_pkg.sv dmn_formal_start.sv dmn_fifo.sv dmn_dma_request.sv dmn_dma_burst_queue.sv dmn_dma_ctx_track.sv dmn_rr_arbiter.sv dmn_axi_dma_rd.sv dmn_axi_dma_rd_formal.sv
 client1: read_slang --top dmn_axi_dma_rd_formal -G OBSERVED=1 -G BURST_QUEUE_DEPTH=1 -G REQUEST_BEATS_MAX=4 -G PAGE_END=1 dmn_pkg.sv dmn_formal_start.sv dmn_fifo.sv dmn_dma_request.sv dmn_dma_burst_queue.sv dmn_dma_ctx_track.sv dmn_rr_arbiter.sv dmn_axi_dma_rd.sv dmn_axi_dma_rd_formal.sv
 client2: read_slang --top dmn_axi_dma_rd_formal -G OBSERVED=2 -G BURST_QUEUE_DEPTH=1 -G REQUEST_BEATS_MAX=4 -G PAGE_END=1 dmn_pkg.sv dmn_formal_start.sv dmn_fifo.sv dmn_dma_request.sv dmn_dma_burst_queue.sv dmn_dma_ctx_track.sv dmn_rr_arbiter.sv dmn_axi_dma_rd.sv dmn_axi_dma_rd_formal.sv
-last: read_slang --top dmn_axi_dma_rd_formal -G OBSERVED=3 -G BURST_QUEUE_DEPTH=1 -G REQUEST_BEATS_MAX=4 -G PAGE_END=1 dmn_pkg.sv dmn_formal_start.sv dmn_fifo.sv dmn_dma_request.sv dmn_dma_burst_queue.sv dmn_dma_ctx_track.sv dmn_rr_arbiter.sv dmn_axi_dma_rd.sv dmn_axi_dma_rd_formal.sv
-cover: read_slang --top dmn_axi_dma_rd_formal -G OBSERVED=3 -G BURST_QUEUE_DEPTH=1 -G REQUEST_BEATS_MAX=4 -G PAGE_END=1 dmn_pkg.sv dmn_formal_start.sv dmn_fifo.sv dmn_dma_request.sv dmn_dma_burst_queue.sv dmn_dma_ctx_track.sv dmn_rr_arbiter.sv dmn_axi_dma_rd.sv dmn_axi_dma_rd_formal.sv
+client3: read_slang --top dmn_axi_dma_rd_formal -G OBSERVED=3 -G BURST_QUEUE_DEPTH=1 -G REQUEST_BEATS_MAX=4 -G PAGE_END=1 dmn_pkg.sv dmn_formal_start.sv dmn_fifo.sv dmn_dma_request.sv dmn_dma_burst_queue.sv dmn_dma_ctx_track.sv dmn_rr_arbiter.sv dmn_axi_dma_rd.sv dmn_axi_dma_rd_formal.sv
+last: read_slang --top dmn_axi_dma_rd_formal -G OBSERVED=4 -G BURST_QUEUE_DEPTH=1 -G REQUEST_BEATS_MAX=4 -G PAGE_END=1 dmn_pkg.sv dmn_formal_start.sv dmn_fifo.sv dmn_dma_request.sv dmn_dma_burst_queue.sv dmn_dma_ctx_track.sv dmn_rr_arbiter.sv dmn_axi_dma_rd.sv dmn_axi_dma_rd_formal.sv
+cover: read_slang --top dmn_axi_dma_rd_formal -G OBSERVED=4 -G BURST_QUEUE_DEPTH=1 -G REQUEST_BEATS_MAX=4 -G PAGE_END=1 dmn_pkg.sv dmn_formal_start.sv dmn_fifo.sv dmn_dma_request.sv dmn_dma_burst_queue.sv dmn_dma_ctx_track.sv dmn_rr_arbiter.sv dmn_axi_dma_rd.sv dmn_axi_dma_rd_formal.sv
 prep -top dmn_axi_dma_rd_formal
 memory_map
 opt -fast

@@ -166,7 +166,7 @@ module dmn_axi_dma_rd_contexts_formal
       assume (!axi_rvalid);
     end
     if (axi_rvalid) begin
-      assume (axi_rid < AXI_ID_W'(NUM_RD));
+      assume (int'(axi_rid) < NUM_RD);
     end
   end
 
@@ -493,10 +493,10 @@ module dmn_axi_dma_rd_contexts_formal
     if (rst_n) begin
       invariant_outstanding : assert ((OUT_COUNT_W + 3)'(u_rd.outstanding_q) == listed_total);
       if (axi_arvalid) begin
-        ar_id_known : assert (axi_arid < AXI_ID_W'(NUM_RD));
+        ar_id_known : assert (int'(axi_arid) < NUM_RD);
       end
       if (s1_valid_q) begin
-        s1_id_known : assert (s1_id_q < AXI_ID_W'(NUM_RD));
+        s1_id_known : assert (int'(s1_id_q) < NUM_RD);
       end
     end
   end

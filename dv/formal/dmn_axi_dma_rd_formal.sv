@@ -156,7 +156,7 @@ module dmn_axi_dma_rd_formal
       assume (!axi_rvalid);
     end
     if (axi_rvalid) begin
-      assume (axi_rid < AXI_ID_W'(NUM_RD));
+      assume (int'(axi_rid) < NUM_RD);
     end
   end
 
@@ -697,7 +697,7 @@ module dmn_axi_dma_rd_formal
       outstanding_bounded : assert (outstanding_total <= (OUT_COUNT_W + 2)'(OUTSTANDING_MAX));
       invariant_outstanding : assert (u_rd.outstanding_q <= OUT_COUNT_W'(OUTSTANDING_MAX));
       if (u_rd.r_valid_s1_q) begin
-        invariant_s1_id : assert (u_rd.r_tag_s1_q.id < AXI_ID_W'(NUM_RD));
+        invariant_s1_id : assert (int'(u_rd.r_tag_s1_q.id) < NUM_RD);
       end
       invariant_tracked_id : assert (
           ((OBSERVED == NUM_RD)
@@ -715,7 +715,7 @@ module dmn_axi_dma_rd_formal
       end
       if (axi_arvalid) begin
         ar_in_page : assert (in_page(axi_araddr, LEN_W'(axi_arlen)));
-        ar_id_known : assert (axi_arid < AXI_ID_W'(NUM_RD));
+        ar_id_known : assert (int'(axi_arid) < NUM_RD);
         ar_length : assert (axi_arlen < 8'(BURST_MAX));
       end
     end

@@ -37,7 +37,11 @@ module dmn_power_ctrl_formal
   input logic         engine_event,
   input logic         engine_inflight,
   input logic         writer_busy,
-  input logic [CONTEXTS-1:0] writer_engine_access
+  input logic [CONTEXTS-1:0] writer_engine_access,
+  input bank_mask_t [CONTEXTS-1:0] banks_held,
+  input logic [CONTEXTS-1:0] ctx_cell_free,
+  input logic         beta_busy,
+  input logic         beta_event
 );
 
   // Reset in the first cycle only
@@ -56,6 +60,7 @@ module dmn_power_ctrl_formal
   logic ctrl_enable;
   logic dma_enable;
   logic sig_enable;
+  logic beta_enable;
   logic source_enable;
   logic builder_enable;
   logic engine_enable;
@@ -63,7 +68,8 @@ module dmn_power_ctrl_formal
   logic sig_ram_quiet;
   logic [CONTEXTS-1:0] gamma_ram_quiet;
   logic si_ram_quiet;
-  logic [CONTEXTS-1:0] sy_ram_quiet;
+  logic [NBANKS-1:0] sy_ram_quiet;
+  logic [NBANKS-1:0] beta_ram_quiet;
 
   dmn_power_ctrl #(
     .BUILDER_GATE(BUILDER_GATE),
@@ -93,6 +99,10 @@ module dmn_power_ctrl_formal
     .axi_response        (axi_response),
     .sig_busy            (sig_busy),
     .sig_engine_read     (sig_engine_read),
+    .banks_held          (banks_held),
+    .ctx_cell_free       (ctx_cell_free),
+    .beta_busy           (beta_busy),
+    .beta_event          (beta_event),
     .source_busy         (source_busy),
     .source_event        (source_event),
     .builder_busy        (builder_busy),
@@ -106,6 +116,7 @@ module dmn_power_ctrl_formal
     .ctrl_clk            (ctrl_enable),
     .dma_clk             (dma_enable),
     .sig_clk             (sig_enable),
+    .beta_clk            (beta_enable),
     .source_clk          (source_enable),
     .builder_clk         (builder_enable),
     .engine_clk          (engine_enable),
@@ -113,7 +124,8 @@ module dmn_power_ctrl_formal
     .sig_ram_quiet       (sig_ram_quiet),
     .gamma_ram_quiet     (gamma_ram_quiet),
     .si_ram_quiet        (si_ram_quiet),
-    .sy_ram_quiet        (sy_ram_quiet)
+    .sy_ram_quiet        (sy_ram_quiet),
+    .beta_ram_quiet      (beta_ram_quiet)
   );
 
   // Events and work of each unit. A register write is presented to the job
@@ -132,6 +144,7 @@ module dmn_power_ctrl_formal
   logic ctrl_active;
   logic dma_active;
   logic sig_active;
+  logic beta_active;
   logic source_active;
   logic builder_active;
   logic engine_active;
@@ -148,6 +161,7 @@ module dmn_power_ctrl_formal
   assign dma_active = first_cycle || dma_request || axi_response || flush_any
                    || (dma_error_clear != '0) || (dma_idle != '1) || dma_read_pending;
   assign sig_active = first_cycle || load_start || flush_any || sig_engine_read || sig_busy;
+  assign beta_active = first_cycle || (fill_start != '0) || flush_any || beta_event || beta_busy;
   assign source_active = first_cycle || load_start || flush_any || source_event || source_busy;
   assign builder_active = BUILDER_GATE && (first_cycle || load_start || flush_any || builder_event
                        || builder_busy);
@@ -162,10 +176,30 @@ module dmn_power_ctrl_formal
   assign ctx_active = ctx_busy | fill_start | engine_start | results_start | job_flush
                     | engine_busy | engine_done | writer_engine_access;
 
+  // Banks with work
+  logic [NBANKS-1:0] sy_bank_work;
+  logic [NBANKS-1:0] beta_bank_work;
+
+  always_comb begin
+    sy_bank_work   = '0;
+    beta_bank_work = '0;
+    for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
+      for (int bank = 0; bank < NBANKS; bank++) begin
+        if ((ctx_active[ctx] || (CONTEXTS == 1)) && (banks_held[ctx][bank] || (bank == ((ctx == 0) ? 0 : NBANKS - 1))))
+        begin
+          sy_bank_work[bank] = 1'b1;
+        end
+        if ((ctx_active[ctx] || (CONTEXTS == 1)) && banks_held[ctx][bank] && ctx_cell_free[ctx]) begin
+          beta_bank_work[bank] = 1'b1;
+        end
+      end
+    end
+  end
+
   // Nothing queued, every unit idle and the engine empty
   logic block_idle;
 
-  assign block_idle = !(ctrl_active || dma_active || sig_active || source_active
+  assign block_idle = !(ctrl_active || dma_active || sig_active || beta_active || source_active
                      || builder_active || engine_active || writer_active || test_mode);
 
   always_comb begin
@@ -179,6 +213,9 @@ module dmn_power_ctrl_formal
       end
       if (sig_active) begin
         assert (sig_enable);
+      end
+      if (beta_active) begin
+        assert (beta_enable);
       end
       if (source_active) begin
         assert (source_enable);
@@ -201,7 +238,8 @@ module dmn_power_ctrl_formal
       // Every enable is low in the first idle cycle, so each gate closes in
       // the cycle after the last activity
       if (block_idle) begin
-        assert (!ctrl_enable && !dma_enable && !sig_enable && !source_enable && !builder_enable
+        assert (!ctrl_enable && !dma_enable && !sig_enable && !beta_enable && !source_enable
+                && !builder_enable
                 && !engine_enable && !writer_enable);
       end
 
@@ -220,23 +258,40 @@ module dmn_power_ctrl_formal
       end
       if (test_mode) begin
         assert (!sig_ram_quiet && (gamma_ram_quiet == '0) && !si_ram_quiet
-                && (sy_ram_quiet == '0));
+                && (sy_ram_quiet == '0) && (beta_ram_quiet == '0));
       end
 
-      // A context's γ̂ store and Σ_y set are quiet only while their units
-      // are stopped, or with two contexts while the context has no work; and
-      // with two contexts a context with no work keeps them quiet
+      // A context's γ̂ store is quiet only while its units are stopped, or
+      // with two contexts while the context has no work; and with two
+      // contexts a context with no work keeps it quiet
       for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
         if (gamma_ram_quiet[ctx]) begin
           assert ((!writer_enable && !writer_engine_access[ctx])
                   || ((CONTEXTS > 1) && !ctx_active[ctx]));
         end
-        if (sy_ram_quiet[ctx]) begin
-          assert ((!engine_enable && !source_enable && !builder_enable)
-                  || ((CONTEXTS > 1) && !ctx_active[ctx]));
-        end
         if ((CONTEXTS > 1) && !ctx_active[ctx] && !test_mode) begin
-          assert (gamma_ram_quiet[ctx] && sy_ram_quiet[ctx]);
+          assert (gamma_ram_quiet[ctx]);
+        end
+      end
+
+      // A bank's Σ_y RAM is quiet only while its units are stopped or, with
+      // no context with work holds it (a context's first bank counts as
+      // held, and with one context every held bank has work). Its β RAM is
+      // quiet only while the β loader and the engine are stopped or no
+      // cell-free job with work holds it. A bank without such work keeps its
+      // RAMs quiet.
+      for (int bank = 0; bank < NBANKS; bank++) begin
+        if (sy_ram_quiet[bank]) begin
+          assert ((!engine_enable && !source_enable && !builder_enable) || !sy_bank_work[bank]);
+        end
+        if (beta_ram_quiet[bank]) begin
+          assert ((!engine_enable && !beta_enable) || !beta_bank_work[bank]);
+        end
+        if (!test_mode && !sy_bank_work[bank]) begin
+          assert (sy_ram_quiet[bank]);
+        end
+        if (!test_mode && !beta_bank_work[bank]) begin
+          assert (beta_ram_quiet[bank]);
         end
       end
     end

@@ -1990,6 +1990,16 @@ module tb_axi_dma #(
       queue_read(client, RD_REGION + addr_t'(client) * CLIENT_STRIDE, 64);
     end
     clock(200);
+
+    // Every granted burst must have arrived, or its late beats would count
+    // against the fresh requests below. Four clients fill the deep FIFOs
+    // later than three did.
+    for (int waited = 0; waited < 2000; waited++) begin
+      if ((deep ? dut_deep.u_rd.outstanding_q : dut.u_rd.outstanding_q) == '0) begin
+        break;
+      end
+      @(negedge clk);
+    end
     for (int client = 0; client < NUM_RD; client++) begin
       if (rx_room[client] != 0) begin
         tb_fail($sformatf("read client %0d: FIFO not full before the flush", client));

@@ -352,6 +352,7 @@ wordlength-input:
 
 model-check:
 	python3 dv/model/check_inverse.py
+	python3 dv/model/dmn_double.py
 
 clean:
 	rm -rf $(BUILD)

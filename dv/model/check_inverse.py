@@ -7,10 +7,13 @@ for _name in ("OPENBLAS_NUM_THREADS", "OMP_NUM_THREADS", "MKL_NUM_THREADS"):
     os.environ.setdefault(_name, "1")
 
 import sys
+import tempfile
 
 import numpy as np
 
 import dmn_double
+import dmn_model
+import gen_job
 import scenario
 
 TOLERANCE = 1e-9
@@ -60,6 +63,44 @@ def printed_sign_growth():
     return None
 
 
+CELL_FREE_TOLERANCE = 1e-3
+CELL_FREE_ARGS = ["--build", "small", "--K", "64", "--L", "16", "--M", "32", "--seed", "5",
+                  "--aps", "4", "--cluster-min", "0", "--no-trace"]
+
+
+def cell_free_errors(folder):
+    """Every bank's Σ⁻¹ in the bit-accurate model after a cell-free job, against
+    the direct inverse of σ_b²·I + Σ_k γ̂_k·β_kb·a_k·a_kᴴ, and against the same
+    without β (which must miss, or the check has no power)."""
+    if gen_job.main(CELL_FREE_ARGS + ["--out", folder]) != 0:
+        raise SystemExit("the cell-free job could not be generated")
+    memory = dmn_model.Memory()
+    with open(os.path.join(folder, "image.hex")) as image:
+        for line in image:
+            address, value = line.split()
+            memory.write(int(address, 16), int(value, 16).to_bytes(16, "little"))
+    descriptor = memory.read(0x1000, dmn_model.DESCRIPTOR_BYTES)
+    result = dmn_model.run_job(descriptor, memory, "small")
+    engine = result.engine
+    gamma = engine.gamma / 2.0 ** dmn_model.GAMMA_F
+    errors = []
+    for ap, bank in enumerate(engine.banks):
+        # The last pending update of each bank is dropped with the job
+        if bank.pending_g:
+            bank._apply_pending()
+        estimate = (bank.s_re + 1j * bank.s_im) / 2.0 ** dmn_model.SI_F
+        noise = 2.0 ** dmn_model.INV_SIGMA2_F / result.aps[ap]["inv_sigma2"]
+        chips = scenario.chips(bank.codes)
+        beta = np.repeat(np.array(engine.beta[ap]) / dmn_model.BETA_ONE, engine.sigs_per_user)
+        pair = []
+        for scale in (beta, beta > 0):
+            covariance = noise * np.eye(bank.sig_len) + (chips.T * (gamma * scale)) @ chips.conj()
+            direct = np.linalg.inv(covariance)
+            pair.append(np.linalg.norm(estimate - direct) / np.linalg.norm(direct))
+        errors.append(pair)
+    return errors
+
+
 def main():
     failures = 0
 
@@ -86,6 +127,18 @@ def main():
         print("plus sign, default job: |Sigma^-1| stays below 2^20 in sweep 1")
     else:
         print(f"plus sign, default job: |Sigma^-1| passes 2^20 at update {step} of sweep 1")
+
+    with tempfile.TemporaryDirectory() as folder:
+        errors = cell_free_errors(folder)
+    for ap, (error, unscaled) in enumerate(errors):
+        print(f"cell-free bank {ap}: relative error {error:.2e}, {unscaled:.2e} without β")
+        if not error <= CELL_FREE_TOLERANCE:
+            print(f"FAIL: bank {ap} misses the direct inverse of its own covariance")
+            failures += 1
+        if not unscaled > 10 * CELL_FREE_TOLERANCE:
+            print(f"FAIL: bank {ap} also matches the covariance without β, so the check "
+                  "has no power")
+            failures += 1
 
     print("inverse check " + ("failed" if failures else "passed"))
     return 1 if failures else 0

@@ -149,3 +149,283 @@ def group_users(gamma, sigs_per_user, threshold):
     second = np.sort(groups, axis=1)[:, -2]
     count = np.sum(groups > threshold, axis=1)
     return largest, data, second, count
+
+
+def cost_slope(delta, beta_c, beta_q, omega):
+    """Derivative along γ_k of Σ_b ω_b (log det Σ_b + tr(Σ_b⁻¹ Σ̂_b)) at γ_k + delta."""
+    denominator = 1.0 + delta * beta_c
+    return float(np.sum(omega * (beta_c * denominator - beta_q) / (denominator * denominator)))
+
+
+def cost_change(delta, beta_c, beta_q, omega):
+    """The same cost at γ_k + delta less its value at γ_k."""
+    denominator = 1.0 + delta * beta_c
+    return float(np.sum(omega * (np.log(denominator) - delta * beta_q / denominator)))
+
+
+def bracketed_root(slope, low, high):
+    """Root of an increasing sign change of slope in [low, high], to the last bit."""
+    for _ in range(2200):
+        middle = 0.5 * (low + high)
+        if middle <= low or middle >= high:
+            break
+        if slope(middle) < 0:
+            low = middle
+        else:
+            high = middle
+    return high if abs(slope(high)) <= abs(slope(low)) else low
+
+
+def exact_step(c, q, beta, omega, gamma):
+    """Coordinate minimum of the cost along γ_k, clamped at −γ_k.
+
+    Each AP alone has its minimum at (q_b − c_b)/(β_b c_b²), and the slope is
+    negative below the smallest of these and positive above the largest, so
+    every minimum lies between them. The stationary points are the real roots
+    of a polynomial of degree 2C − 1; those split the bracket into pieces of
+    one sign each, and every piece boundary where the slope turns from
+    negative to positive is refined by bisection on the slope itself.
+    """
+    beta_c = beta * c
+    beta_q = beta * q
+    per_ap = (q - c) / (beta * c * c)
+    floor = -gamma
+    high = float(per_ap.max())
+    if high <= floor:
+        return floor
+    low = max(float(per_ap.min()), floor)
+
+    def slope(delta):
+        return cost_slope(delta, beta_c, beta_q, omega)
+
+    if beta.size == 1:
+        points = [low, high]
+    else:
+        # numerator of the slope: Σ_b ω_b (β_b c_b (1 + δ β_b c_b) − β_b q_b) Π_{j≠b} (1 + δ β_j c_j)²
+        poly = np.zeros(1)
+        for ap in range(beta.size):
+            term = np.array([omega[ap] * beta_c[ap] * beta_c[ap],
+                             omega[ap] * (beta_c[ap] - beta_q[ap])])
+            for other in range(beta.size):
+                if other != ap:
+                    factor = np.array([beta_c[other], 1.0])
+                    term = np.polymul(term, np.polymul(factor, factor))
+            poly = np.polyadd(poly, term)
+        roots = np.roots(poly)
+        inside = sorted(float(root.real) for root in roots
+                        if abs(root.imag) <= 1e-9 * max(1.0, abs(root)) and low < root.real < high)
+        points = [low] + inside + [high]
+
+    candidates = []
+    signs = [slope(0.5 * (left + right)) > 0 for left, right in zip(points[:-1], points[1:])]
+    if signs[0]:
+        candidates.append(low)
+    for piece in range(1, len(signs)):
+        if not signs[piece - 1] and signs[piece]:
+            left = 0.5 * (points[piece - 1] + points[piece])
+            right = 0.5 * (points[piece] + points[piece + 1])
+            candidates.append(bracketed_root(slope, left, right))
+    if not signs[-1]:
+        candidates.append(high)
+    if len(candidates) == 1:
+        return candidates[0]
+    return min(candidates, key=lambda delta: cost_change(delta, beta_c, beta_q, omega))
+
+
+class CellFreeDouble:
+    """Coordinate descent over the covariances of several APs, on floats.
+
+    exact=False takes the engine's step, e = Σ ω β (q − c) / Σ ω β² c², and
+    exact=True the coordinate minimum of the cost. beta is B x U, one row of
+    U = K/S cluster gains an AP, zero outside a user's cluster.
+    """
+
+    def __init__(self, codes, sigma_ys, noise_powers, beta, omega, sigs_per_user=1,
+                 exact=False):
+        self.codes = np.asarray(codes)
+        self.num_users, self.sig_len = self.codes.shape
+        self.chips = (1j) ** self.codes
+        self.sigma_ys = [np.asarray(matrix, dtype=complex) for matrix in sigma_ys]
+        self.num_aps = len(self.sigma_ys)
+        self.noise_powers = np.broadcast_to(np.asarray(noise_powers, dtype=float),
+                                            (self.num_aps,)).copy()
+        self.beta = np.asarray(beta, dtype=float)
+        self.omega = np.asarray(omega, dtype=float)
+        self.sigs_per_user = sigs_per_user
+        self.exact = exact
+        self.inverses = [np.eye(self.sig_len, dtype=complex) / power
+                         for power in self.noise_powers]
+        self.gamma = np.zeros(self.num_users)
+        self.rejected = 0
+        self.skipped = 0
+        self.smallest_denominator = np.inf
+        self.after_update = None
+
+    def cluster(self, user):
+        return np.flatnonzero(self.beta[:, user // self.sigs_per_user] > 0)
+
+    def step(self, cluster, beta, c, q, gamma_old):
+        omega = self.omega[cluster]
+        if self.exact:
+            return exact_step(c, q, beta, omega, gamma_old)
+        e = np.sum(omega * beta * (q - c)) / np.sum(omega * beta * beta * c * c)
+        return max(float(e), -gamma_old)
+
+    def update(self, user, sweep=1):
+        cluster = self.cluster(user)
+        if cluster.size == 0:
+            self.skipped += 1
+            self.gamma[user] = 0.0
+            return 0.0
+        a = self.chips[user]
+        vectors = [self.inverses[ap] @ a for ap in cluster]
+        c = np.array([float(np.real(np.vdot(a, b))) for b in vectors])
+        q = np.array([float(np.real(np.vdot(b, self.sigma_ys[ap] @ b)))
+                      for ap, b in zip(cluster, vectors)])
+        if np.any(c <= 0):
+            self.rejected += 1
+            return 0.0
+        beta = self.beta[cluster, user // self.sigs_per_user]
+        gamma_old = self.gamma[user]
+        d = self.step(cluster, beta, c, q, gamma_old)
+        if d == 0:
+            return 0.0
+        denominators = 1.0 + d * beta * c
+        if np.any(denominators <= 0):
+            self.rejected += 1
+            return 0.0
+        self.smallest_denominator = min(self.smallest_denominator, float(denominators.min()))
+        for ap, b, weight, denominator in zip(cluster, vectors, beta, denominators):
+            g = -d * weight / denominator
+            term = np.triu(g * np.outer(b, np.conj(b)))
+            term = term + np.triu(term, 1).conj().T
+            term[np.diag_indices(self.sig_len)] = term.diagonal().real
+            self.inverses[ap] = self.inverses[ap] + term
+        self.gamma[user] = max(gamma_old + d, 0.0)
+        return d
+
+    def run(self, sweeps, exit_threshold=None):
+        history = []
+        for sweep in range(1, sweeps + 1):
+            largest = 0.0
+            for user in sweep_order(self.num_users, sweep):
+                d = self.update(int(user), sweep)
+                largest = max(largest, abs(d))
+                if self.after_update is not None:
+                    self.after_update(self, int(user), d)
+            history.append(largest)
+            if exit_threshold is not None and largest <= exit_threshold:
+                break
+        return self.gamma.copy(), history
+
+
+def run_cellfree(job, sweeps=6, quantized_input=False, exact=False, beta=None):
+    """γ̂ of a scenario.CellFreeScenario, in units of σ²."""
+    sigma_ys = job.sigma_y if quantized_input else job.sigma_y_float
+    model = CellFreeDouble(job.codes, sigma_ys, job.noise_power,
+                           job.beta if beta is None else beta, job.omega,
+                           job.sigs_per_user, exact=exact)
+    gamma, _ = model.run(sweeps)
+    return gamma / job.noise_power, model
+
+
+class CellFreeInverseCheck:
+    """Distance of every AP's Σ⁻¹ from the inverse of its Σ_b after each update."""
+
+    def __init__(self):
+        self.worst = 0.0
+        self.updates = 0
+
+    def __call__(self, model, user, d):
+        self.updates += 1
+        users = model.beta.shape[1]
+        for ap in range(model.num_aps):
+            power = model.gamma * np.repeat(model.beta[ap], model.num_users // users)
+            chips = model.chips[power > 0]
+            covariance = (model.noise_powers[ap] * np.eye(model.sig_len)
+                          + (chips.T * power[power > 0]) @ chips.conj())
+            direct = np.linalg.inv(covariance)
+            error = np.linalg.norm(model.inverses[ap] - direct) / np.linalg.norm(direct)
+            self.worst = max(self.worst, error)
+
+
+def self_check():
+    """Small cell-free cases: the step against the exact minimum, and Σ⁻¹ of
+    every AP against a direct inverse."""
+    import scenario
+
+    failures = 0
+    tolerance = 1e-9
+    # A removal with 1 + dβc near zero magnifies the rounding of Σ⁻¹ by about
+    # its inverse, and the exact minimum removes users closer to that edge
+    inverse_tolerance = {False: 1e-9, True: 1e-8}
+
+    # One AP in every cluster: the step is the exact minimum
+    for seed in (21, 22):
+        job = scenario.small_cellfree(seed, num_aps=3, cluster_size=1, sigs_per_user=2,
+                                      activity=0.4)
+        runs = {}
+        for exact in (False, True):
+            model = CellFreeDouble(job.codes, job.sigma_y_float, job.noise_power, job.beta,
+                                   job.omega, job.sigs_per_user, exact=exact)
+            runs[exact] = model.run(4)[0]
+        scale = max(1.0, float(np.max(np.abs(runs[False]))))
+        error = float(np.max(np.abs(runs[False] - runs[True]))) / scale
+        print(f"one AP a cluster, seed {seed}: step against exact minimum, largest relative "
+              f"difference of γ̂ {error:.1e}")
+        if error > tolerance:
+            failures += 1
+
+    # Clusters of two to four: the exact minimum has zero slope, or sits at −γ
+    # with a positive slope, and its cost is no higher than the step's
+    rng = np.random.default_rng(5)
+    worst_slope = 0.0
+    higher = 0
+    for _ in range(2000):
+        size = int(rng.integers(2, 5))
+        beta = rng.uniform(0.01, 1.0, size)
+        beta[0] = 1.0
+        c = rng.uniform(0.05, 2.0, size)
+        q = c * rng.uniform(0.2, 5.0, size)
+        omega = rng.uniform(0.3, 1.0, size)
+        gamma = float(rng.uniform(0.0, 3.0))
+        delta = exact_step(c, q, beta, omega, gamma)
+        slope = cost_slope(delta, beta * c, beta * q, omega)
+        scale = float(np.sum(omega * beta * c))
+        if delta > -gamma:
+            worst_slope = max(worst_slope, abs(slope) / scale)
+        elif slope < -1e-12 * scale:
+            failures += 1
+        step = max(float(np.sum(omega * beta * (q - c)) / np.sum(omega * beta * beta * c * c)),
+                   -gamma)
+        if cost_change(delta, beta * c, beta * q, omega) > \
+                cost_change(step, beta * c, beta * q, omega) + 1e-12:
+            higher += 1
+    print(f"random clusters of 2 to 4: largest relative slope at the exact minimum "
+          f"{worst_slope:.1e}, {higher} cases with the step's cost below it")
+    if worst_slope > 1e-9 or higher:
+        failures += 1
+
+    # Σ⁻¹ of each AP stays the inverse of its Σ_b, for the step and the exact minimum
+    for exact in (False, True):
+        job = scenario.small_cellfree(31, num_aps=4, cluster_size=3, sigs_per_user=2,
+                                      activity=0.4, empty_users=3)
+        model = CellFreeDouble(job.codes, job.sigma_y_float, job.noise_power, job.beta,
+                               job.omega, job.sigs_per_user, exact=exact)
+        check = CellFreeInverseCheck()
+        model.after_update = check
+        model.run(4)
+        label = "exact minimum" if exact else "step"
+        print(f"inverse check, {label}: {check.updates} updates over 4 APs, worst relative "
+              f"error {check.worst:.1e} (limit {inverse_tolerance[exact]:.0e}), smallest "
+              f"1 + d*beta*c {model.smallest_denominator:.1e}, {model.rejected} rejected, "
+              f"{model.skipped} visits of users with no AP")
+        if check.updates == 0 or check.worst > inverse_tolerance[exact] or model.skipped == 0:
+            failures += 1
+
+    print(f"cell-free double model: {failures} failures")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    raise SystemExit(self_check())

@@ -112,11 +112,35 @@ DESCRIPTOR_FIELDS = (
     ("sample_shift", 0x26, 1),
     ("log2_sigs", 0x27, 1),
     ("conv_base", 0x28, 4),
-    ("reserved_2c", 0x2C, 4),
+    ("ap_word", 0x2C, 4),
     ("exit_threshold", 0x30, 8),
     ("decision_threshold", 0x38, 8),
 )
 DESCRIPTOR_BYTES = 64
+
+# Cell-free jobs: the AP word, the AP table and the β table
+NBANKS = 4
+AP_WORD_B_MASK = 0x1F
+AP_TABLE_ALIGN = 32
+BETA_ALIGN = 16
+AP_HEADER_BYTES = 32
+AP_RECORD_BYTES = 32
+BETA_ONE = 0x8000
+WEIGHT_ONE = 0x8000
+
+# AP record fields: name, byte offset, bytes
+AP_RECORD_FIELDS = (
+    ("num_antennas", 0x00, 2),
+    ("inv_m", 0x02, 2),
+    ("inv_sigma2", 0x04, 4),
+    ("weight", 0x08, 2),
+    ("sample_shift", 0x0A, 1),
+    ("reserved_0b", 0x0B, 1),
+    ("reserved_0c", 0x0C, 4),
+    ("sy_base", 0x10, 4),
+    ("sy_pitch", 0x14, 4),
+    ("reserved_18", 0x18, 8),
+)
 
 
 def parse_descriptor(raw):
@@ -135,26 +159,97 @@ def pack_descriptor(fields):
     return bytes(raw)
 
 
-def descriptor_errors(fields, build):
-    """Names of the fields that are outside their legal values for this build."""
+def ap_word_fields(ap_word):
+    """B and the AP table address of an AP word."""
+    return ap_word & AP_WORD_B_MASK, ap_word & ~AP_WORD_B_MASK & 0xFFFFFFFF
+
+
+def pack_fields(layout, fields, size):
+    raw = bytearray(size)
+    for name, offset, width in layout:
+        value = fields.get(name, 0)
+        if not 0 <= value < (1 << (8 * width)):
+            raise ValueError(f"{name} = {value} does not fit {width} bytes")
+        raw[offset:offset + width] = value.to_bytes(width, "little")
+    return bytes(raw)
+
+
+def parse_ap_record(raw):
+    raw = bytes(raw)
+    return {name: int.from_bytes(raw[offset:offset + width], "little")
+            for name, offset, width in AP_RECORD_FIELDS}
+
+
+def pack_ap_record(fields):
+    return pack_fields(AP_RECORD_FIELDS, fields, AP_RECORD_BYTES)
+
+
+def read_ap_table(memory, ap_word):
+    """β base and the B records of a cell-free job's AP table."""
+    num_aps, table = ap_word_fields(ap_word)
+    beta_base = int.from_bytes(memory.read(table, 4), "little")
+    records = [parse_ap_record(memory.read(table + AP_HEADER_BYTES + AP_RECORD_BYTES * ap,
+                                           AP_RECORD_BYTES))
+               for ap in range(num_aps)]
+    return beta_base, records
+
+
+def antenna_errors(prefix, record, sig_len):
+    """Range checks that an AP record shares with the descriptor's own fields."""
+    errors = []
+    if not 16 <= record["num_antennas"] <= 256:
+        errors.append(prefix + "num_antennas")
+    if record["inv_sigma2"] == 0:
+        errors.append(prefix + "inv_sigma2")
+    if record["sy_base"] % 16:
+        errors.append(prefix + "sy_base")
+    if record["sy_pitch"] % 16 or record["sy_pitch"] < 4 * sig_len:
+        errors.append(prefix + "sy_pitch")
+    if record["sample_shift"] > 7:
+        errors.append(prefix + "sample_shift")
+    return errors
+
+
+def ap_table_errors(beta_base, records, sig_len):
+    """Checks made after the AP table is read: every record, then the β base."""
+    errors = []
+    for ap, record in enumerate(records):
+        prefix = f"ap{ap}_"
+        errors += antenna_errors(prefix, record, sig_len)
+        if not 1 <= record["weight"] <= WEIGHT_ONE:
+            errors.append(prefix + "weight")
+    if beta_base % BETA_ALIGN:
+        errors.append("beta_base")
+    return errors
+
+
+def descriptor_errors(fields, build, nbanks=NBANKS):
+    """Names of the fields that are outside their legal values for this build.
+
+    A cell-free job (non-zero AP word) takes M, 1/σ², the sample shift and the
+    Σ_y base and pitch from its AP records, so these descriptor fields are
+    not checked for it.
+    """
     errors = []
     num_users = fields["num_users"]
     sig_len = fields["sig_len"]
+    num_aps, table = ap_word_fields(fields["ap_word"])
+    cell_free = fields["ap_word"] != 0
     if not (build.k_min <= num_users <= build.k_max and num_users & (num_users - 1) == 0):
         errors.append("num_users")
     if not build.l_min <= sig_len <= build.l_max:
         errors.append("sig_len")
     if not 1 <= fields["sweep_limit"] <= 255:
         errors.append("sweep_limit")
-    if not 16 <= fields["num_antennas"] <= 256:
+    if not cell_free and not 16 <= fields["num_antennas"] <= 256:
         errors.append("num_antennas")
-    if fields["inv_sigma2"] == 0:
+    if not cell_free and fields["inv_sigma2"] == 0:
         errors.append("inv_sigma2")
     if fields["sig_base"] % 32:
         errors.append("sig_base")
-    if fields["sy_base"] % 16:
+    if not cell_free and fields["sy_base"] % 16:
         errors.append("sy_base")
-    if fields["sy_pitch"] % 16 or fields["sy_pitch"] < 4 * sig_len:
+    if not cell_free and (fields["sy_pitch"] % 16 or fields["sy_pitch"] < 4 * sig_len):
         errors.append("sy_pitch")
     if fields["list_base"] % 16:
         errors.append("list_base")
@@ -162,7 +257,7 @@ def descriptor_errors(fields, build):
     log2_sigs = fields["log2_sigs"]
     if log2_sigs <= LOG2_SIGS_MAX and fields["list_capacity"] > num_users >> log2_sigs:
         errors.append("list_capacity")
-    if fields["sample_shift"] > 7:
+    if not cell_free and fields["sample_shift"] > 7:
         errors.append("sample_shift")
     if log2_sigs > LOG2_SIGS_MAX:
         errors.append("log2_sigs")
@@ -172,6 +267,8 @@ def descriptor_errors(fields, build):
         errors.append("exit_threshold")
     if fields["decision_threshold"] >> GAMMA_W:
         errors.append("decision_threshold")
+    if num_aps > nbanks or (num_aps == 0 and table != 0):
+        errors.append("ap_word")
     return errors
 
 
@@ -388,6 +485,8 @@ class Result:
     sigma_y_saturated: bool = False
     hits: dict = field(default_factory=dict)
     users: "Users" = None
+    engine: object = None
+    aps: list = None
 
 
 class Engine:
@@ -450,6 +549,42 @@ class Engine:
         self.s_re_f = self.s_re.astype(np.float64)
         self.s_im_f = self.s_im.astype(np.float64)
         return bits
+
+    def bank_passes(self, user):
+        """Fused and Σ_y passes of one bank for a user of a cell-free job.
+
+        The bank's pending update is consumed here, whichever user left it.
+        Returns b, c, q and the saturation bits of the passes.
+        """
+        bits = 0
+        if self.pending_g != 0:
+            bits |= self._apply_pending()
+        self.pending_g = 0
+        self.pending_b = None
+
+        a_re = self.chip_re[user].astype(np.float64)
+        a_im = self.chip_im[user].astype(np.float64)
+        sum_re = (self.s_re_f @ a_re - self.s_im_f @ a_im).astype(np.int64)
+        sum_im = (self.s_re_f @ a_im + self.s_im_f @ a_re).astype(np.int64)
+        b_re, sat_re = sat_vec(rnd_vec(sum_re, B_SHIFT), B_W)
+        b_im, sat_im = sat_vec(rnd_vec(sum_im, B_SHIFT), B_W)
+        if sat_re or sat_im:
+            bits |= SAT_B
+        self.peak_b = max(self.peak_b, int(np.abs(b_re).max()), int(np.abs(b_im).max()))
+        c = int(np.dot(self.chip_re[user], b_re) + np.dot(self.chip_im[user], b_im))
+
+        t_re, t_im = row_sums(self.t_re, self.t_im, b_re, b_im)
+        q, q_sat = sat(int(sum(row_terms(b_re, b_im, t_re, t_im))), Q_W)
+        if q_sat:
+            bits |= SAT_Q
+        return (b_re, b_im), c, q, bits
+
+    def set_pending(self, g, b):
+        """The update this bank applies at its next fused pass, none when g is 0."""
+        if g != 0:
+            self.pending_g = g
+            self.pending_b = b
+            self.peak_g = max(self.peak_g, abs(g))
 
     def update(self, sweep, step, user):
         bits = 0
@@ -531,6 +666,164 @@ class Engine:
         return d, gamma_old, gamma_new, rejected
 
 
+class ModelGap(Exception):
+    """A case that the specification leaves open, so the model has no answer."""
+
+
+@dataclass
+class Step:
+    e: int
+    d: int
+    gamma_new: int
+    g: list
+    rejected: int
+    saturated: int
+
+
+def combined_step(gamma_old, c, q, beta, weight):
+    """One scalar step of a cell-free update over the APs of a user's cluster.
+
+    c, q, beta and weight hold one value per AP, in AP order. β and ω are the
+    U1.15 words (0x8000 is 1.0), c and q as the passes give them. With one AP
+    and ω = β = 1.0 every line reduces to the ordinary update.
+    """
+    aps = range(len(c))
+    bits = 0
+    e = 0
+    d = 0
+    gamma_new = gamma_old
+    g = [0] * len(c)
+    rejected = REJECT_NONE
+    if any(value <= 0 for value in c):
+        rejected = REJECT_C
+    else:
+        w1 = [weight[i] * beta[i] for i in aps]
+        w2 = [rnd(w1[i] * beta[i], 15) for i in aps]
+        numerator = sum(rnd(w1[i] * ((q[i] << N_SHIFT) - c[i]), 30) for i in aps)
+        h = sum(rnd(w2[i] * c[i], 30) * c[i] for i in aps)
+        if h <= 0:
+            raise ModelGap(f"H = {h} for c = {c}, β = {beta}, ω = {weight}: 1/H is not defined")
+        mantissa, exponent = recip(h)
+        e, e_sat = sat(rnd(numerator * mantissa, exponent + 32 - E_SCALE), E_W)
+        if e_sat:
+            bits |= SAT_E
+
+        f = gamma_old + e
+        if f >= 0:
+            gamma_new = min(f, GAMMA_MAX)
+            if gamma_new != f:
+                bits |= SAT_GAMMA
+        else:
+            gamma_new = 0
+        d = gamma_new - gamma_old
+
+        if d != 0:
+            d_beta = [rnd(d * beta[i], 15) for i in aps]
+            denominators = [ONE_DC + d_beta[i] * c[i] for i in aps]
+            if any(value <= 0 for value in denominators):
+                rejected = REJECT_DC
+            else:
+                for i in aps:
+                    mantissa, exponent = recip(denominators[i])
+                    g[i], g_sat = sat(rnd(-d_beta[i] * mantissa, exponent + 32 - G_SCALE), G_W)
+                    if g_sat:
+                        bits |= SAT_G
+
+    if rejected:
+        gamma_new = gamma_old
+        d = 0
+        g = [0] * len(c)
+    return Step(e, d, gamma_new, g, rejected, bits)
+
+
+@dataclass
+class CellFreeUpdate:
+    sweep: int
+    step: int
+    user: int
+    cluster: tuple
+    c: tuple
+    q: tuple
+    e: int
+    d: int
+    g: tuple
+    gamma_old: int
+    gamma_new: int
+    rejected: int
+    saturated: int
+
+
+class CellFreeEngine:
+    """Coordinate descent over the banks of a cell-free job, one Engine a bank.
+
+    beta holds one column of U words a bank, already clamped to 1.0; the user
+    of signature k is k div S.
+    """
+
+    def __init__(self, banks, beta, weights, sigs_per_user, keep_trace=False):
+        self.banks = banks
+        self.beta = [[int(value) for value in column] for column in beta]
+        self.weights = list(weights)
+        self.sigs_per_user = sigs_per_user
+        self.num_users = banks[0].num_users
+        self.keep_trace = keep_trace
+        self.gamma = np.zeros(self.num_users, dtype=np.int64)
+        self.saturated = False
+        self.rejected = False
+        self.trace = []
+        self.bank_updates = [0] * len(banks)
+        self.bank_writes = [0] * len(banks)
+
+    def cluster(self, user):
+        row = user // self.sigs_per_user
+        return tuple(ap for ap, column in enumerate(self.beta) if column[row] > 0)
+
+    def update(self, sweep, step, user):
+        gamma_old = int(self.gamma[user]) if sweep > 1 else 0
+        cluster = self.cluster(user)
+
+        # Empty cluster: γ̂ = 0 written in sweep 1, skipped afterwards
+        if not cluster:
+            self.gamma[user] = 0
+            if self.keep_trace:
+                self.trace.append(CellFreeUpdate(sweep, step, user, (), (), (), 0, 0, (), gamma_old,
+                                                 0, REJECT_NONE, 0))
+            return 0, gamma_old, 0, REJECT_NONE
+
+        bits = 0
+        b_values, c_values, q_values = [], [], []
+        for ap in cluster:
+            bank = self.banks[ap]
+            self.bank_updates[ap] += 1
+            if bank.pending_g != 0:
+                self.bank_writes[ap] += 1
+            b, c, q, pass_bits = bank.bank_passes(user)
+            b_values.append(b)
+            c_values.append(c)
+            q_values.append(q)
+            bits |= pass_bits
+
+        row = user // self.sigs_per_user
+        result = combined_step(gamma_old, c_values, q_values,
+                               [self.beta[ap][row] for ap in cluster],
+                               [self.weights[ap] for ap in cluster])
+        bits |= result.saturated
+        for position, ap in enumerate(cluster):
+            self.banks[ap].set_pending(result.g[position], b_values[position])
+
+        if result.rejected:
+            self.rejected = True
+        if bits:
+            self.saturated = True
+        self.gamma[user] = result.gamma_new
+        if self.keep_trace:
+            self.trace.append(CellFreeUpdate(sweep, step, user, cluster, tuple(c_values),
+                                             tuple(q_values), result.e, result.d,
+                                             tuple(result.g), gamma_old, result.gamma_new,
+                                             result.rejected, bits))
+        return result.d, gamma_old, result.gamma_new, result.rejected
+
+
 def run_engine(engine, sweep_limit, exit_threshold, decision_threshold):
     """Sweeps with early exit. Returns records as (sweep, active, max |d|, rejected)."""
     num_users = engine.num_users
@@ -601,29 +894,62 @@ def record_entry(sweep, active, largest, rejected):
     return (sweep | active << 16 | largest << 32 | rejected << 96).to_bytes(16, "little")
 
 
-def run_job(descriptor, memory, build="full", desc_index=0, desc_wrap=0, keep_trace=False):
+def load_beta(memory, beta_base, num_aps, users):
+    """β columns of a cell-free job, entries above 1.0 read as 1.0."""
+    columns = []
+    for ap in range(num_aps):
+        raw = memory.read(beta_base + 2 * users * ap, 2 * users)
+        words = np.frombuffer(raw, dtype="<u2").astype(np.int64)
+        columns.append(np.minimum(words, BETA_ONE))
+    return columns
+
+
+def param_error(fields, errors, desc_index, desc_wrap):
+    entry = completion_entry(fields["job_tag"], desc_index, desc_wrap, STATUS_PARAM_ERROR)
+    return Result(STATUS_PARAM_ERROR, entry, fields, errors=errors)
+
+
+def run_job(descriptor, memory, build="full", desc_index=0, desc_wrap=0, keep_trace=False,
+            nbanks=NBANKS):
     """Runs one job from its 64-byte descriptor and the memory image."""
     if isinstance(build, str):
         build = BUILDS[build]
     fields = parse_descriptor(descriptor)
-    errors = descriptor_errors(fields, build)
+    errors = descriptor_errors(fields, build, nbanks)
     if errors:
-        entry = completion_entry(fields["job_tag"], desc_index, desc_wrap, STATUS_PARAM_ERROR)
-        return Result(STATUS_PARAM_ERROR, entry, fields, errors=errors)
+        return param_error(fields, errors, desc_index, desc_wrap)
 
     num_users = fields["num_users"]
     sig_len = fields["sig_len"]
+    sigs_per_user = 1 << fields["log2_sigs"]
     codes = load_signatures(memory, fields["sig_base"], num_users, sig_len)
-    sy_re, sy_im, sy_saturated = load_sigma_y(memory, fields["sy_base"], fields["sy_pitch"],
-                                              sig_len)
 
-    engine = Engine(codes, sy_re, sy_im, fields["inv_sigma2"], keep_trace=keep_trace)
+    if fields["ap_word"] == 0:
+        sy_re, sy_im, sy_saturated = load_sigma_y(memory, fields["sy_base"], fields["sy_pitch"],
+                                                  sig_len)
+        engine = Engine(codes, sy_re, sy_im, fields["inv_sigma2"], keep_trace=keep_trace)
+        aps = None
+    else:
+        beta_base, aps = read_ap_table(memory, fields["ap_word"])
+        errors = ap_table_errors(beta_base, aps, sig_len)
+        if errors:
+            return param_error(fields, errors, desc_index, desc_wrap)
+        banks = []
+        sy_saturated = False
+        for record in aps:
+            sy_re, sy_im, saturated = load_sigma_y(memory, record["sy_base"], record["sy_pitch"],
+                                                   sig_len)
+            sy_saturated |= saturated
+            banks.append(Engine(codes, sy_re, sy_im, record["inv_sigma2"]))
+        beta = load_beta(memory, beta_base, len(aps), num_users // sigs_per_user)
+        engine = CellFreeEngine(banks, beta, [record["weight"] for record in aps],
+                                sigs_per_user, keep_trace=keep_trace)
+
     threshold = fields["decision_threshold"]
     records, _, early_exit = run_engine(engine, fields["sweep_limit"],
                                         fields["exit_threshold"], threshold)
 
     # List scan, one entry a user
-    sigs_per_user = 1 << fields["log2_sigs"]
     users = group_users(engine.gamma, sigs_per_user, threshold)
     above = np.flatnonzero(users.above)
     capacity = fields["list_capacity"]
@@ -653,7 +979,12 @@ def run_job(descriptor, memory, build="full", desc_index=0, desc_wrap=0, keep_tr
                     active_count=int(above.size),
                     sigma_y_saturated=sy_saturated,
                     users=users)
-    result.hits = corner_hits(engine.trace, above.size > capacity) if keep_trace else {}
+    result.engine = engine
+    result.aps = aps
+    if keep_trace:
+        result.hits = corner_hits(engine.trace, above.size > capacity)
+        if aps is not None:
+            result.hits["empty_cluster"] = sum(1 for update in engine.trace if not update.cluster)
     return result
 
 

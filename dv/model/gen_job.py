@@ -96,6 +96,30 @@ def parse_arguments(argv):
                         help="no tlast on beat M·L")
     sample.add_argument("--extra-beats", type=number, default=0,
                         help="beats after beat M·L, the last with tlast")
+    cell = parser.add_argument_group("cell-free jobs")
+    cell.add_argument("--aps", type=number, help="B access points, 1 to 4; an ordinary job "
+                                                  "if not given")
+    cell.add_argument("--banks", type=number, default=dmn_model.NBANKS,
+                      help="NBANKS of the build")
+    cell.add_argument("--cluster-min", type=number, default=1, help="fewest APs of a user")
+    cell.add_argument("--cluster-max", type=number, help="most APs of a user, B if not given")
+    cell.add_argument("--beta-one", action="store_true", help="every cluster β is 1.0")
+    cell.add_argument("--beta-above", type=number, default=0, metavar="N",
+                      help="N β words of 1.0 written as 0x8001 to 0xffff")
+    cell.add_argument("--weights", choices=("antennas", "random", "one"), default="antennas",
+                      help="ω_b: M_b / max M, random, or 1.0")
+    cell.add_argument("--empty-users", type=number, default=0, metavar="N",
+                      help="N users with no AP, taken first among those that the ordinary "
+                           "job on the same inputs lists")
+    cell.add_argument("--ap-antennas", help="M_b of each AP, comma-separated")
+    cell.add_argument("--ap-from-descriptor", action="store_true",
+                      help="one AP with the descriptor's M, 1/M, 1/σ² and Σ_y, so that the job "
+                           "equals the ordinary job on the same inputs")
+    cell.add_argument("--ap-table", type=number, help="AP table address (32-byte aligned)")
+    cell.add_argument("--beta-base", type=number, help="β table base")
+    cell.add_argument("--ap-word-b", type=number, help="B written in the AP word, if not B")
+    cell.add_argument("--ap-override", action="append", default=[], metavar="AP:FIELD=VALUE",
+                      help="AP record field written as given")
     return parser.parse_args(argv)
 
 
@@ -189,6 +213,252 @@ def make_inputs(args, num_users, sig_len, num_antennas):
         inv_sigma2 = (1 << 32) - 1 - int(rng.integers(0, 1 << 20))
 
     return job, sy_re, sy_im, inv_sigma2, rng
+
+
+# Cell-free memory map: each AP's Σ_y 64 KB above the last, the AP table
+# above the records and the β table above the AP table
+AP_SY_STRIDE = 0x10000
+AP_TABLE_OFFSET = 0x10000
+BETA_OFFSET = 0x1000
+BETA_MIN_LOG2 = -6
+
+
+def draw_clusters(args, rng, users, num_aps):
+    """β words, one row a user. A cluster's strongest AP gets exactly 1.0."""
+    low = args.cluster_min
+    high = args.cluster_max if args.cluster_max is not None else num_aps
+    if not 0 <= low <= high <= num_aps:
+        raise SystemExit(f"cluster sizes {low} to {high} do not fit {num_aps} APs")
+    beta = np.zeros((users, num_aps), dtype=np.int64)
+    for user in range(users):
+        size = int(rng.integers(low, high + 1))
+        members = rng.permutation(num_aps)[:size]
+        for position, ap in enumerate(members):
+            if args.beta_one or position == 0:
+                beta[user, ap] = dmn_model.BETA_ONE
+            else:
+                scale = 2.0 ** rng.uniform(BETA_MIN_LOG2, 0)
+                beta[user, ap] = int(round(dmn_model.BETA_ONE * scale))
+    return beta
+
+
+def ordinary_twin(codes, sy_re, sy_im, inv_sigma2, sweeps, sigs_per_user, threshold):
+    """Largest γ̂ of every user in the ordinary job on the same inputs."""
+    engine = dmn_model.Engine(codes, sy_re, sy_im, inv_sigma2)
+    dmn_model.run_engine(engine, sweeps, 0, threshold)
+    return dmn_model.group_users(engine.gamma, sigs_per_user, threshold).largest
+
+
+def ap_covariances(args, job, beta, antennas, rng):
+    """Σ_y of every AP from the scenario's users, their power scaled by β.
+
+    Each AP has its own noise level, and one AGC gain serves all of them, so
+    that γ keeps the scenario's units (the user's power at its strongest AP).
+    Returns the Σ_y parts, 1/M and 1/σ² of every AP and the unit noise power.
+    """
+    num_aps = beta.shape[1]
+    sig_len = job.codes.shape[1]
+    index = np.flatnonzero(job.active)
+    relative = job.gamma[index] / job.noise_power
+    rows = index // args.sigs_per_user
+    noise_scale = rng.uniform(0.5, 2.0, size=num_aps)
+    chips = scenario.chips(job.codes[index]).T
+    received = []
+    for ap in range(num_aps):
+        shape = (index.size, antennas[ap])
+        fading = (rng.standard_normal(shape) + 1j * rng.standard_normal(shape)) / np.sqrt(2.0)
+        noise = (rng.standard_normal((sig_len, antennas[ap]))
+                 + 1j * rng.standard_normal((sig_len, antennas[ap]))) / np.sqrt(2.0)
+        gains = np.sqrt(relative * beta[rows, ap] / dmn_model.BETA_ONE)
+        received.append(chips @ (gains[:, None] * fading) + np.sqrt(noise_scale[ap]) * noise)
+
+    energy = sum(float(np.sum(np.abs(part) ** 2)) for part in received)
+    count = sum(part.size for part in received)
+    gain = args.agc_rms / np.sqrt(energy / count / 2.0)
+    result = []
+    for ap, part in enumerate(received):
+        scaled = part * gain
+        samples = (np.clip(np.floor(scaled.real + 0.5), scenario.SAMPLE_MIN, scenario.SAMPLE_MAX)
+                   + 1j * np.clip(np.floor(scaled.imag + 0.5), scenario.SAMPLE_MIN,
+                                  scenario.SAMPLE_MAX))
+        sigma_y, inv_m, _ = scenario.build_sigma_y(samples, antennas[ap])
+        inv_sigma2 = int(min(max(round(2.0 ** 29 / (noise_scale[ap] * gain * gain)), 1),
+                             (1 << 32) - 1))
+        result.append((sigma_y.real.astype(np.int64), sigma_y.imag.astype(np.int64), inv_m,
+                       inv_sigma2))
+    return result, gain * gain
+
+
+def apply_ap_overrides(records, items):
+    for item in items:
+        ap, _, rest = item.partition(":")
+        name, _, value = rest.partition("=")
+        ap = int(ap, 0)
+        if not 0 <= ap < len(records) or name not in records[ap]:
+            raise SystemExit(f"unknown AP record field {item}")
+        records[ap][name] = int(value, 0)
+
+
+def cell_free_job(args, job, fields, memory, sy_re, sy_im, inv_sigma2, out):
+    """AP table, β table and Σ_y of every AP, written into the model's memory.
+
+    Returns what job.txt reports about the APs. The descriptor's AP word is
+    set here; its own M, 1/σ², sample shift and Σ_y stay in place unused.
+    """
+    rng = np.random.default_rng([args.seed, 17])
+    num_aps = args.aps
+    num_users = fields["num_users"]
+    users = num_users // args.sigs_per_user
+    sig_len = fields["sig_len"]
+    if not 1 <= num_aps <= dmn_model.NBANKS:
+        raise SystemExit(f"--aps {num_aps} is outside 1 to {dmn_model.NBANKS}")
+    if args.variant != "covariance":
+        raise SystemExit("cell-free sample jobs need one frame per AP, which this generator "
+                         "does not write")
+
+    # Clusters, then the users with no AP
+    if args.ap_from_descriptor:
+        if num_aps != 1:
+            raise SystemExit("--ap-from-descriptor needs --aps 1")
+        beta = np.full((users, 1), dmn_model.BETA_ONE, dtype=np.int64)
+    else:
+        beta = draw_clusters(args, rng, users, num_aps)
+    empty = []
+    largest = None
+    if args.empty_users:
+        threshold = fields["decision_threshold"]
+        largest = ordinary_twin(job.codes, sy_re, sy_im, inv_sigma2, fields["sweep_limit"],
+                                args.sigs_per_user, threshold)
+        listed = [int(user) for user in np.flatnonzero(largest > threshold)]
+        others = [int(user) for user in rng.permutation(users) if largest[user] <= threshold]
+        empty = (listed + others)[:args.empty_users]
+        beta[empty, :] = 0
+
+    # Per-AP inputs
+    antennas = ([int(value, 0) for value in args.ap_antennas.split(",")] if args.ap_antennas
+                else [int(rng.integers(16, max(16, fields["num_antennas"]) + 1))
+                      for _ in range(num_aps)])
+    if len(antennas) != num_aps:
+        raise SystemExit("--ap-antennas needs one M_b per AP")
+    pitch = fields["sy_pitch"]
+    records = []
+    triangles = []
+    if args.ap_from_descriptor:
+        triangles.append((sy_re, sy_im))
+        records.append({"num_antennas": fields["num_antennas"], "inv_m": fields["inv_m"],
+                        "inv_sigma2": fields["inv_sigma2"], "sample_shift": fields["sample_shift"],
+                        "sy_base": fields["sy_base"], "sy_pitch": pitch})
+        unit_noise = None
+    else:
+        inputs, unit_noise = ap_covariances(args, job, beta, antennas, rng)
+        for ap, (ap_re, ap_im, inv_m, ap_inv_sigma2) in enumerate(inputs):
+            triangles.append((ap_re, ap_im))
+            records.append({"num_antennas": antennas[ap], "inv_m": inv_m,
+                            "inv_sigma2": ap_inv_sigma2, "sample_shift": args.sample_shift,
+                            "sy_base": fields["sy_base"] + AP_SY_STRIDE * ap, "sy_pitch": pitch})
+    largest_m = max(record["num_antennas"] for record in records)
+    for record in records:
+        if args.weights == "one":
+            record["weight"] = dmn_model.WEIGHT_ONE
+        elif args.weights == "random":
+            record["weight"] = int(rng.integers(0x400, dmn_model.WEIGHT_ONE + 1))
+        else:
+            record["weight"] = max(1, int(round(dmn_model.WEIGHT_ONE * record["num_antennas"]
+                                                / largest_m)))
+        record["reserved_0b"] = int(rng.integers(0, 1 << 8))
+        record["reserved_0c"] = int(rng.integers(0, 1 << 32))
+        record["reserved_18"] = int(rng.integers(0, 1 << 63))
+    apply_ap_overrides(records, args.ap_override)
+
+    # Decision threshold in the cell-free job's own noise units
+    if args.decision_threshold is None and unit_noise is not None:
+        fields["decision_threshold"] = min(int(round(DECISION_SNR * unit_noise * 2 ** 22)),
+                                           dmn_model.GAMMA_MAX)
+
+    # Empty-cluster users whose γ̂ in the ordinary job would be listed here
+    stale = 0
+    if largest is not None:
+        stale = int(np.sum(largest[empty] > fields["decision_threshold"]))
+
+    # Tables in memory
+    table = args.ap_table if args.ap_table is not None else fields["conv_base"] + AP_TABLE_OFFSET
+    if table % dmn_model.AP_TABLE_ALIGN:
+        raise SystemExit(f"AP table {table:#x} is not 32-byte aligned")
+    beta_base = args.beta_base if args.beta_base is not None else table + BETA_OFFSET
+    header = bytearray(rng.integers(0, 256, size=dmn_model.AP_HEADER_BYTES, dtype=np.uint8))
+    header[0:4] = beta_base.to_bytes(4, "little")
+    memory.write(table, bytes(header))
+    for ap, record in enumerate(records):
+        memory.write(table + dmn_model.AP_HEADER_BYTES + dmn_model.AP_RECORD_BYTES * ap,
+                     dmn_model.pack_ap_record(record))
+    words = beta.copy()
+    ones = np.argwhere(words == dmn_model.BETA_ONE)
+    for user, ap in ones[rng.permutation(len(ones))[:args.beta_above]]:
+        words[user, ap] = int(rng.integers(dmn_model.BETA_ONE + 1, 1 << 16))
+    for ap in range(num_aps):
+        memory.write(beta_base + 2 * users * ap, words[:, ap].astype("<u2").tobytes())
+    for ap, (ap_re, ap_im) in enumerate(triangles):
+        if not (args.ap_from_descriptor and ap == 0):
+            write_sigma_y(memory, rng, records[ap]["sy_base"], pitch, ap_re, ap_im)
+        if not dmn_model.antenna_errors("", records[ap], sig_len):
+            full_re, full_im, _ = dmn_model.load_sigma_y(memory, records[ap]["sy_base"], pitch,
+                                                         sig_len)
+            stream.write_triangle(os.path.join(out, f"sigma_y_ap{ap}.txt"), np.triu(full_re),
+                                  np.triu(full_im, 1))
+
+    word_b = args.ap_word_b if args.ap_word_b is not None else num_aps
+    fields["ap_word"] = table | word_b
+    sizes = np.sum(beta > 0, axis=1)
+    summary = {
+        "aps": num_aps,
+        "ap_word": f"0x{fields['ap_word']:08x}",
+        "ap_table": f"0x{table:08x}",
+        "beta_base": f"0x{beta_base:08x}",
+        "cluster_sizes": ",".join(str(int(np.sum(sizes == size))) for size in range(num_aps + 1)),
+        "empty_users": ",".join(str(user) for user in empty) or "-",
+        "empty_stale": stale,
+        "beta_above": min(args.beta_above, len(ones)),
+    }
+    for ap, record in enumerate(records):
+        for name in ("num_antennas", "inv_m", "inv_sigma2", "weight", "sy_base", "sy_pitch"):
+            summary[f"ap{ap}_{name}"] = (f"0x{record[name]:08x}" if name.startswith("sy_base")
+                                           else record[name])
+    return summary
+
+
+def identity_check(fields, memory, build, desc_index, desc_wrap):
+    """A cell-free job of one AP with ω = β = 1.0 on the descriptor's own inputs
+    must give the ordinary job's outputs bit for bit. Runs both in the model
+    on a copy of the memory and stops the generator if they differ."""
+    twin = dmn_model.Memory()
+    twin.beats = {address: bytearray(line) for address, line in memory.beats.items()}
+    table = 0x7FFF_0000
+    beta_base = table + BETA_OFFSET
+    users = fields["num_users"] >> fields["log2_sigs"]
+    record = {"num_antennas": fields["num_antennas"], "inv_m": fields["inv_m"],
+              "inv_sigma2": fields["inv_sigma2"], "weight": dmn_model.WEIGHT_ONE,
+              "sample_shift": fields["sample_shift"], "sy_base": fields["sy_base"],
+              "sy_pitch": fields["sy_pitch"]}
+    twin.write(table, beta_base.to_bytes(4, "little") + bytes(28))
+    twin.write(table + dmn_model.AP_HEADER_BYTES, dmn_model.pack_ap_record(record))
+    twin.write(beta_base, np.full(users, dmn_model.BETA_ONE, dtype="<u2").tobytes())
+
+    ordinary = dict(fields, ap_word=0)
+    cell_free = dict(fields, ap_word=table | 1)
+    first = dmn_model.run_job(dmn_model.pack_descriptor(ordinary), twin, build, desc_index,
+                              desc_wrap, keep_trace=True)
+    second = dmn_model.run_job(dmn_model.pack_descriptor(cell_free), twin, build, desc_index,
+                               desc_wrap, keep_trace=True)
+    same = (first.status == second.status and first.completion == second.completion
+            and first.list_entries == second.list_entries and first.records == second.records)
+    if first.status == dmn_model.STATUS_OK and same:
+        same = (np.array_equal(first.gamma, second.gamma)
+                and [(u.d, u.g, u.e, u.c, u.q) for u in first.trace]
+                == [(u.d, u.g[0], u.e, u.c[0], u.q[0]) for u in second.trace])
+    if not same:
+        raise SystemExit("identity check failed: a cell-free job of one AP with ω = β = 1.0 "
+                         "differs from the ordinary job")
+    return "passed" if first.status == dmn_model.STATUS_OK else "passed (parameter error)"
 
 
 def sample_frame(args, job, fields, memory, out):
@@ -408,6 +678,9 @@ def main(argv=None):
     # Byte 0x27 was reserved and drawn at random here. The draw stays, so that
     # every later draw and with it every existing job is unchanged.
     rng.integers(0, 256)
+    # The same holds for the AP word at 0x2c, once a reserved word: the draw
+    # stays and the word is written as zero, an ordinary job
+    rng.integers(0, 1 << 32)
     fields = {
         "job_tag": args.tag if args.tag is not None else (0x5A000000 | (args.seed & 0xFFFFFF)),
         "num_users": num_users,
@@ -426,19 +699,22 @@ def main(argv=None):
         "sample_shift": args.sample_shift,
         "log2_sigs": log2_sigs,
         "conv_base": conv_base,
-        "reserved_2c": int(rng.integers(0, 1 << 32)),
+        "ap_word": 0,
         "exit_threshold": args.exit_threshold,
         "decision_threshold": decision,
     }
-    apply_overrides(fields, args.override)
 
     # memory image
     memory = dmn_model.Memory()
-    descriptor = dmn_model.pack_descriptor(fields)
-    memory.write(args.desc_addr, descriptor)
     write_signatures(memory, rng, sig_base, job.codes)
     if args.variant == "covariance":
         write_sigma_y(memory, rng, sy_base, pitch, sy_re, sy_im)
+    ap_summary = {}
+    if args.aps is not None:
+        ap_summary = cell_free_job(args, job, fields, memory, sy_re, sy_im, inv_sigma2, args.out)
+    apply_overrides(fields, args.override)
+    descriptor = dmn_model.pack_descriptor(fields)
+    memory.write(args.desc_addr, descriptor)
     with open(os.path.join(args.out, "image.hex"), "w") as image:
         for address in sorted(memory.beats):
             value = int.from_bytes(memory.beats[address], "little")
@@ -449,7 +725,7 @@ def main(argv=None):
     if args.variant == "sample":
         sample = sample_frame(args, job, fields, memory, args.out)
         triangle = sample["triangle"]
-    elif not dmn_model.descriptor_errors(fields, build):
+    elif fields["ap_word"] == 0 and not dmn_model.descriptor_errors(fields, build):
         full_re, full_im, _ = dmn_model.load_sigma_y(memory, fields["sy_base"],
                                                      fields["sy_pitch"], fields["sig_len"])
         triangle = (np.triu(full_re), np.triu(full_im, 1))
@@ -462,7 +738,16 @@ def main(argv=None):
                                                   os.path.join(args.out, "image.hex"))
 
     result = dmn_model.run_job(descriptor, memory, build, args.desc_index, args.desc_wrap,
-                               keep_trace=not args.no_trace)
+                               keep_trace=not args.no_trace, nbanks=args.banks)
+    if args.aps is not None:
+        if dmn_model.descriptor_errors(dict(fields, ap_word=0), build):
+            ap_summary["identity_check"] = "skipped (descriptor fields out of range)"
+        else:
+            ap_summary["identity_check"] = identity_check(fields, memory, build, args.desc_index,
+                                                          args.desc_wrap)
+        if result.status == dmn_model.STATUS_OK:
+            ap_summary["bank_updates"] = ",".join(map(str, result.engine.bank_updates))
+            ap_summary["bank_writes"] = ",".join(map(str, result.engine.bank_writes))
     if args.variant == "sample":
         result = sample_outcome(result, sample, fields, args.desc_index, args.desc_wrap)
 
@@ -477,8 +762,21 @@ def main(argv=None):
                 expect.write(f"gamma {user} {int(value):010x}\n")
 
     with open(os.path.join(args.out, "trace.txt"), "w") as trace:
-        trace.write("# sweep step user c q e d g gamma_old gamma_new rejected saturated\n")
+        if args.aps is not None:
+            trace.write("# sweep step user aps c q e d g gamma_old gamma_new rejected "
+                        "saturated; per-AP values joined by ':'\n")
+        else:
+            trace.write("# sweep step user c q e d g gamma_old gamma_new rejected saturated\n")
         for update in result.trace:
+            if args.aps is not None:
+                rejected = ("-", "c", "dc")[update.rejected]
+                joined = [":".join(map(str, values)) or "-"
+                          for values in (update.cluster, update.c, update.q, update.g)]
+                trace.write(f"{update.sweep} {update.step} {update.user} {joined[0]} {joined[1]} "
+                            f"{joined[2]} {update.e} {update.d} {joined[3]} {update.gamma_old} "
+                            f"{update.gamma_new} {rejected} "
+                            f"{dmn_model.saturation_names(update.saturated)}\n")
+                continue
             rejected = ("-", "c", "dc")[update.rejected]
             trace.write(f"{update.sweep} {update.step} {update.user} {update.c} {update.q} "
                         f"{update.e} {update.d} {update.g} {update.gamma_old} "
@@ -540,6 +838,8 @@ def main(argv=None):
         "users": num_users // args.sigs_per_user,
         "active_users": int(np.sum(job.users_active)),
         **outcome,
+        "empty_cluster": hits.get("empty_cluster", 0),
+        **ap_summary,
         "model_seconds": f"{time.time() - start:.2f}",
     }
     with open(os.path.join(args.out, "job.txt"), "w") as job_file:

@@ -13,6 +13,8 @@ import numpy as np
 
 import dmn_model
 import gen_job
+import scenario
+import stream
 
 # Memory map shared with the testbench: the descriptor ring, then one region
 # a job and one a signature set
@@ -60,6 +62,13 @@ def illegal_values(build, num_users, sig_len, users=None):
     ]
 
 
+# AP-record fields and AP-word values just outside their legal values; the
+# Σ_y base is an offset from the AP's own
+AP_ILLEGAL = (("weight", 0), ("weight", 0x8001), ("num_antennas", 15), ("num_antennas", 257),
+              ("inv_sigma2", 0), ("sample_shift", 8), ("sy_base", 8), ("sy_pitch", 16),
+              ("ap_word_b", 5), ("ap_word_b", 0), ("beta_base", 8))
+
+
 def parse_arguments(argv):
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", required=True)
@@ -90,9 +99,16 @@ def parse_arguments(argv):
     parser.add_argument("--random-sigs", action="store_true",
                         help="draw S, the signatures per user, for every job from 1, 2, 4 "
                              "and 8, and add illegal log2 S to the parameter errors")
+    parser.add_argument("--random-aps", action="store_true",
+                        help="make about half the jobs cell-free, drawing B, the cluster "
+                             "sizes and the weights, and add AP-record and AP-word errors "
+                             "to the parameter errors")
     parser.add_argument("--frame-error-rate", type=float, default=0.0,
                         help="sample variant: share of frames with an early tlast or "
                              "extra beats; such a job runs alone")
+    parser.add_argument("--job", action="append", default=[], metavar="KIND:KEY=VALUE,...",
+                        help="a listed job in place of the random stream, in ring order; "
+                             "KIND is ordinary or cellfree (keys in cellfree_job)")
     return parser.parse_args(argv)
 
 
@@ -164,8 +180,27 @@ def job_arguments(rng, args, index, ring, chosen, spec):
         users = num_users // sigs_per_user
         job += ["--sigs-per-user", str(sigs_per_user)]
 
+    # Cell-free jobs are drawn only on request, so other streams keep their draws
+    num_aps = 0
+    if args.random_aps and rng.random() < 0.5:
+        num_aps = int(rng.integers(1, dmn_model.NBANKS + 1))
+        job += ["--aps", str(num_aps), "--cluster-min", str(int(rng.integers(0, 2))),
+                "--weights", str(rng.choice(["antennas", "random", "one"]))]
+
     illegal = None
-    if rng.random() < args.param_rate:
+    if num_aps and rng.random() < args.param_rate / 2:
+        field, value = AP_ILLEGAL[int(rng.integers(len(AP_ILLEGAL)))]
+        ap = int(rng.integers(num_aps))
+        if field == "ap_word_b":
+            job += ["--ap-word-b", str(value)]
+        elif field == "beta_base":
+            job += ["--beta-base", hex(region + CONV_OFFSET + 0x11008)]
+        else:
+            if field in ("sy_base", "sy_pitch"):
+                value += {"sy_base": region + SY_OFFSET + 0x10000 * ap, "sy_pitch": 0}[field]
+            job += ["--ap-override", f"{ap}:{field}={value}"]
+        illegal = (f"ap{ap}_{field}", value)
+    elif rng.random() < args.param_rate:
         catalogue = illegal_values(args.build, num_users, sig_len,
                                    users if args.random_sigs else None)
         field, value = catalogue[int(rng.integers(len(catalogue)))]
@@ -277,8 +312,375 @@ def read_info(folder):
     return info
 
 
+# Cell-free jobs: AP table and β table inside the job's region, and each
+# AP's Σ_y area (used by the model only in the sample variant)
+AP_TABLE_OFFSET = 0x0000_0100
+BETA_OFFSET = 0x0000_1000
+AP_SY_STRIDE = 0x0000_8000
+STATUS_STREAM_ERROR = 4
+
+
+def ap_word_field():
+    return next(name for name, offset, _ in dmn_model.DESCRIPTOR_FIELDS if offset == 0x2C)
+
+
+def parse_job_spec(text):
+    kind, _, rest = text.partition(":")
+    if kind not in ("ordinary", "cellfree"):
+        raise SystemExit(f"--job {text}: the kind is ordinary or cellfree")
+    keys = {}
+    for item in filter(None, rest.split(",")):
+        key, _, value = item.partition("=")
+        keys[key] = value
+    return kind, keys
+
+
+def set_of(number, keys):
+    """Signature set of a listed job: base and tag of set number N."""
+    return {"base": SET_REGION + SET_STRIDE * number, "tag": 0x5E70_0000 + 16 * number,
+            "K": int(keys.get("K", 64)), "L": int(keys.get("L", 16))}
+
+
+def read_image(path):
+    memory = dmn_model.Memory()
+    with open(path) as image:
+        for line in image:
+            address, value = line.split()
+            memory.write(int(address, 16), int(value, 16).to_bytes(16, "little"))
+    return memory
+
+
+def ordinary_listed_job(args, keys, index, ring, folder, sets):
+    """An ordinary job of a listed stream, written by the job generator with AP word 0."""
+    number = int(keys.get("set", index))
+    chosen = set_of(number, keys)
+    region = JOB_REGION + JOB_STRIDE * index
+    # The seed draws the chips, so jobs on one set share it
+    seed = int(keys.get("seed", args.seed * 1000 + number))
+    job = ["--build", args.build, "--seed", str(seed), "--variant", args.variant,
+           "--desc-index", str(index % ring), "--desc-wrap", str((index // ring) % 2),
+           "--desc-addr", hex(RING_BASE + 64 * (index % ring)),
+           "--sig-base", hex(chosen["base"]), "--sig-tag", hex(chosen["tag"]),
+           "--sy-base", hex(region + SY_OFFSET), "--list-base", hex(region + LIST_OFFSET),
+           "--conv-base", hex(region + CONV_OFFSET),
+           "--tag", hex(0x5D00_0000 + (args.seed % 256) * 0x10000 + index),
+           "--K", str(chosen["K"]), "--L", str(chosen["L"]), "--M", keys.get("M", "32"),
+           "--sweeps", keys.get("sweeps", "6"), "--activity", keys.get("activity", "0.2"),
+           "--sample-shift", keys.get("shift", "0"), "--no-trace",
+           "--override", f"{ap_word_field()}=0"]
+    if "S" in keys:
+        job += ["--sigs-per-user", keys["S"]]
+    if "override" in keys:
+        job += ["--override", keys["override"].replace(":", "=")]
+    if gen_job.main(job + ["--out", folder]) != 0:
+        raise SystemExit(f"job {index} could not be generated")
+    codes = dmn_model.load_signatures(read_image(os.path.join(folder, "image.hex")),
+                                      chosen["base"], chosen["K"], chosen["L"])
+    if number in sets and not np.array_equal(sets[number], codes):
+        raise SystemExit(f"job {index} writes other chips into signature set {number}")
+    sets[number] = codes
+    return job
+
+
+def tlast_faults(text, frame_lengths):
+    """AP index -> frame fault from FRAME:early:BEAT, FRAME:missing or FRAME:extra:COUNT."""
+    faults = {}
+    for item in filter(None, text.split("/")):
+        words = item.split(":")
+        frame = int(words[0])
+        if words[1] == "missing":
+            faults[frame] = ("missing",)
+        elif words[1] in ("early", "extra"):
+            faults[frame] = (words[1], int(words[2]))
+        else:
+            raise SystemExit(f"unknown tlast fault {item}")
+        if not 0 <= frame < len(frame_lengths):
+            raise SystemExit(f"tlast fault on frame {frame} of a job of {len(frame_lengths)}")
+    return faults
+
+
+def cellfree_job(args, keys, index, ring, folder, sets, listed):
+    """A cell-free sample or covariance job and the model's results.
+
+    Keys: aps (B, also above NBANKS), cluster (cluster size), mixed=1 (sizes
+    drawn from 1 to cluster), empty (users with no AP), K, L, S, M (every AP, drawn from 16 to 48 if not given),
+    shift (every AP, drawn if not given), sweeps, activity, seed, set
+    (signature set number, shared with the job that wrote it first), twin (an
+    ordinary job of this stream whose samples one AP with ω = β = 1 takes, and
+    whose results the job must equal), unused=illegal (the descriptor's own
+    M, 1/σ², shift and Σ_y fields out of range), desc=FIELD:VALUE (a
+    descriptor field), record=AP:FIELD:VALUE (an AP record field), beta_base
+    (added to the β base, to misalign it), tlast=FRAME:KIND[:N]/... (frame
+    faults, see tlast_faults). With aps=0 the AP word keeps its table address.
+    """
+    os.makedirs(folder, exist_ok=True)
+    seed = int(keys.get("seed", args.seed * 1000 + index))
+    rng = np.random.default_rng([seed, 0xCF, 11])
+    number = int(keys.get("set", index))
+    chosen = set_of(number, keys)
+    num_users, sig_len = chosen["K"], chosen["L"]
+    sigs_per_user = int(keys.get("S", 1))
+    num_aps = int(keys.get("aps", 2))
+    region = JOB_REGION + JOB_STRIDE * index
+    twin = listed[int(keys["twin"])] if "twin" in keys else None
+
+    # Samples of every AP
+    frames_aps = max(num_aps, 1)
+    if twin is not None:
+        twin_args = gen_job.parse_arguments(twin + ["--out", folder])
+        plain = scenario.generate(twin_args.seed, num_users, sig_len, twin_args.M,
+                                  twin_args.activity, twin_args.snr,
+                                  shadowing_db=twin_args.shadowing, agc_rms=twin_args.agc_rms,
+                                  sigs_per_user=sigs_per_user)
+        samples = [plain.samples]
+        num_antennas = [twin_args.M]
+        shifts = [twin_args.sample_shift]
+        beta_words = np.full((1, num_users // sigs_per_user), scenario.BETA_ONE, dtype=np.int64)
+        omega_words = [scenario.OMEGA_ONE]
+        inv_sigma2 = plain.inv_sigma2
+        codes = plain.codes
+        encode_rngs = [np.random.default_rng([twin_args.seed, 11])]
+        sampled = plain
+    else:
+        if "M" in keys:
+            antennas = [int(keys["M"])] * frames_aps
+        else:
+            antennas = None
+        sampled = scenario.small_cellfree(
+            seed, num_aps=frames_aps, cluster_size=int(keys.get("cluster", min(frames_aps, 2))),
+            sigs_per_user=sigs_per_user, num_users=num_users, sig_len=sig_len,
+            num_antennas=antennas, activity=float(keys.get("activity", 0.2)),
+            empty_users=int(keys.get("empty", 0)), mixed=keys.get("mixed") == "1",
+            codes=sets.get(number))
+        samples = sampled.samples
+        num_antennas = [int(value) for value in sampled.num_antennas]
+        if "shift" in keys:
+            shifts = [int(keys["shift"])] * frames_aps
+        else:
+            shifts = [int(value) for value in rng.integers(0, 8, size=frames_aps)]
+        beta_words = sampled.beta_words
+        omega_words = [int(value) for value in sampled.omega_words]
+        inv_sigma2 = sampled.inv_sigma2
+        codes = sampled.codes
+        encode_rngs = [rng] * frames_aps
+    if number in sets and not np.array_equal(sets[number], codes):
+        raise SystemExit(f"job {index} writes other chips into signature set {number}")
+    sets[number] = codes
+
+    # Frames in AP order, and each AP's Σ_y as the sample variant forms it
+    pitch = (4 * sig_len + 15) // 16 * 16
+    frames = []
+    triangles = []
+    clamped = saturated = False
+    records = []
+    for ap in range(frames_aps):
+        parts = np.stack([samples[ap].real, samples[ap].imag]).astype(np.int64)
+        parts = stream.encode_parts(parts, shifts[ap], encode_rngs[ap])
+        frames.append((parts[0], parts[1]))
+        inv_m = min(int(round(65536 / num_antennas[ap])), 0xFFFF)
+        y_re, y_im, sample_clamped = stream.scale_samples(parts[0], parts[1], shifts[ap])
+        sy_re, sy_im, sy_clamped = stream.sigma_y(y_re, y_im, inv_m)
+        clamped |= sample_clamped
+        saturated |= sy_clamped
+        triangles.append((sy_re, sy_im))
+        records.append({"num_antennas": num_antennas[ap], "inv_m": inv_m,
+                        "inv_sigma2": inv_sigma2, "weight": omega_words[ap],
+                        "sample_shift": shifts[ap], "reserved_0b": int(rng.integers(0, 256)),
+                        "reserved_0c": int(rng.integers(0, 1 << 32)),
+                        "sy_base": region + SY_OFFSET + AP_SY_STRIDE * ap, "sy_pitch": pitch,
+                        "reserved_18": int(rng.integers(0, 1 << 63))})
+    if "record" in keys:
+        ap, field, value = keys["record"].split(":")
+        records[int(ap)][field] = int(value, 0)
+    faults = tlast_faults(keys.get("tlast", ""), frames)
+    beats, frame_lengths = stream.cellfree_beats(frames, faults, rng)
+    stream.write_frame(os.path.join(folder, "frame.txt"), beats)
+
+    # Descriptor: the fields a cell-free job does not use differ from AP 0's
+    table = region + AP_TABLE_OFFSET
+    beta_base = region + BETA_OFFSET + int(keys.get("beta_base", "0"), 0)
+    # B = 0 keeps the table address, which is a parameter error
+    ap_word = (num_aps & 0x1F) | table
+    noise_power = 2.0 ** 29 / inv_sigma2
+    decision = min(int(round(gen_job.DECISION_SNR * noise_power * 2 ** 22)),
+                   dmn_model.GAMMA_MAX)
+    fields = {
+        "job_tag": 0x5C00_0000 + (args.seed % 256) * 0x10000 + index,
+        "num_users": num_users, "sig_len": sig_len,
+        "sweep_limit": int(keys.get("sweeps", 6)),
+        "num_antennas": 16 if num_antennas[0] != 16 else 17,
+        "inv_m": 0x0F0F, "inv_sigma2": inv_sigma2 ^ 0x5555 | 1,
+        "sig_tag": chosen["tag"], "sig_base": chosen["base"],
+        "sy_base": region + SY_OFFSET + 0x4_0000, "sy_pitch": pitch + 16,
+        "list_base": region + LIST_OFFSET, "list_capacity": num_users // sigs_per_user,
+        "sample_shift": (shifts[0] + 3) % 8, "log2_sigs": sigs_per_user.bit_length() - 1,
+        "conv_base": region + CONV_OFFSET, ap_word_field(): ap_word,
+        "exit_threshold": 0, "decision_threshold": decision,
+    }
+    if keys.get("unused") == "illegal":
+        fields.update(num_antennas=0, inv_m=0, inv_sigma2=0, sample_shift=8,
+                      sy_base=region + SY_OFFSET + 8, sy_pitch=4)
+    if "desc" in keys:
+        field, value = keys["desc"].split(":")
+        fields[gen_job.FIELD_ALIASES.get(field, field)] = int(value, 0)
+
+    # Memory image: descriptor, signatures, AP table, β columns
+    memory = dmn_model.Memory()
+    desc_index = index % ring
+    desc_wrap = (index // ring) % 2
+    desc_addr = RING_BASE + 64 * desc_index
+    descriptor = dmn_model.pack_descriptor(fields)
+    memory.write(desc_addr, descriptor)
+    gen_job.write_signatures(memory, rng, chosen["base"], codes)
+    header = beta_base.to_bytes(4, "little") + bytes(rng.integers(0, 256, size=28, dtype=np.uint8))
+    memory.write(table, header + b"".join(dmn_model.pack_ap_record(record) for record in records))
+    users = num_users // sigs_per_user
+    words = np.asarray(beta_words, dtype=np.int64)
+    if num_aps and twin is None:
+        # Entries above 1.0 read as 1.0, so some are written above it
+        above = (words == scenario.BETA_ONE) & (rng.random(words.shape) < 0.3)
+        words = np.where(above, rng.integers(scenario.BETA_ONE, 1 << 16, size=words.shape),
+                         words)
+    for ap in range(words.shape[0]):
+        memory.write(beta_base + 2 * users * ap, words[ap].astype("<u2").tobytes())
+    if args.variant == "covariance":
+        for record, (sy_re, sy_im) in zip(records, triangles):
+            full_re = sy_re + np.triu(sy_re, 1).T
+            full_im = sy_im - sy_im.T
+            gen_job.write_sigma_y(memory, rng, record["sy_base"], record["sy_pitch"], full_re,
+                                  full_im)
+    with open(os.path.join(folder, "image.hex"), "w") as image:
+        for address in sorted(memory.beats):
+            value = int.from_bytes(memory.beats[address], "little")
+            image.write(f"{address:08x} {value:032x}\n")
+
+    # In the sample variant the Σ_y triangles go into the model's memory only
+    for record, (sy_re, sy_im) in zip(records if args.variant == "sample" else [], triangles):
+        for row, line in enumerate(stream.sigma_y_words(sy_re, sy_im, sig_len)):
+            memory.write(record["sy_base"] + row * record["sy_pitch"], line.tobytes())
+    for ap, triangle in enumerate(triangles):
+        stream.write_triangle(os.path.join(folder, f"sigma_y_ap{ap}.txt"), *triangle)
+    stream.write_triangle(os.path.join(folder, "sigma_y.txt"), *triangles[0])
+
+    result = dmn_model.run_cellfree_job(descriptor, memory, args.build, desc_index, desc_wrap)
+    frame_error = bool(faults)
+    if result.status == dmn_model.STATUS_OK:
+        if frame_error:
+            result.status = STATUS_STREAM_ERROR
+            result.completion = dmn_model.completion_entry(fields["job_tag"], desc_index,
+                                                           desc_wrap, STATUS_STREAM_ERROR)
+            result.gamma = None
+            result.list_entries = []
+            result.records = []
+            result.sweeps = 0
+            result.flags = 0
+            result.active_count = 0
+        elif clamped or saturated:
+            result.flags |= dmn_model.FLAG_SATURATED
+            result.completion = dmn_model.completion_entry(
+                fields["job_tag"], desc_index, desc_wrap, dmn_model.STATUS_OK, result.flags,
+                result.sweeps, result.active_count, len(result.list_entries))
+    with open(os.path.join(folder, "expect.hex"), "w") as expect:
+        expect.write(f"completion 0 {int.from_bytes(result.completion, 'little'):032x}\n")
+        for position, entry in enumerate(result.list_entries):
+            expect.write(f"list {position} {int.from_bytes(entry, 'little'):032x}\n")
+        for position, record in enumerate(result.records):
+            expect.write(f"record {position} {int.from_bytes(record, 'little'):032x}\n")
+        if result.gamma is not None:
+            for user, value in enumerate(result.gamma):
+                expect.write(f"gamma {user} {int(value):010x}\n")
+
+    clusters = (np.asarray(beta_words) > 0).sum(axis=0)
+    summary = {
+        "build": args.build, "seed": seed, "desc_addr": f"0x{desc_addr:08x}",
+        "desc_index": desc_index, "desc_wrap": desc_wrap,
+        "job_tag": f"0x{fields['job_tag']:08x}", "sig_tag": f"0x{fields['sig_tag']:08x}",
+        "sig_base": f"0x{fields['sig_base']:08x}", "sy_base": f"0x{fields['sy_base']:08x}",
+        "pitch": fields["sy_pitch"], "list_base": f"0x{fields['list_base']:08x}",
+        "list_capacity": fields["list_capacity"], "conv_base": f"0x{fields['conv_base']:08x}",
+        "K": num_users, "L": sig_len, "M": fields["num_antennas"],
+        "sweep_limit": fields["sweep_limit"], "sweeps": result.sweeps, "updates": 0,
+        "status": result.status, "param_errors": ",".join(result.errors) or "-",
+        "flags": result.flags, "active_count": result.active_count,
+        "num_list": len(result.list_entries), "num_records": len(result.records),
+        "true_active": int(np.sum(sampled.active)),
+        "sigma_y_saturated": int(saturated), "variant": args.variant,
+        "sample_shift": fields["sample_shift"], "inv_m": fields["inv_m"],
+        "frame_beats": len(beats), "frames": len(frame_lengths),
+        "frame_lengths": ",".join(str(length) for length in frame_lengths),
+        "frame_error": int(frame_error), "sample_saturated": int(clamped),
+        "sigs_per_user": sigs_per_user, "log2_sigs": fields["log2_sigs"], "users": users,
+        "num_aps": num_aps, "ap_word": f"0x{ap_word:08x}", "ap_table": f"0x{table:08x}",
+        "beta_base": f"0x{beta_base:08x}", "beta_bytes": 2 * users * words.shape[0],
+        "ap_M": ",".join(str(value) for value in num_antennas),
+        "ap_shift": ",".join(str(value) for value in shifts),
+        "ap_weight": ",".join(f"0x{value:04x}" for value in omega_words),
+        "cluster_sizes": ",".join(str(int(np.sum(clusters == size))) for size in range(5))
+                         if num_aps else "-",
+        "exit_threshold": 0, "early_exit": int(bool(result.flags & dmn_model.FLAG_EARLY_EXIT)),
+    }
+    with open(os.path.join(folder, "job.txt"), "w") as job_file:
+        for key, value in summary.items():
+            job_file.write(f"{key}={value}\n")
+    return summary, result
+
+
+def check_twin(folder, twin_folder):
+    """A cell-free job of one AP with ω = β = 1 must give the ordinary job's
+    γ̂, list and records."""
+    def lines(path):
+        with open(os.path.join(path, "expect.hex")) as expect:
+            return [line for line in expect if not line.startswith("completion")]
+
+    if lines(folder) != lines(twin_folder):
+        raise SystemExit(f"{folder}: results differ from the ordinary job {twin_folder}")
+
+
+def listed_stream(args):
+    """The jobs of --job in order, with quiet events, for tests that name each job."""
+    ring = args.ring or 16
+    os.makedirs(args.out, exist_ok=True)
+    sets = {}
+    listed = {}
+    lines = []
+    specs = [parse_job_spec(text) for text in args.job]
+
+    # Ordinary jobs first, so that a cell-free job on the same signature set
+    # takes their chips
+    for index, (kind, keys) in enumerate(specs):
+        if kind == "ordinary":
+            folder = os.path.join(args.out, f"job{index}")
+            listed[index] = ordinary_listed_job(args, keys, index, ring, folder, sets)
+    for index, (kind, keys) in enumerate(specs):
+        text = args.job[index]
+        folder = os.path.join(args.out, f"job{index}")
+        if kind == "ordinary":
+            info = read_info(folder)
+            comment = f"# job {index}: ordinary K={info['K']} L={info['L']} status={info['status']}"
+        else:
+            info, _ = cellfree_job(args, keys, index, ring, folder, sets, listed)
+            if "twin" in keys:
+                check_twin(folder, os.path.join(args.out, f"job{keys['twin']}"))
+            comment = (f"# job {index}: cellfree B={info['num_aps']} K={info['K']} L={info['L']} "
+                       f"frames={info['frame_lengths']} status={info['status']} "
+                       f"clusters={info['cluster_sizes']}")
+        with open(os.path.join(folder, "args.txt"), "w") as handle:
+            handle.write(text + "\n")
+        lines.append(f"job {index} stall 0 latency 1 hold 0 abort -1 stale 0 error none 0 0 "
+                     f"barrier 0\n")
+        lines.append(comment + "\n")
+    with open(os.path.join(args.out, "stream.txt"), "w") as plan:
+        plan.write(f"stream jobs {len(args.job)} ring {ring} cq {args.cq or 16} "
+                   f"window {args.window or ring}\n")
+        plan.writelines(lines)
+    print("".join(line for line in lines if line.startswith("#")), end="")
+    return 0
+
+
 def main(argv=None):
     args = parse_arguments(argv)
+    if args.job:
+        return listed_stream(args)
     rng = np.random.default_rng([args.seed, 0x5E])
     spec = dmn_model.BUILDS[args.build]
     ring = args.ring or int(rng.integers(2, 9))
@@ -322,6 +724,8 @@ def main(argv=None):
                   f"status={info['status']} flags={info['flags']}"
         if args.random_sigs:
             comment += f" S={info['sigs_per_user']}"
+        if args.random_aps:
+            comment += f" B={info.get('aps', 0)}"
         if illegal:
             comment += f" {illegal[0]}={illegal[1]:#x}"
         if frame_error:

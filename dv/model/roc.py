@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 """Equal-error probability of the bit-accurate model against the double model, for
-activity alone and for joint activity and data detection."""
+activity alone, for joint activity and data detection and for cell-free combining."""
 
 import os
 
@@ -27,6 +27,17 @@ SWEEPS = 6
 JOINT_SIGS_PER_USER = 4
 JOINT_ACTIVITY = 0.4
 JOINT_MIN_ERRORS = 100
+
+# Cell-free figure: the default cell-free scenario, seeds of their own
+CELLFREE_ACTIVITY = 0.1
+CELLFREE_MIN_ERRORS = 100
+CELLFREE_SEED_BASE = 5000
+CELLFREE_MODELS = {
+    "fixed": "bit-accurate",
+    "double": "double, step",
+    "exact": "double, exact minimum",
+    "strongest": "double, strongest AP alone",
+}
 
 
 def equal_error(scores, actives):
@@ -263,14 +274,134 @@ def report_joint(trials, args, elapsed, jobs):
     return met
 
 
+def cellfree_seed(index):
+    return CELLFREE_SEED_BASE + index
+
+
+def bit_accurate_cellfree(job):
+    """γ̂ of the bit-accurate cell-free model in units of σ², and its flags.
+
+    Raises LookupError when the bit-accurate model has no cell-free engine.
+    """
+    engine_class = getattr(dmn_model, "CellFreeEngine", None)
+    if engine_class is None:
+        raise LookupError("dmn_model has no CellFreeEngine")
+    banks = [(matrix.real.astype(np.int64), matrix.imag.astype(np.int64), job.inv_sigma2)
+             for matrix in job.sigma_y]
+    engine = engine_class(job.codes, banks, job.beta_words, job.omega_words, job.sigs_per_user)
+    dmn_model.run_engine(engine, SWEEPS, 0, dmn_model.GAMMA_MAX)
+    noise_fixed = 2.0 ** dmn_model.INV_SIGMA2_F / job.inv_sigma2
+    return engine.gamma / 2.0 ** dmn_model.GAMMA_F / noise_fixed, engine
+
+
+def run_cellfree_trial(index, activity=CELLFREE_ACTIVITY, fixed=True):
+    """One job of the cell-free figures, every model on the same Σ̂_b."""
+    job = scenario.generate_cellfree(cellfree_seed(index), activity=activity)
+    trial = {"active": job.active, "sample_saturated": job.sample_saturated,
+             "sigma_y_saturated": job.sigma_y_saturated, "seconds": {}}
+    if fixed:
+        started = time.time()
+        trial["fixed"], engine = bit_accurate_cellfree(job)
+        trial["saturated"] = engine.saturated
+        trial["rejected"] = engine.rejected
+        trial["seconds"]["fixed"] = time.time() - started
+    for name, options in (("double", {}), ("exact", {"exact": True}),
+                          ("strongest", {"beta": scenario.strongest_only(job)})):
+        started = time.time()
+        trial[name], model = dmn_double.run_cellfree(job, SWEEPS, **options)
+        trial[name + "_rejected"] = model.rejected
+        trial["seconds"][name] = time.time() - started
+    return trial
+
+
+def count_errors(scores, actives, threshold):
+    missed = sum(int(np.sum(a & (s <= threshold))) for s, a in zip(scores, actives))
+    alarms = sum(int(np.sum(~a & (s > threshold))) for s, a in zip(scores, actives))
+    return missed, alarms
+
+
+def report_cellfree(trials, args, elapsed, jobs, fixed):
+    """The three cell-free figures. Returns True when both targets are met."""
+    actives = [trial["active"] for trial in trials]
+    names = [name for name in CELLFREE_MODELS if name != "fixed" or fixed]
+    results = {}
+    for name in names:
+        scores = [trial[name] for trial in trials]
+        probability, threshold = equal_error(scores, actives)
+        results[name] = (probability, threshold) + count_errors(scores, actives, threshold)
+
+    active_users = sum(int(a.sum()) for a in actives)
+    print(f"cell-free combining: K=2048 L=100, 4 APs of M=49 at the quadrant centres, "
+          f"clusters of the two strongest, path-loss exponent {scenario.PATH_LOSS_EXPONENT}, "
+          f"activity {args.cellfree_activity:g}, {SWEEPS} sweeps, mean SNR 10 dB at the "
+          f"strongest AP, shadowing {scenario.SHADOWING_DB:g} dB")
+    if args.cellfree_activity != CELLFREE_ACTIVITY:
+        print(f"activity raised from {CELLFREE_ACTIVITY:g} to {args.cellfree_activity:g}")
+    print(f"trials {len(trials)} (seeds {cellfree_seed(0)}..{cellfree_seed(len(trials) - 1)}), "
+          f"{active_users} active users of {2048 * len(trials)}, {jobs} processes, "
+          f"{elapsed:.0f} s")
+    print(f"{'model':28s} {'equal-error':>12s} {'threshold':>10s} {'missed':>7s} "
+          f"{'false alarm':>12s} {'errors':>7s} {'s per job':>10s}")
+    for name in names:
+        probability, threshold, missed, alarms = results[name]
+        seconds = np.mean([trial["seconds"][name] for trial in trials])
+        print(f"{CELLFREE_MODELS[name]:28s} {probability:12.5f} {threshold:10.3f} {missed:7d} "
+              f"{alarms:12d} {missed + alarms:7d} {seconds:10.1f}")
+    if fixed:
+        print(f"bit-accurate jobs with SATURATED {sum(t['saturated'] for t in trials)}, "
+              f"with REJECTED {sum(t['rejected'] for t in trials)}")
+    print(f"double jobs with a rejected update: step "
+          f"{sum(t['double_rejected'] > 0 for t in trials)}, exact minimum "
+          f"{sum(t['exact_rejected'] > 0 for t in trials)}; with clipped samples "
+          f"{sum(t['sample_saturated'] for t in trials)}, with clipped Sigma_y "
+          f"{sum(t['sigma_y_saturated'] for t in trials)}")
+
+    met = True
+    double = results["double"][0]
+    double_errors = sum(results["double"][2:4])
+    if double_errors < CELLFREE_MIN_ERRORS:
+        print(f"MISSED: the double model made {double_errors} errors, fewer than "
+              f"{CELLFREE_MIN_ERRORS}; raise the activity (--cellfree-activity)")
+        met = False
+    if fixed:
+        ratio = results["fixed"][0] / double if double > 0 else float("inf")
+        print(f"(a) bit-accurate against double: ratio {ratio:.4f}, target {TARGET_RATIO:.2f}")
+        if ratio > TARGET_RATIO:
+            print(f"MISSED: bit-accurate equal-error probability is {ratio:.4f} times the "
+                  f"double model")
+            met = False
+    else:
+        print("FAILED: (a) bit-accurate against double not computed, because the bit-accurate "
+              "model has no cell-free engine (dmn_model.CellFreeEngine)")
+        met = False
+    exact = results["exact"][0]
+    ratio = double / exact if exact > 0 else float("inf")
+    print(f"(b) step against exact minimum, both double: ratio {ratio:.4f}, "
+          f"target {TARGET_RATIO:.2f}")
+    if ratio > TARGET_RATIO:
+        print(f"MISSED: the step's equal-error probability is {ratio:.4f} times the exact "
+              f"minimum's")
+        met = False
+    strongest = results["strongest"][0]
+    print(f"(c) strongest AP alone against the step, both double, for information: ratio "
+          f"{strongest / double if double > 0 else float('inf'):.4f}")
+    if met:
+        print("met")
+    return met
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--trials", type=int, default=100)
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1,
                         help="trials run side by side, the core count if not given")
-    parser.add_argument("--figure", choices=("activity", "joint", "both"), default="both",
+    parser.add_argument("--figure", choices=("activity", "joint", "both", "cellfree", "all"),
+                        default="all",
                         help="activity alone at S = 1, joint activity and data at S = 4, "
-                             "or both")
+                             "both of these, the cell-free figures, or all")
+    parser.add_argument("--cellfree-activity", type=float, default=CELLFREE_ACTIVITY,
+                        help="activity of the cell-free scenario, raised only when the "
+                             "double model makes too few errors")
     parser.add_argument("--shadowing", type=float, default=scenario.SHADOWING_DB,
                         help="spread of the user SNR in dB; 0 gives equal power")
     parser.add_argument("--agc-rms", type=float, default=scenario.AGC_RMS,
@@ -280,17 +411,26 @@ def main(argv=None):
     jobs = max(1, args.jobs)
     options = {"agc_rms": args.agc_rms, "shadowing_db": args.shadowing}
 
-    # Both figures share one pool, and their wall-clock times overlap
+    # The figures share one pool, and their wall-clock times overlap
     started = time.time()
     met = True
     with multiprocessing.Pool(jobs) as pool:
         pending = {}
-        if args.figure in ("activity", "both"):
+        if args.figure in ("activity", "both", "all"):
             pending["activity"] = pool.map_async(functools.partial(run_trial, **options),
                                                  range(args.trials), chunksize=1)
-        if args.figure in ("joint", "both"):
+        if args.figure in ("joint", "both", "all"):
             pending["joint"] = pool.map_async(functools.partial(run_joint_trial, **options),
                                               range(args.trials), chunksize=1)
+        fixed = hasattr(dmn_model, "CellFreeEngine")
+        if args.figure in ("cellfree", "all"):
+            if not fixed:
+                print("FAILED: the bit-accurate model has no cell-free engine "
+                      "(dmn_model.CellFreeEngine), so figure (a) cannot be computed")
+            pending["cellfree"] = pool.map_async(
+                functools.partial(run_cellfree_trial, activity=args.cellfree_activity,
+                                  fixed=fixed),
+                range(args.trials), chunksize=1)
         if "activity" in pending:
             trials = pending["activity"].get()
             met &= report_activity(trials, args, time.time() - started, jobs)
@@ -299,6 +439,11 @@ def main(argv=None):
             if "activity" in pending:
                 print()
             met &= report_joint(trials, args, time.time() - started, jobs)
+        if "cellfree" in pending:
+            trials = pending["cellfree"].get()
+            if len(pending) > 1:
+                print()
+            met &= report_cellfree(trials, args, time.time() - started, jobs, fixed)
     print(f"\n{args.figure}: {'met' if met else 'MISSED'}, {time.time() - started:.0f} s in all")
     return 0 if met else 1
 

@@ -156,6 +156,28 @@ def frame_beats(parts_re, parts_im, early_tlast=None, missing_tlast=False, extra
     return beats
 
 
+def cellfree_beats(frames, faults=None, rng=None):
+    """Beats of a cell-free job's B frames in AP order, each ending with its own tlast.
+
+    frames holds (parts_re, parts_im) of every AP. faults maps an AP index to
+    one of ("early", beat), ("missing",) and ("extra", count), with the
+    meaning of frame_beats. Returns the beats and each frame's beat count.
+    """
+    faults = faults or {}
+    beats = []
+    counts = []
+    for index, (parts_re, parts_im) in enumerate(frames):
+        fault = faults.get(index, ())
+        kind = fault[0] if fault else None
+        frame = frame_beats(parts_re, parts_im,
+                            early_tlast=fault[1] if kind == "early" else None,
+                            missing_tlast=kind == "missing",
+                            extra_beats=fault[1] if kind == "extra" else 0, rng=rng)
+        beats += frame
+        counts.append(len(frame))
+    return beats, counts
+
+
 def write_frame(path, beats):
     with open(path, "w") as frame:
         for data, last in beats:
@@ -248,6 +270,16 @@ def self_check():
         failures += 1
     longer = frame_beats(parts_re, parts_im, extra_beats=3, rng=rng)
     if len(longer) != 9 or [last for _, last in longer] != [False] * 8 + [True]:
+        failures += 1
+
+    # Cell-free frames: one tlast a frame, and each fault on its own frame
+    frames = [(parts_re, parts_im), (parts_re[:, :2], parts_im[:, :2]), (parts_re, parts_im)]
+    beats, counts = cellfree_beats(frames)
+    if counts != [6, 4, 6] or [index for index, (_, last) in enumerate(beats) if last] != [5, 9, 15]:
+        failures += 1
+    beats, counts = cellfree_beats(frames, {0: ("early", 2), 1: ("missing",), 2: ("extra", 3)},
+                                   rng)
+    if counts != [2, 4, 9] or [index for index, (_, last) in enumerate(beats) if last] != [1, 14]:
         failures += 1
 
     print(f"stream model: {failures} failures")

@@ -47,9 +47,39 @@
   endfunction
 
   // Regions of a job's own transfers
+  // A cell-free job reads the Σ_y of each AP and its β columns instead of the
+  // descriptor's Σ_y, and its AP table with the descriptor's read ID
   function automatic bit in_sigma_y(int index, logic [31:0] addr);
+    if (jobs[index].num_aps > 0) begin
+      return in_ap_sigma_y(index, addr) || in_beta(index, addr);
+    end
     return addr >= jobs[index].sy_base &&
            addr < jobs[index].sy_base + 32'(jobs[index].sy_pitch * jobs[index].sig_len);
+  endfunction
+
+  // First Σ_y read of a job: the descriptor's, or AP 0's for a cell-free job
+  function automatic logic [31:0] sy_read_base(int index);
+    return jobs[index].num_aps > 0 ? jobs[index].ap_sy_base[0] : jobs[index].sy_base;
+  endfunction
+
+  function automatic bit in_ap_sigma_y(int index, logic [31:0] addr);
+    for (int ap = 0; ap < jobs[index].num_aps && ap < int'(NBANKS_MAX); ap++) begin
+      if (addr >= jobs[index].ap_sy_base[ap] && addr < jobs[index].ap_sy_base[ap] +
+          32'(jobs[index].sy_pitch * jobs[index].sig_len)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit in_beta(int index, logic [31:0] addr);
+    return jobs[index].num_aps > 0 && addr >= jobs[index].beta_base &&
+           addr < jobs[index].beta_base + 32'(2 * jobs[index].users * jobs[index].num_aps);
+  endfunction
+
+  function automatic bit in_ap_table(int index, logic [31:0] addr);
+    return jobs[index].num_aps > 0 && addr >= jobs[index].ap_table &&
+           addr < jobs[index].ap_table + 32'(32 + 32 * jobs[index].num_aps);
   endfunction
 
   function automatic bit in_list(int index, logic [31:0] addr);
@@ -69,7 +99,8 @@
     if (!write && id == int'(RD_DESC)) begin
       foreach (jobs[i]) begin
         if (i < activity.size() && jobs[i].pending && activity[i].completion_response < 0 &&
-            addr >= jobs[i].desc_addr && addr < jobs[i].desc_addr + 32'd64) begin
+            (addr >= jobs[i].desc_addr && addr < jobs[i].desc_addr + 32'd64 ||
+             in_ap_table(i, addr))) begin
           return i;
         end
       end
@@ -974,7 +1005,7 @@
           mem.add_read_error_range(jobs[index].desc_addr, jobs[index].desc_addr + 32'd63,
                                    AXI_RESP_SLVERR);
         end else begin
-          mem.add_read_error_range(jobs[index].sy_base, jobs[index].sy_base +
+          mem.add_read_error_range(sy_read_base(index), sy_read_base(index) +
                                    32'(jobs[index].sy_pitch * jobs[index].sig_len - 1),
                                    AXI_RESP_SLVERR);
         end
@@ -998,7 +1029,7 @@
   function automatic void ctx_stream_disarm(int index);
     for (int i = mem.rd_ranges.size() - 1; i >= 0; i--) begin
       if (mem.rd_ranges[i].lo == jobs[index].desc_addr ||
-          mem.rd_ranges[i].lo == jobs[index].sy_base) begin
+          mem.rd_ranges[i].lo == sy_read_base(index)) begin
         mem.rd_ranges.delete(i);
       end
     end

@@ -688,9 +688,14 @@
 
   // Jobs 0 and 1 hold both contexts, so job 2 must take no beat of its
   // frame before a completion is issued. With nothing queued, the stream
-  // is not taken at all.
+  // is not taken at all. With BANK_WAIT=1 job 0 holds the bank that job 1
+  // needs, so job 1 is the one that must take no beat before that.
   task automatic test_sample_no_context();
     int frame;
+    int watched;
+    bit bank_wait;
+    bank_wait = arg_int("BANK_WAIT", 0) != 0;
+    watched = bank_wait ? 1 : 2;
     sample_begin();
     set_budget(1);
     if (jobs.size() != 3) begin
@@ -704,7 +709,7 @@
     for (int i = 0; i < 3; i++) begin
       sample_submit(i);
     end
-    sample_watch_frame = int'(jobs[2].frame_last) - 1;
+    sample_watch_frame = int'(jobs[watched].frame_last) - 1;
     sample_wait_all();
     sample_watch_frame = -1;
     frame = int'(jobs[1].frame_last) - 1;
@@ -713,11 +718,11 @@
              sample_completion_issues.size() > 0 ? sample_completion_issues[0] : -1,
              sample_frame_text(1), sample_frame_text(2));
     if (sample_early_beats != 0) begin
-      fail($sformatf("%0d beats of job 2's frame taken while both contexts held a job",
-                     sample_early_beats));
+      fail($sformatf("%0d beats of job %0d's frame taken while both contexts held a job",
+                     sample_early_beats, watched));
     end
-    if (frame >= sample_frame_end.size() || sample_completion_issues.size() == 0 ||
-        sample_frame_end[frame] >= sample_completion_issues[0]) begin
+    if (!bank_wait && (frame >= sample_frame_end.size() || sample_completion_issues.size() == 0 ||
+        sample_frame_end[frame] >= sample_completion_issues[0])) begin
       fail("job 1 did not take its frame while job 0 held the other context");
     end
     expect_ready(1'b0, 64, "all jobs complete and nothing owed");

@@ -453,7 +453,7 @@
       "signatures": mem.add_read_error_range(jobs[index].sig_base, jobs[index].sig_base +
                                              32'(32 * jobs[index].num_users - 1),
                                              AXI_RESP_SLVERR);
-      "sigma_y": mem.add_read_error_range(jobs[index].sy_base, jobs[index].sy_base +
+      "sigma_y": mem.add_read_error_range(sy_read_base(index), sy_read_base(index) +
                                           32'(jobs[index].sy_pitch * jobs[index].sig_len - 1),
                                           AXI_RESP_SLVERR);
       "record": begin
@@ -487,7 +487,7 @@
     random_disarm_set(index);
     for (int i = mem.rd_ranges.size() - 1; i >= 0; i--) begin
       if (mem.rd_ranges[i].lo == jobs[index].desc_addr ||
-          mem.rd_ranges[i].lo == jobs[index].sy_base) begin
+          mem.rd_ranges[i].lo == sy_read_base(index)) begin
         mem.rd_ranges.delete(i);
       end
     end

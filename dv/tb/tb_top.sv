@@ -292,6 +292,13 @@ module tb_top;
     bit           tag_either;
     bit           collected_early;
     longint       completion_cycle;
+    int           num_aps;
+    int           users;
+    logic [31:0]  ap_table;
+    logic [31:0]  beta_base;
+    logic [31:0]  ap_sy_base[NBANKS_MAX];
+    string        bank_updates;
+    string        bank_writes;
   } job_t;
 
   job_t   jobs[$];
@@ -467,6 +474,16 @@ module tb_top;
         "status":     job.model_status = parse_number(value);
         "M":          job.num_antennas = parse_number(value);
         "frame_beats": job.frame_beats = parse_number(value);
+        "aps":        job.num_aps = parse_number(value);
+        "users":      job.users = parse_number(value);
+        "ap_table":   job.ap_table = parse_number(value);
+        "beta_base":  job.beta_base = parse_number(value);
+        "ap0_sy_base": job.ap_sy_base[0] = parse_number(value);
+        "ap1_sy_base": job.ap_sy_base[1] = parse_number(value);
+        "ap2_sy_base": job.ap_sy_base[2] = parse_number(value);
+        "ap3_sy_base": job.ap_sy_base[3] = parse_number(value);
+        "bank_updates": job.bank_updates = value;
+        "bank_writes": job.bank_writes = value;
         default: ;
       endcase
     end
@@ -571,6 +588,10 @@ module tb_top;
       job.tag_either = 0;
       job.collected_early = 0;
       job.completion_cycle = -1;
+      job.num_aps = 0;
+      job.users = 0;
+      job.bank_updates = "";
+      job.bank_writes = "";
       read_job_file(job);
       read_expect_file(job);
       jobs.push_back(job);
@@ -1118,6 +1139,7 @@ module tb_top;
 
   // Bus error in one phase of one job, the others run clean
   task automatic test_bus_error();
+    string error_on;
     string channel;
     int id;
     int skip;
@@ -1129,18 +1151,38 @@ module tb_top;
     skip = arg_int("ERR_SKIP", 0);
     target = arg_int("ERR_JOB", 0);
     resp = (arg_str("ERR_RESP", "slverr") == "decerr") ? AXI_RESP_DECERR : AXI_RESP_SLVERR;
+    error_on = arg_str("ERR_ON", "");
     set_budget(1);
     for (int i = 0; i < jobs.size(); i++) begin
       if (i == target) begin
         jobs[i].forced_status = 8'(STATUS_BUS_ERROR);
-        jobs[i].forced_zero_tag = channel == "rd" && id == RD_DESC;
-        if (channel == "rd") begin
+        jobs[i].forced_zero_tag = channel == "rd" && id == RD_DESC && error_on == "";
+        if (error_on == "" && channel == "rd") begin
           mem.fail_read_burst(id, skip, resp);
-        end else begin
+        end else if (error_on == "") begin
           mem.fail_write_burst(id, skip, resp);
         end
       end
       load_job(i);
+      // Cell-free tables, by address: the AP table, or β column ERR_COLUMN
+      if (i == target && error_on != "") begin
+        logic [31:0] ap_word;
+        logic [31:0] table_base;
+        logic [31:0] word_24;
+        logic [31:0] column;
+        logic [31:0] first;
+        ap_word = mem.read_word(jobs[i].desc_addr + 32'h2c);
+        word_24 = mem.read_word(jobs[i].desc_addr + 32'h24);
+        table_base = ap_word & ~32'h1f;
+        column = 32'(2 * (jobs[i].num_users >> word_24[31:24]));
+        first = mem.read_word(table_base) + column * 32'(arg_int("ERR_COLUMN", 0));
+        case (error_on)
+          "ap_table": mem.add_read_error_range(table_base, table_base + 32'(32 * ap_word[4:0] + 31),
+                                               resp);
+          "beta": mem.add_read_error_range(first, first + column - 1, resp);
+          default: fail({"unknown ERR_ON ", error_on});
+        endcase
+      end
       baseline = mem.rd_beats[RD_SIG];
       submit(1);
       collect(i);
@@ -2467,6 +2509,8 @@ module tb_top;
 
 `include "tb_tests_sigs.svh"
 
+`include "tb_tests_cellfree.svh"
+
   initial begin
     test_name = arg_str("TEST", "jobs");
     test_mode = arg_int("TEST_MODE", 0) != 0;
@@ -2532,6 +2576,9 @@ module tb_top;
         end
         if (!known) begin
           run_sigs_test(test_name, known);
+        end
+        if (!known) begin
+          run_cellfree_test(test_name, known);
         end
         if (!known) begin
           fail({"unknown test ", test_name});

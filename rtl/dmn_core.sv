@@ -115,7 +115,6 @@ module dmn_core
   logic                si_ram_quiet;
   logic [NBANKS-1:0]   sy_ram_quiet;
   logic [NBANKS-1:0]   beta_ram_quiet;
-  logic [CONTEXTS-1:0] engine_sy_ram_quiet;
   logic                beta_clk;
 
   // Register file and job control
@@ -163,7 +162,7 @@ module dmn_core
   logic                beta_busy;
 
   // Banks of each context's job
-  bank_mask_t [CONTEXTS-1:0] banks_held;
+  bank_mask_t [CONTEXTS-1:0] bank_mask_held;
   logic       [CONTEXTS-1:0] ctx_cell_free;
 
   // β loader to the β store, and the sequencers' read port
@@ -327,20 +326,18 @@ module dmn_core
   // A context holds its job's banks while it is busy. The job controller
   // will drive this once it waits for banks.
   for (genvar ctx = 0; ctx < CONTEXTS; ctx++) begin : g_banks
-    localparam int unsigned FIRST_BANK = (ctx == 0) ? 0 : NBANKS - 1;
 
     always_comb begin
-      banks_held[ctx] = '0;
+      bank_mask_held[ctx] = '0;
       for (int ap = 0; ap < NBANKS; ap++) begin
         if (ctrl_regs_ctx_status[ctx].busy
             && ((ap == 0) || (APS_W'(ap) < ctx_params[ctx].num_aps))) begin
-          banks_held[ctx][job_bank(ctx_t'(ctx), AP_BANK_W'(ap))] = 1'b1;
+          bank_mask_held[ctx][job_bank(ctx_t'(ctx), AP_BANK_W'(ap))] = 1'b1;
         end
       end
     end
 
-    assign ctx_cell_free[ctx]       = ctx_params[ctx].num_aps != '0;
-    assign engine_sy_ram_quiet[ctx] = sy_ram_quiet[FIRST_BANK];
+    assign ctx_cell_free[ctx] = ctx_params[ctx].num_aps != '0;
   end : g_banks
 
   dmn_beta_loader #(
@@ -378,7 +375,7 @@ module dmn_core
   ) u_beta_store (
     .clk            (engine_clk),
     .beta_ram_quiet (beta_ram_quiet),
-    .banks_held     (banks_held),
+    .banks_held     (bank_mask_held),
     .beta_wr_valid  (beta_wr_valid),
     .beta_wr_bank   (beta_wr_bank),
     .beta_wr_user   (beta_wr_user),
@@ -498,28 +495,57 @@ module dmn_core
     .engine_sig_rd_data  (sig_engine_rd_data)
   );
 
+  // Banks of ordinary jobs. A context's ordinary job runs on its first bank
+  // with the descriptor's own values as its one AP record, and the Σ_y loader
+  // and the sample source serve that bank. Σ_y RAMs of the other banks stay
+  // quiet.
+  job_params_t [CONTEXTS-1:0] engine_params;
+  token_t                     engine_src_token;
+  logic        [CONTEXTS-1:0] banks_held;
+
+  always_comb begin
+    for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
+      engine_params[ctx] = ctx_params[ctx];
+      if (ctx_params[ctx].num_aps == '0) begin
+        engine_params[ctx].first_bank = job_bank(ctx_t'(ctx), '0);
+        engine_params[ctx].aps = '0;
+        engine_params[ctx].aps[0].num_antennas = ctx_params[ctx].num_antennas;
+        engine_params[ctx].aps[0].inv_m = ctx_params[ctx].inv_m;
+        engine_params[ctx].aps[0].inv_sigma2 = ctx_params[ctx].inv_sigma2;
+        engine_params[ctx].aps[0].weight = WEIGHT_ONE;
+        engine_params[ctx].aps[0].sample_shift = ctx_params[ctx].sample_shift;
+        engine_params[ctx].aps[0].sy_base = ctx_params[ctx].sy_base;
+        engine_params[ctx].aps[0].sy_pitch = ctx_params[ctx].sy_pitch;
+      end
+      banks_held[ctx] = ctrl_regs_ctx_status[ctx].busy;
+    end
+    engine_src_token = source_token;
+    engine_src_token.ap_bank = job_bank(source_token.ctx, '0);
+  end
+
   dmn_engine #(
       .CONTEXTS(CONTEXTS)
   ) u_engine (
     .clk             (engine_clk),
     .rst_n           (rst_n),
-    .job_params      (ctx_params),
+    .job_params      (engine_params),
     .engine_start    (engine_start),
     .job_flush       (ctx_flush),
+    .banks_held      (banks_held),
     .si_ram_quiet    (si_ram_quiet),
-    .sy_ram_quiet    (engine_sy_ram_quiet),
+    .sy_ram_quiet    (sy_ram_quiet),
     .engine_done     (engine_done),
     .engine_stats    (engine_stats),
     .engine_busy     (engine_busy),
     .engine_inflight (engine_inflight),
     .sy_wr_valid     (source_sy_wr_valid),
-    .sy_wr_ctx       (source_sy_wr_ctx),
+    .sy_wr_bank      (job_bank(source_sy_wr_ctx, '0)),
     .sy_wr_wordline  (source_sy_wr_wordline),
     .sy_wr_line      (source_sy_wr_line),
-    .src_token       (source_token),
+    .src_token       (engine_src_token),
     .src_y_bank      (source_y_bank),
     .src_flags_clear (source_flags_clear),
-    .src_flags_ctx   (source_flags_ctx),
+    .src_flags_bank  (job_bank(source_flags_ctx, '0)),
     .src_write_last  (source_write_last),
     .src_saturated   (source_saturated),
     .src_window_valid(source_window_valid),
@@ -644,7 +670,7 @@ module dmn_core
     .axi_response         (axi_rvalid || axi_bvalid),
     .sig_busy             (sig_busy),
     .sig_engine_read      (engine_sig_rd_valid),
-    .banks_held           (banks_held),
+    .banks_held           (bank_mask_held),
     .ctx_cell_free        (ctx_cell_free),
     .beta_busy            (beta_busy),
     .beta_event           (rd_data_valid[RD_BETA]),

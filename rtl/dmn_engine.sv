@@ -1,8 +1,8 @@
 // Detection datapath: one sequencer and one scalar element per job context,
 // the pass arbiter, the Σ⁻¹ and Σ_y triangles, row broadcast, MAC array and
 // adder tree. Every token from a sequencer or from the Σ_y source moves down
-// one delay line with its context bit, and each unit takes it at its own
-// stage, so the stage numbers below are the whole schedule of a pass. Shared
+// one delay line with its context and bank, and each unit takes it at its
+// own stage, so the stage numbers below are the whole schedule of a pass. Shared
 // units use one stage in every mode; the arbiter keeps the scale pass's early
 // Σ⁻¹ read clear of the other passes.
 module dmn_engine
@@ -15,9 +15,11 @@ module dmn_engine
   input  job_params_t   [      CONTEXTS-1:0]       job_params,
   input  logic          [      CONTEXTS-1:0]       engine_start,
   input  logic          [      CONTEXTS-1:0]       job_flush,
+  // a context holds the banks of its job
+  input  logic          [      CONTEXTS-1:0]       banks_held,
   // RAM quiet mode from the power controller
   input  logic                                     si_ram_quiet = 1'b0,
-  input  logic          [      CONTEXTS-1:0]       sy_ram_quiet = '0,
+  input  logic          [        NBANKS-1:0]       sy_ram_quiet = '0,
   output logic          [      CONTEXTS-1:0]       engine_done,
   output engine_stats_t [      CONTEXTS-1:0]       engine_stats,
   output logic          [      CONTEXTS-1:0]       engine_busy,
@@ -25,14 +27,14 @@ module dmn_engine
   output logic                                     engine_inflight,
   // Σ_y wordline writes
   input  logic                                     sy_wr_valid,
-  input  ctx_t                                     sy_wr_ctx,
+  input  ap_bank_t                                 sy_wr_bank,
   input  logic          [          WL_W-1:0]       sy_wr_wordline,
   input  sy_line_t                                 sy_wr_line,
   // Σ_y source passes (sample variant)
   input  token_t                                   src_token,
   input  y_line_t       [               1:0]       src_y_bank,
   input  logic                                     src_flags_clear,
-  input  ctx_t                                     src_flags_ctx,
+  input  ap_bank_t                                 src_flags_bank,
   output logic                                     src_write_last,
   output logic                                     src_saturated,
   input  logic                                     src_window_valid,
@@ -100,6 +102,86 @@ module dmn_engine
   token_t [  ST_SUM:0]   tok;
   logic                  token_inflight;
 
+  function automatic int unsigned bank_index(ap_bank_t bank);
+    return (NBANKS > 1) ? int'(bank) : 0;
+  endfunction
+
+  // Bank ownership. AP i of the job in context c sits in bank job_bank(c, i),
+  // and an ordinary job (no AP word) has one AP. A bank is held while the
+  // context holding its job's banks says so, and takes its parameters from
+  // that job's AP record.
+  logic     [NBANKS-1:0]                   bank_held;
+  ctx_t     [NBANKS-1:0]                   bank_owner;
+  ap_bank_t [NBANKS-1:0]                   bank_ap;
+  logic     [NBANKS-1:0][CONTEXTS-1:0]     bank_of_job;
+
+  always_comb begin
+    for (int bank = 0; bank < NBANKS; bank++) begin
+      bank_held[bank] = 1'b0;
+      bank_owner[bank] = '0;
+      bank_ap[bank] = '0;
+      for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
+        bank_of_job[bank][ctx] = 1'b0;
+        for (int ap = 0; ap < NBANKS; ap++) begin
+          if (job_bank(ctx_t'(ctx), ap_bank_t'(ap)) == ap_bank_t'(bank) &&
+              (ap == 0 || ap < int'(job_params[ctx].num_aps))) begin
+            bank_of_job[bank][ctx] = 1'b1;
+            if (banks_held[ctx] || !bank_held[bank]) begin
+              bank_owner[bank] = ctx_t'(ctx);
+              bank_ap[bank] = ap_bank_t'(ap);
+            end
+          end
+        end
+        bank_held[bank] = bank_held[bank] || (bank_of_job[bank][ctx] && banks_held[ctx]);
+      end
+    end
+  end
+
+  // Job values of each bank from its owner, and each context's own L
+  logic [  NBANKS-1:0][         L_W-1:0]  bank_rows;
+  logic [  NBANKS-1:0][INV_SIGMA2_W-1:0]  bank_inv_sigma2;
+  logic [  NBANKS-1:0][     INV_M_W-1:0]  bank_inv_m;
+  logic [CONTEXTS-1:0][         L_W-1:0]  ctx_rows;
+
+  always_comb begin
+    for (int bank = 0; bank < NBANKS; bank++) begin
+      bank_rows[bank] = job_params[bank_owner[bank]].sig_len;
+      bank_inv_sigma2[bank] = job_params[bank_owner[bank]].aps[bank_ap[bank]].inv_sigma2;
+      bank_inv_m[bank] = job_params[bank_owner[bank]].aps[bank_ap[bank]].inv_m;
+    end
+    for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
+      ctx_rows[ctx] = job_params[ctx].sig_len;
+    end
+  end
+
+  // Sequencer to bank mapping. Each sequencer runs its job on the job's
+  // first bank, so its tokens name that bank and its pending rank-1 term is
+  // that bank's. A sequencer that steps through the banks of a cluster
+  // replaces this block with per-bank outputs of its own.
+  token_t   [CONTEXTS-1:0]                 seq_raw_token;
+  logic     [CONTEXTS-1:0]                 seq_rank1_active;
+  g_value_t [CONTEXTS-1:0]                 seq_rank1_g;
+  logic     [  NBANKS-1:0]                 rank1_active;
+  g_value_t [  NBANKS-1:0]                 rank1_g;
+
+  always_comb begin
+    for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
+      seq_token[ctx] = seq_raw_token[ctx];
+      seq_token[ctx].ap_bank = job_params[ctx].first_bank;
+    end
+    for (int bank = 0; bank < NBANKS; bank++) begin
+      rank1_active[bank] = 1'b0;
+      rank1_g[bank] = '0;
+      for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
+        if (bank_index(job_params[ctx].first_bank) == bank && bank_held[bank] &&
+            bank_owner[bank] == ctx_t'(ctx)) begin
+          rank1_active[bank] = seq_rank1_active[ctx];
+          rank1_g[bank] = seq_rank1_g[ctx];
+        end
+      end
+    end
+  end
+
   always_comb begin
     issue_token = seq_token[0];
     for (int ctx = 1; ctx < CONTEXTS; ctx++) begin
@@ -134,8 +216,6 @@ module dmn_engine
   logic     [CONTEXTS-1:0]                 pass_req;
   logic     [CONTEXTS-1:0][PASS_LEN_W-1:0] pass_len;
   logic     [CONTEXTS-1:0]                 pass_grant;
-  logic     [CONTEXTS-1:0]                 rank1_active;
-  g_value_t [CONTEXTS-1:0]                 rank1_g;
   logic     [CONTEXTS-1:0][    USER_W-1:0] next_user;
   gamma_t   [CONTEXTS-1:0]                 gamma_old;
   logic     [CONTEXTS-1:0]                 result_valid;
@@ -177,12 +257,12 @@ module dmn_engine
       .engine_done       (engine_done[ctx]),
       .engine_stats      (engine_stats[ctx]),
       .engine_busy       (engine_busy[ctx]),
-      .issue_token       (seq_token[ctx]),
+      .issue_token       (seq_raw_token[ctx]),
       .pass_req          (pass_req[ctx]),
       .pass_len          (pass_len[ctx]),
       .pass_grant        (pass_grant[ctx]),
-      .rank1_active      (rank1_active[ctx]),
-      .rank1_g           (rank1_g[ctx]),
+      .rank1_active      (seq_rank1_active[ctx]),
+      .rank1_g           (seq_rank1_g[ctx]),
       .next_user         (next_user[ctx]),
       .gamma_rd_valid    (gamma_rd_valid[ctx]),
       .gamma_rd_user     (gamma_rd_user[ctx]),
@@ -204,8 +284,8 @@ module dmn_engine
     );
   end
 
-  // Column registers of each context
-  b_word_t [CONTEXTS-1:0][LANES-1:0]      col_b;
+  // Column registers: b of each bank, chips of each context
+  b_word_t [  NBANKS-1:0][LANES-1:0]      col_b;
   logic    [CONTEXTS-1:0][LANES-1:0][1:0] col_code;
 
   // Row broadcast: fused tokens select at issue, Σ_y tokens take their b
@@ -247,7 +327,8 @@ module dmn_engine
   assign col_y = src_y_bank[tok[ST_OPERAND].bank];
 
   dmn_row_bcast #(
-      .CONTEXTS(CONTEXTS)
+      .CONTEXTS(CONTEXTS),
+      .BANKS   (NBANKS)
   ) u_row_bcast (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -270,20 +351,21 @@ module dmn_engine
     .inflight        (bcast_inflight)
   );
 
-  // Σ_y triangles, one per context, written by the loader or by the scale
-  // pass. The two never overlap, because the loader fills Σ_y only in the
+  // Σ_y triangles, one per bank, written by the loader or by the scale pass.
+  // The two never overlap, because the loader fills Σ_y only in the
   // covariance variant and the builder only in the sample variant.
-  token_t   [CONTEXTS-1:0]                             sy_rd_token;
-  logic     [CONTEXTS-1:0][LANES-1:0][1:0][SY_W-1:0]   sy_ctx_word;
+  token_t   [  NBANKS-1:0]                             sy_rd_token;
+  logic     [  NBANKS-1:0][LANES-1:0][1:0][SY_W-1:0]   sy_bank_word;
   logic     [   LANES-1:0][      1:0][SY_W-1:0]        sy_lane_word;
-  logic     [CONTEXTS-1:0][LANES-1:0]                  sy_ctx_present;
+  logic     [  NBANKS-1:0][LANES-1:0]                  sy_bank_present;
   logic                                                scale_wr_valid;
-  logic     [CONTEXTS-1:0]                             sy_mem_wr_valid;
+  logic     [  NBANKS-1:0]                             sy_mem_wr_valid;
   logic     [        WL_W-1:0]                         sy_mem_wr_wordline;
   sy_line_t                                            sy_mem_wr_line;
   sy_line_t                                            scale_wr_line;
   logic     [   LANES-1:0][      1:0][SI_W-1:0]        si_wr_line;
-  logic     [CONTEXTS-1:0]                             sy_mem_inflight;
+  logic     [  NBANKS-1:0]                             sy_mem_inflight;
+  logic     [  NBANKS-1:0]                             sy_mem_quiet;
 
   assign scale_wr_valid = tok[ST_TERM].valid && tok[ST_TERM].mode == PASS_SCALE;
 
@@ -298,55 +380,57 @@ module dmn_engine
   assign sy_mem_wr_line = scale_wr_valid ? scale_wr_line : sy_wr_line;
 
   // Σ_y words to the lanes. Each triangle holds the words of its absent
-  // lanes, but the two contexts hold different ones, so a lane keeps the
-  // context it last took a present word from until it is present again.
-  // Otherwise the words of absent lanes would move at every change of
-  // context.
-  if (CONTEXTS > 1) begin : g_sy_select
-    logic [LANES-1:0] sy_select_q;
-    logic             sy_operand;
+  // lanes, but the banks hold different ones, so a lane keeps the bank it
+  // last took a present word from until it is present again. Otherwise the
+  // words of absent lanes would move at every change of bank.
+  if (NBANKS > 1) begin : g_sy_select
+    ap_bank_t [LANES-1:0] sy_select_q;
+    logic                 sy_operand;
 
     assign sy_operand = tok[ST_OPERAND].valid && tok[ST_OPERAND].mode == PASS_SY;
 
     for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-      logic sy_take;
-      ctx_t sy_select;
+      logic     sy_take;
+      ap_bank_t sy_select;
 
-      assign sy_take   = sy_operand && sy_ctx_present[tok[ST_OPERAND].ctx][lane];
-      assign sy_select = sy_take ? tok[ST_OPERAND].ctx : sy_select_q[lane];
+      assign sy_take   = sy_operand && sy_bank_present[bank_index(tok[ST_OPERAND].ap_bank)][lane];
+      assign sy_select = sy_take ? tok[ST_OPERAND].ap_bank : sy_select_q[lane];
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          sy_select_q[lane] <= 1'b0;
+          sy_select_q[lane] <= '0;
         end else if (sy_take) begin
-          sy_select_q[lane] <= tok[ST_OPERAND].ctx;
+          sy_select_q[lane] <= tok[ST_OPERAND].ap_bank;
         end
       end
 
-      assign sy_lane_word[lane] = sy_ctx_word[sy_select][lane];
+      assign sy_lane_word[lane] = sy_bank_word[bank_index(sy_select)][lane];
     end
-  end else begin : g_sy_one_context
+  end else begin : g_sy_one_bank
     logic sy_present_unused;
 
-    assign sy_present_unused = |sy_ctx_present;
-    assign sy_lane_word      = sy_ctx_word[0];
+    assign sy_present_unused = |sy_bank_present;
+    assign sy_lane_word      = sy_bank_word[0];
   end
 
-  // Each Σ_y instance holds one context, so its tokens read as context 0
-  for (genvar ctx = 0; ctx < CONTEXTS; ctx++) begin : g_sy_mem
+  // Each Σ_y instance holds one bank, so it ignores the token's bank
+  for (genvar bank = 0; bank < NBANKS; bank++) begin : g_sy_mem
     logic     sy_rd_valid;
-    sy_line_t sy_ctx_wr_line;
+    sy_line_t sy_bank_wr_line;
 
     assign sy_rd_valid = tok[ST_SY_READ].valid && tok[ST_SY_READ].mode == PASS_SY &&
-        tok[ST_SY_READ].ctx == ctx_t'(ctx);
+        bank_index(tok[ST_SY_READ].ap_bank) == bank;
 
-    assign sy_mem_wr_valid[ctx] = (sy_wr_valid && sy_wr_ctx == ctx_t'(ctx)) ||
-        (scale_wr_valid && tok[ST_TERM].ctx == ctx_t'(ctx));
+    assign sy_mem_wr_valid[bank] = (sy_wr_valid && bank_index(sy_wr_bank) == bank) ||
+        (scale_wr_valid && bank_index(tok[ST_TERM].ap_bank) == bank);
 
-    // The other context's reads and writes pass the same wordline and line
+    // A bank that no job holds stays quiet whatever the power controller says
+    assign sy_mem_quiet[bank] = sy_ram_quiet[bank] || !bank_held[bank];
+
+    // The other banks' reads and writes pass the same wordline and line
     // nets. We hold this RAM's read wordline and zero its write line between
     // its own accesses, so that its pins stay still while it is quiet.
-    if (CONTEXTS > 1) begin : g_pin_hold
+    if (NBANKS > 1) begin : g_pin_hold
       logic [WL_W-1:0] rd_wordline_q;
 
       always_ff @(posedge clk or negedge rst_n) begin
@@ -358,59 +442,60 @@ module dmn_engine
       end
 
       always_comb begin
-        sy_rd_token[ctx] = tok[ST_SY_READ];
-        sy_rd_token[ctx].valid = sy_rd_valid;
-        sy_rd_token[ctx].ctx = '0;
+        sy_rd_token[bank] = tok[ST_SY_READ];
+        sy_rd_token[bank].valid = sy_rd_valid;
+        sy_rd_token[bank].ap_bank = '0;
         if (!sy_rd_valid) begin
-          sy_rd_token[ctx].wordline = rd_wordline_q;
+          sy_rd_token[bank].wordline = rd_wordline_q;
         end
       end
 
-      assign sy_ctx_wr_line = sy_mem_wr_valid[ctx] ? sy_mem_wr_line : '0;
+      assign sy_bank_wr_line = sy_mem_wr_valid[bank] ? sy_mem_wr_line : '0;
     end else begin : g_no_pin_hold
       always_comb begin
-        sy_rd_token[ctx] = tok[ST_SY_READ];
-        sy_rd_token[ctx].valid = sy_rd_valid;
-        sy_rd_token[ctx].ctx = '0;
+        sy_rd_token[bank] = tok[ST_SY_READ];
+        sy_rd_token[bank].valid = sy_rd_valid;
+        sy_rd_token[bank].ap_bank = '0;
       end
 
-      assign sy_ctx_wr_line = sy_mem_wr_line;
+      assign sy_bank_wr_line = sy_mem_wr_line;
     end
 
     // verilator lint_off PINCONNECTEMPTY
     dmn_tri_mem #(
         .PART_W  (SY_W),
         .TWO_PORT(1'b0),
-        .CONTEXTS(1)
+        .CONTEXTS(CONTEXTS),
+        .BANKS   (1)
     ) u_sy_mem (
       .clk            (clk),
       .rst_n          (rst_n),
-      .flush          (job_flush[ctx]),
+      .flush          (job_flush),
       .flags_clear    (1'b0),
-      .ram_quiet      (sy_ram_quiet[ctx]),
-      .num_rows       (job_params[ctx].sig_len),
-      .inv_sigma2     (job_params[ctx].inv_sigma2),
-      .rd_token       (sy_rd_token[ctx]),
+      .ram_quiet      (sy_mem_quiet[bank]),
+      .num_rows       (bank_rows[bank]),
+      .inv_sigma2     (bank_inv_sigma2[bank]),
+      .rd_token       (sy_rd_token[bank]),
       .lane_token     (),
-      .lane_word      (sy_ctx_word[ctx]),
+      .lane_word      (sy_bank_word[bank]),
       .lane_mirror_im (),
       .lane_native    (),
       .lane_reflected (),
       .lane_diagonal  (),
-      .lane_present   (sy_ctx_present[ctx]),
+      .lane_present   (sy_bank_present[bank]),
       .lane_present_im(),
-      .wr_valid       (sy_mem_wr_valid[ctx]),
-      .wr_ctx         (1'b0),
+      .wr_valid       (sy_mem_wr_valid[bank]),
+      .wr_bank        ('0),
       .wr_wordline    (sy_mem_wr_wordline),
-      .wr_line        (sy_ctx_wr_line),
+      .wr_line        (sy_bank_wr_line),
       .written        (),
-      .inflight       (sy_mem_inflight[ctx])
+      .inflight       (sy_mem_inflight[bank])
     );
     // verilator lint_on PINCONNECTEMPTY
   end
 
-  // Σ⁻¹ triangles of both contexts in one memory, the context in the top
-  // address bit: read at ST_SI_READ, written back at ST_TERM. In the sample
+  // Σ⁻¹ triangles of every bank in one memory, the bank in the top address
+  // bits: read at ST_SI_READ, written back at ST_TERM. In the sample
   // variant it holds the accumulator of the build passes. A scale token reads
   // it at ST_SY_READ instead, so that the accumulator reaches the operand
   // stage; the arbiter keeps the other passes' reads out of its way.
@@ -418,10 +503,7 @@ module dmn_engine
   logic     [   LANES-1:0][      1:0][SI_W-1:0]        si_lane_word;
   logic     [   LANES-1:0][SI_W:0]                     si_lane_mirror_im;
   logic                                                si_wr_valid;
-  logic     [CONTEXTS-1:0]                             si_flags_clear;
-  logic     [CONTEXTS-1:0][L_W-1:0]                    num_rows;
-  logic     [CONTEXTS-1:0][INV_SIGMA2_W-1:0]           inv_sigma2;
-  logic     [CONTEXTS-1:0][INV_M_W-1:0]                inv_m;
+  logic     [  NBANKS-1:0]                             si_flags_clear;
   logic                                                si_mem_inflight;
 
   always_comb begin
@@ -435,30 +517,30 @@ module dmn_engine
   end
 
   assign si_wr_valid = tok[ST_TERM].valid &&
-      ((tok[ST_TERM].mode == PASS_FUSED && rank1_active[tok[ST_TERM].ctx]) ||
+      ((tok[ST_TERM].mode == PASS_FUSED && rank1_active[bank_index(tok[ST_TERM].ap_bank)]) ||
        tok[ST_TERM].mode == PASS_BUILD);
 
-  for (genvar ctx = 0; ctx < CONTEXTS; ctx++) begin : g_params
-    assign si_flags_clear[ctx] = engine_start[ctx] ||
-        (src_flags_clear && src_flags_ctx == ctx_t'(ctx));
-    assign num_rows[ctx] = job_params[ctx].sig_len;
-    assign inv_sigma2[ctx] = job_params[ctx].inv_sigma2;
-    assign inv_m[ctx] = job_params[ctx].inv_m;
+  // The flags of a bank clear at the start of the job it belongs to and when
+  // the builder hands the bank back
+  for (genvar bank = 0; bank < NBANKS; bank++) begin : g_flags_clear
+    assign si_flags_clear[bank] = |(engine_start & bank_of_job[bank]) ||
+        (src_flags_clear && bank_index(src_flags_bank) == bank);
   end
 
   // verilator lint_off PINCONNECTEMPTY
   dmn_tri_mem #(
       .PART_W  (SI_W),
       .TWO_PORT(1'b1),
-      .CONTEXTS(CONTEXTS)
+      .CONTEXTS(CONTEXTS),
+      .BANKS   (NBANKS)
   ) u_si_mem (
     .clk            (clk),
     .rst_n          (rst_n),
     .flush          (job_flush),
     .flags_clear    (si_flags_clear),
     .ram_quiet      (si_ram_quiet),
-    .num_rows       (num_rows),
-    .inv_sigma2     (inv_sigma2),
+    .num_rows       (bank_rows),
+    .inv_sigma2     (bank_inv_sigma2),
     .rd_token       (si_rd_token),
     .lane_token     (),
     .lane_word      (si_lane_word),
@@ -469,7 +551,7 @@ module dmn_engine
     .lane_present   (),
     .lane_present_im(),
     .wr_valid       (si_wr_valid),
-    .wr_ctx         (tok[ST_TERM].ctx),
+    .wr_bank        (tok[ST_TERM].ap_bank),
     .wr_wordline    (tok[ST_TERM].wordline),
     .wr_line        (si_wr_line),
     .written        (),
@@ -514,11 +596,13 @@ module dmn_engine
   logic                                                tree_inflight;
 
   dmn_mac_array #(
-      .CONTEXTS(CONTEXTS)
+      .CONTEXTS(CONTEXTS),
+      .BANKS   (NBANKS)
   ) u_array (
     .clk             (clk),
     .rst_n           (rst_n),
-    .num_rows        (num_rows),
+    .num_rows        (bank_rows),
+    .ctx_rows        (ctx_rows),
     .rank1_active    (rank1_active),
     .op_token        (tok[ST_OPERAND]),
     .h_native        (h_native),
@@ -527,7 +611,7 @@ module dmn_engine
     .h_code_reflected(h_code_reflected),
     .sy_word         (sy_lane_word),
     .col_y           (col_y),
-    .inv_m           (inv_m),
+    .inv_m           (bank_inv_m),
     .comb_token      (tok[ST_COMBINE]),
     .si_word         (si_lane_word),
     .si_mirror_im    (si_lane_mirror_im),

@@ -3,21 +3,24 @@
 // row sums of the tree return to the column registers of the two rows of the
 // wordline. Per-lane operands and the write-back word come out here. In the
 // build and scale passes of the sample variant the column samples col_y take
-// the place of b. The column registers are kept per context.
+// the place of b. The chips are kept per context, b and the column sums per
+// bank.
 module dmn_mac_array
   import dmn_pkg::*;
 #(
   // Shadows the package value on purpose, so that a unit can be built for one context
   // verilator lint_off VARHIDDEN
   parameter  int unsigned CONTEXTS = dmn_pkg::CONTEXTS,
+  parameter  int unsigned BANKS    = dmn_pkg::NBANKS,
   // verilator lint_on VARHIDDEN
   localparam int unsigned TERM_W   = SY_W + B_W + 2,
   localparam int unsigned MIRROR_W = SI_W + 1
 ) (
   input  logic                                        clk,
   input  logic                                        rst_n,
-  input  logic      [CONTEXTS-1:0][L_W-1:0]           num_rows,
-  input  logic      [CONTEXTS-1:0]                    rank1_active,
+  input  logic      [   BANKS-1:0][L_W-1:0]           num_rows,
+  input  logic      [CONTEXTS-1:0][L_W-1:0]           ctx_rows,
+  input  logic      [   BANKS-1:0]                    rank1_active,
   // operand stage
   input  token_t                                      op_token,
   input  h_word_t                                     h_native,
@@ -26,7 +29,7 @@ module dmn_mac_array
   input  logic      [      1:0]                       h_code_reflected,
   input  logic      [LANES-1:0][   1:0][    SY_W-1:0] sy_word,
   input  y_line_t                                     col_y,
-  input  logic      [CONTEXTS-1:0][INV_M_W-1:0]       inv_m,
+  input  logic      [   BANKS-1:0][INV_M_W-1:0]       inv_m,
   // combine stage
   input  token_t                                      comb_token,
   input  logic      [LANES-1:0][   1:0][    SI_W-1:0] si_word,
@@ -53,7 +56,7 @@ module dmn_mac_array
   input  ctx_t                                        a_ctx,
   input  sig_word_t                                   a_chips,
   // column registers
-  output b_word_t   [CONTEXTS-1:0][LANES-1:0]         col_b,
+  output b_word_t   [   BANKS-1:0][LANES-1:0]         col_b,
   output logic      [CONTEXTS-1:0][LANES-1:0][1:0]    col_code,
   output logic      [CONTEXTS-1:0]                    saturated,
   // Σ_y clamp of a scale token, in the cycle of its write
@@ -61,6 +64,10 @@ module dmn_mac_array
   // a token at any stage of the lanes or columns, or a flag still to clear
   output logic                                        inflight
 );
+
+  function automatic int unsigned ctx_index(ctx_t ctx);
+    return (CONTEXTS > 1) ? int'(ctx) : 0;
+  endfunction
 
   // Row codes travel from the broadcast to the term stage
   localparam int unsigned CODE_STAGES = 5;
@@ -97,25 +104,32 @@ module dmn_mac_array
   logic [LANES-1:0]                    lane_scale_saturated;
   logic [LANES-1:0][CONTEXTS-1:0]      b_saturated;
 
-  // Column registers by column, every context side by side
-  b_word_t [LANES-1:0][CONTEXTS-1:0]      column_b;
+  // Column registers by column, every bank or context side by side
+  b_word_t [LANES-1:0][   BANKS-1:0]      column_b;
   logic    [LANES-1:0][CONTEXTS-1:0][1:0] column_code;
+  logic    [  L_W-1:0]                    a_rows;
 
   always_comb begin
+    for (int bank = 0; bank < BANKS; bank++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        col_b[bank][lane] = column_b[lane][bank];
+      end
+    end
     for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        col_b[ctx][lane] = column_b[lane][ctx];
         col_code[ctx][lane] = column_code[lane][ctx];
       end
     end
   end
 
+  assign a_rows = ctx_rows[ctx_index(a_ctx)];
+
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     localparam int unsigned PARTNER = LANES - 1 - lane;
 
     dmn_mac_lane #(
-        .LANE    (lane),
-        .CONTEXTS(CONTEXTS)
+        .LANE (lane),
+        .BANKS(BANKS)
     ) u_lane (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -154,7 +168,8 @@ module dmn_mac_array
 
     dmn_mac_column #(
         .LANE    (lane),
-        .CONTEXTS(CONTEXTS)
+        .CONTEXTS(CONTEXTS),
+        .BANKS   (BANKS)
     ) u_column (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -169,6 +184,7 @@ module dmn_mac_array
       .b_saturated         (b_saturated[lane]),
       .a_load              (a_load),
       .a_ctx               (a_ctx),
+      .a_rows              (a_rows),
       .a_code              (a_chips[2*lane+:2]),
       .col_b               (column_b[lane]),
       .col_code            (column_code[lane])
@@ -178,10 +194,6 @@ module dmn_mac_array
   // Saturation of S' or b in any present lane. A lane flags S' while its
   // token is at the term stage, a column flags b in the cycle after the
   // finalize token's row-sum stage, each for its own context.
-  function automatic int unsigned ctx_index(ctx_t ctx);
-    return (CONTEXTS > 1) ? int'(ctx) : 0;
-  endfunction
-
   logic [CONTEXTS-1:0] saturated_next;
   logic [CONTEXTS-1:0] saturated_q;
 

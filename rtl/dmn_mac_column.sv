@@ -1,8 +1,8 @@
 // Registers of one column of the MAC array: the chip a, b, the accumulator
 // of the mirror terms that the fused pass sends to this column and the row
 // sum of this column's row from the tree. The finalize token turns the two
-// sums into b. Every register is kept per context, and each stage uses the set
-// of its own token's context.
+// sums into b. The chip is kept per context and the rest per bank, and each
+// stage uses the set of its own token's context or bank.
 module dmn_mac_column
   import dmn_pkg::*;
 #(
@@ -10,12 +10,13 @@ module dmn_mac_column
   // Shadows the package value on purpose, so that a unit can be built for one context
   // verilator lint_off VARHIDDEN
   parameter int unsigned CONTEXTS = dmn_pkg::CONTEXTS,
+  parameter int unsigned BANKS = dmn_pkg::NBANKS,
   // verilator lint_on VARHIDDEN
   localparam int unsigned MIRROR_W = SI_W + 1
 ) (
   input  logic                                         clk,
   input  logic                                         rst_n,
-  input  logic    [CONTEXTS-1:0][L_W-1:0]              num_rows,
+  input  logic    [   BANKS-1:0][L_W-1:0]              num_rows,
   // Tokens carry the fields of every unit, and a column reads a few of them
   // verilator lint_off UNUSEDSIGNAL
   input  token_t                          acc_token,
@@ -32,8 +33,9 @@ module dmn_mac_column
   // next user's chip
   input  logic                                         a_load,
   input  ctx_t                                         a_ctx,
+  input  logic    [       L_W-1:0]                     a_rows,
   input  logic    [         1:0]                       a_code,
-  output b_word_t [CONTEXTS-1:0]                       col_b,
+  output b_word_t [   BANKS-1:0]                       col_b,
   output logic    [CONTEXTS-1:0][    1:0]              col_code
 );
 
@@ -48,16 +50,27 @@ module dmn_mac_column
     return (CONTEXTS > 1) ? int'(token_ctx) == ctx : 1'b1;
   endfunction
 
-  logic    [CONTEXTS-1:0][1:0]               a_code_q;
-  b_word_t [CONTEXTS-1:0]                    b_q;
-  logic    [CONTEXTS-1:0][1:0][   ACC_W-1:0] acc_q;
-  logic    [CONTEXTS-1:0][1:0][ROWSUM_W-1:0] rowsum_q;
+  function automatic logic of_bank(ap_bank_t token_bank, int unsigned bank);
+    return (BANKS > 1) ? int'(token_bank) == bank : 1'b1;
+  endfunction
 
-  // Registers of the context of the accumulator stage and of the row-sum
-  // stage. The selects are spelled out, so that no index can run past the
-  // contexts of a one-context build.
-  logic    [CONTEXTS-1:0]                    acc_match;
-  logic    [CONTEXTS-1:0]                    sum_match;
+  logic    [CONTEXTS-1:0][1:0]               a_code_q;
+  b_word_t [   BANKS-1:0]                    b_q;
+  logic    [   BANKS-1:0][1:0][   ACC_W-1:0] acc_q;
+  logic    [   BANKS-1:0][1:0][ROWSUM_W-1:0] rowsum_q;
+
+  // Registers of the bank of the accumulator stage and of the row-sum stage.
+  // The selects are spelled out, so that no index can run past the banks of
+  // a one-bank build.
+  //
+  // The mirror and row sums are kept per bank, not per context. A context
+  // may issue the fused passes of two banks back to back, and the second
+  // pass's first token reaches the accumulator stage before the first pass's
+  // finalize token reaches the row-sum stage. That first token loads its own
+  // bank's accumulator instead of adding, so the other bank's sums stay
+  // intact until their finalize.
+  logic    [   BANKS-1:0]                    acc_match;
+  logic    [   BANKS-1:0]                    sum_match;
   logic    [1:0][   ACC_W-1:0]               acc_held;
   logic    [1:0][   ACC_W-1:0]               final_acc;
   logic    [1:0][ROWSUM_W-1:0]               final_rowsum;
@@ -68,16 +81,16 @@ module dmn_mac_column
     final_acc = acc_q[0];
     final_rowsum = rowsum_q[0];
     sum_rows = num_rows[0];
-    for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
-      acc_match[ctx] = of_context(acc_token.ctx, ctx);
-      sum_match[ctx] = of_context(sum_token.ctx, ctx);
-      if (acc_match[ctx]) begin
-        acc_held = acc_q[ctx];
+    for (int bank = 0; bank < BANKS; bank++) begin
+      acc_match[bank] = of_bank(acc_token.ap_bank, bank);
+      sum_match[bank] = of_bank(sum_token.ap_bank, bank);
+      if (acc_match[bank]) begin
+        acc_held = acc_q[bank];
       end
-      if (sum_match[ctx]) begin
-        final_acc = acc_q[ctx];
-        final_rowsum = rowsum_q[ctx];
-        sum_rows = num_rows[ctx];
+      if (sum_match[bank]) begin
+        final_acc = acc_q[bank];
+        final_rowsum = rowsum_q[bank];
+        sum_rows = num_rows[bank];
       end
     end
   end
@@ -125,17 +138,17 @@ module dmn_mac_column
         sum_token.reflected_present && sum_token.wordline == WL_W'(PARTNER);
   end
 
-  for (genvar ctx = 0; ctx < CONTEXTS; ctx++) begin : g_sums
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_sums
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        acc_q[ctx] <= '0;
-        rowsum_q[ctx] <= '0;
+        acc_q[bank] <= '0;
+        rowsum_q[bank] <= '0;
       end else begin
-        if (acc_load && acc_match[ctx]) begin
-          acc_q[ctx] <= acc_next;
+        if (acc_load && acc_match[bank]) begin
+          acc_q[bank] <= acc_next;
         end
-        if (rowsum_load && sum_match[ctx]) begin
-          rowsum_q[ctx] <= {ROWSUM_W'(row_sum.im), ROWSUM_W'(row_sum.re)};
+        if (rowsum_load && sum_match[bank]) begin
+          rowsum_q[bank] <= {ROWSUM_W'(row_sum.im), ROWSUM_W'(row_sum.re)};
         end
       end
     end
@@ -203,18 +216,26 @@ module dmn_mac_column
     end
   end
 
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        b_q[bank] <= '0;
+      end else if (finalize && sum_match[bank]) begin
+        b_q[bank] <= b_next;
+      end
+    end
+  end
+
+  // Saturation of b counts for the finalize token's context
   for (genvar ctx = 0; ctx < CONTEXTS; ctx++) begin : g_ctx
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        b_q[ctx] <= '0;
         b_saturated_q[ctx] <= 1'b0;
         a_code_q[ctx] <= '0;
       end else begin
-        b_saturated_q[ctx] <= finalize && sum_match[ctx] && (final_sat != 2'b00);
-        if (finalize && sum_match[ctx]) begin
-          b_q[ctx] <= b_next;
-        end
-        if (a_load && of_context(a_ctx, ctx) && (L_W'(LANE) < num_rows[ctx])) begin
+        b_saturated_q[ctx] <= finalize && of_context(sum_token.ctx, ctx) &&
+            (final_sat != 2'b00);
+        if (a_load && of_context(a_ctx, ctx) && (L_W'(LANE) < a_rows)) begin
           a_code_q[ctx] <= a_code;
         end
       end

@@ -5,22 +5,22 @@
 // inv_m. A lane below LANES/2 works on its partner's column while its wordline
 // is reflected, and on the diagonal it uses its four real multipliers for the
 // two real diagonal elements. The column registers and job values of every
-// context come in, and each stage takes those of its own token's context.
+// bank come in, and each stage takes those of its own token's bank.
 module dmn_mac_lane
   import dmn_pkg::*;
 #(
   parameter int unsigned LANE = 0,
   // Shadows the package value on purpose, so that a unit can be built for one context
   // verilator lint_off VARHIDDEN
-  parameter int unsigned CONTEXTS = dmn_pkg::CONTEXTS,
+  parameter int unsigned BANKS = dmn_pkg::NBANKS,
   // verilator lint_on VARHIDDEN
   localparam int unsigned TERM_W = SY_W + B_W + 2,
   localparam int unsigned MIRROR_W = SI_W + 1
 ) (
   input  logic                                           clk,
   input  logic                                           rst_n,
-  input  logic    [CONTEXTS-1:0][    L_W-1:0]            num_rows,
-  input  logic    [CONTEXTS-1:0]                         rank1_active,
+  input  logic    [   BANKS-1:0][    L_W-1:0]            num_rows,
+  input  logic    [   BANKS-1:0]                         rank1_active,
   // Tokens carry the fields of every unit, and a lane reads a few of them
   // verilator lint_off UNUSEDSIGNAL
   // operand stage
@@ -28,11 +28,11 @@ module dmn_mac_lane
   input  h_word_t                         h_native,
   input  h_word_t                         h_reflected,
   input  logic    [    1:0][    SY_W-1:0] sy_word,
-  input  b_word_t [CONTEXTS-1:0]                         own_b,
-  input  b_word_t [CONTEXTS-1:0]                         partner_b,
+  input  b_word_t [   BANKS-1:0]                         own_b,
+  input  b_word_t [   BANKS-1:0]                         partner_b,
   input  y_word_t                                        own_y,
   input  y_word_t                                        partner_y,
-  input  logic    [CONTEXTS-1:0][INV_M_W-1:0]            inv_m,
+  input  logic    [   BANKS-1:0][INV_M_W-1:0]            inv_m,
   // combine stage
   input  token_t                          comb_token,
   input  logic    [    1:0][    SI_W-1:0] si_word,
@@ -76,11 +76,11 @@ module dmn_mac_lane
   localparam logic signed [SY_W-1:0] SY_MAX = {1'b0, {(SY_W - 1) {1'b1}}};
   localparam logic signed [SY_W-1:0] SY_MIN = {1'b1, {(SY_W - 1) {1'b0}}};
 
-  function automatic int unsigned ctx_index(ctx_t ctx);
-    return (CONTEXTS > 1) ? int'(ctx) : 0;
+  function automatic int unsigned bank_index(ap_bank_t bank);
+    return (BANKS > 1) ? int'(bank) : 0;
   endfunction
 
-  // Values of the operand token's context and of the combine token's
+  // Values of the operand token's bank and of the combine token's
   logic    [    L_W-1:0] op_rows;
   logic                  op_rank1_active;
   logic    [INV_M_W-1:0] op_inv_m;
@@ -89,13 +89,13 @@ module dmn_mac_lane
   logic                  comb_rank1_active;
   b_word_t               comb_own_b;
 
-  assign op_rows = num_rows[ctx_index(op_token.ctx)];
-  assign op_rank1_active = rank1_active[ctx_index(op_token.ctx)];
-  assign op_inv_m = inv_m[ctx_index(op_token.ctx)];
-  assign op_own_b = own_b[ctx_index(op_token.ctx)];
-  assign op_partner_b = partner_b[ctx_index(op_token.ctx)];
-  assign comb_rank1_active = rank1_active[ctx_index(comb_token.ctx)];
-  assign comb_own_b = own_b[ctx_index(comb_token.ctx)];
+  assign op_rows = num_rows[bank_index(op_token.ap_bank)];
+  assign op_rank1_active = rank1_active[bank_index(op_token.ap_bank)];
+  assign op_inv_m = inv_m[bank_index(op_token.ap_bank)];
+  assign op_own_b = own_b[bank_index(op_token.ap_bank)];
+  assign op_partner_b = partner_b[bank_index(op_token.ap_bank)];
+  assign comb_rank1_active = rank1_active[bank_index(comb_token.ap_bank)];
+  assign comb_own_b = own_b[bank_index(comb_token.ap_bank)];
 
   // Role at the operand stage, carried to the term stage; role_q[k] belongs
   // to the token k + 1 stages behind the operand stage

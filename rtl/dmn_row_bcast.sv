@@ -1,6 +1,7 @@
 // Row broadcast of the two rows of a wordline to every lane.
-// A fused token selects b and the chip code of row w and of row LANES-1-w from
-// the column registers of its context. With a pending rank-1 term the selected
+// A fused token selects b of row w and of row LANES-1-w from the column
+// registers of its bank, and their chip codes from those of its context. With
+// a pending rank-1 term of the bank the selected
 // b is scaled to h = sat(rnd(g·b_row)) over three more pipelined stages. A
 // build token loads the h registers with the samples of its two rows instead.
 // The Σ_y pass takes b of its two rows for q through a select of its own.
@@ -9,16 +10,17 @@ module dmn_row_bcast
 #(
   // Shadows the package value on purpose, so that a unit can be built for one context
   // verilator lint_off VARHIDDEN
-  parameter int unsigned CONTEXTS = dmn_pkg::CONTEXTS
+  parameter int unsigned CONTEXTS = dmn_pkg::CONTEXTS,
+  parameter int unsigned BANKS    = dmn_pkg::NBANKS
   // verilator lint_on VARHIDDEN
 ) (
   input  logic                                    clk,
   input  logic                                    rst_n,
   input  logic     [CONTEXTS-1:0]                 flush,
   input  token_t                                  sel_token,
-  input  logic     [CONTEXTS-1:0]                 rank1_active,
-  input  g_value_t [CONTEXTS-1:0]                 rank1_g,
-  input  b_word_t  [CONTEXTS-1:0][LANES-1:0]      col_b,
+  input  logic     [   BANKS-1:0]                 rank1_active,
+  input  g_value_t [   BANKS-1:0]                 rank1_g,
+  input  b_word_t  [   BANKS-1:0][LANES-1:0]      col_b,
   input  logic     [CONTEXTS-1:0][LANES-1:0][1:0] col_code,
   // Σ_y token one stage before the row sums reach the scalar element
   // verilator lint_off UNUSEDSIGNAL
@@ -52,6 +54,10 @@ module dmn_row_bcast
     return (CONTEXTS > 1) ? int'(ctx) : 0;
   endfunction
 
+  function automatic int unsigned bank_index(ap_bank_t bank);
+    return (BANKS > 1) ? int'(bank) : 0;
+  endfunction
+
   // Select stage
   token_t  [   3:0] token_q;
   logic    [WL_W:0] sel_reflected;
@@ -76,8 +82,8 @@ module dmn_row_bcast
 
   always_ff @(posedge clk) begin
     if (sel_token.valid) begin
-      b_native_q <= col_b[ctx_index(sel_token.ctx)][sel_token.wordline];
-      b_reflected_q <= col_b[ctx_index(sel_token.ctx)][sel_reflected];
+      b_native_q <= col_b[bank_index(sel_token.ap_bank)][sel_token.wordline];
+      b_reflected_q <= col_b[bank_index(sel_token.ap_bank)][sel_reflected];
       code_native_q[0] <= col_code[ctx_index(sel_token.ctx)][sel_token.wordline];
       code_reflected_q[0] <= col_code[ctx_index(sel_token.ctx)][sel_reflected];
     end
@@ -98,8 +104,8 @@ module dmn_row_bcast
 
   always_ff @(posedge clk) begin
     if (q_token.valid) begin
-      q_b_native_q <= col_b[ctx_index(q_token.ctx)][q_token.wordline];
-      q_b_reflected_q <= col_b[ctx_index(q_token.ctx)][q_reflected];
+      q_b_native_q <= col_b[bank_index(q_token.ap_bank)][q_token.wordline];
+      q_b_reflected_q <= col_b[bank_index(q_token.ap_bank)][q_reflected];
     end
   end
 
@@ -128,7 +134,8 @@ module dmn_row_bcast
     H_W'(y_reflected.im), H_W'(y_reflected.re), H_W'(y_native.im), H_W'(y_native.re)
   };
 
-  // Scale by g: four products, only while a rank-1 term is pending. The
+  // Scale by g: four products, only while a rank-1 term of the token's bank
+  // is pending. The
   // rounding stage adds the carry-save pair and the rounding half in one
   // carry-select sum.
   localparam int unsigned SAVE_W = PROD_W + 2;
@@ -144,12 +151,12 @@ module dmn_row_bcast
   logic     [CONTEXTS-1:0]          saturated_q;
 
   assign mult_load = token_q[0].valid && token_q[0].mode == PASS_FUSED &&
-      rank1_active[ctx_index(token_q[0].ctx)];
+      rank1_active[bank_index(token_q[0].ap_bank)];
   assign save_load = token_q[1].valid && token_q[1].mode == PASS_FUSED &&
-      rank1_active[ctx_index(token_q[1].ctx)];
+      rank1_active[bank_index(token_q[1].ap_bank)];
   assign round_load = token_q[2].valid && token_q[2].mode == PASS_FUSED &&
-      rank1_active[ctx_index(token_q[2].ctx)];
-  assign mult_g = rank1_g[ctx_index(token_q[0].ctx)];
+      rank1_active[bank_index(token_q[2].ap_bank)];
+  assign mult_g = rank1_g[bank_index(token_q[0].ap_bank)];
   assign mult_b = {b_reflected_q.im, b_reflected_q.re, b_native_q.im, b_native_q.re};
 
   for (genvar part = 0; part < 4; part++) begin : g_part

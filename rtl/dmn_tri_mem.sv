@@ -4,8 +4,8 @@
 // every lane its stored word, the conjugate mirror and its role two cycles later.
 // The Σ⁻¹ instance keeps a written flag per wordline and serves a wordline that
 // was not written since the last clear from the flag instead of the RAM. With
-// several contexts each one has its own triangle in one deeper RAM, addressed
-// by the token's context in the top address bit.
+// several banks each one has its own triangle in one deeper RAM, addressed by
+// the token's bank in the top address bits.
 module dmn_tri_mem
   import dmn_pkg::*;
 #(
@@ -13,16 +13,17 @@ module dmn_tri_mem
   parameter bit          TWO_PORT = 1'b1,
   // Shadows the package value on purpose, so that a unit can be built for one context
   // verilator lint_off VARHIDDEN
-  parameter int unsigned CONTEXTS = dmn_pkg::CONTEXTS
+  parameter int unsigned CONTEXTS = dmn_pkg::CONTEXTS,
+  parameter int unsigned BANKS    = dmn_pkg::NBANKS
   // verilator lint_on VARHIDDEN
 ) (
   input  logic                                                clk,
   input  logic                                                rst_n,
   input  logic   [    CONTEXTS-1:0]                           flush,
-  input  logic   [    CONTEXTS-1:0]                           flags_clear,
+  input  logic   [       BANKS-1:0]                           flags_clear,
   input  logic                                                ram_quiet = 1'b0,
-  input  logic   [    CONTEXTS-1:0][         L_W-1:0]         num_rows,
-  input  logic   [    CONTEXTS-1:0][INV_SIGMA2_W-1:0]         inv_sigma2,
+  input  logic   [       BANKS-1:0][         L_W-1:0]         num_rows,
+  input  logic   [       BANKS-1:0][INV_SIGMA2_W-1:0]         inv_sigma2,
   // read token and lane operands
   input  token_t                                              rd_token,
   output token_t                                              lane_token,
@@ -35,28 +36,32 @@ module dmn_tri_mem
   output logic   [       LANES-1:0]                             lane_present_im,
   // whole-wordline write
   input  logic                                                wr_valid,
-  input  ctx_t                                                wr_ctx,
+  input  ap_bank_t                                            wr_bank,
   input  logic   [        WL_W-1:0]                           wr_wordline,
   input  logic   [       LANES-1:0][           1:0][PART_W-1:0] wr_line,
-  output logic   [    CONTEXTS-1:0][        HALF-1:0]         written,
+  output logic   [       BANKS-1:0][        HALF-1:0]         written,
   // a read token in the read or output stage
   output logic                                                inflight
 );
 
   localparam int unsigned LINE_W = LANES * 2 * PART_W;
-  localparam int unsigned DEPTH = HALF * CONTEXTS;
+  localparam int unsigned DEPTH = HALF * BANKS;
   localparam int unsigned RAM_ADDR_W = $clog2(DEPTH);
+  localparam int unsigned BANK_SEL_W = (BANKS > 1) ? $clog2(BANKS) : 1;
 
-  // RAM address: the context above the wordline
-  function automatic logic [RAM_ADDR_W-1:0] ram_address(ctx_t ctx, logic [WL_W-1:0] wordline);
-    if (CONTEXTS > 1) begin
-      return RAM_ADDR_W'({ctx, wordline});
+  // RAM address: the bank above the wordline
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [RAM_ADDR_W-1:0] ram_address(ap_bank_t bank,
+                                                         logic [WL_W-1:0] wordline);
+    if (BANKS > 1) begin
+      return RAM_ADDR_W'({BANK_SEL_W'(bank), wordline});
     end
     return RAM_ADDR_W'(wordline);
   endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
-  function automatic int unsigned ctx_index(ctx_t ctx);
-    return (CONTEXTS > 1) ? int'(ctx) : 0;
+  function automatic int unsigned bank_index(ap_bank_t bank);
+    return (BANKS > 1) ? int'(bank) : 0;
   endfunction
 
   logic   [LINE_W-1:0] ram_rd_data;
@@ -64,18 +69,18 @@ module dmn_tri_mem
   logic                served_q;
   token_t              token_q;
 
-  // Written flags, one set per context
-  logic [CONTEXTS-1:0][HALF-1:0] written_q;
+  // Written flags, one set per bank
+  logic [BANKS-1:0][HALF-1:0] written_q;
 
   if (TWO_PORT) begin : g_flags
-    for (genvar ctx = 0; ctx < CONTEXTS; ctx++) begin : g_ctx
+    for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          written_q[ctx] <= '0;
-        end else if (flags_clear[ctx]) begin
-          written_q[ctx] <= '0;
-        end else if (wr_valid && ctx_index(wr_ctx) == ctx) begin
-          written_q[ctx][wr_wordline] <= 1'b1;
+          written_q[bank] <= '0;
+        end else if (flags_clear[bank]) begin
+          written_q[bank] <= '0;
+        end else if (wr_valid && bank_index(wr_bank) == bank) begin
+          written_q[bank][wr_wordline] <= 1'b1;
         end
       end
     end
@@ -90,13 +95,13 @@ module dmn_tri_mem
   end
 
   assign written = written_q;
-  assign rd_from_ram = rd_token.valid && written_q[ctx_index(rd_token.ctx)][rd_token.wordline];
+  assign rd_from_ram = rd_token.valid && written_q[bank_index(rd_token.ap_bank)][rd_token.wordline];
 
   logic [RAM_ADDR_W-1:0] rd_address;
   logic [RAM_ADDR_W-1:0] wr_address;
 
-  assign rd_address = ram_address(rd_token.ctx, rd_token.wordline);
-  assign wr_address = ram_address(wr_ctx, wr_wordline);
+  assign rd_address = ram_address(rd_token.ap_bank, rd_token.wordline);
+  assign wr_address = ram_address(wr_bank, wr_wordline);
 
   // RAM
   if (TWO_PORT) begin : g_ram_1r1w
@@ -160,14 +165,14 @@ module dmn_tri_mem
   end
 
   // Value of an unwritten wordline: I/σ² in fused passes, zero otherwise.
-  // The role and the identity follow the context of the token being served.
+  // The role and the identity follow the bank of the token being served.
   logic [PART_W-1:0] identity_part;
   logic [   L_W-1:0] token_rows;
 
-  assign token_rows = num_rows[ctx_index(token_q.ctx)];
+  assign token_rows = num_rows[bank_index(token_q.ap_bank)];
 
   if (TWO_PORT) begin : g_identity
-    assign identity_part = PART_W'({inv_sigma2[ctx_index(token_q.ctx)], 4'b0000});
+    assign identity_part = PART_W'({inv_sigma2[bank_index(token_q.ap_bank)], 4'b0000});
   end else begin : g_no_identity
     // verilator lint_off UNUSEDSIGNAL
     logic unused_identity;

@@ -13,7 +13,7 @@ bind dmn_token_pipe dmn_token_pipe_checker #(
 );
 
 bind dmn_tri_mem dmn_tri_mem_checker #(
-    .CONTEXTS  (CONTEXTS),
+    .BANKS     (BANKS),
     .RAM_ADDR_W(RAM_ADDR_W)
 ) u_tri_mem_checker (
   .clk        (clk),
@@ -23,7 +23,7 @@ bind dmn_tri_mem dmn_tri_mem_checker #(
   .rd_from_ram(rd_from_ram),
   .rd_address (rd_address),
   .wr_valid   (wr_valid),
-  .wr_ctx     (wr_ctx),
+  .wr_bank    (wr_bank),
   .wr_address (wr_address),
   .written_q  (written_q)
 );
@@ -31,6 +31,7 @@ bind dmn_tri_mem dmn_tri_mem_checker #(
 bind dmn_mac_column dmn_mac_column_checker #(
     .LANE    (LANE),
     .CONTEXTS(CONTEXTS),
+    .BANKS   (BANKS),
     .ACC_W   (ACC_W),
     .ROWSUM_W(ROWSUM_W)
 ) u_column_checker (

@@ -24,7 +24,7 @@ bind dmn_engine dmn_engine_context_checker #(
     .pass_grant        (pass_grant),
     .src_token         (src_token),
     .src_flags_clear   (src_flags_clear),
-    .src_flags_ctx     (src_flags_ctx),
+    .src_flags_bank    (src_flags_bank),
     .src_write_last    (src_write_last),
     .src_window_valid  (src_window_valid),
     .src_window        (src_window),
@@ -43,7 +43,7 @@ bind dmn_engine dmn_engine_context_checker #(
     .lane_present_im   (lane_present_im),
     .rank1_active      (rank1_active),
     .sy_wr_valid       (sy_wr_valid),
-    .sy_wr_ctx         (sy_wr_ctx),
+    .sy_wr_bank        (sy_wr_bank),
     .c_valid           (c_valid),
     .q_valid           (q_valid),
     .gamma_old         (gamma_old),
@@ -69,19 +69,21 @@ bind dmn_engine dmn_engine_context_checker #(
     .q_saturated_last  (g_scalar[CONTEXTS-1].u_scalar.q_saturated),
     .src_saturated     (src_saturated),
     .sum_token         (sum_token),
-    .si_wr_ctx         (u_si_mem.wr_ctx),
+    .si_wr_bank        (u_si_mem.wr_bank),
     .sy_mem_wr_valid   (sy_mem_wr_valid),
     .si_written        (u_si_mem.written_q),
     .si_flags_clear    (si_flags_clear),
     .si_out_token      (u_si_mem.token_q),
-    .sy_ctx_word       (sy_ctx_word),
-    .sy_ctx_present    (sy_ctx_present),
+    .sy_bank_word      (sy_bank_word),
+    .sy_bank_present   (sy_bank_present),
     .sy_lane_word      (sy_lane_word),
     .sig_rd_valid      (sig_rd_valid),
     .sig_rd_user       (sig_rd_user),
     .gamma_rd_user     (gamma_rd_user),
     .next_user         (next_user),
     .col_b             (col_b),
+    .bank_held         (bank_held),
+    .bank_owner        (bank_owner),
     .bcast_b_native    (u_row_bcast.b_native_q),
     .bcast_b_reflected (u_row_bcast.b_reflected_q),
     .bcast_code_native (u_row_bcast.code_native_q[0]),
@@ -93,8 +95,8 @@ bind dmn_engine dmn_engine_context_checker #(
 );
 
 bind dmn_mac_lane dmn_mac_lane_checker #(
-    .LANE    (LANE),
-    .CONTEXTS(CONTEXTS)
+    .LANE (LANE),
+    .BANKS(BANKS)
 ) u_lane_checker (
     .clk         (clk),
     .rst_n       (rst_n),

@@ -1,4 +1,4 @@
-// Shared-resource, arbiter and per-context invariants of the two-context engine, bound to dmn_engine
+// Shared-resource, arbiter, per-context and per-bank invariants of the engine, bound to dmn_engine
 module dmn_engine_context_checker
   import dmn_pkg::*;
 #(
@@ -26,7 +26,7 @@ module dmn_engine_context_checker
     input logic          [ CONTEXTS-1:0]                         pass_grant,
     input token_t                                                src_token,
     input logic                                                  src_flags_clear,
-    input ctx_t                                                  src_flags_ctx,
+    input ap_bank_t                                              src_flags_bank,
     input logic                                                  src_write_last,
     input logic                                                  src_window_valid,
     input logic          [FRAME_WINDOW_W-1:0]                    src_window,
@@ -34,7 +34,7 @@ module dmn_engine_context_checker
     input token_t                                                bcast_token,
     input token_t                                                q_token,
     input token_t                                                si_rd_token,
-    input token_t        [ CONTEXTS-1:0]                         sy_rd_token,
+    input token_t        [   NBANKS-1:0]                         sy_rd_token,
     input logic                                                  si_wr_valid,
     input logic          [    LANES-1:0][1:0][    SI_W-1:0]      si_wr_line,
     input logic          [    LANES-1:0][1:0][MIRROR_W-1:0]      mirror_line,
@@ -43,9 +43,9 @@ module dmn_engine_context_checker
     input logic          [    LANES-1:0]                         lane_present,
     input logic          [    LANES-1:0]                         lane_diagonal,
     input logic          [    LANES-1:0]                         lane_present_im,
-    input logic          [ CONTEXTS-1:0]                         rank1_active,
+    input logic          [   NBANKS-1:0]                         rank1_active,
     input logic                                                  sy_wr_valid,
-    input ctx_t                                                  sy_wr_ctx,
+    input ap_bank_t                                              sy_wr_bank,
     input logic          [ CONTEXTS-1:0]                         c_valid,
     input logic          [ CONTEXTS-1:0]                         q_valid,
     input gamma_t        [ CONTEXTS-1:0]                         gamma_old,
@@ -71,19 +71,21 @@ module dmn_engine_context_checker
     input logic                                                  q_saturated_last,
     input logic                                                  src_saturated,
     input token_t                                                sum_token,
-    input ctx_t                                                  si_wr_ctx,
-    input logic          [ CONTEXTS-1:0]                         sy_mem_wr_valid,
-    input logic          [ CONTEXTS-1:0][HALF-1:0]               si_written,
-    input logic          [ CONTEXTS-1:0]                         si_flags_clear,
+    input ap_bank_t                                              si_wr_bank,
+    input logic          [   NBANKS-1:0]                         sy_mem_wr_valid,
+    input logic          [   NBANKS-1:0][HALF-1:0]               si_written,
+    input logic          [   NBANKS-1:0]                         si_flags_clear,
     input token_t                                                si_out_token,
-    input logic          [ CONTEXTS-1:0][LANES-1:0][1:0][SY_W-1:0] sy_ctx_word,
-    input logic          [ CONTEXTS-1:0][LANES-1:0]              sy_ctx_present,
+    input logic          [   NBANKS-1:0][LANES-1:0][1:0][SY_W-1:0] sy_bank_word,
+    input logic          [   NBANKS-1:0][LANES-1:0]              sy_bank_present,
     input logic          [    LANES-1:0][1:0][    SY_W-1:0]      sy_lane_word,
     input logic                                                  sig_rd_valid,
     input logic          [   USER_W-1:0]                         sig_rd_user,
     input logic          [ CONTEXTS-1:0][USER_W-1:0]             gamma_rd_user,
     input logic          [ CONTEXTS-1:0][USER_W-1:0]             next_user,
-    input b_word_t       [ CONTEXTS-1:0][LANES-1:0]              col_b,
+    input b_word_t       [   NBANKS-1:0][LANES-1:0]              col_b,
+    input logic          [   NBANKS-1:0]                         bank_held,
+    input ctx_t          [   NBANKS-1:0]                         bank_owner,
     input b_word_t                                               bcast_b_native,
     input b_word_t                                               bcast_b_reflected,
     input logic          [          1:0]                         bcast_code_native,
@@ -280,14 +282,17 @@ module dmn_engine_context_checker
   // those tokens against this shadow here.
   logic                  entry_valid;
   ctx_t                  entry_ctx;
+  ap_bank_t              entry_bank;
   pass_mode_e            entry_mode;
   logic       [ST_SUM:1] shadow_valid;
   ctx_t       [ST_SUM:1] shadow_ctx;
+  ap_bank_t   [ST_SUM:1] shadow_bank;
   pass_mode_e [ST_SUM:1] shadow_mode;
 
   always_comb begin
     entry_valid = src_token.valid;
     entry_ctx   = src_token.ctx;
+    entry_bank  = src_token.ap_bank;
     entry_mode  = src_token.mode;
     if (!src_token.valid) begin
       entry_mode = PASS_NONE;
@@ -295,6 +300,7 @@ module dmn_engine_context_checker
         if (seq_token[ctx].valid) begin
           entry_valid = 1'b1;
           entry_ctx   = ctx_t'(ctx);
+          entry_bank  = seq_token[ctx].ap_bank;
           entry_mode  = seq_token[ctx].mode;
         end
       end
@@ -303,6 +309,10 @@ module dmn_engine_context_checker
 
   function automatic int unsigned ctx_index(ctx_t ctx);
     return (CONTEXTS > 1) ? int'(ctx) : 0;
+  endfunction
+
+  function automatic int unsigned bank_index(ap_bank_t bank);
+    return (NBANKS > 1) ? int'(bank) : 0;
   endfunction
 
   function automatic logic flushed(ctx_t ctx);
@@ -322,23 +332,27 @@ module dmn_engine_context_checker
 
   always @(posedge clk) begin
     shadow_ctx[1]  <= entry_ctx;
+    shadow_bank[1] <= entry_bank;
     shadow_mode[1] <= entry_mode;
     for (int stage = 2; stage <= int'(ST_SUM); stage++) begin
       shadow_ctx[stage]  <= shadow_ctx[stage-1];
+      shadow_bank[stage] <= shadow_bank[stage-1];
       shadow_mode[stage] <= shadow_mode[stage-1];
     end
   end
 
   // Kept out of functions, because a function in an assertion reads the
   // module's variables unsampled, after the clock edge has moved them
-  logic [CONTEXTS-1:0] scale_at_term;
+  logic [  NBANKS-1:0] scale_at_term;
   logic [CONTEXTS-1:0] final_at_sum;
   logic [CONTEXTS-1:0] sy_at_sum;
 
   always_comb begin
+    for (int bank = 0; bank < NBANKS; bank++) begin
+      scale_at_term[bank] = shadow_valid[ST_TERM] && shadow_mode[ST_TERM] == PASS_SCALE &&
+          bank_index(shadow_bank[ST_TERM]) == bank;
+    end
     for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
-      scale_at_term[ctx] = shadow_valid[ST_TERM] && shadow_mode[ST_TERM] == PASS_SCALE &&
-          (CONTEXTS == 1 || shadow_ctx[ST_TERM] == ctx_t'(ctx));
       final_at_sum[ctx] = shadow_valid[ST_SUM] && shadow_mode[ST_SUM] == PASS_FINAL &&
           (CONTEXTS == 1 || shadow_ctx[ST_SUM] == ctx_t'(ctx));
       sy_at_sum[ctx] = shadow_valid[ST_SUM] && shadow_mode[ST_SUM] == PASS_SY &&
@@ -354,6 +368,7 @@ module dmn_engine_context_checker
     for (int stage = 1; stage <= int'(ST_SUM); stage++) begin
       if (tok[stage].valid != shadow_valid[stage] ||
           (tok[stage].valid && (tok[stage].ctx != shadow_ctx[stage] ||
+                                tok[stage].ap_bank != shadow_bank[stage] ||
                                 tok[stage].mode != shadow_mode[stage]))) begin
         line_follows = 1'b0;
       end
@@ -361,6 +376,7 @@ module dmn_engine_context_checker
     tree_follows = sum_token.valid == (shadow_valid[ST_SUM] &&
                                        !(shadow_mode[ST_SUM] inside {PASS_BUILD, PASS_SCALE})) &&
         (!sum_token.valid || (sum_token.ctx == shadow_ctx[ST_SUM] &&
+                              sum_token.ap_bank == shadow_bank[ST_SUM] &&
                               sum_token.mode == shadow_mode[ST_SUM]));
   end
 
@@ -368,44 +384,57 @@ module dmn_engine_context_checker
   assert property (@(posedge clk) disable iff (!rst_n) line_follows)
   else begin
     own_failures++;
-    $error("dmn_engine_context_checker: a token of the delay line left its context or mode");
+    $error("dmn_engine_context_checker: a token of the delay line left its context, bank or mode");
   end
 
   tree_follows_shadow :
   assert property (@(posedge clk) disable iff (!rst_n) tree_follows)
   else begin
     own_failures++;
-    $error("dmn_engine_context_checker: the row-sum token left its context or mode");
+    $error("dmn_engine_context_checker: the row-sum token left its context, bank or mode");
   end
 
-  si_write_own_context :
+  si_write_own_bank :
   assert property (@(posedge clk) disable iff (!rst_n)
     si_wr_valid |-> shadow_valid[ST_TERM] && shadow_mode[ST_TERM] inside {PASS_FUSED, PASS_BUILD}
-        && (CONTEXTS == 1 || si_wr_ctx == shadow_ctx[ST_TERM]))
+        && (NBANKS == 1 || si_wr_bank == shadow_bank[ST_TERM]))
   else begin
     own_failures++;
-    $error("dmn_engine_context_checker: Σ⁻¹ written for context %0d by another token", si_wr_ctx);
+    $error("dmn_engine_context_checker: Σ⁻¹ written for bank %0d by another token", si_wr_bank);
+  end
+
+  for (genvar bank = 0; bank < NBANKS; bank++) begin : g_bank_isolation
+    sy_write_own_bank :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      sy_mem_wr_valid[bank] |-> (sy_wr_valid && bank_index(sy_wr_bank) == bank) ||
+          scale_at_term[bank])
+    else begin
+      own_failures++;
+      $error("dmn_engine_context_checker: Σ_y of bank %0d written for another", bank);
+    end
+
+    flag_set_own_bank :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ((si_written[bank] & ~$past(si_written[bank])) != '0) |->
+          $past(si_wr_valid && shadow_valid[ST_TERM] &&
+                bank_index(shadow_bank[ST_TERM]) == bank && !si_flags_clear[bank]))
+    else begin
+      own_failures++;
+      $error("dmn_engine_context_checker: Σ⁻¹ written flag of bank %0d set by another", bank);
+    end
+
+    // A Σ_y instance reads only for the Σ_y tokens of its own bank
+    own_sy_read :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      sy_rd_token[bank].valid |-> tok[ST_SY_READ].valid &&
+          bank_index(tok[ST_SY_READ].ap_bank) == bank)
+    else begin
+      own_failures++;
+      $error("dmn_engine_context_checker: Σ_y of bank %0d read for another bank", bank);
+    end
   end
 
   for (genvar ctx = 0; ctx < CONTEXTS; ctx++) begin : g_isolation
-    sy_write_own_context :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      sy_mem_wr_valid[ctx] |-> (sy_wr_valid && (CONTEXTS == 1 || sy_wr_ctx == ctx_t'(ctx))) ||
-          scale_at_term[ctx])
-    else begin
-      own_failures++;
-      $error("dmn_engine_context_checker: Σ_y of context %0d written for another", ctx);
-    end
-
-    flag_set_own_context :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      ((si_written[ctx] & ~$past(si_written[ctx])) != '0) |->
-          $past(si_wr_valid && shadow_valid[ST_TERM] &&
-                (CONTEXTS == 1 || shadow_ctx[ST_TERM] == ctx_t'(ctx)) && !si_flags_clear[ctx]))
-    else begin
-      own_failures++;
-      $error("dmn_engine_context_checker: Σ⁻¹ written flag of context %0d set by another", ctx);
-    end
 
     scalar_c_own_context :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -436,63 +465,69 @@ module dmn_engine_context_checker
   // Reads of each context's storage by the tokens in the shadow. A Σ⁻¹ read
   // belongs to a scale token at ST_SY_READ or to a fused or build token at
   // ST_SI_READ, and the output stage holds that token one cycle later.
-  logic si_read_scale;
-  logic si_read_line;
-  ctx_t si_read_ctx;
-  logic si_out_scale;
-  logic si_out_line;
-  ctx_t si_out_ctx;
+  logic     si_read_scale;
+  logic     si_read_line;
+  ctx_t     si_read_ctx;
+  ap_bank_t si_read_bank;
+  logic     si_out_scale;
+  logic     si_out_line;
+  ctx_t     si_out_ctx;
+  ap_bank_t si_out_bank;
 
   always_comb begin
     si_read_scale = shadow_valid[ST_SY_READ] && shadow_mode[ST_SY_READ] == PASS_SCALE;
     si_read_line = shadow_valid[ST_SI_READ] &&
         shadow_mode[ST_SI_READ] inside {PASS_FUSED, PASS_BUILD};
     si_read_ctx = si_read_scale ? shadow_ctx[ST_SY_READ] : shadow_ctx[ST_SI_READ];
+    si_read_bank = si_read_scale ? shadow_bank[ST_SY_READ] : shadow_bank[ST_SI_READ];
     si_out_scale = shadow_valid[ST_SY_READ+1] && shadow_mode[ST_SY_READ+1] == PASS_SCALE;
     si_out_line = shadow_valid[ST_SI_READ+1] &&
         shadow_mode[ST_SI_READ+1] inside {PASS_FUSED, PASS_BUILD};
     si_out_ctx = si_out_scale ? shadow_ctx[ST_SY_READ+1] : shadow_ctx[ST_SI_READ+1];
+    si_out_bank = si_out_scale ? shadow_bank[ST_SY_READ+1] : shadow_bank[ST_SI_READ+1];
   end
 
   si_read_own_context :
   assert property (@(posedge clk) disable iff (!rst_n)
     si_rd_token.valid |-> (si_read_scale || si_read_line) &&
-        (CONTEXTS == 1 || si_rd_token.ctx == si_read_ctx))
+        (CONTEXTS == 1 || si_rd_token.ctx == si_read_ctx) &&
+        (NBANKS == 1 || si_rd_token.ap_bank == si_read_bank))
   else begin
     own_failures++;
-    $error("dmn_engine_context_checker: Σ⁻¹ read for context %0d by another token",
-           si_rd_token.ctx);
+    $error("dmn_engine_context_checker: Σ⁻¹ read for context %0d bank %0d by another token",
+           si_rd_token.ctx, si_rd_token.ap_bank);
   end
 
   si_output_own_context :
   assert property (@(posedge clk) disable iff (!rst_n)
     si_out_token.valid |-> (si_out_scale || si_out_line) &&
-        (CONTEXTS == 1 || si_out_token.ctx == si_out_ctx))
+        (CONTEXTS == 1 || si_out_token.ctx == si_out_ctx) &&
+        (NBANKS == 1 || si_out_token.ap_bank == si_out_bank))
   else begin
     own_failures++;
-    $error("dmn_engine_context_checker: Σ⁻¹ output stage holds a token of another context");
+    $error("dmn_engine_context_checker: Σ⁻¹ output stage holds a token of another context or bank");
   end
 
-  // A lane present in a Σ_y token takes its word from the token's own triangle
+  // A lane present in a Σ_y token takes its word from its own bank's triangle
   logic sy_lanes_own;
 
   always_comb begin
     sy_lanes_own = 1'b1;
     if (shadow_valid[ST_OPERAND] && shadow_mode[ST_OPERAND] == PASS_SY) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        if (sy_ctx_present[ctx_index(shadow_ctx[ST_OPERAND])][lane] &&
-            sy_lane_word[lane] != sy_ctx_word[ctx_index(shadow_ctx[ST_OPERAND])][lane]) begin
+        if (sy_bank_present[bank_index(shadow_bank[ST_OPERAND])][lane] &&
+            sy_lane_word[lane] != sy_bank_word[bank_index(shadow_bank[ST_OPERAND])][lane]) begin
           sy_lanes_own = 1'b0;
         end
       end
     end
   end
 
-  sy_lane_own_context :
+  sy_lane_own_bank :
   assert property (@(posedge clk) disable iff (!rst_n) sy_lanes_own)
   else begin
     own_failures++;
-    $error("dmn_engine_context_checker: a lane took a Σ_y word of another context");
+    $error("dmn_engine_context_checker: a lane took a Σ_y word of another bank");
   end
 
   // The signature row of a final pass is that of the token's own user
@@ -510,8 +545,9 @@ module dmn_engine_context_checker
            sig_rd_user);
   end
 
-  // Column registers selected for a token: b and chips of the row broadcast
-  // at issue and b at the q stage, and the tree's chips at the term stage
+  // Column registers selected for a token: b of its bank and chips of its
+  // context at the row broadcast, b of its bank at the q stage, and the
+  // tree's chips at the term stage
   b_word_t    row_b_native;
   b_word_t    row_b_reflected;
   logic [1:0] row_code_native;
@@ -524,12 +560,12 @@ module dmn_engine_context_checker
     int unsigned q_row;
     row                = int'(bcast_token.wordline);
     q_row              = int'(q_token.wordline);
-    row_b_native       = col_b[ctx_index(entry_ctx)][row];
-    row_b_reflected    = col_b[ctx_index(entry_ctx)][LANES-1-row];
+    row_b_native       = col_b[bank_index(entry_bank)][row];
+    row_b_reflected    = col_b[bank_index(entry_bank)][LANES-1-row];
     row_code_native    = col_code[ctx_index(entry_ctx)][row];
     row_code_reflected = col_code[ctx_index(entry_ctx)][LANES-1-row];
-    q_row_b_native     = col_b[ctx_index(shadow_ctx[ST_SUM-1])][q_row];
-    q_row_b_reflected  = col_b[ctx_index(shadow_ctx[ST_SUM-1])][LANES-1-q_row];
+    q_row_b_native     = col_b[bank_index(shadow_bank[ST_SUM-1])][q_row];
+    q_row_b_reflected  = col_b[bank_index(shadow_bank[ST_SUM-1])][LANES-1-q_row];
   end
 
   row_select_own_context :
@@ -540,7 +576,7 @@ module dmn_engine_context_checker
         bcast_code_reflected == $past(row_code_reflected))
   else begin
     own_failures++;
-    $error("dmn_engine_context_checker: row broadcast took b or chips of another context");
+    $error("dmn_engine_context_checker: row broadcast took b of another bank or chips of another context");
   end
 
   q_select_own_context :
@@ -549,7 +585,7 @@ module dmn_engine_context_checker
         q_b_native == $past(q_row_b_native) && q_b_reflected == $past(q_row_b_reflected))
   else begin
     own_failures++;
-    $error("dmn_engine_context_checker: q select took b of another context");
+    $error("dmn_engine_context_checker: q select took b of another bank");
   end
 
   tree_code_own_context :
@@ -571,6 +607,18 @@ module dmn_engine_context_checker
 
     token_t [ST_SUM:0] view_tok;
     logic              term_own;
+    int unsigned       own_bank;
+    logic              bank_own;
+    token_t            own_sy_rd_token;
+
+    // Each context runs its job on its first bank, while it owns that bank
+    assign own_bank = bank_index(job_params[ctx].first_bank);
+    assign bank_own = CONTEXTS == 1 || bank_owner[own_bank] == ctx_t'(ctx);
+
+    always_comb begin
+      own_sy_rd_token = sy_rd_token[own_bank];
+      own_sy_rd_token.valid = sy_rd_token[own_bank].valid && bank_own;
+    end
 
     always_comb begin
       for (int stage = 0; stage <= int'(ST_SUM); stage++) begin
@@ -580,15 +628,6 @@ module dmn_engine_context_checker
 
     assign term_own = tok[ST_TERM].valid && tok[ST_TERM].ctx == ctx_t'(ctx);
     assign context_failures[ctx] = u_checker.failures;
-
-    // A Σ_y instance reads only for the Σ_y tokens of its own context
-    own_sy_read :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      sy_rd_token[ctx].valid |-> tok[ST_SY_READ].valid && tok[ST_SY_READ].ctx == ctx_t'(ctx))
-    else begin
-      own_failures++;
-      $error("dmn_engine_context_checker: Σ_y of context %0d read for another context", ctx);
-    end
 
     dmn_engine_checker #(
         .ST_SUM    (ST_SUM),
@@ -605,12 +644,12 @@ module dmn_engine_context_checker
       .tok               (view_tok),
       .seq_token         (seq_token[ctx]),
       .src_token         (own(src_token)),
-      .src_flags_clear   (src_flags_clear && src_flags_ctx == ctx_t'(ctx)),
+      .src_flags_clear   (src_flags_clear && bank_index(src_flags_bank) == own_bank && bank_own),
       .src_write_last    (src_write_last && term_own),
       .scale_wr_valid    (scale_wr_valid && term_own),
       .bcast_token       (own(bcast_token)),
       .si_rd_token       (own(si_rd_token)),
-      .sy_rd_token       (sy_rd_token[ctx]),
+      .sy_rd_token       (own_sy_rd_token),
       .si_wr_valid       (si_wr_valid && term_own),
       .si_wr_line        (si_wr_line),
       .mirror_line       (mirror_line),
@@ -619,8 +658,8 @@ module dmn_engine_context_checker
       .lane_present      (lane_present),
       .lane_diagonal     (lane_diagonal),
       .lane_present_im   (lane_present_im),
-      .rank1_active      (rank1_active[ctx]),
-      .sy_wr_valid       (sy_wr_valid && sy_wr_ctx == ctx_t'(ctx)),
+      .rank1_active      (rank1_active[own_bank] && bank_own),
+      .sy_wr_valid       (sy_wr_valid && bank_index(sy_wr_bank) == own_bank && bank_own),
       .c_valid           (c_valid[ctx]),
       .gamma_old         (gamma_old[ctx]),
       .result_valid      (result_valid[ctx]),
@@ -644,6 +683,85 @@ module dmn_engine_context_checker
       .scalar_q_saturated(ctx == 0 ? q_saturated_first : q_saturated_last),
       .src_saturated     (src_saturated)
     );
+  end
+
+  // Banks. A token enters only for a bank that its context holds, and a bank
+  // that no context holds keeps its b registers and has no pending update.
+  token_to_held_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    entry_valid |-> bank_held[bank_index(entry_bank)] &&
+        (CONTEXTS == 1 || bank_owner[bank_index(entry_bank)] == entry_ctx))
+  else begin
+    own_failures++;
+    $error("dmn_engine_context_checker: a token of context %0d entered for bank %0d, not held",
+           entry_ctx, entry_bank);
+  end
+
+  for (genvar bank = 0; bank < NBANKS; bank++) begin : g_bank_quiet
+    idle_bank_no_update :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rank1_active[bank] |-> bank_held[bank])
+    else begin
+      own_failures++;
+      $error("dmn_engine_context_checker: bank %0d has a pending update but no job", bank);
+    end
+
+    idle_bank_b_still :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (!bank_held[bank] && !$past(bank_held[bank])) |-> $stable(col_b[bank]))
+    else begin
+      own_failures++;
+      $error("dmn_engine_context_checker: b of bank %0d moved while no job held it", bank);
+    end
+  end
+
+  // Pending updates. A result of a context sets the pending update of the
+  // bank its sequencer runs on, and that bank's next fused pass applies it.
+  // Every update must be applied once before the next result replaces it,
+  // a fused pass must find one unapplied update exactly when its bank's
+  // rank-1 term is active, and a write-back goes to the token's own bank.
+  logic [NBANKS-1:0] unapplied_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unapplied_q <= '0;
+    end else begin
+      for (int bank = 0; bank < NBANKS; bank++) begin
+        int unsigned owner;
+        owner = ctx_index(bank_owner[bank]);
+        if (job_flush[owner] || engine_start[owner]) begin
+          unapplied_q[bank] <= 1'b0;
+        end else begin
+          if (shadow_valid[ST_TERM] && shadow_mode[ST_TERM] == PASS_FUSED &&
+              tok[ST_TERM].first && bank_index(shadow_bank[ST_TERM]) == bank) begin
+            if (rank1_active[bank] != unapplied_q[bank]) begin
+              own_failures++;
+              $error("dmn_engine_context_checker: fused pass on bank %0d with rank-1 %0d and %0d updates unapplied",
+                     bank, rank1_active[bank], unapplied_q[bank]);
+            end
+            unapplied_q[bank] <= 1'b0;
+          end
+          if (result_valid[owner] && bank_index(job_params[owner].first_bank) == bank) begin
+            if (unapplied_q[bank]) begin
+              own_failures++;
+              $error("dmn_engine_context_checker: pending update of bank %0d replaced unapplied",
+                     bank);
+            end
+            unapplied_q[bank] <= result_g[owner] != '0;
+          end
+        end
+      end
+    end
+  end
+
+  fused_write_own_update :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (si_wr_valid && shadow_mode[ST_TERM] == PASS_FUSED) |->
+        rank1_active[bank_index(si_wr_bank)] && si_wr_bank == tok[ST_TERM].ap_bank)
+  else begin
+    own_failures++;
+    $error("dmn_engine_context_checker: fused write-back to bank %0d without its update",
+           si_wr_bank);
   end
 
 endmodule

@@ -101,7 +101,9 @@ bind dmn_core dmn_engine_gate_checker u_engine_gate_checker (
                    || u_engine.g_sequencer[CONTEXTS-1].u_sequencer.rec_valid_q),
   .token_valid    (u_engine.u_token.valid_q != '0),
   .sy_mem_valid   ((u_engine.g_sy_mem[0].u_sy_mem.u_token.valid_q != '0)
-                   || (u_engine.g_sy_mem[CONTEXTS-1].u_sy_mem.u_token.valid_q != '0)),
+                   || (u_engine.g_sy_mem[NBANKS > 2 ? 1 : 0].u_sy_mem.u_token.valid_q != '0)
+                   || (u_engine.g_sy_mem[NBANKS > 2 ? 2 : 0].u_sy_mem.u_token.valid_q != '0)
+                   || (u_engine.g_sy_mem[NBANKS-1].u_sy_mem.u_token.valid_q != '0)),
   .si_mem_valid   (u_engine.u_si_mem.u_token.valid_q != '0),
   .bcast_valid    ((u_engine.u_row_bcast.u_token.valid_q != '0)
                    || u_engine.u_row_bcast.saturated_q),

@@ -3,7 +3,7 @@ module dmn_mac_lane_checker
   import dmn_pkg::*;
 #(
     parameter  int unsigned LANE     = 0,
-    parameter  int unsigned CONTEXTS = 1,
+    parameter  int unsigned BANKS    = 1,
     localparam int unsigned X_W      = (H_W > SY_W) ? H_W : SY_W
 ) (
     input logic                        clk,
@@ -21,8 +21,8 @@ module dmn_mac_lane_checker
     input logic                        pp_load_q,
     input logic                        save_load_q,
     input logic                        pre_load_q,
-    input b_word_t     [CONTEXTS-1:0]  own_b,
-    input b_word_t     [CONTEXTS-1:0]  partner_b,
+    input b_word_t     [   BANKS-1:0]  own_b,
+    input b_word_t     [   BANKS-1:0]  partner_b,
     input b_word_t                     op_own_b,
     input b_word_t                     op_partner_b,
     input b_word_t                     comb_own_b
@@ -89,26 +89,26 @@ module dmn_mac_lane_checker
     $error("dmn_mac_lane_checker: lane %0d accumulator moved while absent", LANE);
   end
 
-  // b of this column and its partner, read for the token's own context
-  function automatic int unsigned ctx_index(ctx_t ctx);
-    return (CONTEXTS > 1) ? int'(ctx) : 0;
+  // b of this column and its partner, read for the token's own bank
+  function automatic int unsigned bank_index(ap_bank_t bank);
+    return (BANKS > 1) ? int'(bank) : 0;
   endfunction
 
-  operand_b_own_context :
+  operand_b_own_bank :
   assert property (@(posedge clk) disable iff (!rst_n)
-    op_token.valid |-> op_own_b == own_b[ctx_index(op_token.ctx)] &&
-        op_partner_b == partner_b[ctx_index(op_token.ctx)])
+    op_token.valid |-> op_own_b == own_b[bank_index(op_token.ap_bank)] &&
+        op_partner_b == partner_b[bank_index(op_token.ap_bank)])
   else begin
     failures++;
-    $error("dmn_mac_lane_checker: lane %0d operand stage took b of another context", LANE);
+    $error("dmn_mac_lane_checker: lane %0d operand stage took b of another bank", LANE);
   end
 
-  combine_b_own_context :
+  combine_b_own_bank :
   assert property (@(posedge clk) disable iff (!rst_n)
-    comb_token.valid |-> comb_own_b == own_b[ctx_index(comb_token.ctx)])
+    comb_token.valid |-> comb_own_b == own_b[bank_index(comb_token.ap_bank)])
   else begin
     failures++;
-    $error("dmn_mac_lane_checker: lane %0d combine stage took b of another context", LANE);
+    $error("dmn_mac_lane_checker: lane %0d combine stage took b of another bank", LANE);
   end
 
 endmodule

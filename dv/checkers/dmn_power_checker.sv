@@ -331,18 +331,19 @@ bind dmn_core dmn_power_checker #(
   .si_pins             ({u_engine.u_si_mem.g_ram_1r1w.u_ram.rd_addr,
                          u_engine.u_si_mem.g_ram_1r1w.u_ram.wr_addr,
                          u_engine.u_si_mem.g_ram_1r1w.u_ram.wr_data}),
-  .sy_quiet            (engine_sy_ram_quiet),
 `ifdef DMN_ONE_CONTEXT
+  .sy_quiet            (u_power.sy_ram_quiet[0]),
   .sy_request          (u_engine.g_sy_mem[0].u_sy_mem.g_ram_1rw.u_ram.ram_en),
   .sy_pins             ({u_engine.g_sy_mem[0].u_sy_mem.g_ram_1rw.u_ram.ram_addr,
                          u_engine.g_sy_mem[0].u_sy_mem.g_ram_1rw.u_ram.ram_we,
                          u_engine.g_sy_mem[0].u_sy_mem.g_ram_1rw.u_ram.ram_wdata})
 `else
-  .sy_request          ({u_engine.g_sy_mem[1].u_sy_mem.g_ram_1rw.u_ram.ram_en,
+  .sy_quiet            ({u_power.sy_ram_quiet[NBANKS-1], u_power.sy_ram_quiet[0]}),
+  .sy_request          ({u_engine.g_sy_mem[NBANKS-1].u_sy_mem.g_ram_1rw.u_ram.ram_en,
                          u_engine.g_sy_mem[0].u_sy_mem.g_ram_1rw.u_ram.ram_en}),
-  .sy_pins             ({u_engine.g_sy_mem[1].u_sy_mem.g_ram_1rw.u_ram.ram_addr,
-                         u_engine.g_sy_mem[1].u_sy_mem.g_ram_1rw.u_ram.ram_we,
-                         u_engine.g_sy_mem[1].u_sy_mem.g_ram_1rw.u_ram.ram_wdata,
+  .sy_pins             ({u_engine.g_sy_mem[NBANKS-1].u_sy_mem.g_ram_1rw.u_ram.ram_addr,
+                         u_engine.g_sy_mem[NBANKS-1].u_sy_mem.g_ram_1rw.u_ram.ram_we,
+                         u_engine.g_sy_mem[NBANKS-1].u_sy_mem.g_ram_1rw.u_ram.ram_wdata,
                          u_engine.g_sy_mem[0].u_sy_mem.g_ram_1rw.u_ram.ram_addr,
                          u_engine.g_sy_mem[0].u_sy_mem.g_ram_1rw.u_ram.ram_we,
                          u_engine.g_sy_mem[0].u_sy_mem.g_ram_1rw.u_ram.ram_wdata})

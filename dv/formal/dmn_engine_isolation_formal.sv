@@ -1,4 +1,4 @@
-// Formal harness of context isolation in the detection datapath
+// Formal harness of context and bank isolation in the detection datapath
 module dmn_engine_isolation_formal
   import dmn_pkg::*;
 #(
@@ -11,23 +11,25 @@ module dmn_engine_isolation_formal
   parameter  int unsigned ST_CHIPS   = 10,
   parameter  int unsigned ST_SUM     = 12,
   localparam int unsigned CONTEXTS   = 2,
-  localparam int unsigned SI_ADDR_W  = $clog2(HALF * CONTEXTS)
+  localparam int unsigned SI_ADDR_W  = $clog2(HALF * NBANKS),
+  localparam int unsigned BANK_SEL_W = $clog2(NBANKS)
 ) (
   input logic                                        clk,
   input logic                                        rst_n,
   input job_params_t [CONTEXTS-1:0]                  job_params,
   input logic        [CONTEXTS-1:0]                  engine_start,
   input logic        [CONTEXTS-1:0]                  job_flush,
+  input logic        [CONTEXTS-1:0]                  banks_held,
   input logic                                        si_ram_quiet,
-  input logic        [CONTEXTS-1:0]                  sy_ram_quiet,
+  input logic        [NBANKS-1:0]                    sy_ram_quiet,
   input logic                                        sy_wr_valid,
-  input ctx_t                                        sy_wr_ctx,
+  input ap_bank_t                                    sy_wr_bank,
   input logic        [WL_W-1:0]                      sy_wr_wordline,
   input sy_line_t                                    sy_wr_line,
   input token_t                                      src_token,
   input y_line_t     [1:0]                           src_y_bank,
   input logic                                        src_flags_clear,
-  input ctx_t                                        src_flags_ctx,
+  input ap_bank_t                                    src_flags_bank,
   input logic                                        src_window_valid,
   input logic        [FRAME_WINDOW_W-1:0]            src_window,
   input sig_word_t                                   sig_rd_data,
@@ -64,6 +66,7 @@ module dmn_engine_isolation_formal
     .job_params      (job_params),
     .engine_start    (engine_start),
     .job_flush       (job_flush),
+    .banks_held      (banks_held),
     .si_ram_quiet    (si_ram_quiet),
     .sy_ram_quiet    (sy_ram_quiet),
     .engine_done     (engine_done),
@@ -71,13 +74,13 @@ module dmn_engine_isolation_formal
     .engine_busy     (engine_busy),
     .engine_inflight (engine_inflight),
     .sy_wr_valid     (sy_wr_valid),
-    .sy_wr_ctx       (sy_wr_ctx),
+    .sy_wr_bank      (sy_wr_bank),
     .sy_wr_wordline  (sy_wr_wordline),
     .sy_wr_line      (sy_wr_line),
     .src_token       (src_token),
     .src_y_bank      (src_y_bank),
     .src_flags_clear (src_flags_clear),
-    .src_flags_ctx   (src_flags_ctx),
+    .src_flags_bank  (src_flags_bank),
     .src_write_last  (src_write_last),
     .src_saturated   (src_saturated),
     .src_window_valid(src_window_valid),
@@ -127,24 +130,29 @@ module dmn_engine_isolation_formal
   // Shadow of the delay line
   //
   // A sequencer's token belongs to that sequencer's context whatever its
-  // context field says, and a source token to the context it names.
+  // context field says, and to the first bank of that context's job. A
+  // source token belongs to the context and bank it names.
   logic       entry_valid;
   ctx_t       entry_ctx;
+  ap_bank_t   entry_bank;
   pass_mode_e entry_mode;
 
   always_comb begin
     entry_valid = 1'b0;
     entry_ctx   = '0;
+    entry_bank  = '0;
     entry_mode  = PASS_NONE;
     if (src_token.valid) begin
       entry_valid = 1'b1;
       entry_ctx   = src_token.ctx;
+      entry_bank  = src_token.ap_bank;
       entry_mode  = src_token.mode;
     end else begin
       for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
         if (seq_valid[ctx]) begin
           entry_valid = 1'b1;
           entry_ctx   = ctx_t'(ctx);
+          entry_bank  = job_params[ctx].first_bank;
           entry_mode  = u_engine.seq_token[ctx].mode;
         end
       end
@@ -153,10 +161,12 @@ module dmn_engine_isolation_formal
 
   logic       [ST_SUM:0] shadow_valid;
   ctx_t       [ST_SUM:0] shadow_ctx;
+  ap_bank_t   [ST_SUM:0] shadow_bank;
   pass_mode_e [ST_SUM:0] shadow_mode;
 
   assign shadow_valid[0] = entry_valid;
   assign shadow_ctx[0]   = entry_ctx;
+  assign shadow_bank[0]  = entry_bank;
   assign shadow_mode[0]  = entry_mode;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -172,12 +182,19 @@ module dmn_engine_isolation_formal
   always_ff @(posedge clk) begin
     for (int stage = 1; stage <= ST_SUM; stage++) begin
       shadow_ctx[stage]  <= shadow_ctx[stage-1];
+      shadow_bank[stage] <= shadow_bank[stage-1];
       shadow_mode[stage] <= shadow_mode[stage-1];
     end
   end
 
   function automatic logic shadow_at(int unsigned stage, int unsigned ctx, pass_mode_e mode);
     return shadow_valid[stage] && shadow_ctx[stage] == ctx_t'(ctx) && shadow_mode[stage] == mode;
+  endfunction
+
+  function automatic logic shadow_bank_at(int unsigned stage, int unsigned bank,
+                                          pass_mode_e mode);
+    return shadow_valid[stage] && shadow_bank[stage] == ap_bank_t'(bank) &&
+        shadow_mode[stage] == mode;
   endfunction
 
   // Checks start one cycle after reset, so that every past value is known
@@ -204,6 +221,7 @@ module dmn_engine_isolation_formal
       if (rst_n) begin
         line_matches_shadow : assert (line_token.valid == shadow_valid[stage] &&
             (!line_token.valid || (line_token.ctx == shadow_ctx[stage] &&
+                                   line_token.ap_bank == shadow_bank[stage] &&
                                    line_token.mode == shadow_mode[stage])));
       end
     end
@@ -222,26 +240,27 @@ module dmn_engine_isolation_formal
         tree_matches_shadow : assert (
             tree_token.valid == (shadow_valid[ST_TERM+stage] && tree_mode) &&
             (!tree_token.valid || (tree_token.ctx == shadow_ctx[ST_TERM+stage] &&
+                                   tree_token.ap_bank == shadow_bank[ST_TERM+stage] &&
                                    tree_token.mode == shadow_mode[ST_TERM+stage])));
       end
     end
   end
 
-  // Writes of each context's storage
+  // Writes of each bank's and each context's storage
   logic si_written_ok;
-  logic [CONTEXTS-1:0] sy_written_by_scale;
+  logic [NBANKS-1:0] sy_written_by_scale;
 
   assign si_written_ok = (shadow_mode[ST_TERM] == PASS_FUSED ||
                           shadow_mode[ST_TERM] == PASS_BUILD) && shadow_valid[ST_TERM] &&
-      u_engine.u_si_mem.wr_address[SI_ADDR_W-1] == shadow_ctx[ST_TERM];
+      u_engine.u_si_mem.wr_address[SI_ADDR_W-1-:BANK_SEL_W] == shadow_bank[ST_TERM];
 
-  for (genvar ctx = 0; ctx < CONTEXTS; ctx++) begin : g_ctx
+  for (genvar bank = 0; bank < NBANKS; bank++) begin : g_bank
     logic sy_port_write;
     logic loader_write;
 
-    assign sy_port_write = u_engine.g_sy_mem[ctx].u_sy_mem.wr_valid;
-    assign loader_write = sy_wr_valid && sy_wr_ctx == ctx_t'(ctx);
-    assign sy_written_by_scale[ctx] = shadow_at(ST_TERM, ctx, PASS_SCALE);
+    assign sy_port_write = u_engine.g_sy_mem[bank].u_sy_mem.wr_valid;
+    assign loader_write = sy_wr_valid && sy_wr_bank == ap_bank_t'(bank);
+    assign sy_written_by_scale[bank] = shadow_bank_at(ST_TERM, bank, PASS_SCALE);
 
     // Σ⁻¹ written flags
     logic [HALF-1:0] flags_past_q;
@@ -249,12 +268,27 @@ module dmn_engine_isolation_formal
     logic            flags_clear_q;
 
     always_ff @(posedge clk) begin
-      flags_past_q  <= u_engine.u_si_mem.written_q[ctx];
+      flags_past_q  <= u_engine.u_si_mem.written_q[bank];
       flags_write_q <= u_engine.u_si_mem.wr_valid && shadow_valid[ST_TERM] &&
-          shadow_ctx[ST_TERM] == ctx_t'(ctx);
-      flags_clear_q <= u_engine.si_flags_clear[ctx];
+          shadow_bank[ST_TERM] == ap_bank_t'(bank);
+      flags_clear_q <= u_engine.si_flags_clear[bank];
     end
 
+    always_comb begin
+      if (rst_n) begin
+        if (sy_port_write) begin
+          sy_write_own_bank : assert (loader_write || sy_written_by_scale[bank]);
+        end
+      end
+      if (rst_n && checking_q) begin
+        if ((u_engine.u_si_mem.written_q[bank] & ~flags_past_q) != '0) begin
+          flag_set_own_bank : assert (flags_write_q && !flags_clear_q);
+        end
+      end
+    end
+  end
+
+  for (genvar ctx = 0; ctx < CONTEXTS; ctx++) begin : g_ctx
     // γ̂ store: the context's own sequencer writes the result of its own
     // scalar element, which takes only the sum-stage tokens of the context
     logic result_q;
@@ -265,9 +299,6 @@ module dmn_engine_isolation_formal
 
     always_comb begin
       if (rst_n) begin
-        if (sy_port_write) begin
-          sy_write_own_context : assert (loader_write || sy_written_by_scale[ctx]);
-        end
         if (u_engine.c_valid[ctx]) begin
           scalar_c_own_context : assert (shadow_at(ST_SUM, ctx, PASS_FINAL));
         end
@@ -279,128 +310,139 @@ module dmn_engine_isolation_formal
         if (gamma_wr_valid[ctx]) begin
           gamma_write_own_result : assert (result_q);
         end
-        if ((u_engine.u_si_mem.written_q[ctx] & ~flags_past_q) != '0) begin
-          flag_set_own_context : assert (flags_write_q && !flags_clear_q);
-        end
       end
     end
   end
 
   always_comb begin
     if (rst_n && u_engine.u_si_mem.wr_valid) begin
-      si_write_own_context : assert (si_written_ok);
+      si_write_own_bank : assert (si_written_ok);
     end
   end
 
-  // Column registers: chips, b, mirror accumulator and row sum. Only the
-  // low bit of each part is watched. The data path is free, so any write
-  // can change that bit, and the other bits then drop out of the model.
+  // Column registers: chips of each context, and b, mirror accumulator and
+  // row sum of each bank. Only the low bit of each part is watched. The data
+  // path is free, so any write can change that bit, and the other bits then
+  // drop out of the model.
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     for (genvar ctx = 0; ctx < CONTEXTS; ctx++) begin : g_ctx
       logic [1:0] code_now;
+      logic [1:0] code_past_q;
+      logic       code_ok_q;
+
+      assign code_now = u_engine.u_array.g_lane[lane].u_column.a_code_q[ctx];
+
+      always_ff @(posedge clk) begin
+        code_past_q <= code_now;
+        code_ok_q   <= shadow_at(ST_CHIPS, ctx, PASS_FINAL);
+      end
+
+      always_comb begin
+        if (rst_n && checking_q && code_now != code_past_q) begin
+          code_own_context : assert (code_ok_q);
+        end
+      end
+    end
+
+    for (genvar bank = 0; bank < NBANKS; bank++) begin : g_bank
       logic [1:0] b_now;
       logic [1:0] acc_now;
       logic [1:0] rowsum_now;
-      logic [1:0] code_past_q;
       logic [1:0] b_past_q;
       logic [1:0] acc_past_q;
       logic [1:0] rowsum_past_q;
-      logic       code_ok_q;
       logic       b_ok_q;
       logic       acc_ok_q;
       logic       rowsum_ok_q;
 
-      assign code_now = u_engine.u_array.g_lane[lane].u_column.a_code_q[ctx];
-      assign b_now = {u_engine.u_array.g_lane[lane].u_column.b_q[ctx].im[0],
-                      u_engine.u_array.g_lane[lane].u_column.b_q[ctx].re[0]};
-      assign acc_now = {u_engine.u_array.g_lane[lane].u_column.acc_q[ctx][1][0],
-                        u_engine.u_array.g_lane[lane].u_column.acc_q[ctx][0][0]};
-      assign rowsum_now = {u_engine.u_array.g_lane[lane].u_column.rowsum_q[ctx][1][0],
-                           u_engine.u_array.g_lane[lane].u_column.rowsum_q[ctx][0][0]};
+      assign b_now = {u_engine.u_array.g_lane[lane].u_column.b_q[bank].im[0],
+                      u_engine.u_array.g_lane[lane].u_column.b_q[bank].re[0]};
+      assign acc_now = {u_engine.u_array.g_lane[lane].u_column.acc_q[bank][1][0],
+                        u_engine.u_array.g_lane[lane].u_column.acc_q[bank][0][0]};
+      assign rowsum_now = {u_engine.u_array.g_lane[lane].u_column.rowsum_q[bank][1][0],
+                           u_engine.u_array.g_lane[lane].u_column.rowsum_q[bank][0][0]};
 
       always_ff @(posedge clk) begin
-        code_past_q   <= code_now;
         b_past_q      <= b_now;
         acc_past_q    <= acc_now;
         rowsum_past_q <= rowsum_now;
-        code_ok_q     <= shadow_at(ST_CHIPS, ctx, PASS_FINAL);
-        b_ok_q        <= shadow_at(ST_SUM, ctx, PASS_FINAL);
-        acc_ok_q      <= shadow_at(ST_ACC, ctx, PASS_FUSED);
-        rowsum_ok_q   <= shadow_at(ST_SUM, ctx, PASS_FUSED);
+        b_ok_q        <= shadow_bank_at(ST_SUM, bank, PASS_FINAL);
+        acc_ok_q      <= shadow_bank_at(ST_ACC, bank, PASS_FUSED);
+        rowsum_ok_q   <= shadow_bank_at(ST_SUM, bank, PASS_FUSED);
       end
 
       always_comb begin
         if (rst_n && checking_q) begin
-          if (code_now != code_past_q) begin
-            code_own_context : assert (code_ok_q);
-          end
           if (b_now != b_past_q) begin
-            b_own_context : assert (b_ok_q);
+            b_own_bank : assert (b_ok_q);
           end
           if (acc_now != acc_past_q) begin
-            acc_own_context : assert (acc_ok_q);
+            acc_own_bank : assert (acc_ok_q);
           end
           if (rowsum_now != rowsum_past_q) begin
-            rowsum_own_context : assert (rowsum_ok_q);
+            rowsum_own_bank : assert (rowsum_ok_q);
           end
         end
       end
     end
   end
 
-  // Reads of each context's storage
+  // Reads of each bank's and each context's storage
   //
   // Σ⁻¹: the RAM address and the written flag follow the token at its read
   // stage, ST_SY_READ for a scale pass and ST_SI_READ otherwise, and the
   // output stage holds that token one cycle later.
-  logic si_read_scale;
-  logic si_read_line;
-  ctx_t si_read_ctx;
-  logic si_out_scale;
-  logic si_out_line;
-  ctx_t si_out_ctx;
+  logic     si_read_scale;
+  logic     si_read_line;
+  ap_bank_t si_read_bank;
+  logic     si_out_scale;
+  logic     si_out_line;
+  ctx_t     si_out_ctx;
+  ap_bank_t si_out_bank;
 
   assign si_read_scale = shadow_valid[ST_SY_READ] && shadow_mode[ST_SY_READ] == PASS_SCALE;
   assign si_read_line = shadow_valid[ST_SI_READ] &&
       (shadow_mode[ST_SI_READ] == PASS_FUSED || shadow_mode[ST_SI_READ] == PASS_BUILD);
-  assign si_read_ctx = si_read_scale ? shadow_ctx[ST_SY_READ] : shadow_ctx[ST_SI_READ];
+  assign si_read_bank = si_read_scale ? shadow_bank[ST_SY_READ] : shadow_bank[ST_SI_READ];
   assign si_out_scale = shadow_valid[ST_SY_READ+1] && shadow_mode[ST_SY_READ+1] == PASS_SCALE;
   assign si_out_line = shadow_valid[ST_SI_READ+1] &&
       (shadow_mode[ST_SI_READ+1] == PASS_FUSED || shadow_mode[ST_SI_READ+1] == PASS_BUILD);
   assign si_out_ctx = si_out_scale ? shadow_ctx[ST_SY_READ+1] : shadow_ctx[ST_SI_READ+1];
+  assign si_out_bank = si_out_scale ? shadow_bank[ST_SY_READ+1] : shadow_bank[ST_SI_READ+1];
 
   always_comb begin
     if (rst_n && u_engine.u_si_mem.rd_token.valid) begin
-      si_read_own_context : assert ((si_read_scale || si_read_line) &&
-          u_engine.u_si_mem.rd_address[SI_ADDR_W-1] == si_read_ctx &&
+      si_read_own_bank : assert ((si_read_scale || si_read_line) &&
+          u_engine.u_si_mem.rd_address[SI_ADDR_W-1-:BANK_SEL_W] == si_read_bank &&
           u_engine.u_si_mem.rd_from_ram ==
-              u_engine.u_si_mem.written_q[si_read_ctx][u_engine.u_si_mem.rd_token.wordline]);
+              u_engine.u_si_mem.written_q[si_read_bank][u_engine.u_si_mem.rd_token.wordline]);
     end
     if (rst_n && u_engine.u_si_mem.token_q.valid) begin
-      si_output_own_context : assert ((si_out_scale || si_out_line) &&
-          u_engine.u_si_mem.token_q.ctx == si_out_ctx);
+      si_output_own_bank : assert ((si_out_scale || si_out_line) &&
+          u_engine.u_si_mem.token_q.ctx == si_out_ctx &&
+          u_engine.u_si_mem.token_q.ap_bank == si_out_bank);
     end
   end
 
-  // Σ_y: each triangle reads only for the Σ_y tokens of its own context, and
-  // a lane present in the token takes its word from that context's triangle
+  // Σ_y: each triangle reads only for the Σ_y tokens of its own bank, and a
+  // lane present in the token takes its word from that bank's triangle
   logic sy_operand;
 
   assign sy_operand = shadow_valid[ST_OPERAND] && shadow_mode[ST_OPERAND] == PASS_SY;
 
-  for (genvar ctx = 0; ctx < CONTEXTS; ctx++) begin : g_sy_read
+  for (genvar bank = 0; bank < NBANKS; bank++) begin : g_sy_read
     always_comb begin
-      if (rst_n && u_engine.g_sy_mem[ctx].sy_rd_valid) begin
-        sy_read_own_context : assert (shadow_at(ST_SY_READ, ctx, PASS_SY));
+      if (rst_n && u_engine.g_sy_mem[bank].sy_rd_valid) begin
+        sy_read_own_bank : assert (shadow_bank_at(ST_SY_READ, bank, PASS_SY));
       end
     end
   end
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_sy_lane
     always_comb begin
-      if (rst_n && sy_operand && u_engine.sy_ctx_present[shadow_ctx[ST_OPERAND]][lane]) begin
-        sy_lane_own_context : assert (
-            u_engine.g_sy_select.g_lane[lane].sy_select == shadow_ctx[ST_OPERAND]);
+      if (rst_n && sy_operand && u_engine.sy_bank_present[shadow_bank[ST_OPERAND]][lane]) begin
+        sy_lane_own_bank : assert (
+            u_engine.g_sy_select.g_lane[lane].sy_select == shadow_bank[ST_OPERAND]);
       end
     end
   end
@@ -418,14 +460,18 @@ module dmn_engine_isolation_formal
   // broadcast at issue and at the q stage, the lanes' b at the operand and
   // combine stages, the tree's chips at the term stage, and the columns'
   // own sums. As for the writes, the low bit stands for the word.
-  logic [CONTEXTS-1:0][LANES-1:0][1:0] b_low;
+  logic [  NBANKS-1:0][LANES-1:0][1:0] b_low;
   logic [CONTEXTS-1:0][LANES-1:0][1:0] code;
 
   always_comb begin
+    for (int bank = 0; bank < NBANKS; bank++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        b_low[bank][lane] = {u_engine.col_b[bank][lane].im[0], u_engine.col_b[bank][lane].re[0]};
+      end
+    end
     for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        b_low[ctx][lane] = {u_engine.col_b[ctx][lane].im[0], u_engine.col_b[ctx][lane].re[0]};
-        code[ctx][lane]  = u_engine.col_code[ctx][lane];
+        code[ctx][lane] = u_engine.col_code[ctx][lane];
       end
     end
   end
@@ -459,12 +505,12 @@ module dmn_engine_isolation_formal
   end
 
   always_ff @(posedge clk) begin
-    b_native_q       <= b_low[entry_ctx][fused_wordline];
-    b_reflected_q    <= b_low[entry_ctx][LANES - 1 - fused_wordline];
+    b_native_q       <= b_low[entry_bank][fused_wordline];
+    b_reflected_q    <= b_low[entry_bank][LANES - 1 - fused_wordline];
     code_native_q    <= code[entry_ctx][fused_wordline];
     code_reflected_q <= code[entry_ctx][LANES - 1 - fused_wordline];
-    q_b_native_q     <= b_low[shadow_ctx[ST_SUM-1]][q_wordline];
-    q_b_reflected_q  <= b_low[shadow_ctx[ST_SUM-1]][LANES - 1 - q_wordline];
+    q_b_native_q     <= b_low[shadow_bank[ST_SUM-1]][q_wordline];
+    q_b_reflected_q  <= b_low[shadow_bank[ST_SUM-1]][LANES - 1 - q_wordline];
   end
 
   always_comb begin
@@ -478,7 +524,7 @@ module dmn_engine_isolation_formal
           u_engine.u_row_bcast.code_reflected_q[0] == code_reflected_q);
     end
     if (rst_n && checking_q && q_select_q) begin
-      q_select_own_context : assert (
+      q_select_own_bank : assert (
           {u_engine.u_row_bcast.q_b_native_q.im[0], u_engine.u_row_bcast.q_b_native_q.re[0]} ==
               q_b_native_q &&
           {u_engine.u_row_bcast.q_b_reflected_q.im[0],
@@ -511,65 +557,75 @@ module dmn_engine_isolation_formal
 
     always_comb begin
       if (rst_n && shadow_valid[ST_OPERAND]) begin
-        operand_b_own_context : assert (op_own_b == b_low[shadow_ctx[ST_OPERAND]][lane] &&
-                                        op_partner_b == b_low[shadow_ctx[ST_OPERAND]][PARTNER]);
+        operand_b_own_bank : assert (op_own_b == b_low[shadow_bank[ST_OPERAND]][lane] &&
+                                     op_partner_b == b_low[shadow_bank[ST_OPERAND]][PARTNER]);
       end
       if (rst_n && shadow_valid[ST_COMBINE]) begin
-        combine_b_own_context : assert (comb_own_b == b_low[shadow_ctx[ST_COMBINE]][lane]);
+        combine_b_own_bank : assert (comb_own_b == b_low[shadow_bank[ST_COMBINE]][lane]);
       end
       if (rst_n && u_engine.tree_token.valid) begin
         tree_code_own_context : assert (u_engine.u_tree.token_code[lane] ==
                                         code[shadow_ctx[ST_TERM]][lane]);
       end
       if (rst_n && shadow_valid[ST_ACC]) begin
-        acc_read_own_context : assert (acc_held ==
-            {u_engine.u_array.g_lane[lane].u_column.acc_q[shadow_ctx[ST_ACC]][1][0],
-             u_engine.u_array.g_lane[lane].u_column.acc_q[shadow_ctx[ST_ACC]][0][0]});
+        acc_read_own_bank : assert (acc_held ==
+            {u_engine.u_array.g_lane[lane].u_column.acc_q[shadow_bank[ST_ACC]][1][0],
+             u_engine.u_array.g_lane[lane].u_column.acc_q[shadow_bank[ST_ACC]][0][0]});
       end
       if (rst_n && shadow_valid[ST_SUM] && shadow_mode[ST_SUM] != PASS_BUILD &&
           shadow_mode[ST_SUM] != PASS_SCALE) begin
-        sum_read_own_context : assert (final_acc ==
-            {u_engine.u_array.g_lane[lane].u_column.acc_q[shadow_ctx[ST_SUM]][1][0],
-             u_engine.u_array.g_lane[lane].u_column.acc_q[shadow_ctx[ST_SUM]][0][0]} &&
+        sum_read_own_bank : assert (final_acc ==
+            {u_engine.u_array.g_lane[lane].u_column.acc_q[shadow_bank[ST_SUM]][1][0],
+             u_engine.u_array.g_lane[lane].u_column.acc_q[shadow_bank[ST_SUM]][0][0]} &&
             final_rowsum ==
-            {u_engine.u_array.g_lane[lane].u_column.rowsum_q[shadow_ctx[ST_SUM]][1][0],
-             u_engine.u_array.g_lane[lane].u_column.rowsum_q[shadow_ctx[ST_SUM]][0][0]});
+            {u_engine.u_array.g_lane[lane].u_column.rowsum_q[shadow_bank[ST_SUM]][1][0],
+             u_engine.u_array.g_lane[lane].u_column.rowsum_q[shadow_bank[ST_SUM]][0][0]});
       end
     end
   end
 
-  // Reachability of every checked write and read, for each context
-  for (genvar ctx = 0; ctx < CONTEXTS; ctx++) begin : g_cover
+  // Reachability of every checked write and read, for each bank and context
+  for (genvar bank = 0; bank < NBANKS; bank++) begin : g_cover_bank
     logic si_written;
     logic si_read;
-    logic code_written;
     logic b_written;
     logic acc_written;
     logic rowsum_written;
 
     assign si_written = u_engine.u_si_mem.wr_valid &&
-        u_engine.u_si_mem.wr_address[SI_ADDR_W-1] == ctx_t'(ctx);
+        u_engine.u_si_mem.wr_address[SI_ADDR_W-1-:BANK_SEL_W] == BANK_SEL_W'(bank);
     assign si_read = u_engine.u_si_mem.rd_from_ram &&
-        u_engine.u_si_mem.rd_address[SI_ADDR_W-1] == ctx_t'(ctx);
-    assign code_written = g_lane[0].g_ctx[ctx].code_now != g_lane[0].g_ctx[ctx].code_past_q;
-    assign b_written = g_lane[0].g_ctx[ctx].b_now != g_lane[0].g_ctx[ctx].b_past_q;
-    assign acc_written = g_lane[0].g_ctx[ctx].acc_now != g_lane[0].g_ctx[ctx].acc_past_q;
-    assign rowsum_written = g_lane[0].g_ctx[ctx].rowsum_now != g_lane[0].g_ctx[ctx].rowsum_past_q;
+        u_engine.u_si_mem.rd_address[SI_ADDR_W-1-:BANK_SEL_W] == BANK_SEL_W'(bank);
+    assign b_written = g_lane[0].g_bank[bank].b_now != g_lane[0].g_bank[bank].b_past_q;
+    assign acc_written = g_lane[0].g_bank[bank].acc_now != g_lane[0].g_bank[bank].acc_past_q;
+    assign rowsum_written =
+        g_lane[0].g_bank[bank].rowsum_now != g_lane[0].g_bank[bank].rowsum_past_q;
 
     always_comb begin
       if (rst_n && checking_q) begin
         cover_si_write : cover (si_written);
-        cover_sy_load : cover (g_ctx[ctx].sy_port_write && g_ctx[ctx].loader_write);
-        cover_sy_scale : cover (g_ctx[ctx].sy_port_write && sy_written_by_scale[ctx]);
-        cover_gamma_write : cover (gamma_wr_valid[ctx]);
-        cover_code_write : cover (code_written);
+        cover_sy_load : cover (g_bank[bank].sy_port_write && g_bank[bank].loader_write);
+        cover_sy_scale : cover (g_bank[bank].sy_port_write && sy_written_by_scale[bank]);
         cover_b_write : cover (b_written);
         cover_acc_write : cover (acc_written);
         cover_rowsum_write : cover (rowsum_written);
         cover_si_read : cover (si_read);
-        cover_sy_read : cover (u_engine.g_sy_mem[ctx].sy_rd_valid);
-        cover_row_select : cover (fused_select_q && shadow_ctx[1] == ctx_t'(ctx));
-        cover_q_select : cover (q_select_q && shadow_ctx[ST_SUM] == ctx_t'(ctx));
+        cover_sy_read : cover (u_engine.g_sy_mem[bank].sy_rd_valid);
+        cover_row_select : cover (fused_select_q && shadow_bank[1] == ap_bank_t'(bank));
+        cover_q_select : cover (q_select_q && shadow_bank[ST_SUM] == ap_bank_t'(bank));
+      end
+    end
+  end
+
+  for (genvar ctx = 0; ctx < CONTEXTS; ctx++) begin : g_cover
+    logic code_written;
+
+    assign code_written = g_lane[0].g_ctx[ctx].code_now != g_lane[0].g_ctx[ctx].code_past_q;
+
+    always_comb begin
+      if (rst_n && checking_q) begin
+        cover_gamma_write : cover (gamma_wr_valid[ctx]);
+        cover_code_write : cover (code_written);
         cover_signature_read : cover (sig_rd_valid && shadow_ctx[ST_TERM] == ctx_t'(ctx));
       end
     end

@@ -227,7 +227,7 @@
   // Σ⁻¹ accesses of each context, update by update. An update of a context
   // runs from the first read of wordline 0 by its fused pass to the next
   // one, and every read and write of that context in between is its own.
-  wire [CTX_W-1:0] probe_si_write_ctx = dut.u_core.u_engine.u_si_mem.wr_ctx;
+  wire [CTX_W-1:0] probe_si_write_ctx = dut.u_core.u_engine.tok[dut.u_core.u_engine.ST_TERM].ctx;
 
   bit ctx_access_on = 1'b0;
   int ctx_access_wordlines = W_MAX;
@@ -391,8 +391,8 @@
     end
   end
 
-  // Σ⁻¹ storage from the memory's own widths: both triangles in one
-  // double-depth RAM with the context in the top address bit
+  // Σ⁻¹ storage from the memory's own widths: every bank's triangle in one
+  // RAM with the bank in the top address bits
   task automatic check_sigma_inv_storage();
     longint word_bits;
     longint words;
@@ -401,13 +401,13 @@
     real share;
     word_bits = $bits(dut.u_core.u_engine.u_si_mem.g_ram_1r1w.u_ram.wr_data);
     words = longint'(1) << $bits(dut.u_core.u_engine.u_si_mem.g_ram_1r1w.u_ram.wr_addr);
-    context_bits = words / CONTEXTS * word_bits;
+    context_bits = words / NBANKS * word_bits;
     full_bits = longint'(L_MAX) * L_MAX * 2 * SI_W;
     share = 100.0 * context_bits / full_bits;
     $display("MEASURE sigma_inv_storage words=%0d word_bits=%0d context_bits=%0d full_matrix_bits=%0d percent=%0.1f",
              words, word_bits, context_bits, full_bits, share);
-    if (words != longint'(CONTEXTS) * HALF) begin
-      fail($sformatf("Σ⁻¹ RAM of %0d words for %0d contexts of %0d wordlines", words, CONTEXTS,
+    if (words != longint'(NBANKS) * HALF) begin
+      fail($sformatf("Σ⁻¹ RAM of %0d words for %0d banks of %0d wordlines", words, NBANKS,
                      HALF));
     end
     if (share > 55.0) begin

@@ -1571,11 +1571,13 @@ module tb_top;
   wire [CONTEXTS-1:0]             probe_sy_ctx_sweeping = dut.u_core.u_engine.gamma_wr_valid;
   wire                            probe_sy_sweeping = |probe_sy_ctx_sweeping;
 
-  // Σ_y write port of every context
+  // Σ_y write port of every context's bank
   for (genvar c = 0; c < CONTEXTS; c++) begin : g_sy_probe
-    assign probe_sy_ctx_write[c]    = dut.u_core.u_engine.g_sy_mem[c].u_sy_mem.wr_valid;
-    assign probe_sy_ctx_wordline[c] = dut.u_core.u_engine.g_sy_mem[c].u_sy_mem.wr_wordline;
-    assign probe_sy_ctx_line[c]     = dut.u_core.u_engine.g_sy_mem[c].u_sy_mem.wr_line;
+    localparam int unsigned BANK = job_bank(ctx_t'(c), '0);
+
+    assign probe_sy_ctx_write[c]    = dut.u_core.u_engine.g_sy_mem[BANK].u_sy_mem.wr_valid;
+    assign probe_sy_ctx_wordline[c] = dut.u_core.u_engine.g_sy_mem[BANK].u_sy_mem.wr_wordline;
+    assign probe_sy_ctx_line[c]     = dut.u_core.u_engine.g_sy_mem[BANK].u_sy_mem.wr_line;
   end
 
   // One fill runs at a time, so the writing context is taken alone; two

@@ -1,7 +1,8 @@
 // The datapath units of the engine wired for two contexts, with the stages of
 // dmn_engine, for the two-context mode of the datapath testbench. The
 // testbench plays the sequencer and the scalar element: it issues the tokens
-// and gives each context's rank-1 term and next chips.
+// and gives each context's rank-1 term and next chips. Each context runs on
+// its first bank, as an ordinary job does.
 module datapath_contexts
   import dmn_pkg::*;
 #(
@@ -63,6 +64,7 @@ module datapath_contexts
   localparam int unsigned TREE_REGISTERS = tree_registers(LANES);
   localparam int unsigned ST_SUM = ST_TERM + 1 + TREE_REGISTERS;
 
+  token_t            bank_token;
   token_t [ST_SUM:1] stage_token;
   token_t [ST_SUM:0] tok;
   logic              token_inflight;
@@ -74,21 +76,57 @@ module datapath_contexts
     .clk        (clk),
     .rst_n      (rst_n),
     .flush      (flush),
-    .in_token   (in_token),
+    .in_token   (bank_token),
     .stage_token(stage_token),
     .inflight   (token_inflight)
   );
 
+  function automatic int unsigned ctx_index(ctx_t ctx);
+    return (CONTEXTS > 1) ? int'(ctx) : 0;
+  endfunction
+
+  function automatic int unsigned bank_index(ap_bank_t bank);
+    return (NBANKS > 1) ? int'(bank) : 0;
+  endfunction
+
+  // Bank of each context and the per-bank values of its job
+  logic     [NBANKS-1:0]                     bank_flags_clear;
+  logic     [NBANKS-1:0][         L_W-1:0]   bank_rows;
+  logic     [NBANKS-1:0][INV_SIGMA2_W-1:0]   bank_inv_sigma2;
+  logic     [NBANKS-1:0]                     bank_rank1_active;
+  g_value_t [NBANKS-1:0]                     bank_rank1_g;
+  b_word_t  [NBANKS-1:0][       LANES-1:0]   bank_col_b;
+  logic     [NBANKS-1:0][        HALF-1:0]   bank_written;
+
   always_comb begin
-    tok[0] = in_token;
+    bank_token = in_token;
+    bank_token.ap_bank = job_bank(in_token.ctx, '0);
+    bank_flags_clear = '0;
+    bank_rows = '0;
+    bank_inv_sigma2 = '0;
+    bank_rank1_active = '0;
+    bank_rank1_g = '0;
+    for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
+      for (int bank = 0; bank < NBANKS; bank++) begin
+        if (job_bank(ctx_t'(ctx), '0) == ap_bank_t'(bank)) begin
+          bank_flags_clear[bank] = flags_clear[ctx];
+          bank_rows[bank] = num_rows[ctx];
+          bank_inv_sigma2[bank] = inv_sigma2[ctx];
+          bank_rank1_active[bank] = rank1_active[ctx];
+          bank_rank1_g[bank] = rank1_g[ctx];
+        end
+      end
+      col_b[ctx] = bank_col_b[bank_index(job_bank(ctx_t'(ctx), '0))];
+      written[ctx] = bank_written[bank_index(job_bank(ctx_t'(ctx), '0))];
+    end
+  end
+
+  always_comb begin
+    tok[0] = bank_token;
     for (int stage = 1; stage <= ST_SUM; stage++) begin
       tok[stage] = stage_token[stage];
     end
   end
-
-  function automatic int unsigned ctx_index(ctx_t ctx);
-    return (CONTEXTS > 1) ? int'(ctx) : 0;
-  endfunction
 
   // Row broadcast
   logic    [CONTEXTS-1:0][LANES-1:0][1:0] col_code;
@@ -113,15 +151,16 @@ module datapath_contexts
   end
 
   dmn_row_bcast #(
-      .CONTEXTS(CONTEXTS)
+      .CONTEXTS(CONTEXTS),
+      .BANKS   (NBANKS)
   ) u_row_bcast (
     .clk             (clk),
     .rst_n           (rst_n),
     .flush           (flush),
     .sel_token       (bcast_token),
-    .rank1_active    (rank1_active),
-    .rank1_g         (rank1_g),
-    .col_b           (col_b),
+    .rank1_active    (bank_rank1_active),
+    .rank1_g         (bank_rank1_g),
+    .col_b           (bank_col_b),
     .col_code        (col_code),
     .q_token         (q_token),
     .row_y_token     (row_y_token),
@@ -153,7 +192,8 @@ module datapath_contexts
     dmn_tri_mem #(
         .PART_W  (SY_W),
         .TWO_PORT(1'b0),
-        .CONTEXTS(1)
+        .CONTEXTS(1),
+        .BANKS   (1)
     ) u_sy_mem (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -172,7 +212,7 @@ module datapath_contexts
       .lane_present   (),
       .lane_present_im(),
       .wr_valid       (sy_wr_valid && ctx_index(sy_wr_ctx) == ctx),
-      .wr_ctx         ('0),
+      .wr_bank        ('0),
       .wr_wordline    (sy_wr_wordline),
       .wr_line        (sy_wr_line),
       .written        (),
@@ -183,7 +223,7 @@ module datapath_contexts
 
   assign sy_lane_word = sy_ctx_word[ctx_index(tok[ST_OPERAND].ctx)];
 
-  // Σ⁻¹ triangles of both contexts in one memory
+  // Σ⁻¹ triangles of every bank in one memory
   logic [LANES-1:0][1:0][SI_W-1:0] si_lane_word;
   logic [LANES-1:0][SI_W:0]        si_lane_mirror_im;
 
@@ -193,7 +233,7 @@ module datapath_contexts
   end
 
   assign si_wr_valid = tok[ST_TERM].valid && tok[ST_TERM].mode == PASS_FUSED &&
-      rank1_active[ctx_index(tok[ST_TERM].ctx)];
+      bank_rank1_active[bank_index(tok[ST_TERM].ap_bank)];
   assign si_wr_ctx = tok[ST_TERM].ctx;
   assign si_wr_wordline = tok[ST_TERM].wordline;
 
@@ -201,15 +241,16 @@ module datapath_contexts
   dmn_tri_mem #(
       .PART_W  (SI_W),
       .TWO_PORT(1'b1),
-      .CONTEXTS(CONTEXTS)
+      .CONTEXTS(CONTEXTS),
+      .BANKS   (NBANKS)
   ) u_si_mem (
     .clk            (clk),
     .rst_n          (rst_n),
     .flush          (flush),
-    .flags_clear    (flags_clear),
+    .flags_clear    (bank_flags_clear),
     .ram_quiet      (1'b0),
-    .num_rows       (num_rows),
-    .inv_sigma2     (inv_sigma2),
+    .num_rows       (bank_rows),
+    .inv_sigma2     (bank_inv_sigma2),
     .rd_token       (si_rd_token),
     .lane_token     (),
     .lane_word      (si_lane_word),
@@ -220,10 +261,10 @@ module datapath_contexts
     .lane_present   (),
     .lane_present_im(),
     .wr_valid       (si_wr_valid),
-    .wr_ctx         (si_wr_ctx),
+    .wr_bank        (tok[ST_TERM].ap_bank),
     .wr_wordline    (si_wr_wordline),
     .wr_line        (si_wr_line),
-    .written        (written),
+    .written        (bank_written),
     .inflight       ()
   );
   // verilator lint_on PINCONNECTEMPTY
@@ -249,12 +290,14 @@ module datapath_contexts
       tok[ST_CHIPS].last;
 
   dmn_mac_array #(
-      .CONTEXTS(CONTEXTS)
+      .CONTEXTS(CONTEXTS),
+      .BANKS   (NBANKS)
   ) u_array (
     .clk             (clk),
     .rst_n           (rst_n),
-    .num_rows        (num_rows),
-    .rank1_active    (rank1_active),
+    .num_rows        (bank_rows),
+    .ctx_rows        (num_rows),
+    .rank1_active    (bank_rank1_active),
     .op_token        (tok[ST_OPERAND]),
     .h_native        (h_native),
     .h_reflected     (h_reflected),
@@ -283,7 +326,7 @@ module datapath_contexts
     .a_load          (chips_load),
     .a_ctx           (tok[ST_CHIPS].ctx),
     .a_chips         (a_chips),
-    .col_b           (col_b),
+    .col_b           (bank_col_b),
     .col_code        (col_code),
     .saturated       (array_saturated),
     .scale_saturated (scale_saturated),

@@ -47,17 +47,18 @@ module tb_datapath;
       .job_params     (job_params),
       .engine_start   (engine_start),
       .job_flush      (job_flush),
+      .banks_held     (1'b1),
       .engine_done    (engine_done),
       .engine_stats   (engine_stats),
       .engine_busy    (engine_busy),
       .sy_wr_valid    (sy_wr_valid),
-      .sy_wr_ctx      ('0),
+      .sy_wr_bank     ('0),
       .sy_wr_wordline (sy_wr_wordline),
       .sy_wr_line     (sy_wr_line),
       .src_token      (src_token),
       .src_y_bank     (src_y_bank),
       .src_flags_clear(src_flags_clear),
-      .src_flags_ctx  ('0),
+      .src_flags_bank ('0),
       .src_write_last (src_write_last),
       .src_saturated  (src_saturated),
       .src_window_valid(1'b0),
@@ -1342,6 +1343,11 @@ module tb_datapath;
     job_params.decision_threshold = GAMMA_W'(decision_threshold);
     job_params.num_antennas = M_W'(num_antennas);
     job_params.inv_m = INV_M_W'(inv_m);
+    job_params.first_bank = job_bank('0, '0);
+    job_params.aps[0].num_antennas = M_W'(num_antennas);
+    job_params.aps[0].inv_m = INV_M_W'(inv_m);
+    job_params.aps[0].inv_sigma2 = INV_SIGMA2_W'(inv_sigma2);
+    job_params.aps[0].weight = WEIGHT_ONE;
     engine_start = 1'b0;
     job_flush = 1'b0;
     sy_wr_valid = 1'b0;

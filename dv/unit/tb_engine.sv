@@ -23,7 +23,7 @@ module tb_engine;
   logic          [CONTEXTS-1:0]             engine_busy;
   logic                                     engine_inflight;
   logic                                     sy_wr_valid;
-  ctx_t                                     sy_wr_ctx;
+  ap_bank_t                                 sy_wr_bank;
   logic          [      WL_W-1:0]           sy_wr_wordline;
   sy_line_t                                 sy_wr_line;
   token_t                                   src_token;
@@ -51,18 +51,19 @@ module tb_engine;
       .job_params      (job_params),
       .engine_start    (engine_start),
       .job_flush       (job_flush),
+      .banks_held      ('1),
       .engine_done     (engine_done),
       .engine_stats    (engine_stats),
       .engine_busy     (engine_busy),
       .engine_inflight (engine_inflight),
       .sy_wr_valid     (sy_wr_valid),
-      .sy_wr_ctx       (sy_wr_ctx),
+      .sy_wr_bank      (sy_wr_bank),
       .sy_wr_wordline  (sy_wr_wordline),
       .sy_wr_line      (sy_wr_line),
       .src_token       (src_token),
       .src_y_bank      (src_y_bank),
       .src_flags_clear (1'b0),
-      .src_flags_ctx   ('0),
+      .src_flags_bank  ('0),
       .src_write_last  (src_write_last),
       .src_saturated   (src_saturated),
       .src_window_valid(1'b0),
@@ -342,6 +343,9 @@ module tb_engine;
     end
 
     job_params = '0;
+    for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
+      job_params[ctx].first_bank = job_bank(ctx_t'(ctx), '0);
+    end
     for (int ctx = 0; ctx < contexts; ctx++) begin
       job_params[ctx].num_users = K_W'(num_users[ctx]);
       job_params[ctx].log2_users = LOGK_W'($clog2(num_users[ctx]));
@@ -350,11 +354,13 @@ module tb_engine;
       job_params[ctx].inv_sigma2 = INV_SIGMA2_W'(inv_sigma2[ctx]);
       job_params[ctx].exit_threshold = GAMMA_W'(exit_threshold[ctx]);
       job_params[ctx].decision_threshold = GAMMA_W'(decision_threshold[ctx]);
+      job_params[ctx].aps[0].inv_sigma2 = INV_SIGMA2_W'(inv_sigma2[ctx]);
+      job_params[ctx].aps[0].weight = WEIGHT_ONE;
     end
     engine_start = '0;
     job_flush = '0;
     sy_wr_valid = 1'b0;
-    sy_wr_ctx = '0;
+    sy_wr_bank = '0;
     sy_wr_wordline = '0;
     sy_wr_line = '0;
     src_token = '0;
@@ -378,7 +384,7 @@ module tb_engine;
     for (int ctx = 0; ctx < contexts; ctx++) begin
       for (int w = 0; w < HALF && w < num_rows[ctx]; w++) begin
         sy_wr_valid <= 1'b1;
-        sy_wr_ctx <= ctx_t'(ctx);
+        sy_wr_bank <= job_bank(ctx_t'(ctx), '0);
         sy_wr_wordline <= WL_W'(w);
         sy_wr_line <= fold_sigma_y(ctx, w);
         @(posedge clk);

@@ -4,11 +4,13 @@
 // of antenna m reads its bank while antenna m+1 fills the other. The cycle
 // after an antenna's last sample lands we issue its BUILD pass, W tokens on
 // consecutive cycles, and after the engine has written the last wordline of
-// the M-th build pass we issue one SCALE pass. The fill is done when the
-// scale pass's last Σ_y write is reported. One frame is built at a time: a
-// context's fill is armed at its fill start and builds once the front end
-// opens its frame, and we give the front end room for the next frame only
-// when no other context still builds antennas. The window we give the
+// the frame's M-th build pass we issue one SCALE pass. A job has one frame
+// per access point, built and scaled in AP order into the AP's bank, and its
+// fill is done when the last frame's scale pass reports its last Σ_y write.
+// One frame is built at a time: a context's fill is armed at its fill start
+// and again at each of its frames' scale passes, it builds once the front
+// end opens that frame, and we give the front end room for another frame
+// only when no frame is still building antennas. The window we give the
 // engine's pass arbiter is released while the source stays silent, so that
 // the other context keeps sweeping, and the stream then waits for the pass in
 // flight.
@@ -28,6 +30,7 @@ module dmn_cov_builder
   input  logic                [CONTEXTS-1:0]       job_flush,
   input  logic                                     frame_open,
   input  ctx_t                                     frame_ctx,
+  input  ap_bank_t                                 frame_ap,
   input  logic                [   ROW_W-1:0]       frame_row,
   output logic                                     frame_room,
   output logic                                     frame_room_next,
@@ -42,6 +45,7 @@ module dmn_cov_builder
   output y_line_t             [         1:0]       src_y_bank,
   output logic                                     src_flags_clear,
   output ctx_t                                     src_flags_ctx,
+  output ap_bank_t                                 src_flags_bank,
   input  logic                                     src_write_last,
   input  logic                                     src_saturated,
   output logic                                     src_window_valid,
@@ -56,23 +60,29 @@ module dmn_cov_builder
   // Job shapes, taken at each context's fill start
   logic       [CONTEXTS-1:0][L_W-1:0]  rows_q;
   logic       [CONTEXTS-1:0][WL_W-1:0] last_wordline_q;
-  logic       [CONTEXTS-1:0][M_W-1:0]  last_antenna_q;
+  logic       [CONTEXTS-1:0][NBANKS_MAX-1:0][M_W-1:0] last_antenna_q;
+  ap_bank_t   [CONTEXTS-1:0]           last_ap_q;
 
   // Fills: armed per context, one building antennas, one scaling
   logic       [CONTEXTS-1:0]           armed_q;
   logic                                build_q;
   ctx_t                                build_ctx_q;
+  ap_bank_t                            build_ap_q;
+  logic                                build_final;
   logic       [         M_W-1:0]       builds_done_q;
   logic                                bank_fill_q;
   logic                                scale_q;
   ctx_t                                scale_ctx_q;
+  logic                                scale_final_q;
   logic                                flags_clear_q;
   ctx_t                                flags_ctx_q;
+  ap_bank_t                            flags_bank_q;
   logic       [CONTEXTS-1:0]           fill_done_q;
   logic       [CONTEXTS-1:0]           saturated_q;
   y_line_t    [         1:0]           y_bank_q;
   logic                                frame_begin;
   logic                                frame_here;
+  logic                                frame_building;
   logic                                frame_flows;
   logic                                build_write_last;
   logic                                last_build_write;
@@ -83,6 +93,7 @@ module dmn_cov_builder
   ctx_t                                pass_ctx_q;
   logic       [        WL_W-1:0]       pass_wordline_q;
   logic                                pass_bank_q;
+  ap_bank_t                            pass_ap_bank_q;
   token_t                              token_q;
   logic                                build_start;
   logic                                scale_start;
@@ -97,11 +108,18 @@ module dmn_cov_builder
         rows_q[c]          <= '0;
         last_wordline_q[c] <= '0;
         last_antenna_q[c]  <= '0;
+        last_ap_q[c]       <= '0;
       end else if (fill_start[c]) begin
         rows_q[c] <= job_params[c].sig_len;
         last_wordline_q[c] <= (job_params[c].sig_len > L_W'(HALF))
             ? WL_W'(HALF - 1) : WL_W'(job_params[c].sig_len - L_W'(1));
-        last_antenna_q[c] <= job_params[c].num_antennas - M_W'(1);
+        // An ordinary job has the descriptor's antennas as its one AP
+        for (int unsigned ap = 0; ap < NBANKS_MAX; ap++) begin
+          last_antenna_q[c][ap] <= ((job_params[c].num_aps == '0) ? job_params[c].num_antennas
+                                    : job_params[c].aps[ap].num_antennas) - M_W'(1);
+        end
+        last_ap_q[c] <= (job_params[c].num_aps == '0) ? '0
+                                                      : ap_bank_t'(job_params[c].num_aps - 1'b1);
       end
     end
   end
@@ -123,15 +141,18 @@ module dmn_cov_builder
 
   // Frame hand-over. The front end takes the first beat of a frame in the
   // cycle we arm its build, so the build is set up before the first sample.
+  // The next frame of the same job waits like another context's frame until
+  // the building one has its scale pass.
   logic release_q;
 
-  assign frame_here  = frame_open && (!build_q || (build_ctx_q == frame_ctx));
-  assign frame_flows = frame_here && frame_room;
+  assign frame_building = !build_q || ((build_ctx_q == frame_ctx) && (build_ap_q == frame_ap));
+  assign frame_here     = frame_open && frame_building;
+  assign frame_flows    = frame_here && frame_room;
 
   if (CONTEXTS > 1) begin : g_room
-    assign frame_room = (!build_q || (build_ctx_q == frame_ctx)) && !release_q && src_room;
+    assign frame_room = frame_building && !release_q && src_room;
   end else begin : g_room_one
-    assign frame_room = !build_q || (build_ctx_q == frame_ctx);
+    assign frame_room = frame_building;
   end
   assign frame_begin = frame_flows && armed_q[frame_ctx] && !job_flush[frame_ctx];
 
@@ -145,6 +166,8 @@ module dmn_cov_builder
         armed_q[c] <= 1'b1;
       end else if (frame_begin && (frame_ctx == ctx_t'(c))) begin
         armed_q[c] <= 1'b0;
+      end else if (scale_start && !build_final && (build_ctx_q == ctx_t'(c))) begin
+        armed_q[c] <= 1'b1;
       end
     end
   end
@@ -154,7 +177,8 @@ module dmn_cov_builder
   // end of its scale pass.
   assign build_write_last = src_write_last && !scale_q;
   assign last_build_write = build_q && build_write_last
-                         && (builds_done_q == last_antenna_q[build_ctx_q]);
+                         && (builds_done_q == last_antenna_q[build_ctx_q][build_ap_q]);
+  assign build_final      = (build_ap_q == last_ap_q[build_ctx_q]);
   assign build_start = build_q && sample_valid && sample_antenna_end;
   assign scale_start = last_build_write;
 
@@ -162,6 +186,7 @@ module dmn_cov_builder
     if (!rst_n) begin
       build_q       <= 1'b0;
       build_ctx_q   <= '0;
+      build_ap_q    <= '0;
       builds_done_q <= '0;
       bank_fill_q   <= 1'b0;
     end else if (build_q && job_flush[build_ctx_q]) begin
@@ -169,6 +194,7 @@ module dmn_cov_builder
     end else if (frame_begin) begin
       build_q       <= 1'b1;
       build_ctx_q   <= frame_ctx;
+      build_ap_q    <= frame_ap;
       builds_done_q <= '0;
       bank_fill_q   <= 1'b0;
     end else if (build_q) begin
@@ -185,19 +211,21 @@ module dmn_cov_builder
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      scale_q     <= 1'b0;
-      scale_ctx_q <= '0;
-      fill_done_q <= '0;
+      scale_q       <= 1'b0;
+      scale_ctx_q   <= '0;
+      scale_final_q <= 1'b0;
+      fill_done_q   <= '0;
     end else begin
       fill_done_q <= '0;
       if (scale_q && job_flush[scale_ctx_q]) begin
         scale_q <= 1'b0;
       end else if (scale_start && !job_flush[build_ctx_q]) begin
-        scale_q     <= 1'b1;
-        scale_ctx_q <= build_ctx_q;
+        scale_q       <= 1'b1;
+        scale_ctx_q   <= build_ctx_q;
+        scale_final_q <= build_final;
       end else if (scale_q && src_write_last) begin
         scale_q                  <= 1'b0;
-        fill_done_q[scale_ctx_q] <= 1'b1;
+        fill_done_q[scale_ctx_q] <= scale_final_q;
       end
     end
   end
@@ -205,8 +233,9 @@ module dmn_cov_builder
   // Pass generator: a pass never starts while another is issuing, because
   // an antenna takes at least L beats and a pass W <= L tokens. The next
   // frame may begin as the scale pass starts, and its first antenna lands
-  // after the scale pass has issued because both contexts have the same L.
-  // A context with another L runs only once the other holds no job.
+  // after the scale pass has issued because every frame of a job and both
+  // contexts have the same L. A context with another L runs only once the
+  // other holds no job. Every token carries the bank of its frame's AP.
   assign pass_start = (build_start || scale_start) && !job_flush[build_ctx_q];
   assign start_mode = scale_start ? PASS_SCALE : PASS_BUILD;
   assign start_bank = scale_start ? 1'b0 : bank_fill_q;
@@ -219,6 +248,7 @@ module dmn_cov_builder
       pass_ctx_q      <= '0;
       pass_wordline_q <= '0;
       pass_bank_q     <= 1'b0;
+      pass_ap_bank_q  <= '0;
       token_q         <= '0;
     end else if (pass_start) begin
       pass_active_q   <= (last_wordline_q[build_ctx_q] != '0);
@@ -226,9 +256,11 @@ module dmn_cov_builder
       pass_ctx_q      <= build_ctx_q;
       pass_wordline_q <= '0;
       pass_bank_q     <= start_bank;
+      pass_ap_bank_q  <= job_bank(build_ctx_q, build_ap_q);
       token_q <= wordline_token(start_mode, '0, last_wordline_q[build_ctx_q], rows_q[build_ctx_q],
                                 start_bank);
-      token_q.ctx <= build_ctx_q;
+      token_q.ctx     <= build_ctx_q;
+      token_q.ap_bank <= job_bank(build_ctx_q, build_ap_q);
     end else if (job_flush[pass_ctx_q]) begin
       pass_active_q <= 1'b0;
       token_q.valid <= 1'b0;
@@ -237,24 +269,25 @@ module dmn_cov_builder
       pass_wordline_q <= next_wordline;
       token_q <= wordline_token(pass_mode_q, next_wordline, last_wordline_q[pass_ctx_q],
                                 rows_q[pass_ctx_q], pass_bank_q);
-      token_q.ctx <= pass_ctx_q;
+      token_q.ctx     <= pass_ctx_q;
+      token_q.ap_bank <= pass_ap_bank_q;
     end else begin
       token_q.valid <= 1'b0;
     end
   end
 
-  // Written flags are cleared behind the fill start, long before the first
-  // build token. The job controller starts one fill a cycle.
+  // The written flags of a frame's bank are cleared behind the frame's
+  // begin, at least L cycles before its first build token
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       flags_clear_q <= 1'b0;
       flags_ctx_q   <= '0;
+      flags_bank_q  <= '0;
     end else begin
-      flags_clear_q <= (fill_start != '0);
-      for (int unsigned c = 0; c < CONTEXTS; c++) begin
-        if (fill_start[c]) begin
-          flags_ctx_q <= ctx_t'(c);
-        end
+      flags_clear_q <= frame_begin;
+      if (frame_begin) begin
+        flags_ctx_q  <= frame_ctx;
+        flags_bank_q <= job_bank(frame_ctx, frame_ap);
       end
     end
   end
@@ -329,8 +362,7 @@ module dmn_cov_builder
 
     // The front end registers the port's tready from this room, which
     // already sees a release that begins or ends at the coming edge
-    assign frame_room_next = (!build_q || (build_ctx_q == frame_ctx)) && !release_next
-                          && src_room;
+    assign frame_room_next = frame_building && !release_next && src_room;
   end else begin : g_release_one
     logic window_unused;
 
@@ -343,6 +375,7 @@ module dmn_cov_builder
   assign src_y_bank      = y_bank_q;
   assign src_flags_clear = flags_clear_q;
   assign src_flags_ctx   = flags_ctx_q;
+  assign src_flags_bank  = flags_bank_q;
   assign fill_done       = fill_done_q;
   assign fill_saturated  = saturated_q;
   assign busy            = (armed_q != '0) || build_q || scale_q || token_q.valid || flags_clear_q

@@ -3,11 +3,13 @@
 // We take one complex sample a beat, antenna by antenna, from the port
 // register in front of us, scale each part to S9.0 and hand the sample to
 // the covariance builder with its context, row and the antenna's end. A short
-// queue of frame owners, pushed in job order, says for every frame whether
-// it goes to a context or is dropped through its tlast; a run of drops shares
-// one entry and its count. While STREAM_ENABLE is clear every beat is dropped
-// without any clocked state. The queue and the frame position run on clk,
-// the job shapes and the beat data on fill_clk, which is the builder's clock.
+// queue of frame owners, pushed in job order, holds one entry a job with the
+// count of its frames (one per access point, in AP order), and the frames
+// dropped ahead of it through their tlasts. A job that ends early turns the
+// frames it has not finished into drops. While STREAM_ENABLE is clear every
+// beat is dropped without any clocked state. The queue and the frame
+// position run on clk, the job shapes and the beat data on fill_clk, which
+// is the builder's clock.
 module dmn_stream_rx
   import dmn_pkg::*;
 #(
@@ -27,10 +29,13 @@ module dmn_stream_rx
   input  logic                               frame_push,
   input  logic                               frame_push_drop,
   input  ctx_t                               frame_push_ctx,
+  input  logic             [AP_WORD_B_W-1:0] frame_push_count,
+  input  logic                [CONTEXTS-1:0] banks_held,
   input  logic                               frame_room,
   input  logic                               frame_room_next,
   output logic                               frame_open,
   output ctx_t                               frame_ctx,
+  output ap_bank_t                           frame_ap,
   output logic                [   ROW_W-1:0] frame_row,
   input  logic                               port_valid,
   input  logic                [STREAM_W-1:0] port_data,
@@ -57,8 +62,9 @@ module dmn_stream_rx
   typedef logic signed [STREAM_PART_W-1:0] stream_part_t;
   typedef logic signed [ROUND_W-1:0] rounded_t;
   typedef logic [DROPS_W-1:0] drops_t;
+  typedef logic [AP_WORD_B_W-1:0] frames_t;
 
-  // A context that takes a frame, after the frames dropped ahead of it
+  // A job that takes its frames, after the frames dropped ahead of it
   typedef struct packed {
     logic   valid;
     ctx_t   ctx;
@@ -96,12 +102,16 @@ module dmn_stream_rx
 
   // Job shapes, taken at the start of each context's fill
   logic   [CONTEXTS-1:0][         ROW_W-1:0] last_row_q;
-  logic   [CONTEXTS-1:0][           M_W-1:0] last_antenna_q;
-  logic   [CONTEXTS-1:0][SAMPLE_SHIFT_W-1:0] shift_q;
+  logic   [CONTEXTS-1:0][NBANKS_MAX-1:0][           M_W-1:0] last_antenna_q;
+  logic   [CONTEXTS-1:0][NBANKS_MAX-1:0][SAMPLE_SHIFT_W-1:0] shift_q;
 
   // Owner queue, frame position and the fills waiting for their frames
   owner_t [CONTEXTS-1:0]                     owner_q;
   owner_t [CONTEXTS-1:0]                     owner_next;
+  frames_t [CONTEXTS-1:0]                    frames_q;
+  frames_t [CONTEXTS-1:0]                    frames_next;
+  ap_bank_t                                  head_ap_q;
+  logic                                      head_next_frame;
   drops_t                                    tail_drops_q;
   drops_t                                    tail_drops_next;
   logic                                      head_removed;
@@ -111,6 +121,8 @@ module dmn_stream_rx
   ctx_t                                      head_ctx;
   logic                                      head_drop;
   logic                                      head_deliver;
+  logic                                      head_final;
+  logic   [           M_W-1:0]               head_last_antenna;
   logic                                      drops_any;
   logic                                      beat_accept;
   logic                                      beat_take;
@@ -128,6 +140,7 @@ module dmn_stream_rx
   logic   [         ROW_W-1:0]               beat_row_q;
   logic                                      beat_antenna_end_q;
   logic   [      STREAM_W-1:0]               beat_data_q;
+  logic   [SAMPLE_SHIFT_W-1:0]               beat_shift_q;
   logic   [CONTEXTS-1:0]                     fill_error_q;
   rounded_t                                  beat_re;
   rounded_t                                  beat_im;
@@ -139,19 +152,31 @@ module dmn_stream_rx
         last_antenna_q[c] <= '0;
         shift_q[c]        <= '0;
       end else if (fill_start[c]) begin
-        last_row_q[c]     <= ROW_W'(job_params[c].sig_len - L_W'(1));
-        last_antenna_q[c] <= job_params[c].num_antennas - M_W'(1);
-        shift_q[c]        <= job_params[c].sample_shift[SAMPLE_SHIFT_W-1:0];
+        last_row_q[c] <= ROW_W'(job_params[c].sig_len - L_W'(1));
+        // An ordinary job has the descriptor's values as its one AP
+        for (int unsigned ap = 0; ap < NBANKS_MAX; ap++) begin
+          if (job_params[c].num_aps == '0) begin
+            last_antenna_q[c][ap] <= job_params[c].num_antennas - M_W'(1);
+            shift_q[c][ap]        <= job_params[c].sample_shift[SAMPLE_SHIFT_W-1:0];
+          end else begin
+            last_antenna_q[c][ap] <= job_params[c].aps[ap].num_antennas - M_W'(1);
+            shift_q[c][ap]        <= job_params[c].aps[ap].sample_shift[SAMPLE_SHIFT_W-1:0];
+          end
+        end
       end
     end
   end
 
-  // Head of the queue: a run of drops, or the frame of the first owner
+  // Head of the queue: a run of drops, or the next frame of the first
+  // owner. A frame goes only to a job that holds its banks.
   assign head_ctx     = owner_q[0].ctx;
   assign head_drop    = owner_q[0].valid ? (owner_q[0].drops != '0) : (tail_drops_q != '0);
   assign head_deliver = owner_q[0].valid && (owner_q[0].drops == '0);
-  assign frame_open   = head_deliver && fill_q[head_ctx];
+  assign head_final   = (frames_q[0] == frames_t'(1));
+  assign head_last_antenna = last_antenna_q[head_ctx][head_ap_q];
+  assign frame_open   = head_deliver && fill_q[head_ctx] && banks_held[head_ctx];
   assign frame_ctx    = head_ctx;
+  assign frame_ap     = head_ap_q;
   assign frame_row    = row_q;
 
   always_comb begin
@@ -174,11 +199,11 @@ module dmn_stream_rx
   assign beat_drop_last = beat_accept && stream_enable && head_drop && port_last;
 
   assign row_end        = (row_q == last_row_q[head_ctx]);
-  assign frame_end      = row_end && (antenna_q == last_antenna_q[head_ctx]);
+  assign frame_end      = row_end && (antenna_q == head_last_antenna);
   assign frame_early    = port_last && !frame_end;
   assign frame_missing  = frame_end && !port_last;
 
-  // With two contexts a job gives up its frame at its flush, so that the
+  // With two contexts a job gives up its frames at its flush, so that the
   // rest of the frame is dropped while the job drains and the other
   // context's frame is not held up. One context keeps release 1.0's owed
   // count, which grows only at the completion.
@@ -189,22 +214,26 @@ module dmn_stream_rx
   end
 
   // Queue update, in this order: the head's tlast, the ends of jobs, the
-  // push. A job that ends hands its place to a drop, merged with the drops
-  // ahead of it into the next owner or the tail.
+  // push. A job that ends hands its place to its unfinished frames as drops,
+  // merged with the drops ahead of it into the next owner or the tail.
   always_comb begin
-    owner_t owners[CONTEXTS+1];
-    drops_t tail;
-    logic   removed;
-    logic   placed;
+    owner_t  owners[CONTEXTS+1];
+    frames_t frames[CONTEXTS+1];
+    drops_t  tail;
+    logic    removed;
+    logic    placed;
 
     for (int unsigned index = 0; index < CONTEXTS; index++) begin
       owners[index] = owner_q[index];
+      frames[index] = frames_q[index];
     end
     owners[CONTEXTS] = '0;
+    frames[CONTEXTS] = '0;
     tail = tail_drops_q;
     removed = 1'b0;
     placed = 1'b0;
     head_removed = 1'b0;
+    head_next_frame = 1'b0;
 
     // Head
     if (beat_drop_last) begin
@@ -215,10 +244,16 @@ module dmn_stream_rx
       end
     end
     if (beat_take && port_last) begin
-      for (int unsigned index = 0; index < CONTEXTS; index++) begin
-        owners[index] = owners[index+1];
+      if (head_final) begin
+        for (int unsigned index = 0; index < CONTEXTS; index++) begin
+          owners[index] = owners[index+1];
+          frames[index] = frames[index+1];
+        end
+        head_removed = 1'b1;
+      end else begin
+        frames[0] = frames[0] - frames_t'(1);
+        head_next_frame = 1'b1;
       end
-      head_removed = 1'b1;
     end
 
     // Ends of jobs
@@ -231,13 +266,15 @@ module dmn_stream_rx
           head_removed |= (index == 0);
           if (owners[index+1].valid) begin
             owners[index+1].drops = drops_add(owners[index+1].drops,
-                                              drops_add(owners[index].drops, DROPS_W'(1)));
+                                              drops_add(owners[index].drops,
+                                                        DROPS_W'(frames[index])));
           end else begin
-            tail = drops_add(tail, drops_add(owners[index].drops, DROPS_W'(1)));
+            tail = drops_add(tail, drops_add(owners[index].drops, DROPS_W'(frames[index])));
           end
         end
         if (removed) begin
           owners[index] = owners[index+1];
+          frames[index] = frames[index+1];
         end
       end
     end
@@ -245,7 +282,7 @@ module dmn_stream_rx
     // Push
     if (frame_push && stream_enable) begin
       if (frame_push_drop) begin
-        tail = drops_add(tail, DROPS_W'(1));
+        tail = drops_add(tail, DROPS_W'(frame_push_count));
       end else begin
         placed = 1'b0;
         for (int unsigned index = 0; index < CONTEXTS; index++) begin
@@ -254,6 +291,7 @@ module dmn_stream_rx
             owners[index].valid = 1'b1;
             owners[index].ctx = frame_push_ctx;
             owners[index].drops = tail;
+            frames[index] = frame_push_count;
             tail = '0;
           end
         end
@@ -268,8 +306,10 @@ module dmn_stream_rx
       tail = '0;
     end
 
+    // A removed entry keeps no count
     for (int unsigned index = 0; index < CONTEXTS; index++) begin
-      owner_next[index] = owners[index];
+      owner_next[index]  = owners[index];
+      frames_next[index] = owners[index].valid ? frames[index] : '0;
     end
     tail_drops_next = tail;
   end
@@ -277,19 +317,27 @@ module dmn_stream_rx
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       owner_q      <= '0;
+      frames_q     <= '0;
       tail_drops_q <= '0;
     end else begin
       owner_q      <= owner_next;
+      frames_q     <= frames_next;
       tail_drops_q <= tail_drops_next;
     end
   end
 
-  // Frame position of the head owner
+  // Frame position of the head owner: its AP, antenna and row
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      head_ap_q <= '0;
       row_q     <= '0;
       antenna_q <= '0;
     end else if (head_removed) begin
+      head_ap_q <= '0;
+      row_q     <= '0;
+      antenna_q <= '0;
+    end else if (head_next_frame) begin
+      head_ap_q <= head_ap_q + ap_bank_t'(1);
       row_q     <= '0;
       antenna_q <= '0;
     end else if (beat_take) begin
@@ -302,7 +350,8 @@ module dmn_stream_rx
     end
   end
 
-  // A context takes beats from its fill start to its frame's last beat
+  // A context takes beats from its fill start to its last frame's last
+  // beat, or to the beat that breaks a frame's framing
   for (genvar c = 0; c < CONTEXTS; c++) begin : g_fill
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -311,7 +360,8 @@ module dmn_stream_rx
         fill_q[c] <= 1'b0;
       end else if (fill_start[c]) begin
         fill_q[c] <= stream_enable;
-      end else if (beat_take && (head_ctx == ctx_t'(c)) && (frame_end || port_last)) begin
+      end else if (beat_take && (head_ctx == ctx_t'(c))
+                   && (frame_early || frame_missing || (frame_end && head_final))) begin
         fill_q[c] <= 1'b0;
       end
     end
@@ -339,12 +389,13 @@ module dmn_stream_rx
       beat_row_q         <= row_q;
       beat_antenna_end_q <= row_end;
       beat_data_q        <= port_data;
+      beat_shift_q       <= shift_q[head_ctx][head_ap_q];
     end
   end
 
   // Scaling
-  assign beat_re = round_part(beat_data_q[STREAM_PART_W-1:0], shift_q[beat_ctx_q]);
-  assign beat_im = round_part(beat_data_q[STREAM_W-1:STREAM_PART_W], shift_q[beat_ctx_q]);
+  assign beat_re = round_part(beat_data_q[STREAM_PART_W-1:0], beat_shift_q);
+  assign beat_im = round_part(beat_data_q[STREAM_W-1:STREAM_PART_W], beat_shift_q);
 
   assign sample_valid = beat_valid_q;
   assign sample_ctx = beat_ctx_q;

@@ -76,6 +76,8 @@ module dmn_top_sample
   logic        frame_push;
   logic        frame_push_drop;
   ctx_t        frame_push_ctx;
+  logic [AP_WORD_B_W-1:0] frame_push_count;
+  logic [CONTEXTS-1:0] banks_held;
 
   // The Σ_y read client and the Σ_y write port stay idle in this variant
   logic        source_req_valid;
@@ -88,7 +90,7 @@ module dmn_top_sample
   logic [DATA_W-1:0]  source_data;
   logic        source_data_last;
   logic        source_sy_wr_valid;
-  ctx_t        source_sy_wr_ctx;
+  ap_bank_t    source_sy_wr_bank;
   logic [WL_W-1:0]    source_sy_wr_wordline;
   sy_line_t    source_sy_wr_line;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -101,7 +103,7 @@ module dmn_top_sample
   assign source_req_beats      = '0;
   assign source_data_ready     = 1'b1;
   assign source_sy_wr_valid    = 1'b0;
-  assign source_sy_wr_ctx      = '0;
+  assign source_sy_wr_bank     = '0;
   assign source_sy_wr_wordline = '0;
   assign source_sy_wr_line     = '0;
   assign read_client_unused    = ^{source_req_ready, source_data_valid, source_data,
@@ -126,6 +128,7 @@ module dmn_top_sample
   logic        builder_busy;
   logic        frame_open;
   ctx_t        frame_ctx;
+  ap_bank_t    frame_ap;
   logic [ROW_W-1:0] frame_row;
   logic        frame_room;
   logic        frame_room_next;
@@ -144,7 +147,11 @@ module dmn_top_sample
   logic [CONTEXTS-1:0] ctx_fill_done;
   logic [CONTEXTS-1:0] ctx_fill_saturated;
   logic [CONTEXTS-1:0] ctx_fill_error;
+  // read by the builder's checker only
+  /* verilator lint_off UNUSEDSIGNAL */
   ctx_t        builder_flags_ctx;
+  /* verilator lint_on UNUSEDSIGNAL */
+  ap_bank_t    builder_flags_bank;
   logic        builder_window_valid;
   logic [FRAME_WINDOW_W-1:0] builder_window;
   logic        engine_blocked;
@@ -224,7 +231,7 @@ module dmn_top_sample
     .source_data           (source_data),
     .source_data_last      (source_data_last),
     .source_sy_wr_valid    (source_sy_wr_valid),
-    .source_sy_wr_ctx      (source_sy_wr_ctx),
+    .source_sy_wr_bank     (source_sy_wr_bank),
     .source_sy_wr_wordline (source_sy_wr_wordline),
     .source_sy_wr_line     (source_sy_wr_line),
     .source_stream_enable  (stream_enable),
@@ -232,11 +239,13 @@ module dmn_top_sample
     .source_frame_push     (frame_push),
     .source_frame_push_drop(frame_push_drop),
     .source_frame_push_ctx (frame_push_ctx),
+    .source_frame_push_count(frame_push_count),
+    .source_banks_held     (banks_held),
     .source_fill_error     (ctx_fill_error),
     .source_token          (builder_token),
     .source_y_bank         (builder_y_bank),
     .source_flags_clear    (builder_flags_clear),
-    .source_flags_ctx      (builder_flags_ctx),
+    .source_flags_bank     (builder_flags_bank),
     .source_write_last     (engine_write_last),
     .source_saturated      (engine_saturated),
     .source_window_valid   (builder_window_valid),
@@ -283,10 +292,13 @@ module dmn_top_sample
     .frame_push         (frame_push),
     .frame_push_drop    (frame_push_drop),
     .frame_push_ctx     (frame_push_ctx),
+    .frame_push_count   (frame_push_count),
+    .banks_held         (banks_held),
     .frame_room         (frame_room),
     .frame_room_next    (frame_room_next),
     .frame_open         (frame_open),
     .frame_ctx          (frame_ctx),
+    .frame_ap           (frame_ap),
     .frame_row          (frame_row),
     .port_valid         (port_valid),
     .port_data          (port_data),
@@ -314,6 +326,7 @@ module dmn_top_sample
     .job_flush          (ctx_job_flush),
     .frame_open         (frame_open),
     .frame_ctx          (frame_ctx),
+    .frame_ap           (frame_ap),
     .frame_row          (frame_row),
     .frame_room         (frame_room),
     .frame_room_next    (frame_room_next),
@@ -328,6 +341,7 @@ module dmn_top_sample
     .src_y_bank         (builder_y_bank),
     .src_flags_clear    (builder_flags_clear),
     .src_flags_ctx      (builder_flags_ctx),
+    .src_flags_bank     (builder_flags_bank),
     .src_write_last     (engine_write_last),
     .src_saturated      (engine_saturated),
     .src_window_valid   (builder_window_valid),

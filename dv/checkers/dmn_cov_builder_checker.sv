@@ -1,4 +1,5 @@
-// Covariance builder rules: y bank reuse, pass timing, token order and the arbiter's window
+// Covariance builder rules: y bank reuse, pass timing, token order, frames in AP order and the
+// arbiter's window
 /* verilator lint_off BLKSEQ */
 /* verilator lint_off PROCASSINIT */
 /* verilator lint_off SYNCASYNCNET */
@@ -16,6 +17,7 @@ module dmn_cov_builder_checker
   input logic          [CONTEXTS-1:0]       job_flush,
   input logic                               frame_begin,
   input ctx_t                               frame_ctx,
+  input ap_bank_t                           frame_ap,
   input logic                               sample_valid,
   input ctx_t                               sample_ctx,
   input logic          [ROW_W-1:0]          sample_row,
@@ -24,6 +26,7 @@ module dmn_cov_builder_checker
   input token_t                             src_token,
   input logic                               src_flags_clear,
   input ctx_t                               src_flags_ctx,
+  input ap_bank_t                           src_flags_bank,
   input logic                               src_write_last,
   input logic                               src_window_valid,
   input logic          [FRAME_WINDOW_W-1:0] src_window,
@@ -38,6 +41,7 @@ module dmn_cov_builder_checker
   // A pass whose last write the engine has yet to report
   typedef struct {
     int     ctx;
+    int     ap;
     logic   scale;
     int     bank;
     longint start;
@@ -60,22 +64,40 @@ module dmn_cov_builder_checker
   pass_t       inflight_q[$];
   longint      free_until_q;
 
-  // Per context
+  // Per context, and per frame (AP) of its job
   logic        filling_q[CONTEXTS];
   int unsigned rows_q[CONTEXTS];
-  int unsigned antennas_q[CONTEXTS];
-  int unsigned build_writes_q[CONTEXTS];
+  int unsigned frames_q[CONTEXTS];
+  int unsigned begun_q[CONTEXTS];
+  int unsigned antennas_q[CONTEXTS][NBANKS_MAX];
+  int unsigned build_writes_q[CONTEXTS][NBANKS_MAX];
   logic        building_q[CONTEXTS];
-  logic        scale_issued_q[CONTEXTS];
-  logic        scale_written_q[CONTEXTS];
+  logic        scale_issued_q[CONTEXTS][NBANKS_MAX];
+  logic        scale_written_q[CONTEXTS][NBANKS_MAX];
 
   int unsigned rows;
   int unsigned wordlines;
   int unsigned position;
   int          token_ctx;
+  int          token_ap;
   token_t      expected;
 
+  // AP of a context's bank, the inverse of job_bank
+  function automatic int bank_ap(input int c, input int bank);
+    return (c == 0) ? bank : int'(NBANKS) - 1 - bank;
+  endfunction
+
+  function automatic logic frames_scaled(input int c);
+    for (int ap = 0; ap < int'(frames_q[c]); ap++) begin
+      if (!scale_written_q[c][ap]) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
   assign token_ctx = int'(src_token.ctx);
+  assign token_ap  = bank_ap(token_ctx, int'(src_token.ap_bank));
   assign rows = rows_q[token_ctx];
   assign wordlines = (rows < HALF) ? rows : HALF;
   assign position = in_pass_q ? wordline_q : 0;
@@ -113,13 +135,17 @@ module dmn_cov_builder_checker
       free_until_q     = 0;
       inflight_q.delete();
       for (int c = 0; c < CONTEXTS; c++) begin
-        filling_q[c]       = 1'b0;
-        rows_q[c]          = 0;
-        antennas_q[c]      = 0;
-        build_writes_q[c]  = 0;
-        building_q[c]      = 1'b0;
-        scale_issued_q[c]  = 1'b0;
-        scale_written_q[c] = 1'b0;
+        filling_q[c]  = 1'b0;
+        rows_q[c]     = 0;
+        frames_q[c]   = 0;
+        begun_q[c]    = 0;
+        building_q[c] = 1'b0;
+        for (int ap = 0; ap < NBANKS_MAX; ap++) begin
+          antennas_q[c][ap]      = 0;
+          build_writes_q[c][ap]  = 0;
+          scale_issued_q[c][ap]  = 1'b0;
+          scale_written_q[c][ap] = 1'b0;
+        end
       end
     end else begin
       antenna_landed_q = sample_valid && sample_antenna_end && !job_flush[sample_ctx];
@@ -142,6 +168,14 @@ module dmn_cov_builder_checker
       end
 
       if (frame_begin) begin
+        frames_in_order : assert ((int'(frame_ap) == begun_q[frame_ctx])
+                                  && (begun_q[frame_ctx] < frames_q[frame_ctx]))
+        else begin
+          failures++;
+          $error("dmn_cov_builder_checker: frame of AP %0d begun for context %0d after %0d of %0d",
+                 frame_ap, frame_ctx, begun_q[frame_ctx], frames_q[frame_ctx]);
+        end
+        begun_q[frame_ctx]++;
         frame_q++;
         pending_q = '0;
         building_q[frame_ctx] = 1'b1;
@@ -164,11 +198,12 @@ module dmn_cov_builder_checker
             pass_written_q[src_token.bank] = 1'b0;
             pending_q[src_token.bank]      = 1'b0;
           end else begin
-            scale_issued_q[token_ctx] = 1'b1;
+            scale_issued_q[token_ctx][token_ap % NBANKS_MAX] = 1'b1;
           end
         end
         if (src_token.last) begin
-          inflight_q.push_back('{ctx: token_ctx, scale: src_token.mode == PASS_SCALE,
+          inflight_q.push_back('{ctx: token_ctx, ap: token_ap % NBANKS_MAX,
+                                 scale: src_token.mode == PASS_SCALE,
                                  bank: int'(src_token.bank),
                                  start: pass_start_q[src_token.bank]});
         end
@@ -179,13 +214,13 @@ module dmn_cov_builder_checker
         pass_t done;
         done = inflight_q.pop_front();
         if (done.scale) begin
-          scale_written_q[done.ctx] = 1'b1;
+          scale_written_q[done.ctx][done.ap] = 1'b1;
         end else begin
-          build_writes_q[done.ctx]++;
+          build_writes_q[done.ctx][done.ap]++;
           if (pass_start_q[done.bank] == done.start) begin
             pass_written_q[done.bank] = 1'b1;
           end
-          if (build_writes_q[done.ctx] == antennas_q[done.ctx]) begin
+          if (build_writes_q[done.ctx][done.ap] == antennas_q[done.ctx][done.ap]) begin
             building_q[done.ctx] = 1'b0;
           end
         end
@@ -210,13 +245,18 @@ module dmn_cov_builder_checker
             end
           end
         end else if (fill_start[c]) begin
-          filling_q[c]       = 1'b1;
-          rows_q[c]          = int'(job_params[c].sig_len);
-          antennas_q[c]      = int'(job_params[c].num_antennas);
-          build_writes_q[c]  = 0;
-          building_q[c]      = 1'b0;
-          scale_issued_q[c]  = 1'b0;
-          scale_written_q[c] = 1'b0;
+          filling_q[c]  = 1'b1;
+          rows_q[c]     = int'(job_params[c].sig_len);
+          frames_q[c]   = (job_params[c].num_aps == '0) ? 1 : int'(job_params[c].num_aps);
+          begun_q[c]    = 0;
+          building_q[c] = 1'b0;
+          for (int ap = 0; ap < NBANKS_MAX; ap++) begin
+            antennas_q[c][ap] = (job_params[c].num_aps == '0) ? int'(job_params[c].num_antennas)
+                                : int'(job_params[c].aps[ap].num_antennas);
+            build_writes_q[c][ap]  = 0;
+            scale_issued_q[c][ap]  = 1'b0;
+            scale_written_q[c][ap] = 1'b0;
+          end
         end else if (fill_done[c]) begin
           filling_q[c] = 1'b0;
         end
@@ -234,13 +274,27 @@ module dmn_cov_builder_checker
   endfunction
 
   // Proved on the builder in dv/formal, with token_order and done_after_scale
+  // The flags cleared are those of the bank of the frame just begun
   flags_clear_in_fill: assert property (@(posedge clk) disable iff (!rst_n)
-    src_flags_clear |-> filling_q[src_flags_ctx]
-                        && !(src_token.valid && (src_token.ctx == src_flags_ctx)))
+    src_flags_clear |-> filling_q[src_flags_ctx] && (begun_q[src_flags_ctx] != 0)
+                        && (src_flags_bank == job_bank(src_flags_ctx,
+                                                       ap_bank_t'(begun_q[src_flags_ctx] - 1)))
+                        && !(src_token.valid && (src_token.ap_bank == src_flags_bank)))
     else begin
       failures++;
-      $error("dmn_cov_builder_checker: Σ⁻¹ flags of context %0d cleared outside its fill or during its pass",
-             src_flags_ctx);
+      $error("dmn_cov_builder_checker: Σ⁻¹ flags of bank %0d (context %0d) cleared outside its frame or during its pass",
+             src_flags_bank, src_flags_ctx);
+    end
+
+  // Every token carries the bank of its frame's AP; a build pass is of the
+  // frame begun last
+  token_bank: assert property (@(posedge clk) disable iff (!rst_n)
+    src_token.valid |-> (token_ap >= 0) && (token_ap < int'(frames_q[token_ctx]))
+                        && ((src_token.mode != PASS_BUILD) || (token_ap + 1 == int'(begun_q[token_ctx]))))
+    else begin
+      failures++;
+      $error("dmn_cov_builder_checker: token of context %0d in bank %0d (AP %0d), %0d frames begun",
+             token_ctx, src_token.ap_bank, token_ap, begun_q[token_ctx]);
     end
 
   // Sample r of a bank stays until L + r cycles after the first token of
@@ -302,18 +356,22 @@ module dmn_cov_builder_checker
       $error("dmn_cov_builder_checker: token mode %0d", src_token.mode);
     end
 
-  // One scale pass after M build writes, and the fill is done after its write
+  // One scale pass a frame after its M_i build writes, and the fill is done
+  // after the last frame's scale write
   scale_after_builds: assert property (@(posedge clk) disable iff (!rst_n)
     src_token.valid && src_token.first && (src_token.mode == PASS_SCALE)
-    |-> !scale_issued_q[token_ctx] && (build_writes_q[token_ctx] == antennas_q[token_ctx]))
+    |-> !scale_issued_q[token_ctx][token_ap % NBANKS_MAX]
+        && (build_writes_q[token_ctx][token_ap % NBANKS_MAX]
+            == antennas_q[token_ctx][token_ap % NBANKS_MAX]))
     else begin
       failures++;
-      $error("dmn_cov_builder_checker: scale pass of context %0d after %0d build writes", token_ctx,
-             build_writes_q[token_ctx]);
+      $error("dmn_cov_builder_checker: scale pass of context %0d AP %0d after %0d build writes",
+             token_ctx, token_ap, build_writes_q[token_ctx][token_ap % NBANKS_MAX]);
     end
 
   build_after_scale: assert property (@(posedge clk) disable iff (!rst_n)
-    src_token.valid && (src_token.mode == PASS_BUILD) |-> !scale_issued_q[token_ctx])
+    src_token.valid && (src_token.mode == PASS_BUILD)
+    |-> !scale_issued_q[token_ctx][token_ap % NBANKS_MAX])
     else begin
       failures++;
       $error("dmn_cov_builder_checker: build pass of context %0d after its scale pass", token_ctx);
@@ -321,7 +379,7 @@ module dmn_cov_builder_checker
 
   for (genvar c = 0; c < CONTEXTS; c++) begin : g_context
     done_after_scale: assert property (@(posedge clk) disable iff (!rst_n)
-      fill_done[c] |-> scale_written_q[c] && filling_q[c])
+      fill_done[c] |-> frames_scaled(c) && filling_q[c])
       else begin
         failures++;
         $error("dmn_cov_builder_checker: fill of context %0d done before its scale pass's last write",
@@ -364,6 +422,9 @@ module dmn_cov_builder_checker
 
   cover_window_released : cover property (@(posedge clk) disable iff (!rst_n)
     window_release ##1 !window_release);
+
+  cover_later_frame : cover property (@(posedge clk) disable iff (!rst_n)
+    frame_begin && (frame_ap != '0));
 
   cover_window_used : cover property (@(posedge clk) disable iff (!rst_n)
     src_token.valid && src_token.first && (cycle == free_until_q));

@@ -32,6 +32,10 @@ bind dmn_stream_rx dmn_stream_rx_checker #(
   .frame_push         (frame_push),
   .frame_push_drop    (frame_push_drop),
   .frame_push_ctx     (frame_push_ctx),
+  .frame_push_count   (frame_push_count),
+  .banks_held         (banks_held),
+  .frame_ctx          (frame_ctx),
+  .frame_ap           (frame_ap),
   .frame_room         (frame_room),
   .frame_room_next    (frame_room_next),
   .port_valid         (port_valid),
@@ -43,6 +47,7 @@ bind dmn_stream_rx dmn_stream_rx_checker #(
   .sample_antenna_end (sample_antenna_end),
   .fill_error         (fill_error),
   .owners             (owner_q),
+  .owner_frames       (frames_q),
   .tail_drops         (tail_drops_q)
 );
 
@@ -56,6 +61,7 @@ bind dmn_cov_builder dmn_cov_builder_checker #(
   .job_flush          (job_flush),
   .frame_begin        (frame_begin),
   .frame_ctx          (frame_ctx),
+  .frame_ap           (frame_ap),
   .sample_valid       (sample_valid),
   .sample_ctx         (sample_ctx),
   .sample_row         (sample_row),
@@ -64,6 +70,7 @@ bind dmn_cov_builder dmn_cov_builder_checker #(
   .src_token          (src_token),
   .src_flags_clear    (src_flags_clear),
   .src_flags_ctx      (src_flags_ctx),
+  .src_flags_bank     (src_flags_bank),
   .src_write_last     (src_write_last),
   .src_window_valid   (src_window_valid),
   .src_window         (src_window),

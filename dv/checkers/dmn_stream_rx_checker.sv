@@ -1,5 +1,5 @@
-// Stream front end rules: frame owners in job order, ready for the port register's beat, and no
-// beat lost while a context fills
+// Stream front end rules: frame owners in job order, each with its count of frames, ready for the
+// port register's beat, and no beat lost while a context fills
 /* verilator lint_off BLKSEQ */
 /* verilator lint_off PROCASSINIT */
 /* verilator lint_off SYNCASYNCNET */
@@ -22,6 +22,10 @@ module dmn_stream_rx_checker
   input logic                                frame_push,
   input logic                                frame_push_drop,
   input ctx_t                                frame_push_ctx,
+  input logic        [AP_WORD_B_W-1:0]       frame_push_count,
+  input logic        [CONTEXTS-1:0]          banks_held,
+  input ctx_t                                frame_ctx,
+  input ap_bank_t                            frame_ap,
   input logic                                frame_room,
   input logic                                frame_room_next,
   input logic                                port_valid,
@@ -33,6 +37,7 @@ module dmn_stream_rx_checker
   input logic                                sample_antenna_end,
   input logic        [CONTEXTS-1:0]          fill_error,
   input logic        [CONTEXTS-1:0][OWNER_W-1:0] owners,
+  input logic        [CONTEXTS-1:0][AP_WORD_B_W-1:0] owner_frames,
   input logic        [DROPS_W-1:0]           tail_drops
 );
 
@@ -41,11 +46,13 @@ module dmn_stream_rx_checker
   // Failures seen, for testbenches that count them
   int unsigned failures = 0;
 
-  // Our own account: one entry a frame, in job order, each a context or a drop
+  // Our own account: one entry a frame, in job order, each a context or a
+  // drop, and the AP of each context's next frame
   int          frames_q[$];
   logic        fill_q[CONTEXTS];
-  int unsigned frame_beats_q[CONTEXTS];
+  int unsigned frame_beats_q[CONTEXTS][NBANKS_MAX];
   int unsigned rows_q[CONTEXTS];
+  int unsigned ap_q[CONTEXTS];
   int unsigned beat_q;
   int          head_q;
   logic        take_q;
@@ -66,8 +73,8 @@ module dmn_stream_rx_checker
   int unsigned run_longest;
 
   assign head           = head_q;
-  assign head_fill      = (head >= 0) && fill_q[head];
-  assign frame_beats    = (head >= 0) ? frame_beats_q[head] : 0;
+  assign head_fill      = (head >= 0) && fill_q[head] && banks_held[head];
+  assign frame_beats    = (head >= 0) ? frame_beats_q[head][ap_q[head] % NBANKS_MAX] : 0;
   assign ready_expected = !stream_enable || (head == DROP) || (head_fill && frame_room);
   assign wanted_expected = (head == DROP) || (head_fill && frame_room_next);
   assign accept         = port_valid && port_ready;
@@ -75,27 +82,37 @@ module dmn_stream_rx_checker
   assign drop_last      = accept && stream_enable && (head == DROP) && port_last;
   assign frame_last     = (beat_q + 1 == frame_beats);
 
-  // Owners and drop counts as the front end keeps them
-  function automatic logic [CONTEXTS-1:0][OWNER_W-1:0] packed_owners(output int tail,
-                                                                     output int longest);
+  // Owners, their frame counts and drop counts as the front end keeps them.
+  // A job's frames follow each other, so a run of one context is one owner.
+  function automatic logic [CONTEXTS-1:0][OWNER_W-1:0] packed_owners(
+      output logic [CONTEXTS-1:0][AP_WORD_B_W-1:0] counts, output int tail, output int longest);
     logic [CONTEXTS-1:0][OWNER_W-1:0] result;
     int                               slot;
     int                               run;
+    int                               last;
     result  = '0;
+    counts  = '0;
     slot    = 0;
     run     = 0;
     longest = 0;
+    last    = DROP;
     foreach (frames_q[index]) begin
       if (frames_q[index] == DROP) begin
         run++;
         longest = (run > longest) ? run : longest;
+      end else if ((frames_q[index] == last) && (run == 0)) begin
+        if ((slot > 0) && (slot <= CONTEXTS)) begin
+          counts[slot-1] = counts[slot-1] + 1'b1;
+        end
       end else begin
         if (slot < CONTEXTS) begin
           result[slot] = {1'b1, ctx_t'(frames_q[index]), DROPS_W'(run)};
+          counts[slot] = AP_WORD_B_W'(1);
         end
         slot++;
         run = 0;
       end
+      last = frames_q[index];
     end
     tail = run;
     return result;
@@ -111,6 +128,7 @@ module dmn_stream_rx_checker
   endfunction
 
   logic [CONTEXTS-1:0][OWNER_W-1:0] owners_expected;
+  logic [CONTEXTS-1:0][AP_WORD_B_W-1:0] counts_expected;
   int                               tail_expected;
 
   always @(posedge clk or negedge rst_n) begin
@@ -118,13 +136,17 @@ module dmn_stream_rx_checker
       frames_q.delete();
       for (int c = 0; c < CONTEXTS; c++) begin
         fill_q[c]           = 1'b0;
-        frame_beats_q[c]    = 0;
         rows_q[c]           = 1;
+        ap_q[c]             = 0;
+        for (int ap = 0; ap < NBANKS_MAX; ap++) begin
+          frame_beats_q[c][ap] = 0;
+        end
         start_disabled_q[c] = 1'b0;
       end
       beat_q         = 0;
       head_q         = DROP - 1;
       owners_expected = '0;
+      counts_expected = '0;
       tail_expected  = 0;
       run_longest    = 0;
       take_q         = 1'b0;
@@ -147,22 +169,25 @@ module dmn_stream_rx_checker
       take_bad_q     = port_last != frame_last_now;
       take_row_end_q = take_now && (((beat_q + 1) % rows_q[head_now]) == 0);
 
-      // Head frame
+      // Head frame. The context keeps filling only into the next frame of its job.
       if (take_now) begin
         beat_q++;
-        if (port_last || frame_last_now) begin
-          fill_q[head_now] = 1'b0;
-        end
         if (port_last) begin
           frames_q.pop_front();
+          ap_q[head_now]++;
+          beat_q = 0;
+        end
+        if ((port_last != frame_last_now)
+            || (port_last && ((frames_q.size() == 0) || (frames_q[0] != head_now)))) begin
+          fill_q[head_now] = 1'b0;
         end
       end
       if (drop_last_now) begin
         frames_q.pop_front();
       end
 
-      // A job that ends turns its own frame into a drop, with two contexts
-      // already at its flush
+      // A job that ends turns its unfinished frames into drops, with two
+      // contexts already at its flush
       for (int c = 0; c < CONTEXTS; c++) begin
         if (job_end[c] || ((CONTEXTS > 1) && job_flush[c])) begin
           foreach (frames_q[index]) begin
@@ -173,16 +198,27 @@ module dmn_stream_rx_checker
         end
       end
 
-      // Each context owns at most one frame, pushed after its previous job ended
+      // Each context owns the frames of at most one job, pushed after its
+      // previous job ended. A job that holds banks has at most NBANKS frames.
       if (frame_push && stream_enable) begin
+        push_counted : assert ((frame_push_count != '0)
+                               && (frame_push_drop || (frame_push_count <= NBANKS)))
+        else begin
+          failures++;
+          $error("dmn_stream_rx_checker: push of %0d frames, drop %0d", frame_push_count,
+                 frame_push_drop);
+        end
         if (!frame_push_drop) begin
           one_frame_each : assert (!owns_frame(int'(frame_push_ctx)))
           else begin
             failures++;
-            $error("dmn_stream_rx_checker: second frame pushed for context %0d", frame_push_ctx);
+            $error("dmn_stream_rx_checker: second job's frames pushed for context %0d",
+                   frame_push_ctx);
           end
         end
-        frames_q.push_back(frame_push_drop ? DROP : int'(frame_push_ctx));
+        for (int frame = 0; frame < int'(frame_push_count); frame++) begin
+          frames_q.push_back(frame_push_drop ? DROP : int'(frame_push_ctx));
+        end
       end
 
       // Nothing is dropped while the stream is disabled
@@ -199,9 +235,14 @@ module dmn_stream_rx_checker
         if (job_flush[c]) begin
           fill_q[c] = 1'b0;
         end else if (fill_start[c]) begin
-          fill_q[c]        = stream_enable;
-          rows_q[c]        = int'(job_params[c].sig_len);
-          frame_beats_q[c] = int'(job_params[c].sig_len) * int'(job_params[c].num_antennas);
+          fill_q[c] = stream_enable;
+          rows_q[c] = int'(job_params[c].sig_len);
+          ap_q[c]   = 0;
+          for (int ap = 0; ap < NBANKS_MAX; ap++) begin
+            frame_beats_q[c][ap] = int'(job_params[c].sig_len)
+                * ((job_params[c].num_aps == '0) ? int'(job_params[c].num_antennas)
+                                                 : int'(job_params[c].aps[ap].num_antennas));
+          end
         end
       end
 
@@ -210,7 +251,7 @@ module dmn_stream_rx_checker
         beat_q = 0;
       end
       head_q = (frames_q.size() != 0) ? frames_q[0] : DROP - 1;
-      owners_expected = packed_owners(tail_expected, run_longest);
+      owners_expected = packed_owners(counts_expected, tail_expected, run_longest);
     end
   end
 
@@ -296,12 +337,21 @@ module dmn_stream_rx_checker
   // The owner queue follows our account: owners in job order, the drops
   // ahead of each, and the drops after the last, none held at the maximum
   owner_queue: assert property (@(posedge clk) disable iff (!rst_n)
-    (owners == owners_expected) && (int'(tail_drops) == tail_expected)
-    && (run_longest < 2 ** DROPS_W - 1))
+    (owners == owners_expected) && (owner_frames == counts_expected)
+    && (int'(tail_drops) == tail_expected) && (run_longest < 2 ** DROPS_W - 1))
     else begin
       failures++;
-      $error("dmn_stream_rx_checker: owners %h tail %0d, expected %h tail %0d", owners,
-             tail_drops, owners_expected, tail_expected);
+      $error("dmn_stream_rx_checker: owners %h frames %h tail %0d, expected %h frames %h tail %0d",
+             owners, owner_frames, tail_drops, owners_expected, counts_expected, tail_expected);
+    end
+
+  // A frame flows in AP order, and never to a job that does not hold its banks
+  frame_in_order: assert property (@(posedge clk) disable iff (!rst_n)
+    take |-> (int'(frame_ctx) == head) && (int'(frame_ap) == ap_q[head]) && banks_held[head])
+    else begin
+      failures++;
+      $error("dmn_stream_rx_checker: beat of AP %0d taken for context %0d, expected AP %0d, banks %b",
+             frame_ap, frame_ctx, ap_q[head], banks_held);
     end
 
   one_fill_start: assert property (@(posedge clk) disable iff (!rst_n)
@@ -335,5 +385,11 @@ module dmn_stream_rx_checker
 
   cover_two_owners : cover property (@(posedge clk) disable iff (!rst_n)
     owners_expected[CONTEXTS-1][OWNER_W-1]);
+
+  cover_later_frame : cover property (@(posedge clk) disable iff (!rst_n)
+    take && (frame_ap != '0));
+
+  cover_banks_wait : cover property (@(posedge clk) disable iff (!rst_n)
+    (head >= 0) && fill_q[head] && !banks_held[head] && port_valid);
 
 endmodule

@@ -1,6 +1,7 @@
 // Covariance builder proof harness: each context's source passes only inside
-// its own fill, one frame built at a time, and no token inside the window
-// given to the engine's pass arbiter. With COV_BUILDER_ARBITER the real pass
+// its own fill, one frame built at a time, a job's frames in AP order, each
+// into its own bank, and no token inside the window given to the engine's
+// pass arbiter. With COV_BUILDER_ARBITER the real pass
 // arbiter serves two free sequencers, and no source token meets a pass it
 // granted, whatever the source offers.
 module dmn_cov_builder_formal
@@ -46,6 +47,7 @@ module dmn_cov_builder_formal
   y_line_t [1:0]                 src_y_bank;
   logic                          src_flags_clear;
   ctx_t                          src_flags_ctx;
+  ap_bank_t                      src_flags_bank;
   logic                          src_window_valid;
   logic [FRAME_WINDOW_W-1:0]     src_window;
   logic                          src_blocked;
@@ -57,6 +59,7 @@ module dmn_cov_builder_formal
   // Frame position as the front end keeps it
   logic [ROW_W-1:0] row_q;
   logic [M_W-1:0]   antenna_q;
+  ap_bank_t         open_ap_q [CONTEXTS];
 
   dmn_cov_builder #(
       .RELEASE_IDLE(RELEASE_IDLE)
@@ -68,6 +71,7 @@ module dmn_cov_builder_formal
     .job_flush         (job_flush),
     .frame_open        (open_valid),
     .frame_ctx         (open_ctx),
+    .frame_ap          (open_ap_q[open_ctx]),
     .frame_row         (row_q),
     .frame_room        (frame_room),
     .source_valid      (source_valid),
@@ -81,6 +85,7 @@ module dmn_cov_builder_formal
     .src_y_bank        (src_y_bank),
     .src_flags_clear   (src_flags_clear),
     .src_flags_ctx     (src_flags_ctx),
+    .src_flags_bank    (src_flags_bank),
     .src_write_last    (src_write_last),
     .src_saturated     (src_saturated),
     .src_window_valid  (src_window_valid),
@@ -95,8 +100,9 @@ module dmn_cov_builder_formal
   // Fills, frames and the engine's writes as the builder sees them
   logic [CONTEXTS-1:0] filling_q;
   logic [CONTEXTS-1:0] framed_q;
-  logic [CONTEXTS-1:0] scale_issued_q;
-  logic [CONTEXTS-1:0] scale_written_q;
+  ap_bank_t            scales_issued_q [CONTEXTS];
+  logic [APS_W-1:0]    scales_written_q [CONTEXTS];
+  logic [APS_W-1:0]    frames_q [CONTEXTS];
   logic [M_W-1:0]      build_writes_q [CONTEXTS];
   logic                in_frame_q;
   ctx_t                frame_ctx_q;
@@ -104,7 +110,7 @@ module dmn_cov_builder_formal
   ctx_t                pass_ctx_q;
   logic                row_end;
   logic                frame_end;
-  logic [M_W-1:0]      antennas_q [CONTEXTS];
+  logic [M_W-1:0]      antennas_q [CONTEXTS][NBANKS];
 
   // One L for both contexts, which share a signature set, fixed from the
   // first cycle
@@ -119,15 +125,14 @@ module dmn_cov_builder_formal
   logic [FRAME_WINDOW_W-1:0] free_q;
 
   assign row_end = L_W'(row_q) == length_q - L_W'(1);
-  assign frame_end = row_end && (antenna_q == antennas_q[open_ctx] - M_W'(1));
+  assign frame_end = row_end
+                  && (antenna_q == antennas_q[open_ctx][open_ap_q[open_ctx] % NBANKS] - M_W'(1));
   assign src_write_last = write_valid_q[WRITE_LATENCY-1];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       filling_q       <= '0;
       framed_q        <= '0;
-      scale_issued_q  <= '0;
-      scale_written_q <= '0;
       in_frame_q      <= 1'b0;
       frame_ctx_q     <= '0;
       in_pass_q       <= 1'b0;
@@ -138,7 +143,10 @@ module dmn_cov_builder_formal
       write_valid_q   <= '0;
       free_q          <= '0;
       for (int c = 0; c < CONTEXTS; c++) begin
-        build_writes_q[c] <= '0;
+        build_writes_q[c]   <= '0;
+        scales_issued_q[c]  <= '0;
+        scales_written_q[c] <= '0;
+        open_ap_q[c]        <= '0;
       end
     end else begin
       // Front end: one beat a cycle at most, the frame's own context
@@ -154,7 +162,10 @@ module dmn_cov_builder_formal
         if (frame_end) begin
           row_q     <= '0;
           antenna_q <= '0;
-          framed_q[open_ctx] <= 1'b1;
+          open_ap_q[open_ctx] <= open_ap_q[open_ctx] + 1'b1;
+          if (APS_W'(open_ap_q[open_ctx]) + 1'b1 == frames_q[open_ctx]) begin
+            framed_q[open_ctx] <= 1'b1;
+          end
         end
       end
       if ((in_frame_q && job_flush[frame_ctx_q]) || (take && job_flush[open_ctx])) begin
@@ -181,12 +192,15 @@ module dmn_cov_builder_formal
         in_pass_q  <= !src_token.last;
         pass_ctx_q <= src_token.ctx;
         if (src_token.first && (src_token.mode == PASS_SCALE)) begin
-          scale_issued_q[src_token.ctx] <= 1'b1;
+          scales_issued_q[src_token.ctx] <= scales_issued_q[src_token.ctx] + 1'b1;
         end
       end
+      // A frame's build writes all come before its scale pass's write
       if (src_write_last) begin
         if (write_scale_q[WRITE_LATENCY-1]) begin
-          scale_written_q[write_ctx_q[WRITE_LATENCY-1]] <= 1'b1;
+          scales_written_q[write_ctx_q[WRITE_LATENCY-1]] <=
+              scales_written_q[write_ctx_q[WRITE_LATENCY-1]] + 1'b1;
+          build_writes_q[write_ctx_q[WRITE_LATENCY-1]] <= '0;
         end else begin
           build_writes_q[write_ctx_q[WRITE_LATENCY-1]] <=
               build_writes_q[write_ctx_q[WRITE_LATENCY-1]] + 1'b1;
@@ -200,11 +214,12 @@ module dmn_cov_builder_formal
             in_pass_q <= 1'b0;
           end
         end else if (fill_start[c]) begin
-          filling_q[c]       <= 1'b1;
-          framed_q[c]        <= 1'b0;
-          scale_issued_q[c]  <= 1'b0;
-          scale_written_q[c] <= 1'b0;
-          build_writes_q[c]  <= '0;
+          filling_q[c]        <= 1'b1;
+          framed_q[c]         <= 1'b0;
+          scales_issued_q[c]  <= '0;
+          scales_written_q[c] <= '0;
+          build_writes_q[c]   <= '0;
+          open_ap_q[c]        <= '0;
         end else if (fill_done[c]) begin
           filling_q[c] <= 1'b0;
         end
@@ -225,7 +240,11 @@ module dmn_cov_builder_formal
     length_q <= length_q;
     for (int c = 0; c < CONTEXTS; c++) begin
       if (fill_start[c]) begin
-        antennas_q[c] <= job_params[c].num_antennas;
+        frames_q[c] <= (job_params[c].num_aps == '0) ? APS_W'(1) : job_params[c].num_aps;
+        for (int ap = 0; ap < NBANKS; ap++) begin
+          antennas_q[c][ap] <= (job_params[c].num_aps == '0) ? job_params[c].num_antennas
+                                                             : job_params[c].aps[ap].num_antennas;
+        end
       end
     end
   end
@@ -299,6 +318,11 @@ module dmn_cov_builder_formal
       assume (job_params[c].sig_len == length_q);
       assume (job_params[c].num_antennas != '0);
       assume (job_params[c].num_antennas <= M_W'(ANTENNAS_MAX));
+      assume (job_params[c].num_aps <= APS_W'(NBANKS));
+      for (int ap = 0; ap < NBANKS_MAX; ap++) begin
+        assume (job_params[c].aps[ap].num_antennas != '0);
+        assume (job_params[c].aps[ap].num_antennas <= M_W'(ANTENNAS_MAX));
+      end
       if (fill_start[c]) begin
         assume (!filling_q[c] && !job_flush[c]);
       end
@@ -325,15 +349,19 @@ module dmn_cov_builder_formal
         assert (filling_q[src_token.ctx]);
         assert (!in_pass_q || (src_token.ctx == pass_ctx_q));
       end
+      // Every pass of a frame goes to the bank of its AP, frames in AP
+      // order, one scale pass a frame
       if (src_token.valid && (src_token.mode == PASS_BUILD)) begin
-        assert (!scale_issued_q[src_token.ctx]);
+        assert (src_token.ap_bank == job_bank(src_token.ctx, scales_issued_q[src_token.ctx]));
+        assert (APS_W'(scales_issued_q[src_token.ctx]) < frames_q[src_token.ctx]);
       end
       if (src_token.valid && src_token.first && (src_token.mode == PASS_SCALE)) begin
-        assert (!scale_issued_q[src_token.ctx]);
+        assert (src_token.ap_bank == job_bank(src_token.ctx, scales_issued_q[src_token.ctx]));
+        assert (APS_W'(scales_issued_q[src_token.ctx]) < frames_q[src_token.ctx]);
       end
       if (src_flags_clear) begin
         assert (filling_q[src_flags_ctx]
-                && !(src_token.valid && (src_token.ctx == src_flags_ctx)));
+                && !(src_token.valid && (src_token.ap_bank == src_flags_bank)));
       end
 
       // No token with a window of one or more in its own cycle
@@ -345,11 +373,12 @@ module dmn_cov_builder_formal
       // The scale pass follows the M-th build write, and the fill is done
       // only after its scale pass's last write
       if (src_token.valid && src_token.first && (src_token.mode == PASS_SCALE)) begin
-        assert (build_writes_q[src_token.ctx] == antennas_q[src_token.ctx]);
+        assert (build_writes_q[src_token.ctx]
+                == antennas_q[src_token.ctx][scales_issued_q[src_token.ctx] % NBANKS]);
       end
       for (int c = 0; c < CONTEXTS; c++) begin
         if (fill_done[c]) begin
-          assert (filling_q[c] && scale_written_q[c]);
+          assert (filling_q[c] && (scales_written_q[c] == frames_q[c]));
         end
       end
 `endif

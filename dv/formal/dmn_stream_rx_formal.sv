@@ -1,10 +1,11 @@
 // Formal harness of dmn_stream_rx behind the port register: ready for the
 // register's beat, the wish for beats, the frame-owner queue and the beats a
-// job takes. Frames go to their owners in job order, a dropped frame feeds
-// no context, and a job that is flushed or ends early turns only its own
-// frame into a drop and leaves the other's frame where it was. With one
-// context the queue is driven as the job controller of one context drives
-// it and must follow the owed-frame count.
+// job takes. A job's frames go to it in job order and AP order, only while
+// it holds its banks, a dropped frame feeds no context, and a job that is
+// flushed or ends early turns exactly its unfinished frames into drops and
+// leaves the other's frame where it was. With one context the queue is
+// driven as the job controller of one context drives it and must follow the
+// owed-frame count.
 module dmn_stream_rx_formal
   import dmn_pkg::*;
 #(
@@ -22,6 +23,8 @@ module dmn_stream_rx_formal
   input logic                               any_push,
   input logic                               any_push_drop,
   input ctx_t                               any_push_ctx,
+  input logic             [AP_WORD_B_W-1:0] any_push_count,
+  input logic                [CONTEXTS-1:0] banks_held,
   input logic                               any_room,
   input logic                               any_room_next,
   input logic                               port_valid,
@@ -32,10 +35,12 @@ module dmn_stream_rx_formal
   logic                frame_push;
   logic                frame_push_drop;
   ctx_t                frame_push_ctx;
+  logic [AP_WORD_B_W-1:0] frame_push_count;
   logic                frame_room;
   logic                frame_room_next;
   logic                frame_open;
   ctx_t                frame_ctx;
+  ap_bank_t            frame_ap;
   logic [   ROW_W-1:0] frame_row;
   logic                port_ready;
   logic                port_wanted;
@@ -61,10 +66,13 @@ module dmn_stream_rx_formal
     .frame_push         (frame_push),
     .frame_push_drop    (frame_push_drop),
     .frame_push_ctx     (frame_push_ctx),
+    .frame_push_count   (frame_push_count),
+    .banks_held         (banks_held),
     .frame_room         (frame_room),
     .frame_room_next    (frame_room_next),
     .frame_open         (frame_open),
     .frame_ctx          (frame_ctx),
+    .frame_ap           (frame_ap),
     .frame_row          (frame_row),
     .port_valid         (port_valid),
     .port_data          (port_data),
@@ -114,6 +122,11 @@ module dmn_stream_rx_formal
         assume ((job_params[c].sig_len >= L_W'(1)) && (job_params[c].sig_len <= L_W'(L_MAX)));
         assume ((job_params[c].num_antennas >= M_W'(1))
                 && (job_params[c].num_antennas <= M_W'(M_MAX)));
+        assume (job_params[c].num_aps <= APS_W'(NBANKS));
+        for (int ap = 0; ap < NBANKS_MAX; ap++) begin
+          assume ((job_params[c].aps[ap].num_antennas >= M_W'(1))
+                  && (job_params[c].aps[ap].num_antennas <= M_W'(M_MAX)));
+        end
         assume (!job_end[c]);
       end
       if (job_end[c]) begin
@@ -126,19 +139,23 @@ module dmn_stream_rx_formal
   logic               accept;
   logic               take;
   logic [L_W-1:0]     length_q   [CONTEXTS];
-  logic [M_W-1:0]     antennas_q [CONTEXTS];
+  logic [M_W-1:0]     antennas_q [CONTEXTS][NBANKS];
   logic [FRAME_W-1:0] taken_q;
   logic [FRAME_W-1:0] frame_beats;
+  logic [M_W-1:0]     head_antennas;
 
   assign accept = port_valid && port_ready;
   assign take   = u_rx.beat_take;
-  assign frame_beats = FRAME_W'(length_q[frame_ctx]) * FRAME_W'(antennas_q[frame_ctx]);
+  assign head_antennas = antennas_q[frame_ctx][frame_ap % NBANKS];
+  assign frame_beats = FRAME_W'(length_q[frame_ctx]) * FRAME_W'(head_antennas);
 
   always_comb begin
     if (rst_n) begin
       for (int c = 0; c < CONTEXTS; c++) begin
-        assert ((length_q[c] >= L_W'(1)) && (length_q[c] <= L_W'(L_MAX))
-                && (antennas_q[c] >= M_W'(1)) && (antennas_q[c] <= M_W'(M_MAX)));
+        assert ((length_q[c] >= L_W'(1)) && (length_q[c] <= L_W'(L_MAX)));
+        for (int ap = 0; ap < NBANKS; ap++) begin
+          assert ((antennas_q[c][ap] >= M_W'(1)) && (antennas_q[c][ap] <= M_W'(M_MAX)));
+        end
       end
     end
   end
@@ -147,18 +164,23 @@ module dmn_stream_rx_formal
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int c = 0; c < CONTEXTS; c++) begin
-        length_q[c]   <= L_W'(1);
-        antennas_q[c] <= M_W'(1);
+        length_q[c] <= L_W'(1);
+        for (int ap = 0; ap < NBANKS; ap++) begin
+          antennas_q[c][ap] <= M_W'(1);
+        end
       end
       taken_q <= '0;
     end else begin
       for (int c = 0; c < CONTEXTS; c++) begin
         if (fill_start[c]) begin
-          length_q[c]   <= job_params[c].sig_len;
-          antennas_q[c] <= job_params[c].num_antennas;
+          length_q[c] <= job_params[c].sig_len;
+          for (int ap = 0; ap < NBANKS; ap++) begin
+            antennas_q[c][ap] <= (job_params[c].num_aps == '0) ? job_params[c].num_antennas
+                                                               : job_params[c].aps[ap].num_antennas;
+          end
         end
       end
-      if (u_rx.head_removed) begin
+      if (u_rx.head_removed || u_rx.head_next_frame) begin
         taken_q <= '0;
       end else if (take) begin
         taken_q <= taken_q + 1'b1;
@@ -168,8 +190,9 @@ module dmn_stream_rx_formal
 
 `ifdef DMN_ONE_CONTEXT
 
-  // One context: a job that starts its fill pushes its frame, a job that
-  // ends without a fill pushes a drop, and the builder always has room
+  // One context: a job that starts its fill pushes its one frame, a job
+  // that ends without a fill pushes the frames its descriptor names as
+  // drops, the builder always has room and the job holds its bank
   logic job_filled_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -185,8 +208,14 @@ module dmn_stream_rx_formal
   assign frame_push      = fill_start[0] || (job_end[0] && !job_filled_q);
   assign frame_push_drop = !fill_start[0];
   assign frame_push_ctx  = '0;
+  assign frame_push_count = fill_start[0] ? AP_WORD_B_W'(1) : any_push_count;
   assign frame_room      = 1'b1;
   assign frame_room_next = 1'b1;
+
+  always_comb begin
+    assume (any_push_count != '0);
+    assume (banks_held == '1);
+  end
 
   logic any_unused;
   assign any_unused = ^{any_push, any_push_drop, any_push_ctx, any_room, any_room_next};
@@ -201,7 +230,10 @@ module dmn_stream_rx_formal
   logic               fill_q;
   logic               take_expected;
 
+  logic [DROPS_W-1:0] owed_frames;
+
   assign owed_add      = job_end[0] && !tlast_taken_q && !(take_expected && port_last);
+  assign owed_frames   = job_filled_q ? DROPS_W'(1) : DROPS_W'(any_push_count);
   assign owed_drop     = accept && stream_enable && (owed_q != '0) && port_last;
   assign take_expected = accept && stream_enable && (owed_q == '0) && fill_q;
 
@@ -217,12 +249,11 @@ module dmn_stream_rx_formal
         tlast_taken_q <= 1'b1;
       end
 
+      // The count stays well below the maximum, where the front end holds it
       if (!stream_enable) begin
         owed_q <= '0;
-      end else if (owed_add && !owed_drop && (owed_q != '1)) begin
-        owed_q <= owed_q + 1'b1;
-      end else if (owed_drop && !owed_add) begin
-        owed_q <= owed_q - 1'b1;
+      end else begin
+        owed_q <= owed_q + (owed_add ? owed_frames : '0) - DROPS_W'(owed_drop);
       end
 
       if (job_flush[0]) begin
@@ -244,11 +275,14 @@ module dmn_stream_rx_formal
         wanted_rules : assert (port_wanted == ((owed_q != '0) || fill_q));
       end
       take_follows : assert (take == take_expected);
+      owed_bounded : assume (owed_q < DROPS_W'(2 ** DROPS_W - 64));
       owed_count : assert (u_rx.owner_q[0].drops + u_rx.tail_drops_q == owed_q);
       tlast_in_job : assert (!tlast_taken_q || job_filled_q);
       filled_alike : assert (job_filled_q == filled_q[0]);
       fill_before_tlast : assert (!fill_q || !tlast_taken_q);
       tail_alone : assert (!u_rx.owner_q[0].valid || (u_rx.tail_drops_q == '0));
+      single_frame : assert ((u_rx.frames_q[0] == AP_WORD_B_W'(u_rx.owner_q[0].valid))
+                             && (u_rx.head_ap_q == '0));
       owner_kept : assert (u_rx.owner_q[0].valid ? (u_rx.owner_q[0].ctx == '0)
                                                  : (u_rx.owner_q[0] == '0));
       fill_follows : assert (u_rx.fill_q[0] == fill_q);
@@ -264,26 +298,34 @@ module dmn_stream_rx_formal
         beats_at_position : assert (taken_q == FRAME_W'(u_rx.antenna_q) * FRAME_W'(length_q[0])
                                                + FRAME_W'(u_rx.row_q));
         row_inside : assert (L_W'(u_rx.row_q) < length_q[0]);
-        antenna_inside : assert (u_rx.antenna_q < antennas_q[0]);
+        antenna_inside : assert (u_rx.antenna_q < antennas_q[0][0]);
         shape_kept : assert ((L_W'(u_rx.last_row_q[0]) + 1'b1 == length_q[0])
-                             && (u_rx.last_antenna_q[0] + 1'b1 == antennas_q[0]));
+                             && (u_rx.last_antenna_q[0][0] + 1'b1 == antennas_q[0][0]));
       end
     end
   end
 
 `else
 
-  // Two contexts: the job controller pushes a context's frame only while
-  // that context owns none, and the builder's room is free
+  // Two contexts: the job controller pushes a context's frames only while
+  // that context owns none, at most NBANKS of them for a job that runs and
+  // up to 31 drops for a job that fails its checks. The builder's room and
+  // the banks held are free.
   assign frame_push      = any_push;
   assign frame_push_drop = any_push_drop;
   assign frame_push_ctx  = any_push_ctx;
+  assign frame_push_count = any_push_count;
   assign frame_room      = any_room;
   assign frame_room_next = any_room_next;
 
-  // Our account: which contexts own a frame and which was pushed first,
-  // and how many frames are dropped
+  // Our account: how many frames each context still owns, how many it was
+  // pushed, which context was pushed first, and how many frames are dropped
+  localparam int unsigned OWN_W = AP_WORD_B_W;
+
   logic [CONTEXTS-1:0] owns_q;
+  logic [OWN_W-1:0]    owned_q  [CONTEXTS];
+  logic [OWN_W-1:0]    pushed_q [CONTEXTS];
+  logic [CONTEXTS-1:0] final_take;
   ctx_t                older_q;
   logic [COUNT_W-1:0]  drops_q;
   logic [CONTEXTS-1:0] tlast_take;
@@ -302,23 +344,31 @@ module dmn_stream_rx_formal
 
   always_comb begin
     for (int c = 0; c < CONTEXTS; c++) begin
+      owns_q[c] = (owned_q[c] != '0);
       tlast_take[c] = take && port_last && (frame_ctx == ctx_t'(c));
-      ends[c] = leave[c] && owns_q[c] && !tlast_take[c];
+      final_take[c] = tlast_take[c] && (owned_q[c] == OWN_W'(1));
+      ends[c] = leave[c] && owns_q[c] && !final_take[c];
     end
     drops_next = drops_q;
     if (accept && stream_enable && u_rx.head_drop && port_last) begin
       drops_next = drops_next - 1'b1;
     end
     for (int c = 0; c < CONTEXTS; c++) begin
-      drops_next = drops_next + COUNT_W'(ends[c]);
+      if (ends[c]) begin
+        drops_next = drops_next + COUNT_W'(owned_q[c]) - COUNT_W'(tlast_take[c]);
+      end
     end
     if (frame_push && frame_push_drop && stream_enable) begin
-      drops_next = drops_next + 1'b1;
+      drops_next = drops_next + COUNT_W'(frame_push_count);
     end
     drops_kept = stream_enable ? drops_next : '0;
-    assume (drops_q < COUNT_W'(2 ** DROPS_W - 4));
+    assume (drops_q < COUNT_W'(2 ** DROPS_W - 64));
+    if (frame_push) begin
+      assume (frame_push_count != '0);
+    end
     if (frame_push && !frame_push_drop) begin
       assume (!owns_q[frame_push_ctx]);
+      assume (frame_push_count <= OWN_W'(NBANKS));
     end
     // A job pushes its frame no later than its fill start
     for (int c = 0; c < CONTEXTS; c++) begin
@@ -330,7 +380,10 @@ module dmn_stream_rx_formal
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      owns_q        <= '0;
+      for (int c = 0; c < CONTEXTS; c++) begin
+        owned_q[c]  <= '0;
+        pushed_q[c] <= '0;
+      end
       older_q       <= '0;
       drops_q       <= '0;
       dropped_q     <= 1'b0;
@@ -339,20 +392,23 @@ module dmn_stream_rx_formal
       taken_ctx_q   <= '0;
     end else begin
       for (int c = 0; c < CONTEXTS; c++) begin
-        if (tlast_take[c] || leave[c]) begin
-          owns_q[c] <= 1'b0;
+        if (leave[c] || final_take[c]) begin
+          owned_q[c] <= '0;
+        end else if (tlast_take[c]) begin
+          owned_q[c] <= owned_q[c] - 1'b1;
         end
       end
       if (frame_push && !frame_push_drop && stream_enable) begin
-        owns_q[frame_push_ctx] <= 1'b1;
-        // The older owner is the other context if it keeps its frame
-        if (owns_q[!frame_push_ctx] && !tlast_take[!frame_push_ctx]
+        owned_q[frame_push_ctx]  <= frame_push_count;
+        pushed_q[frame_push_ctx] <= frame_push_count;
+        // The older owner is the other context if it keeps a frame
+        if (owns_q[!frame_push_ctx] && !final_take[!frame_push_ctx]
             && !leave[!frame_push_ctx]) begin
           older_q <= !frame_push_ctx;
         end else begin
           older_q <= frame_push_ctx;
         end
-      end else if (owns_q[older_q] && (tlast_take[older_q] || leave[older_q])) begin
+      end else if (owns_q[older_q] && (final_take[older_q] || leave[older_q])) begin
         older_q <= !older_q;
       end
       drops_q       <= drops_kept;
@@ -393,15 +449,21 @@ module dmn_stream_rx_formal
     if (!rst_n) begin
       wanted_in_reset : assert (!port_wanted);
     end else begin
-      // No beat taken or wished for while no job holds a frame; one a clock
-      // while a frame flows to a context with room
+      // No beat taken or wished for while no job holds a frame, or while
+      // the head frame's job does not hold its banks; one a clock while a
+      // frame flows to a context with its banks and room
       if (stream_enable && (drops_held == '0) && !u_rx.owner_q[0].valid) begin
         ready_empty : assert (!port_ready && !port_wanted);
       end
-      if (stream_enable && u_rx.fill_q[frame_ctx] && u_rx.head_deliver && frame_room) begin
+      if (stream_enable && u_rx.head_deliver && !banks_held[frame_ctx]) begin
+        ready_banks : assert (!port_ready && !port_wanted);
+      end
+      if (stream_enable && u_rx.fill_q[frame_ctx] && u_rx.head_deliver && banks_held[frame_ctx]
+          && frame_room) begin
         ready_flowing : assert (port_ready);
       end
-      if (stream_enable && u_rx.fill_q[frame_ctx] && u_rx.head_deliver && frame_room_next) begin
+      if (stream_enable && u_rx.fill_q[frame_ctx] && u_rx.head_deliver && banks_held[frame_ctx]
+          && frame_room_next) begin
         wanted_flowing : assert (port_wanted);
       end
       // A wish only for a dropped frame or the frame of a filling context
@@ -410,9 +472,32 @@ module dmn_stream_rx_formal
                                                      && u_rx.fill_q[frame_ctx]));
       end
 
-      // Owners in job order, each context at most once, drops counted
+      // Owners in job order, each context at most once with its frames
+      // still owed, drops counted exactly
       owners_held : assert (held == owns_q);
       drops_count : assert (drops_held == drops_q);
+      for (int index = 0; index < CONTEXTS; index++) begin
+        if (u_rx.owner_q[index].valid) begin
+          assert (u_rx.frames_q[index] == owned_q[u_rx.owner_q[index].ctx]);
+          if (index != 0) begin
+            assert (owned_q[u_rx.owner_q[index].ctx] == pushed_q[u_rx.owner_q[index].ctx]);
+          end
+        end else begin
+          assert (u_rx.frames_q[index] == '0);
+        end
+      end
+      for (int c = 0; c < CONTEXTS; c++) begin
+        assert ((owned_q[c] <= pushed_q[c]) && (pushed_q[c] <= OWN_W'(NBANKS)));
+      end
+      // The head's frames go in AP order
+      if (u_rx.owner_q[0].valid) begin
+        head_order : assert (OWN_W'(u_rx.head_ap_q) + owned_q[frame_ctx] == pushed_q[frame_ctx]);
+      end else begin
+        head_first : assert (u_rx.head_ap_q == '0);
+      end
+      if (u_rx.owner_q[0].valid && (u_rx.owner_q[0].drops != '0)) begin
+        head_unstarted : assert (u_rx.head_ap_q == '0);
+      end
       owners_packed : assert (u_rx.owner_q[1].valid ? (u_rx.owner_q[0].valid
                                  && (u_rx.owner_q[0].ctx != u_rx.owner_q[1].ctx))
                                                      : (u_rx.owner_q[1] == '0));
@@ -433,7 +518,8 @@ module dmn_stream_rx_formal
       // A frame feeds only the context at the head, one that has started
       // its fill; a dropped frame feeds none
       if (take) begin
-        take_by_owner : assert (owns_q[frame_ctx] && u_rx.fill_q[frame_ctx]);
+        take_by_owner : assert (owns_q[frame_ctx] && u_rx.fill_q[frame_ctx]
+                                && banks_held[frame_ctx]);
       end
       if (sample_valid) begin
         sample_of_take : assert (taken_q_valid && (sample_ctx == taken_ctx_q));
@@ -451,7 +537,7 @@ module dmn_stream_rx_formal
                                                * FRAME_W'(length_q[frame_ctx])
                                                + FRAME_W'(u_rx.row_q));
         row_inside : assert (L_W'(u_rx.row_q) < length_q[frame_ctx]);
-        antenna_inside : assert (u_rx.antenna_q < antennas_q[frame_ctx]);
+        antenna_inside : assert (u_rx.antenna_q < head_antennas);
       end
       // Labels are left off in loops, where they would repeat
       for (int c = 0; c < CONTEXTS; c++) begin
@@ -462,8 +548,10 @@ module dmn_stream_rx_formal
         if (flushed_q[c]) begin
           assert (!held[c]);
         end
-        assert ((L_W'(u_rx.last_row_q[c]) + 1'b1 == length_q[c])
-                && (u_rx.last_antenna_q[c] + 1'b1 == antennas_q[c]));
+        assert (L_W'(u_rx.last_row_q[c]) + 1'b1 == length_q[c]);
+        for (int ap = 0; ap < NBANKS; ap++) begin
+          assert (u_rx.last_antenna_q[c][ap] + 1'b1 == antennas_q[c][ap]);
+        end
       end
     end
   end

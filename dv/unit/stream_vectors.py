@@ -12,7 +12,9 @@ Writes three files into the output folder:
 Every descriptor is matched with one frame. A job that never fills, is
 aborted or misses its tlast owes its frame, which the front end drops. A job
 that sees an early tlast ends there and owes nothing. Pair steps queue two
-jobs, one in each context, with failed jobs between them.
+jobs, one in each context, with failed jobs between them. Frames steps run
+cell-free jobs of one frame per access point, which owe every frame they
+have not finished.
 """
 
 import argparse
@@ -34,6 +36,16 @@ job ID KIND L M SHIFT ARG SYSAT RESULT SAT PASSES
                               samples; SYSAT makes the engine model report a
                               Σ_y clamp; RESULT 0 fill done, 1 stream error,
                               2 neither; PASSES -1 leaves the count open
+frames ID KIND L B M0 M1 M2 M3 ARG
+                              cell-free job of B frames, frame i of Mi
+                              antennas and sample shift (ID + i) mod 8,
+                              its samples listed as job ID + i; KIND 0
+                              all frames fill, 1 a failed descriptor owes
+                              B frames, 2 the job fails ARG samples into
+                              its third frame, 3 the job waits ARG cycles
+                              for its banks with its frame offered, 4 a
+                              second job of B frames in context 1 (IDs
+                              from ID + B)
 pair ID KIND L M0 SHIFT0 M1 SHIFT1 DROPS ARG
                               jobs ID in context 0 and ID + 1 in context 1,
                               DROPS failed jobs between them; KIND 0 both
@@ -48,6 +60,12 @@ KIND_ABORT = 2
 KIND_DISABLED = 3
 KIND_FLUSH_SCALE = 4
 KIND_RESET = 5
+
+CF_NORMAL = 0
+CF_DROPPED = 1
+CF_FAIL_THIRD = 2
+CF_BANK_WAIT = 3
+CF_TWO = 4
 
 PAIR_BOTH = 0
 PAIR_END_BEFORE = 1
@@ -211,6 +229,24 @@ class Scenario:
         self.step(f"pair {job} {kind} {rows} {antennas[0]} {shifts[0]} {antennas[1]} "
                   f"{shifts[1]} {drops} {arg}")
 
+    def cell_free(self, kind, rows, antennas, arg=0):
+        """A cell-free job with one frame per AP, in AP order."""
+        job = self.next_job
+        frames = len(antennas)
+        users = 2 if kind == CF_TWO else 1
+        self.next_job += frames * users
+        for user in range(users):
+            for ap, count in enumerate(antennas):
+                frame_job = job + user * frames + ap
+                shift = frame_job % 8
+                if kind == CF_DROPPED or (kind == CF_FAIL_THIRD and ap > 2):
+                    self.junk_frame(rows * count)
+                    continue
+                parts = self.frame(rows, count, shift)
+                self.expect_samples(frame_job, parts, rows, count, shift)
+        padded = list(antennas) + [0] * (4 - frames)
+        self.step(f"frames {job} {kind} {rows} {frames} " + " ".join(map(str, padded)) + f" {arg}")
+
 
 def build_scenario(lanes, rng, big, contexts):
     s = Scenario(lanes, rng)
@@ -314,6 +350,22 @@ def build_scenario(lanes, rng, big, contexts):
                arg=3 * short + 2)
         s.pair(PAIR_END_MIDFRAME, shapes[1], (antennas_min, antennas_min), (3, 3), 2,
                arg=shapes[1] * antennas_min - 1)
+
+    # Cell-free jobs: B frames each in AP order, drops of B frames for a
+    # failed descriptor, a failure in the third frame, a job that waits for
+    # its banks with its frame offered, and two jobs in two contexts
+    if contexts > 1:
+        s.cell_free(CF_NORMAL, short, (antennas_min, antennas_min + 2))
+        s.cell_free(CF_NORMAL, shapes[1], (antennas_min + 1, antennas_min, antennas_min + 3,
+                                           antennas_min))
+        s.cell_free(CF_DROPPED, short, (antennas_min, antennas_min + 1, antennas_min))
+        s.cell_free(CF_NORMAL, short, (antennas_min,))
+        s.cell_free(CF_FAIL_THIRD, short, (antennas_min, antennas_min, antennas_min + 1,
+                                           antennas_min), arg=short + 3)
+        s.job(KIND_NORMAL, short, antennas_min, 3)
+        s.cell_free(CF_BANK_WAIT, short, (antennas_min, antennas_min + 1), arg=60)
+        s.cell_free(CF_TWO, short, (antennas_min, antennas_min + 1))
+        s.step("idle 30")
 
     # The largest frames
     if big:

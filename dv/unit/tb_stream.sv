@@ -38,8 +38,11 @@ module tb_stream;
   logic                frame_push = 1'b0;
   logic                frame_push_drop = 1'b0;
   ctx_t                frame_push_ctx = '0;
+  logic [AP_WORD_B_W-1:0] frame_push_count = AP_WORD_B_W'(1);
+  logic [CONTEXTS-1:0] banks_held = '1;
   logic                frame_open;
   ctx_t                frame_ctx;
+  ap_bank_t            frame_ap;
   logic [   ROW_W-1:0] frame_row;
   logic                frame_room;
   logic                port_valid = 1'b0;
@@ -62,6 +65,7 @@ module tb_stream;
   y_line_t [1:0]       src_y_bank;
   logic                src_flags_clear;
   ctx_t                src_flags_ctx;
+  ap_bank_t            src_flags_bank;
   logic                src_write_last = 1'b0;
   logic                src_saturated = 1'b0;
   logic                src_window_valid;
@@ -82,10 +86,13 @@ module tb_stream;
     .frame_push         (frame_push),
     .frame_push_drop    (frame_push_drop),
     .frame_push_ctx     (frame_push_ctx),
+    .frame_push_count   (frame_push_count),
+    .banks_held         (banks_held),
     .frame_room         (frame_room),
     .frame_room_next    (frame_room_next),
     .frame_open         (frame_open),
     .frame_ctx          (frame_ctx),
+    .frame_ap           (frame_ap),
     .frame_row          (frame_row),
     .port_valid         (port_valid),
     .port_data          (port_data),
@@ -111,6 +118,7 @@ module tb_stream;
     .job_flush          (job_flush),
     .frame_open         (frame_open),
     .frame_ctx          (frame_ctx),
+    .frame_ap           (frame_ap),
     .frame_row          (frame_row),
     .frame_room         (frame_room),
     .frame_room_next    (frame_room_next),
@@ -125,6 +133,7 @@ module tb_stream;
     .src_y_bank         (src_y_bank),
     .src_flags_clear    (src_flags_clear),
     .src_flags_ctx      (src_flags_ctx),
+    .src_flags_bank     (src_flags_bank),
     .src_write_last     (src_write_last),
     .src_saturated      (src_saturated),
     .src_window_valid   (src_window_valid),
@@ -521,6 +530,8 @@ module tb_stream;
     job_params[0].sig_len      <= L_W'(rows);
     job_params[0].num_antennas <= M_W'(antennas);
     job_params[0].sample_shift <= 4'(shift);
+    job_params[0].num_aps      <= '0;
+    job_params[0].aps          <= '0;
     @(posedge clk);
     job_rows = rows;
     job_antennas = antennas;
@@ -656,6 +667,15 @@ module tb_stream;
   longint pair_last_sample[2];
   longint pair_done_cycle[2];
 
+  // Cell-free jobs: one frame per AP, each checked against its own
+  // samples, which the vectors list under job ID + AP
+  bit     cf_mode = 1'b0;
+  int     cf_frame[2];
+  int     cf_frames[2];
+  int     cf_scales[2];
+  int     cf_antennas[2][NBANKS_MAX];
+  int     cf_frame_samples[2];
+
   always @(posedge clk) begin
     if (rst_n && pair_mode) begin
       if (sample_valid) begin
@@ -674,9 +694,28 @@ module tb_stream;
         end
         pair_samples[c]++;
         pair_last_sample[c] = cycle;
+        cf_frame_samples[c]++;
         if (sample_antenna_end) begin
           pair_antenna[c]++;
+          if (cf_mode && (pair_antenna[c] == cf_antennas[c][cf_frame[c] % NBANKS_MAX])) begin
+            cf_frame[c]++;
+            cf_frame_samples[c] = 0;
+            pair_job[c]++;
+            pair_antenna[c] = 0;
+          end
         end
+      end
+      // Each frame's scale pass goes to the bank of its AP, in AP order
+      if (cf_mode && src_token.valid && src_token.first && (src_token.mode == PASS_SCALE)) begin
+        int c;
+        c = int'(src_token.ctx);
+        checks++;
+        if ((cf_scales[c] >= cf_frames[c])
+            || (src_token.ap_bank != job_bank(src_token.ctx, ap_bank_t'(cf_scales[c])))) begin
+          tb_fail($sformatf("context %0d scale pass %0d in bank %0d of a %0d-frame job", c,
+                            cf_scales[c], src_token.ap_bank, cf_frames[c]));
+        end
+        cf_scales[c]++;
       end
       for (int c = 0; c < CONTEXTS; c++) begin
         if (fill_done[c]) begin
@@ -740,6 +779,8 @@ module tb_stream;
       params[c].sig_len      = L_W'(rows);
       params[c].num_antennas = M_W'(antennas[c]);
       params[c].sample_shift = 4'((c == 0) ? shift0 : shift1);
+      params[c].num_aps      = '0;
+      params[c].aps          = '0;
     end
     job_params <= params;
     @(posedge clk);
@@ -805,6 +846,163 @@ module tb_stream;
     end
     pulse_context(1, 1'b0, 1'b0, 1'b1);
     pair_mode = 1'b0;
+    job_filled = 1'b0;
+  endtask
+
+  localparam int CF_NORMAL = 0;
+  localparam int CF_DROPPED = 1;
+  localparam int CF_FAIL_THIRD = 2;
+  localparam int CF_BANK_WAIT = 3;
+  localparam int CF_TWO = 4;
+
+  // Job parameters of a cell-free job of frames AP 0 to frames - 1; the
+  // descriptor's own antenna count and shift must not be used
+  function automatic job_params_t cf_params(job_params_t params, int job, int rows, int frames,
+                                            int antennas[NBANKS_MAX]);
+    params.sig_len      = L_W'(rows);
+    params.num_aps      = APS_W'(frames);
+    params.num_antennas = M_W'(M_MIN + 1);
+    params.sample_shift = 4'(7);
+    params.aps          = '0;
+    for (int ap = 0; ap < frames; ap++) begin
+      params.aps[ap].num_antennas = M_W'(antennas[ap]);
+      params.aps[ap].sample_shift = 4'((job + ap) % 8);
+      params.aps[ap].weight       = WEIGHT_ONE;
+    end
+    return params;
+  endfunction
+
+  task automatic push_counted(bit drop, int c, int count);
+    frame_push       <= 1'b1;
+    frame_push_drop  <= drop;
+    frame_push_ctx   <= ctx_t'(c);
+    frame_push_count <= AP_WORD_B_W'(count);
+    @(posedge clk);
+    frame_push       <= 1'b0;
+    frame_push_count <= AP_WORD_B_W'(1);
+  endtask
+
+  task automatic run_cell_free(int job, int kind, int rows, int frames, int antennas0,
+                               int antennas1, int antennas2, int antennas3, int arg);
+    int waited;
+    int users;
+    int antennas[NBANKS_MAX];
+    job_params_t [CONTEXTS-1:0] params;
+    users = (kind == CF_TWO) ? 2 : 1;
+    if ((users > CONTEXTS) || (frames > int'(NBANKS)) || (frames < 1)) begin
+      $fatal(1, "tb_stream: a cell-free step of %0d frames beyond the build", frames);
+    end
+    current_job = job;
+    antennas = '{antennas0, antennas1, antennas2, antennas3};
+    for (int c = 0; c < 2; c++) begin
+      pair_job[c] = job + c * frames;
+      pair_samples[c] = 0;
+      pair_antenna[c] = 0;
+      pair_done[c] = 1'b0;
+      pair_error[c] = 1'b0;
+      pair_done_cycle[c] = -1;
+      cf_frame[c] = 0;
+      cf_frames[c] = (c < users) ? frames : 0;
+      cf_scales[c] = 0;
+      cf_frame_samples[c] = 0;
+      cf_antennas[c] = antennas;
+    end
+    pair_mode = 1'b1;
+    cf_mode = 1'b1;
+
+    // A failed descriptor owes every frame its AP word names
+    if (kind == CF_DROPPED) begin
+      push_counted(1'b1, 0, frames);
+      pair_mode = 1'b0;
+      cf_mode = 1'b0;
+      return;
+    end
+
+    params = job_params;
+    for (int c = 0; c < users; c++) begin
+      params[c] = cf_params(params[c], job + c * frames, rows, frames, antennas);
+    end
+    job_params <= params;
+    if (kind == CF_BANK_WAIT) begin
+      banks_held[0] <= 1'b0;
+    end
+    @(posedge clk);
+    for (int c = 0; c < users; c++) begin
+      push_counted(1'b0, c, frames);
+      pulse_context(c, 1'b1, 1'b0, 1'b0);
+    end
+
+    // The job waits for its banks with its frame offered: tready stays low
+    if (kind == CF_BANK_WAIT) begin
+      int offered;
+      offered = 0;
+      for (int step = 0; step < arg; step++) begin
+        @(posedge clk);
+        checks++;
+        offered += int'(port_valid);
+        if (port_ready || port_wanted || sample_valid) begin
+          tb_fail("beat taken or wanted for a job that does not hold its banks");
+        end
+      end
+      if (offered == 0) begin
+        tb_fail("no beat offered while the job waited for its banks");
+      end
+      banks_held[0] <= 1'b1;
+    end
+
+    // A failure in the third frame: the rest of it and every later frame
+    // are dropped
+    if (kind == CF_FAIL_THIRD) begin
+      waited = 0;
+      while (!((cf_frame[0] == 2) && (cf_frame_samples[0] >= arg)) && waited < RESULT_TIMEOUT) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (cf_frame[0] != 2) begin
+        tb_fail($sformatf("failure meant for the third frame came in frame %0d", cf_frame[0]));
+      end
+      pulse_context(0, 1'b0, 1'b1, 1'b0);
+      wait_cycles(4);
+      pulse_context(0, 1'b0, 1'b0, 1'b1);
+      wait_cycles(8);
+      checks++;
+      if (pair_done[0] || pair_error[0] || (cf_scales[0] != 2)) begin
+        tb_fail($sformatf("failed job: done %0d, error %0d, %0d scale passes", pair_done[0],
+                          pair_error[0], cf_scales[0]));
+      end
+      pair_mode = 1'b0;
+      cf_mode = 1'b0;
+      return;
+    end
+
+    waited = 0;
+    while (!(pair_done[0] && (pair_done[1] || users < 2)) && waited < RESULT_TIMEOUT) begin
+      @(posedge clk);
+      waited++;
+    end
+    wait_cycles(4);
+    for (int c = 0; c < users; c++) begin
+      int beats;
+      beats = 0;
+      for (int ap = 0; ap < frames; ap++) begin
+        beats += rows * antennas[ap];
+      end
+      checks++;
+      if (!pair_done[c] || pair_error[c] || (pair_samples[c] != beats)
+          || (cf_scales[c] != frames) || (cf_frame[c] != frames)) begin
+        tb_fail($sformatf("context %0d: done %0d, error %0d, %0d of %0d samples, %0d frames, %0d scale passes",
+                          c, pair_done[c], pair_error[c], pair_samples[c], beats, cf_frame[c],
+                          cf_scales[c]));
+      end
+    end
+    if ((users == 2) && (pair_done_cycle[0] > pair_done_cycle[1])) begin
+      tb_fail("context 1 filled before context 0");
+    end
+    for (int c = 0; c < users; c++) begin
+      pulse_context(c, 1'b0, 1'b0, 1'b1);
+    end
+    pair_mode = 1'b0;
+    cf_mode = 1'b0;
     job_filled = 1'b0;
   endtask
 
@@ -904,6 +1102,15 @@ module tb_stream;
           jobs_passed += 2;
         end else begin
           jobs_failed += 2;
+        end
+        continue;
+      end else if (command == "frames" && count == 10) begin
+        run_cell_free(fields[0], fields[1], fields[2], fields[3], fields[4], fields[5], fields[6],
+                      fields[7], fields[8]);
+        if (tb_errors + checker_failures() == errors_before) begin
+          jobs_passed++;
+        end else begin
+          jobs_failed++;
         end
         continue;
       end else if (command == "job" && count == 11) begin

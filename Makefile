@@ -99,6 +99,7 @@ stream_128_gaps | tb_stream   | full  | dv/unit/stream_vectors.py --lanes 128 --
 axi_dma         | tb_axi_dma  | full  |                                                    |
 job_ctrl_1      | tb_job_ctrl | small |                                                    | +seed=1 +jobs=400
 job_ctrl_2      | tb_job_ctrl | small |                                                    | +seed=2 +jobs=400 +abort_per_10000=5 +same_set_percent=90
+job_ctrl_cell_free | tb_job_ctrl | small |                                                 | +seed=3 +jobs=1500 +cell_free_percent=60 +stream_error_per_10000=5 +cell_free_goals
 axi_dma_deep    | tb_axi_dma  | full  |                                                    | +deep
 axi_dma_one_context | tb_axi_dma | full1 |                                                  |
 result_writer   | tb_result_writer | small |                                           |

@@ -83,7 +83,7 @@ module dmn_core
   output logic [DATA_W-1:0]    source_data,
   output logic                 source_data_last,
   input  logic                 source_sy_wr_valid,
-  input  ctx_t                 source_sy_wr_ctx,
+  input  ap_bank_t             source_sy_wr_bank,
   input  logic [WL_W-1:0]      source_sy_wr_wordline,
   input  sy_line_t             source_sy_wr_line,
   output logic                 source_stream_enable,
@@ -91,11 +91,13 @@ module dmn_core
   output logic                 source_frame_push,
   output logic                 source_frame_push_drop,
   output ctx_t                 source_frame_push_ctx,
+  output logic [AP_WORD_B_W-1:0] source_frame_push_count,
+  output logic [CONTEXTS-1:0]  source_banks_held,
   input  logic [CONTEXTS-1:0]  source_fill_error,
   input  token_t               source_token,
   input  y_line_t [1:0]        source_y_bank,
   input  logic                 source_flags_clear,
-  input  ctx_t                 source_flags_ctx,
+  input  ap_bank_t             source_flags_bank,
   output logic                 source_write_last,
   output logic                 source_saturated,
   input  logic                 source_window_valid,
@@ -276,6 +278,8 @@ module dmn_core
     .frame_push           (source_frame_push),
     .frame_push_drop      (source_frame_push_drop),
     .frame_push_ctx       (source_frame_push_ctx),
+    .frame_push_count     (source_frame_push_count),
+    .banks_held           (source_banks_held),
     .engine_start         (engine_start),
     .engine_done          (engine_done),
     .engine_stats         (engine_stats),
@@ -323,14 +327,13 @@ module dmn_core
   assign sy_fill_seen = sy_fill_seen_q | source_fill_done;
   assign fill_done    = sy_fill_seen & beta_done;
 
-  // A context holds its job's banks while it is busy. The job controller
-  // will drive this once it waits for banks.
+  // Banks held by each context's job, as a mask
   for (genvar ctx = 0; ctx < CONTEXTS; ctx++) begin : g_banks
 
     always_comb begin
       bank_mask_held[ctx] = '0;
       for (int ap = 0; ap < NBANKS; ap++) begin
-        if (ctrl_regs_ctx_status[ctx].busy
+        if (source_banks_held[ctx]
             && ((ap == 0) || (APS_W'(ap) < ctx_params[ctx].num_aps))) begin
           bank_mask_held[ctx][job_bank(ctx_t'(ctx), AP_BANK_W'(ap))] = 1'b1;
         end
@@ -495,43 +498,15 @@ module dmn_core
     .engine_sig_rd_data  (sig_engine_rd_data)
   );
 
-  // Banks of ordinary jobs. A context's ordinary job runs on its first bank
-  // with the descriptor's own values as its one AP record, and the Σ_y loader
-  // and the sample source serve that bank. Σ_y RAMs of the other banks stay
-  // quiet.
-  job_params_t [CONTEXTS-1:0] engine_params;
-  token_t                     engine_src_token;
-  logic        [CONTEXTS-1:0] banks_held;
-
-  always_comb begin
-    for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
-      engine_params[ctx] = ctx_params[ctx];
-      if (ctx_params[ctx].num_aps == '0) begin
-        engine_params[ctx].first_bank = job_bank(ctx_t'(ctx), '0);
-        engine_params[ctx].aps = '0;
-        engine_params[ctx].aps[0].num_antennas = ctx_params[ctx].num_antennas;
-        engine_params[ctx].aps[0].inv_m = ctx_params[ctx].inv_m;
-        engine_params[ctx].aps[0].inv_sigma2 = ctx_params[ctx].inv_sigma2;
-        engine_params[ctx].aps[0].weight = WEIGHT_ONE;
-        engine_params[ctx].aps[0].sample_shift = ctx_params[ctx].sample_shift;
-        engine_params[ctx].aps[0].sy_base = ctx_params[ctx].sy_base;
-        engine_params[ctx].aps[0].sy_pitch = ctx_params[ctx].sy_pitch;
-      end
-      banks_held[ctx] = ctrl_regs_ctx_status[ctx].busy;
-    end
-    engine_src_token = source_token;
-    engine_src_token.ap_bank = job_bank(source_token.ctx, '0);
-  end
-
   dmn_engine #(
       .CONTEXTS(CONTEXTS)
   ) u_engine (
     .clk             (engine_clk),
     .rst_n           (rst_n),
-    .job_params      (engine_params),
+    .job_params      (ctx_params),
     .engine_start    (engine_start),
     .job_flush       (ctx_flush),
-    .banks_held      (banks_held),
+    .banks_held      (source_banks_held),
     .si_ram_quiet    (si_ram_quiet),
     .sy_ram_quiet    (sy_ram_quiet),
     .engine_done     (engine_done),
@@ -539,13 +514,13 @@ module dmn_core
     .engine_busy     (engine_busy),
     .engine_inflight (engine_inflight),
     .sy_wr_valid     (source_sy_wr_valid),
-    .sy_wr_bank      (job_bank(source_sy_wr_ctx, '0)),
+    .sy_wr_bank      (source_sy_wr_bank),
     .sy_wr_wordline  (source_sy_wr_wordline),
     .sy_wr_line      (source_sy_wr_line),
-    .src_token       (engine_src_token),
+    .src_token       (source_token),
     .src_y_bank      (source_y_bank),
     .src_flags_clear (source_flags_clear),
-    .src_flags_bank  (job_bank(source_flags_ctx, '0)),
+    .src_flags_bank  (source_flags_bank),
     .src_write_last  (source_write_last),
     .src_saturated   (source_saturated),
     .src_window_valid(source_window_valid),
@@ -599,6 +574,8 @@ module dmn_core
     .res_data              (wr_data[WR_RESULT]),
     .res_strb              (wr_strb[WR_RESULT])
   );
+
+  // The engine clears the written flags per context until it takes the bank
 
   // Power controller
   logic host_write;

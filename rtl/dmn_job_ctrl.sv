@@ -4,9 +4,9 @@
 // sequencers share the fetch unit, which one context at a time owns, and the
 // completion writer, which writes one entry at a time. Here we decide which
 // free context fetches next (context 0 when both are free, never while a
-// checked job waits for the other context's signature set), which waiting
-// context starts its Σ_y fill, and how a completion-write error in one
-// context halts every context.
+// checked job waits for the other context's signature set or banks), which
+// waiting context starts its Σ_y fill, and how a completion-write error in
+// one context halts every context.
 module dmn_job_ctrl
   import dmn_pkg::*;
 #(
@@ -37,6 +37,8 @@ module dmn_job_ctrl
   output logic                          frame_push,
   output logic                          frame_push_drop,
   output ctx_t                          frame_push_ctx,
+  output logic [AP_WORD_B_W-1:0]        frame_push_count,
+  output logic [CONTEXTS-1:0]           banks_held,
   output logic [CONTEXTS-1:0]           engine_start,
   input  logic [CONTEXTS-1:0]           engine_done,
   input  engine_stats_t [CONTEXTS-1:0]  engine_stats,
@@ -80,6 +82,8 @@ module dmn_job_ctrl
   logic        [CONTEXTS-1:0] holds_job;
   logic        [CONTEXTS-1:0] owns_fetch;
   logic        [CONTEXTS-1:0] set_waiting;
+  bank_mask_t  [CONTEXTS-1:0] held_banks;
+  bank_mask_t  [CONTEXTS-1:0] other_banks;
   logic        [CONTEXTS-1:0] params_valid;
   logic        [CONTEXTS-1:0] job_failing;
   logic        [CONTEXTS-1:0] fill_request;
@@ -92,6 +96,8 @@ module dmn_job_ctrl
   logic        [CONTEXTS-1:0] fetch_receive;
   logic        [CONTEXTS-1:0] fetch_check;
   logic        [CONTEXTS-1:0] fetch_abandon;
+  logic        [CONTEXTS-1:0] fetch_table;
+  logic        [CONTEXTS-1:0] table_receive;
   logic        [CONTEXTS-1:0] cpl_ready;
   logic        [CONTEXTS-1:0] cpl_busy;
   logic        [CONTEXTS-1:0] cpl_issue;
@@ -108,12 +114,16 @@ module dmn_job_ctrl
   logic        [CONTEXTS-1:0] ctx_load_start;
   logic        [CONTEXTS-1:0] ctx_frame_push;
   logic        [CONTEXTS-1:0] ctx_frame_drop;
+  logic [CONTEXTS-1:0][AP_WORD_B_W-1:0] ctx_frame_count;
 
   // Shared fetch unit
   ring_ptr_t   ring_head;
   logic        ring_has_work;
   logic        desc_last_beat;
   logic        desc_legal;
+  logic [AP_WORD_B_W-1:0] desc_frames;
+  logic        table_last_beat;
+  logic        table_legal;
   logic [31:0] desc_tag;
   job_params_t desc_params;
   logic        cq_has_room;
@@ -129,10 +139,15 @@ module dmn_job_ctrl
     .fetch_receive   (|fetch_receive),
     .fetch_check     (|fetch_check),
     .fetch_abandon   (|fetch_abandon),
+    .fetch_table     (|fetch_table),
+    .table_receive   (|table_receive),
     .ring_has_work   (ring_has_work),
     .ring_head       (ring_head),
     .desc_last_beat  (desc_last_beat),
     .desc_legal      (desc_legal),
+    .desc_frames     (desc_frames),
+    .table_last_beat (table_last_beat),
+    .table_legal     (table_legal),
     .desc_tag        (desc_tag),
     .desc_params     (desc_params),
     .desc_req_valid  (desc_req_valid),
@@ -180,10 +195,12 @@ module dmn_job_ctrl
   if (CONTEXTS == 1) begin : g_one_context
     logic rules_unused;
 
-    assign rules_unused    = ^{params_valid, job_failing, fill_request, fill_active, halt_start};
+    assign rules_unused    = ^{params_valid, job_failing, fill_request, fill_active, halt_start,
+                               held_banks};
     assign older_ctx       = '0;
     assign other_holds_job = '0;
     assign other_same_set  = '0;
+    assign other_banks     = '0;
     assign fill_grant      = '1;
     assign halt_request    = '0;
   end else begin : g_two_contexts
@@ -219,6 +236,7 @@ module dmn_job_ctrl
                                      && (ctx_params[OTHER].num_users == desc_params.num_users)
                                      && (ctx_params[OTHER].sig_len == desc_params.sig_len);
       assign halt_request[index]    = halt_start[OTHER];
+      assign other_banks[index]     = held_banks[OTHER];
     end
 
     // One Σ_y fill at a time, context 0 first when both would start at once
@@ -238,7 +256,9 @@ module dmn_job_ctrl
 
   // Context sequencers
   for (genvar index = 0; index < CONTEXTS; index++) begin : g_context
-    dmn_job_seq u_seq (
+    dmn_job_seq #(
+        .CTX(index)
+    ) u_seq (
       .clk                  (clk),
       .rst_n                (rst_n),
       .fetch_grant          (fetch_grant[index]),
@@ -246,10 +266,14 @@ module dmn_job_ctrl
       .desc_req_ready       (desc_req_ready),
       .desc_last_beat       (desc_last_beat),
       .desc_legal           (desc_legal),
+      .desc_frames          (desc_frames),
+      .table_last_beat      (table_last_beat),
+      .table_legal          (table_legal),
       .desc_tag             (desc_tag),
       .desc_params          (desc_params),
       .other_holds_job      (other_holds_job[index]),
       .other_same_set       (other_same_set[index]),
+      .other_banks          (other_banks[index]),
       .fill_grant           (fill_grant[index]),
       .abort_valid          (abort_valid),
       .abort_ptr            (abort_ptr),
@@ -276,6 +300,7 @@ module dmn_job_ctrl
       .holds_job            (holds_job[index]),
       .owns_fetch           (owns_fetch[index]),
       .set_waiting          (set_waiting[index]),
+      .held_banks           (held_banks[index]),
       .params_valid         (params_valid[index]),
       .job_failing          (job_failing[index]),
       .fill_request         (fill_request[index]),
@@ -289,6 +314,8 @@ module dmn_job_ctrl
       .fetch_receive        (fetch_receive[index]),
       .fetch_check          (fetch_check[index]),
       .fetch_abandon        (fetch_abandon[index]),
+      .fetch_table          (fetch_table[index]),
+      .table_receive        (table_receive[index]),
       .cpl_ready            (cpl_ready[index]),
       .cpl_busy             (cpl_busy[index]),
       .cpl_issue            (cpl_issue[index]),
@@ -308,8 +335,11 @@ module dmn_job_ctrl
       .job_end              (job_end[index]),
       .dma_error_clear      (dma_error_clear[index]),
       .frame_push           (ctx_frame_push[index]),
-      .frame_push_drop      (ctx_frame_drop[index])
+      .frame_push_drop      (ctx_frame_drop[index]),
+      .frame_push_count     (ctx_frame_count[index])
     );
+
+    assign banks_held[index] = held_banks[index] != '0;
 
     assign updates[index] = engine_stats[index].updates;
     assign ctx_status[index].busy    = holds_job[index];
@@ -387,10 +417,12 @@ module dmn_job_ctrl
   assign frame_push_drop = |ctx_frame_drop;
 
   always_comb begin
-    frame_push_ctx = '0;
+    frame_push_ctx   = '0;
+    frame_push_count = '0;
     for (int unsigned index = 0; index < CONTEXTS; index++) begin
       if (ctx_frame_push[index]) begin
-        frame_push_ctx = ctx_t'(index);
+        frame_push_ctx   = ctx_t'(index);
+        frame_push_count = ctx_frame_count[index];
       end
     end
   end

@@ -1,16 +1,20 @@
 // Job sequencer of one context
 //
 // The sequencer takes its context's job from the fetch start to the response
-// of its completion write: fetch and check through the shared fetch unit,
-// the wait for the other context's signature set where needed, load, sweeps,
-// result writes and drain, then the completion write through the shared
-// completion writer. An abort naming the job, a bus error or a stream error
-// of this context flushes the context, and the failed completion follows
-// once its transfers have drained. A completion-write error, here or in the
-// other context, halts the context.
+// of its completion write: fetch and check through the shared fetch unit
+// (with the AP table of a cell-free job), the wait for the other context's
+// signature set or banks where needed, load, sweeps, result writes and drain,
+// then the completion write through the shared completion writer. The job
+// holds its banks from the end of that wait to its completion. An abort
+// naming the job, a bus error or a stream error of this context flushes the
+// context, and the failed completion follows once its transfers have
+// drained. A completion-write error, here or in the other context, halts the
+// context.
 module dmn_job_seq
   import dmn_pkg::*;
-(
+#(
+  parameter int unsigned CTX = 0
+) (
   input  logic                clk,
   input  logic                rst_n,
   input  logic                fetch_grant,
@@ -18,10 +22,14 @@ module dmn_job_seq
   input  logic                desc_req_ready,
   input  logic                desc_last_beat,
   input  logic                desc_legal,
+  input  logic [AP_WORD_B_W-1:0] desc_frames,
+  input  logic                table_last_beat,
+  input  logic                table_legal,
   input  logic [31:0]         desc_tag,
   input  job_params_t         desc_params,
   input  logic                other_holds_job,
   input  logic                other_same_set,
+  input  bank_mask_t          other_banks,
   input  logic                fill_grant,
   input  logic                abort_valid,
   input  ring_ptr_t           abort_ptr,
@@ -48,6 +56,7 @@ module dmn_job_seq
   output logic                holds_job,
   output logic                owns_fetch,
   output logic                set_waiting,
+  output bank_mask_t          held_banks,
   output logic                params_valid,
   output logic                job_failing,
   output logic                fill_request,
@@ -61,6 +70,8 @@ module dmn_job_seq
   output logic                fetch_receive,
   output logic                fetch_check,
   output logic                fetch_abandon,
+  output logic                fetch_table,
+  output logic                table_receive,
   output logic                cpl_ready,
   output logic                cpl_busy,
   output logic                cpl_issue,
@@ -80,7 +91,8 @@ module dmn_job_seq
   output logic                job_end,
   output logic                dma_error_clear,
   output logic                frame_push,
-  output logic                frame_push_drop
+  output logic                frame_push_drop,
+  output logic [AP_WORD_B_W-1:0] frame_push_count
 );
 
   typedef enum logic [4:0] {
@@ -90,7 +102,7 @@ module dmn_job_seq
     SEQ_FETCH_DATA,
     SEQ_CHECK,
     SEQ_DECIDE,
-    SEQ_SET_WAIT,
+    SEQ_WAIT,
     SEQ_LOAD,
     SEQ_SWEEP,
     SEQ_RESULTS,
@@ -102,7 +114,10 @@ module dmn_job_seq
     SEQ_CPL_WAIT,
     SEQ_CPL_SETTLE,
     SEQ_HALT_FLUSH,
-    SEQ_HALTED
+    SEQ_HALTED,
+    SEQ_TABLE_REQ,
+    SEQ_TABLE_DATA,
+    SEQ_TABLE_DECIDE
   } seq_state_e;
 
   seq_state_e seq_state_q;
@@ -114,6 +129,7 @@ module dmn_job_seq
   // Phase groups
   logic in_fetch;
   logic in_check;
+  logic in_table;
   logic job_running;
   logic job_failed;
   logic abort_take;
@@ -123,12 +139,14 @@ module dmn_job_seq
 
   assign in_fetch = (seq_state_q == SEQ_FETCH_REQ) || (seq_state_q == SEQ_FETCH_DATA);
   assign in_check = (seq_state_q == SEQ_CHECK) || (seq_state_q == SEQ_DECIDE);
+  assign in_table = (seq_state_q == SEQ_TABLE_REQ) || (seq_state_q == SEQ_TABLE_DATA)
+                 || (seq_state_q == SEQ_TABLE_DECIDE);
   assign job_failed = (seq_status_q != STATUS_OK);
 
   always_comb begin
     unique case (seq_state_q)
-      SEQ_FETCH_REQ, SEQ_FETCH_DATA, SEQ_CHECK, SEQ_DECIDE, SEQ_SET_WAIT, SEQ_LOAD, SEQ_SWEEP,
-      SEQ_RESULTS, SEQ_DRAIN, SEQ_CPL_READY:
+      SEQ_FETCH_REQ, SEQ_FETCH_DATA, SEQ_CHECK, SEQ_DECIDE, SEQ_TABLE_REQ, SEQ_TABLE_DATA,
+      SEQ_TABLE_DECIDE, SEQ_WAIT, SEQ_LOAD, SEQ_SWEEP, SEQ_RESULTS, SEQ_DRAIN, SEQ_CPL_READY:
       job_running = 1'b1;
       default: job_running = 1'b0;
     endcase
@@ -148,14 +166,22 @@ module dmn_job_seq
   job_params_t seq_params_q;
   logic        seq_params_valid_q;
 
-  assign params_take = (seq_state_q == SEQ_DECIDE) && desc_legal && !fetch_stop;
+  // A cell-free job's parameters are taken once its AP records have passed
+  // their checks
+  logic desc_cell_free;
+
+  assign desc_cell_free = desc_params.num_aps != '0;
+  assign params_take = !fetch_stop
+                    && (((seq_state_q == SEQ_DECIDE) && desc_legal && !desc_cell_free)
+                        || ((seq_state_q == SEQ_TABLE_DECIDE) && table_legal));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seq_params_q <= '0;
     end else if (params_take) begin
-      seq_params_q          <= desc_params;
-      seq_params_q.desc_ptr <= seq_job_ptr_q;
+      seq_params_q            <= desc_params;
+      seq_params_q.desc_ptr   <= seq_job_ptr_q;
+      seq_params_q.first_bank <= job_bank(ctx_t'(CTX), '0);
     end
   end
 
@@ -178,7 +204,7 @@ module dmn_job_seq
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seq_tag_q <= '0;
-    end else if (in_fetch || in_check) begin
+    end else if (in_fetch || in_check || in_table) begin
       seq_tag_q <= desc_tag;
     end
   end
@@ -224,6 +250,35 @@ module dmn_job_seq
   end
 
   assign cpl_issue = (seq_state_q == SEQ_CPL_READY) && cpl_grant && !fail_take && !halt_request;
+
+  // Banks of the job: AP i in bank job_bank(CTX, i), one bank for an
+  // ordinary job
+  function automatic bank_mask_t job_banks(logic [APS_W-1:0] num_aps);
+    bank_mask_t banks;
+    banks = '0;
+    for (int unsigned ap = 0; ap < NBANKS; ap++) begin
+      if ((ap == 0) || (ap < 32'(num_aps))) begin
+        banks[job_bank(ctx_t'(CTX), AP_BANK_W'(ap))] = 1'b1;
+      end
+    end
+    return banks;
+  endfunction
+
+  // Waits for the other context's set or banks. A set wait lasts until the
+  // other job has ended, which also frees its banks.
+  logic seq_set_wait_q;
+  logic seq_banks_held_q;
+  logic set_wait_enter;
+  logic bank_wait_enter;
+  logic wait_enter;
+  logic set_wait_pending;
+  logic bank_wait_pending;
+
+  assign set_wait_enter    = other_holds_job && !other_same_set;
+  assign bank_wait_enter   = (job_banks(desc_params.num_aps) & other_banks) != '0;
+  assign wait_enter        = set_wait_enter || bank_wait_enter;
+  assign set_wait_pending  = seq_set_wait_q && other_holds_job;
+  assign bank_wait_pending = (job_banks(seq_params_q.num_aps) & other_banks) != '0;
 
   // Main sequence
   logic cpl_wait_fail;
@@ -281,14 +336,36 @@ module dmn_job_seq
           if (!desc_legal) begin
             seq_state_next  = SEQ_CPL_READY;
             seq_status_next = STATUS_PARAM_ERROR;
-          end else if (other_holds_job && !other_same_set) begin
-            seq_state_next = SEQ_SET_WAIT;
+          end else if (desc_cell_free) begin
+            seq_state_next = SEQ_TABLE_REQ;
+          end else if (wait_enter) begin
+            seq_state_next = SEQ_WAIT;
           end else begin
             seq_state_next = SEQ_LOAD;
           end
         end
-        SEQ_SET_WAIT: begin
-          if (!other_holds_job) begin
+        SEQ_TABLE_REQ: begin
+          if (desc_req_ready) begin
+            seq_state_next = SEQ_TABLE_DATA;
+          end
+        end
+        SEQ_TABLE_DATA: begin
+          if (table_last_beat) begin
+            seq_state_next = SEQ_TABLE_DECIDE;
+          end
+        end
+        SEQ_TABLE_DECIDE: begin
+          if (!table_legal) begin
+            seq_state_next  = SEQ_CPL_READY;
+            seq_status_next = STATUS_PARAM_ERROR;
+          end else if (wait_enter) begin
+            seq_state_next = SEQ_WAIT;
+          end else begin
+            seq_state_next = SEQ_LOAD;
+          end
+        end
+        SEQ_WAIT: begin
+          if (!set_wait_pending && !bank_wait_pending) begin
             seq_state_next = SEQ_LOAD;
           end
         end
@@ -392,11 +469,36 @@ module dmn_job_seq
   logic load_enter;
 
   assign fetch_begin   = (seq_state_q == SEQ_START);
-  assign fetch_request = (seq_state_next == SEQ_FETCH_REQ);
+  assign fetch_request = (seq_state_next == SEQ_FETCH_REQ) || (seq_state_next == SEQ_TABLE_REQ);
   assign fetch_receive = (seq_state_q == SEQ_FETCH_DATA) && !fetch_stop;
   assign fetch_check   = (seq_state_q == SEQ_CHECK);
   assign fetch_abandon = in_fetch && fetch_stop;
+  assign fetch_table   = (seq_state_q == SEQ_DECIDE) && (seq_state_next == SEQ_TABLE_REQ);
+  assign table_receive = (seq_state_q == SEQ_TABLE_DATA) && !fetch_stop;
   assign load_enter    = (seq_state_next == SEQ_LOAD) && (seq_state_q != SEQ_LOAD);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_set_wait_q <= 1'b0;
+    end else if ((seq_state_q != SEQ_WAIT) && (seq_state_next == SEQ_WAIT)) begin
+      seq_set_wait_q <= set_wait_enter;
+    end
+  end
+
+  // Banks are taken as the load starts and released with the completion
+  // request, or at a halt. A job that has failed is no longer running, but a
+  // halt during its flush still ends it, so any halt releases the banks.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_banks_held_q <= 1'b0;
+    end else if (load_enter) begin
+      seq_banks_held_q <= 1'b1;
+    end else if (cpl_issue || halt_request) begin
+      seq_banks_held_q <= 1'b0;
+    end
+  end
+
+  assign held_banks = seq_banks_held_q ? job_banks(seq_params_q.num_aps) : '0;
 
   // Σ_y fill, one context at a time; the grant comes from the controller
   logic seq_fill_wait_q;
@@ -424,6 +526,7 @@ module dmn_job_seq
   logic seq_error_clear_q;
   logic seq_frame_push_q;
   logic seq_frame_drop_q;
+  logic [AP_WORD_B_W-1:0] seq_frame_count_q;
   logic check_leave;
 
   assign check_leave = (in_fetch || in_check) && (seq_state_next != SEQ_FETCH_REQ)
@@ -441,6 +544,7 @@ module dmn_job_seq
       seq_error_clear_q   <= 1'b0;
       seq_frame_push_q    <= 1'b0;
       seq_frame_drop_q    <= 1'b0;
+      seq_frame_count_q   <= '0;
     end else begin
       seq_load_start_q    <= load_enter;
       seq_fill_start_q    <= fill_go;
@@ -455,7 +559,9 @@ module dmn_job_seq
                           || ((seq_state_q == SEQ_FLUSH) && (seq_state_next == SEQ_CPL_READY));
       seq_frame_push_q    <= check_leave;
       seq_frame_drop_q    <= check_leave && (seq_state_next != SEQ_LOAD)
-                          && (seq_state_next != SEQ_SET_WAIT);
+                          && (seq_state_next != SEQ_WAIT) && (seq_state_next != SEQ_TABLE_REQ);
+      // A job that fails before its descriptor is complete owes one frame
+      seq_frame_count_q   <= in_check ? desc_frames : AP_WORD_B_W'(1);
     end
   end
 
@@ -479,6 +585,7 @@ module dmn_job_seq
   assign dma_error_clear = seq_error_clear_q;
   assign frame_push      = seq_frame_push_q;
   assign frame_push_drop = seq_frame_drop_q;
+  assign frame_push_count = seq_frame_count_q;
 
   // Completion write client
   logic seq_cpl_req_valid_q;
@@ -521,9 +628,9 @@ module dmn_job_seq
   always_comb begin
     unique case (seq_state_q)
       SEQ_IDLE: phase = PHASE_IDLE;
-      SEQ_START, SEQ_FETCH_REQ, SEQ_FETCH_DATA: phase = PHASE_FETCH;
-      SEQ_CHECK, SEQ_DECIDE: phase = PHASE_CHECK;
-      SEQ_SET_WAIT: phase = PHASE_SET_WAIT;
+      SEQ_START, SEQ_FETCH_REQ, SEQ_FETCH_DATA, SEQ_TABLE_REQ, SEQ_TABLE_DATA: phase = PHASE_FETCH;
+      SEQ_CHECK, SEQ_DECIDE, SEQ_TABLE_DECIDE: phase = PHASE_CHECK;
+      SEQ_WAIT: phase = (bank_wait_pending || !seq_set_wait_q) ? PHASE_BANK_WAIT : PHASE_SET_WAIT;
       SEQ_LOAD: phase = PHASE_LOAD;
       SEQ_SWEEP: phase = PHASE_SWEEP;
       SEQ_RESULTS: phase = PHASE_RESULTS;
@@ -535,8 +642,8 @@ module dmn_job_seq
   end
 
   assign holds_job   = (seq_state_q != SEQ_IDLE) && (seq_state_q != SEQ_HALTED);
-  assign owns_fetch  = (seq_state_q == SEQ_START) || in_fetch || in_check;
-  assign set_waiting = (seq_state_q == SEQ_SET_WAIT);
+  assign owns_fetch  = (seq_state_q == SEQ_START) || in_fetch || in_check || in_table;
+  assign set_waiting = (seq_state_q == SEQ_WAIT);
   assign cpl_ready   = (seq_state_q == SEQ_CPL_READY);
   assign cpl_busy    = (seq_state_q == SEQ_CPL_REQ) || (seq_state_q == SEQ_CPL_DATA)
                     || (seq_state_q == SEQ_CPL_WAIT) || (seq_state_q == SEQ_CPL_SETTLE);

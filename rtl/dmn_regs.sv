@@ -477,6 +477,10 @@ module dmn_regs
       REG_CTX_JOB_DECIDE_HI:
       ctx_read_data[GAMMA_W-33:0] = bank_params.decision_threshold[GAMMA_W-1:32];
       REG_CTX_JOB_SIGS: ctx_read_data[LOG2_SIGS_W-1:0] = bank_params.log2_sigs;
+      REG_CTX_JOB_APS: begin
+        ctx_read_data[APS_W-1:0] = bank_params.num_aps;
+        ctx_read_data[9:8]       = bank_params.first_bank;
+      end
       default: ctx_read_data = '0;
     endcase
   end
@@ -490,6 +494,7 @@ module dmn_regs
         regs_read_data[7:0]   = 8'(LANES);
         regs_read_data[8]     = build_sample;
         regs_read_data[10:9]  = 2'(CONTEXTS);
+        regs_read_data[13:11] = 3'(NBANKS);
         regs_read_data[31:16] = 16'(K_MAX);
       end
       REG_CTRL: begin

@@ -78,7 +78,6 @@ module dmn_top_covariance
   logic [WL_W-1:0]    loader_sy_wr_wordline;
   sy_line_t    loader_sy_wr_line;
   ctx_t        loader_req_ctx;
-  ctx_t        loader_sy_wr_ctx;
   ap_bank_t    loader_sy_wr_bank;
 
   // No stream in this variant
@@ -88,6 +87,8 @@ module dmn_top_covariance
   logic        frame_push_unused;
   logic        frame_push_drop_unused;
   ctx_t        frame_push_ctx_unused;
+  logic [AP_WORD_B_W-1:0] frame_push_count_unused;
+  logic [CONTEXTS-1:0] banks_held_unused;
   logic        write_last_unused;
   logic        saturated_unused;
   logic        blocked_unused;
@@ -168,7 +169,7 @@ module dmn_top_covariance
     .source_data           (loader_data),
     .source_data_last      (loader_data_last),
     .source_sy_wr_valid    (loader_sy_wr_valid),
-    .source_sy_wr_ctx      (loader_sy_wr_ctx),
+    .source_sy_wr_bank     (loader_sy_wr_bank),
     .source_sy_wr_wordline (loader_sy_wr_wordline),
     .source_sy_wr_line     (loader_sy_wr_line),
     .source_stream_enable  (stream_enable_unused),
@@ -176,11 +177,13 @@ module dmn_top_covariance
     .source_frame_push     (frame_push_unused),
     .source_frame_push_drop(frame_push_drop_unused),
     .source_frame_push_ctx (frame_push_ctx_unused),
+    .source_frame_push_count(frame_push_count_unused),
+    .source_banks_held     (banks_held_unused),
     .source_fill_error     ('0),
     .source_token          ('0),
     .source_y_bank         ('0),
     .source_flags_clear    (1'b0),
-    .source_flags_ctx      ('0),
+    .source_flags_bank     ('0),
     .source_write_last     (write_last_unused),
     .source_saturated      (saturated_unused),
     .source_window_valid   (1'b0),
@@ -188,11 +191,6 @@ module dmn_top_covariance
     .source_blocked        (blocked_unused),
     .source_room           (room_unused)
   );
-
-  // The engine still keeps one Σ_y triangle per context, so a bank write
-  // goes to the context whose ordinary job uses that bank
-  assign loader_sy_wr_ctx = ((CONTEXTS > 1) && (loader_sy_wr_bank == job_bank(ctx_t'(1), '0)))
-                          ? ctx_t'(1) : ctx_t'(0);
 
   dmn_cov_loader #(
       .CONTEXTS(CONTEXTS)

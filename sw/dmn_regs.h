@@ -52,6 +52,7 @@
 #define DMN_CTX_JOB_DECIDE_LO 0x20u
 #define DMN_CTX_JOB_DECIDE_HI 0x24u
 #define DMN_CTX_JOB_SIGS      0x28u
+#define DMN_CTX_JOB_APS       0x2Cu
 
 #define DMN_ID_VALUE          0x444D4E12u
 
@@ -64,6 +65,7 @@
 #define DMN_BUILD_LANES(v)    ((v) & 0xFFu)
 #define DMN_BUILD_SAMPLE      (1u << 8)
 #define DMN_BUILD_CONTEXTS(v) (((v) >> 9) & 0x3u)
+#define DMN_BUILD_BANKS(v)    (((v) >> 11) & 0x7u)
 #define DMN_BUILD_K_MAX(v)    (((v) >> 16) & 0xFFFFu)
 
 /* CTRL */
@@ -96,7 +98,8 @@ enum dmn_phase {
   DMN_PHASE_COMPLETE = 7,
   DMN_PHASE_CQ_WAIT  = 8,
   DMN_PHASE_HALTED   = 9,
-  DMN_PHASE_SET_WAIT = 10
+  DMN_PHASE_SET_WAIT = 10,
+  DMN_PHASE_BANK_WAIT = 11
 };
 
 /* ERROR (write one to clear) */
@@ -126,6 +129,10 @@ enum dmn_phase {
 #define DMN_SHAPE_L(v)        (((v) >> 16) & 0xFFu)
 #define DMN_SIG_SHAPE_VALID   (1u << 31)
 #define DMN_JOB_SHAPE_SWEEPS(v) (((v) >> 24) & 0xFFu)
+
+/* CTX_JOB_APS: B of the AP word (0 for an ordinary job) and the job's first bank */
+#define DMN_JOB_APS_COUNT(v)  ((v) & 0x7u)
+#define DMN_JOB_APS_FIRST_BANK(v) (((v) >> 8) & 0x3u)
 
 /* JOB_SIGS and CTX_JOB_SIGS: log2 of the signatures per user */
 #define DMN_JOB_SIGS_LOG2(v)  ((v) & 0x3u)
@@ -164,10 +171,40 @@ struct dmn_descriptor {
   uint8_t  sample_shift;
   uint8_t  log2_sigs;
   uint32_t conv_base;
-  uint32_t reserved_2c;
+  uint32_t ap_word;
   uint64_t exit_threshold;
   uint64_t decision_threshold;
 };
+
+/* AP word: B in bits 4:0, the 32-byte aligned AP table address above, zero
+   for an ordinary job */
+#define DMN_AP_WORD(table, b) (((uint32_t)(table) & ~0x1Fu) | ((uint32_t)(b) & 0x1Fu))
+#define DMN_AP_WORD_COUNT(v)  ((v) & 0x1Fu)
+#define DMN_AP_TABLE_ALIGN    32u
+
+/* AP table: this header, 32-byte aligned, then B records. The beta table
+   holds one column of K/S 16-bit U1.15 entries per AP, column i at
+   beta_base + 2 * i * K/S. */
+struct dmn_ap_header {
+  uint32_t beta_base;         /* 16-byte aligned */
+  uint32_t reserved_04[7];
+};
+
+struct dmn_ap_record {
+  uint16_t num_antennas;
+  uint16_t inv_m;             /* U0.16 */
+  uint32_t inv_sigma2;        /* U3.29 */
+  uint16_t weight;            /* U1.15, 1 to 0x8000 */
+  uint8_t  sample_shift;
+  uint8_t  reserved_0b;
+  uint32_t reserved_0c;
+  uint32_t sy_base;
+  uint32_t sy_pitch;
+  uint32_t reserved_18[2];
+};
+
+#define DMN_WEIGHT_ONE        0x8000u
+#define DMN_BETA_ONE          0x8000u
 
 /* Completion entry, 16 bytes */
 struct dmn_completion {
@@ -213,6 +250,8 @@ struct dmn_conv_record {
 
 _Static_assert(sizeof(struct dmn_descriptor) == 64, "descriptor size");
 _Static_assert(sizeof(struct dmn_completion) == 16, "completion size");
+_Static_assert(sizeof(struct dmn_ap_header) == 32, "AP table header size");
+_Static_assert(sizeof(struct dmn_ap_record) == 32, "AP record size");
 _Static_assert(sizeof(struct dmn_list_entry) == 16, "list entry size");
 _Static_assert(sizeof(struct dmn_conv_record) == 16, "record size");
 

@@ -1,4 +1,4 @@
-// Job controller invariants per context: completions, queue space, load order, shadow parameters
+// Job controller invariants per context: completions, queue space, load order, parameters, banks
 module dmn_job_ctrl_checker
   import dmn_pkg::*;
 #(
@@ -40,6 +40,8 @@ module dmn_job_ctrl_checker
   input logic [CONTEXTS-1:0]           dma_error,
   input logic [CONTEXTS-1:0]           owns_fetch,
   input logic [CONTEXTS-1:0]           set_waiting,
+  input bank_mask_t [CONTEXTS-1:0]     held_banks,
+  input logic [CONTEXTS-1:0]           banks_held,
   input logic [CONTEXTS-1:0]           fill_active,
   input logic [CONTEXTS-1:0]           params_take,
   input logic [CONTEXTS-1:0]           cpl_ready,
@@ -159,7 +161,15 @@ module dmn_job_ctrl_checker
 
   no_fetch_while_set_wait: assert property (@(posedge clk) disable iff (!rst_n)
     fetch_new |-> (set_waiting == '0))
-    else $error("dmn_job_ctrl_checker: descriptor fetched while a job waits for its set");
+    else $error("dmn_job_ctrl_checker: descriptor fetched while a job waits for its set or banks");
+
+  // No bank is held by two contexts at once
+  if (CONTEXTS > 1) begin : g_banks_apart
+    banks_apart: assert property (@(posedge clk) disable iff (!rst_n)
+      (held_banks[0] & held_banks[1]) == '0)
+      else $error("dmn_job_ctrl_checker: banks %b held by both contexts",
+                  held_banks[0] & held_banks[1]);
+  end
 
   one_fill_at_a_time: assert property (@(posedge clk) disable iff (!rst_n)
     $onehot0(fill_active))
@@ -280,13 +290,14 @@ module dmn_job_ctrl_checker
 
     // A job past its fetch request, not yet failed, in a phase where it
     // runs for certain, is flushed in the cycle after an abort names it. The
-    // set wait is among those phases.
+    // set and bank waits are among those phases.
     logic abort_acts;
 
     assign abort_acts = abort_valid && (owed_q || ctx_fetch_new) && (abort_ptr == job_ptr)
                      && !named_q && !failed_q && !dma_error[index] && !fill_error[index]
                      && !halting_q && (halt_start == '0)
-                     && (ctx_status[index].phase inside {PHASE_FETCH, PHASE_SET_WAIT, PHASE_LOAD,
+                     && (ctx_status[index].phase inside {PHASE_FETCH, PHASE_SET_WAIT,
+                                                         PHASE_BANK_WAIT, PHASE_LOAD,
                                                          PHASE_SWEEP, PHASE_RESULTS});
 
     // Registered here, because Verilator's |=> on this generate-local net
@@ -345,6 +356,45 @@ module dmn_job_ctrl_checker
     params_stable: assert property (@(posedge clk) disable iff (!rst_n)
       !$past(params_take[index]) |-> $stable(ctx_params[index]))
       else $error("dmn_job_ctrl_checker: context %0d parameters changed outside its check", index);
+
+    // Banks: AP i of the job in bank job_bank(index, i), held from the load
+    // start to the job's end or a halt, whatever its status
+    bank_mask_t expected_banks;
+
+    always_comb begin
+      expected_banks = '0;
+      for (int unsigned ap = 0; ap < NBANKS; ap++) begin
+        if ((ap == 0) || (ap < 32'(ctx_params[index].num_aps))) begin
+          expected_banks[job_bank(ctx_t'(index), AP_BANK_W'(ap))] = 1'b1;
+        end
+      end
+    end
+
+    banks_of_job: assert property (@(posedge clk) disable iff (!rst_n)
+      held_banks[index] == (banks_held[index] ? expected_banks : '0))
+      else $error("dmn_job_ctrl_checker: context %0d holds banks %b, its job has %b", index,
+                  held_banks[index], expected_banks);
+
+    banks_in_range: assert property (@(posedge clk) disable iff (!rst_n)
+      banks_held[index] |-> holds_job[index] && (ctx_params[index].num_aps <= APS_W'(NBANKS))
+                         && (ctx_params[index].first_bank == job_bank(ctx_t'(index), '0)))
+      else $error("dmn_job_ctrl_checker: context %0d holds banks without a checked job", index);
+
+    banks_before_load: assert property (@(posedge clk) disable iff (!rst_n)
+      fill_start[index] || engine_start[index]
+      || (sig_load_start && (sig_load_ctx == ctx_t'(index))) |-> banks_held[index])
+      else $error("dmn_job_ctrl_checker: context %0d loads or sweeps without its banks", index);
+
+    // A halt also ends a job in its flush, which sends no job end
+    banks_released_at_end: assert property (@(posedge clk) disable iff (!rst_n)
+      $past(banks_held[index]) && !banks_held[index] |-> job_end[index]
+                                                      || $past(halt_start != '0))
+      else $error("dmn_job_ctrl_checker: context %0d released its banks before its job ended",
+                  index);
+
+    banks_free_after_end: assert property (@(posedge clk) disable iff (!rst_n)
+      job_end[index] |-> !banks_held[index])
+      else $error("dmn_job_ctrl_checker: context %0d keeps its banks after its job ended", index);
 
     flush_after_issue: assert property (@(posedge clk) disable iff (!rst_n)
       cpl_issued_q && (cpl_req_ctx == ctx_t'(index)) && ctx_flush[index] |-> $past(dma_error[index]))

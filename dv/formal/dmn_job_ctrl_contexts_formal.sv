@@ -1,4 +1,4 @@
-// Job controller with two contexts: fetch rules, aborts, completions and their bound
+// Job controller with two contexts: fetch rules, aborts, completions, banks and their bound
 module dmn_job_ctrl_contexts_formal
   import dmn_pkg::*;
 #(
@@ -15,6 +15,8 @@ module dmn_job_ctrl_contexts_formal
   input ring_ptr_t           abort_ptr,
   input logic                desc_legal_pick,
   input logic                desc_set_pick,
+  input logic [2:0]          desc_aps_pick,
+  input logic                table_legal_pick,
 
   // Units
   input logic                sig_resident,
@@ -96,6 +98,8 @@ module dmn_job_ctrl_contexts_formal
   logic [CONTEXTS-1:0]           dma_error;
   logic [CONTEXTS-1:0]           dma_idle;
   logic [CONTEXTS-1:0]           dma_error_clear;
+  logic [AP_WORD_B_W-1:0]        frame_push_count;
+  logic [CONTEXTS-1:0]           banks_held;
 
   dmn_job_ctrl #(
       .CONTEXTS(CONTEXTS)
@@ -125,6 +129,8 @@ module dmn_job_ctrl_contexts_formal
     .frame_push           (frame_push),
     .frame_push_drop      (frame_push_drop),
     .frame_push_ctx       (frame_push_ctx),
+    .frame_push_count     (frame_push_count),
+    .banks_held           (banks_held),
     .engine_start         (engine_start),
     .engine_done          (engine_done),
     .engine_stats         ('0),
@@ -192,28 +198,76 @@ module dmn_job_ctrl_contexts_formal
     assume ((abort_ptr.index < RING_IDX_W'(RING_SIZE)) || !abort_valid);
   end
 
-  // Descriptor read: four beats of one of two signature sets, legal or not
-  logic [2:0] desc_beats_q;
+  // Descriptor read: four beats of one of two signature sets, legal or not.
+  // With CTX_BANKS a descriptor may name an AP table of B = 1 to 7 records
+  // at TABLE_ADDR, each record legal or not as picked at the table request;
+  // without it every job is ordinary.
+  localparam logic [ADDR_W-1:0] TABLE_ADDR = 32'h0000_1000;
+
+  logic [3:0] desc_beats_q;
   ctx_t       desc_ctx_q;
   logic       desc_legal_q;
   logic       desc_set_q;
+  logic [2:0] desc_aps_q;
+  logic       table_q;
+  logic       table_legal_q;
+  logic [3:0] table_beat_q;
   desc_t      desc;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      desc_beats_q <= '0;
-      desc_ctx_q   <= '0;
-      desc_legal_q <= 1'b0;
-      desc_set_q   <= 1'b0;
+      desc_beats_q  <= '0;
+      desc_ctx_q    <= '0;
+      desc_legal_q  <= 1'b0;
+      desc_set_q    <= 1'b0;
+      desc_aps_q    <= '0;
+      table_q       <= 1'b0;
+      table_legal_q <= 1'b0;
+      table_beat_q  <= '0;
     end else if (desc_req_valid && desc_req_ready) begin
-      desc_beats_q <= 3'(DESC_BEATS);
       desc_ctx_q   <= desc_req_ctx;
-      desc_legal_q <= desc_legal_pick;
-      desc_set_q   <= desc_set_pick;
+      table_beat_q <= '0;
+`ifdef CTX_BANKS
+      if (desc_req_addr == TABLE_ADDR) begin
+`else
+      if (1'b0) begin
+`endif
+        desc_beats_q  <= 4'(desc_req_beats);
+        table_q       <= 1'b1;
+        table_legal_q <= table_legal_pick;
+      end else begin
+        desc_beats_q <= 4'(DESC_BEATS);
+        table_q      <= 1'b0;
+        desc_legal_q <= desc_legal_pick;
+        desc_set_q   <= desc_set_pick;
+`ifdef CTX_BANKS
+        desc_aps_q   <= desc_aps_pick;
+`else
+        desc_aps_q   <= '0;
+`endif
+      end
     end else if (ctx_flush[desc_ctx_q]) begin
       desc_beats_q <= '0;
     end else if (desc_data_valid) begin
       desc_beats_q <= desc_beats_q - 1'b1;
+      table_beat_q <= table_beat_q + 1'b1;
+    end
+  end
+
+  // Every record the same: M = 16, 1/σ² = 1, ω = 1.0 or, in an illegal
+  // table, zero
+  logic [DATA_W-1:0] table_data;
+
+  always_comb begin
+    table_data = '0;
+    if (table_beat_q >= 4'd2) begin
+      if (!table_beat_q[0]) begin
+        table_data[15:0]  = 16'(M_MIN);
+        table_data[63:32] = 32'd1;
+        table_data[79:64] = table_legal_q ? WEIGHT_ONE : '0;
+      end else begin
+        table_data[63:32] = 32'd64;
+      end
     end
   end
 
@@ -226,15 +280,20 @@ module dmn_job_ctrl_contexts_formal
     desc.inv_sigma2   = 32'd1;
     desc.sig_tag      = 32'(desc_set_q);
     desc.sy_pitch     = 32'd64;
+    desc.ap_word      = (desc_aps_q == '0) ? '0 : (TABLE_ADDR | 32'(desc_aps_q));
   end
 
   always_comb begin
-    unique case (desc_beats_q)
-      3'd4: desc_data = desc[0+:DATA_W];
-      3'd3: desc_data = desc[DATA_W+:DATA_W];
-      3'd2: desc_data = desc[2*DATA_W+:DATA_W];
-      default: desc_data = desc[3*DATA_W+:DATA_W];
-    endcase
+    if (table_q) begin
+      desc_data = table_data;
+    end else begin
+      unique case (desc_beats_q)
+        4'd4: desc_data = desc[0+:DATA_W];
+        4'd3: desc_data = desc[DATA_W+:DATA_W];
+        4'd2: desc_data = desc[2*DATA_W+:DATA_W];
+        default: desc_data = desc[3*DATA_W+:DATA_W];
+      endcase
+    end
   end
 
   always_comb begin
@@ -413,7 +472,10 @@ module dmn_job_ctrl_contexts_formal
     SEQ_CPL_WAIT,
     SEQ_CPL_SETTLE,
     SEQ_HALT_FLUSH,
-    SEQ_HALTED
+    SEQ_HALTED,
+    SEQ_TABLE_REQ,
+    SEQ_TABLE_DATA,
+    SEQ_TABLE_DECIDE
   } seq_state_e;
 
   seq_state_e [CONTEXTS-1:0] seq_state;
@@ -551,6 +613,87 @@ module dmn_job_ctrl_contexts_formal
           done_owed : assert (owed_q[index]);
         end
       end
+    end
+  end
+`endif
+
+  // Banks: none held by both contexts, each context's held from its load
+  // to its job's end, and B frames pushed by a job that passes its check
+`ifdef CTX_BANKS
+  logic [CONTEXTS-1:0] banks_held_q;
+  logic                halting_q;
+
+  always_ff @(posedge clk) begin
+    banks_held_q <= rst_n ? banks_held : '0;
+    halting_q    <= rst_n && (u_job_ctrl.halt_start != '0);
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      banks_apart : assert ((u_job_ctrl.held_banks[0] & u_job_ctrl.held_banks[1]) == '0);
+      if (frame_push && !frame_push_drop) begin
+        frames_of_job : assert ((32'(frame_push_count) == ((desc_aps_q == '0) ? 1 : 32'(desc_aps_q)))
+                                && (desc_aps_q <= 3'(NBANKS)));
+      end
+    end
+  end
+
+  for (genvar index = 0; index < CONTEXTS; index++) begin : g_banks
+    bank_mask_t expected_banks;
+
+    always_comb begin
+      expected_banks = '0;
+      for (int unsigned ap = 0; ap < NBANKS; ap++) begin
+        if ((ap == 0) || (ap < 32'(ctx_params[index].num_aps))) begin
+          expected_banks[job_bank(ctx_t'(index), AP_BANK_W'(ap))] = 1'b1;
+        end
+      end
+    end
+
+    always_comb begin
+      if (rst_n) begin
+        banks_of_job : assert (u_job_ctrl.held_banks[index]
+                               == (banks_held[index] ? expected_banks : '0));
+        if (banks_held_q[index] && !banks_held[index]) begin
+          released_at_end : assert (job_end[index] || halting_q);
+        end
+        if (job_end[index]) begin
+          free_after_end : assert (!banks_held[index]);
+        end
+        if (fill_start[index] || engine_start[index]
+            || (sig_load_start && (sig_load_ctx == ctx_t'(index)))) begin
+          banks_before_load : assert (banks_held[index]);
+        end
+      end
+    end
+  end
+`endif
+
+`ifdef CTX_BANKS_COVER
+  logic [CONTEXTS-1:0] bank_waiting;
+  logic [CONTEXTS-1:0] both_waiting;
+  logic [CONTEXTS-1:0] cell_free_ok;
+  logic [CONTEXTS-1:0] table_refused;
+
+  for (genvar index = 0; index < CONTEXTS; index++) begin : g_bank_cover
+    assign bank_waiting[index]  = ctx_status[index].phase == PHASE_BANK_WAIT;
+    assign both_waiting[index]  = bank_waiting[index]
+                               && u_job_ctrl.g_context[index].u_seq.seq_set_wait_q;
+    assign cell_free_ok[index]  = u_job_ctrl.cpl_issue[index] && (seq_status[index] == STATUS_OK)
+                               && (ctx_params[index].num_aps != '0);
+    assign table_refused[index] = (seq_state[index] == SEQ_TABLE_DECIDE)
+                               && !u_job_ctrl.u_fetch.table_legal;
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      cover_ordinary_behind_four : cover (bank_waiting[1] && (ctx_params[1].num_aps == '0)
+                                          && (ctx_params[0].num_aps == 3'd4));
+      cover_bank_and_set_wait : cover (both_waiting != '0);
+      cover_three_beside_ordinary : cover ((banks_held == '1) && (ctx_params[0].num_aps == 3'd3)
+                                           && (ctx_params[1].num_aps == '0));
+      cover_cell_free_ok : cover (cell_free_ok != '0);
+      cover_table_refused : cover (table_refused != '0);
     end
   end
 `endif
@@ -875,6 +1018,18 @@ module dmn_job_ctrl_contexts_formal
     always_comb begin
       if (rst_n) begin
         assert (u_job_ctrl.g_context[index].u_seq.seq_state_q <= 5'(SEQ_HALTED));
+
+        // Ordinary jobs only: one bank each, and a wait is a set wait
+        assert (ctx_params[index].num_aps == '0);
+        assert (!u_job_ctrl.u_fetch.table_mode_q && !table_q && (desc_aps_q == '0));
+        if ((seq_state[index] inside {SEQ_CHECK, SEQ_DECIDE})
+            || ((seq_state[index] == SEQ_FETCH_DATA)
+                && (u_job_ctrl.u_fetch.fetch_beat_q > 2'(DESC_BEATS - 2)))) begin
+          assert (u_job_ctrl.u_fetch.desc.ap_word == '0);
+        end
+        if (seq_state[index] == SEQ_SET_WAIT) begin
+          assert (u_job_ctrl.g_context[index].u_seq.seq_set_wait_q);
+        end
 
         // The descriptor owed
         if (seq_state[index] inside {SEQ_IDLE, SEQ_START, SEQ_HALTED}) begin

@@ -326,6 +326,11 @@ module dmn_job_ctrl_formal
     if (desc_data_valid) begin
       assume (read_beats_q != '0);
     end
+    // Ordinary jobs only: the AP word at 0x2c, in the third beat, is zero.
+    // The AP table read and the bank rules are checked with two contexts.
+    if (desc_data_valid && (u_job_ctrl.u_fetch.fetch_beat_q == 2'(DESC_BEATS - 2))) begin
+      assume (desc_data[127:96] == '0);
+    end
     if (cpl_response) begin
       assume (cpl_data_taken_q);
     end
@@ -634,6 +639,17 @@ module dmn_job_ctrl_formal
     if (rst_n) begin
       assert (u_job_ctrl.g_context[0].u_seq.seq_state_q <= 5'(CTRL_HALTED));
       assert (desc_req_valid == (state == CTRL_FETCH_REQ));
+
+      // Ordinary jobs only, as the descriptor beats are assumed
+      assert (!u_job_ctrl.u_fetch.table_mode_q && (ctx_params.num_aps == '0));
+      if (state == CTRL_FETCH_REQ) begin
+        assert (u_job_ctrl.u_fetch.fetch_beat_q == '0);
+      end
+      if ((state == CTRL_CHECK) || (state == CTRL_DECIDE)
+          || ((state == CTRL_FETCH_DATA) && (u_job_ctrl.u_fetch.fetch_beat_q > 2'(DESC_BEATS - 2))))
+      begin
+        assert (u_job_ctrl.u_fetch.desc.ap_word == '0);
+      end
       assert (cpl_req_valid == (state == CTRL_CPL_REQ));
       assert (cpl_data_valid == (state == CTRL_CPL_DATA));
 

@@ -118,7 +118,7 @@
       model_known[bank_reg(i)] = 1'b1;
     end
     model_value[REG_ID] = ID_EXPECTED;
-    model_value[REG_BUILD] = {16'(K_MAX), 5'd0, 2'(CONTEXTS), SAMPLE_TOP, 8'(LANES)};
+    model_value[REG_BUILD] = {16'(K_MAX), 2'd0, 3'(NBANKS), 2'(CONTEXTS), SAMPLE_TOP, 8'(LANES)};
     model_jobs = 1'b0;
   endfunction
 

@@ -752,7 +752,7 @@ module tb_top;
 
   task automatic check_reset_values();
     logic [31:0] build;
-    build = {16'(K_MAX), 7'd0, SAMPLE_TOP, 8'(LANES)};
+    build = {16'(K_MAX), 2'd0, 3'(NBANKS), 2'd0, SAMPLE_TOP, 8'(LANES)};
     reg_expect(REG_ID, ID_EXPECTED, '1, "ID");
     reg_expect(REG_BUILD, build, ~BUILD_CONTEXTS_MASK, "BUILD");
     check_build_contexts();

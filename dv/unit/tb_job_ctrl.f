@@ -7,6 +7,7 @@ rtl/dmn_job_fetch.sv
 rtl/dmn_job_seq.sv
 rtl/dmn_job_cpl.sv
 rtl/dmn_job_ctrl.sv
+rtl/dmn_regs.sv
 rtl/dmn_sig_store.sv
 dv/checkers/dmn_job_ctrl_checker.sv
 dv/checkers/dmn_host_units_checker.sv

@@ -104,6 +104,7 @@ axi_dma_deep    | tb_axi_dma  | full  |                                         
 axi_dma_one_context | tb_axi_dma | full1 |                                                  |
 result_writer   | tb_result_writer | small |                                           |
 cov_loader      | tb_cov_loader | small |                                              |
+sequencer       | tb_sequencer | full |                                                 |
 endef
 export UNIT_RUNS
 

@@ -65,13 +65,14 @@ AXI4 master
 
 Every burst is INCR with 16-byte beats (AxSIZE = 4), at most 16 beats long,
 and never crosses a 4 KB boundary. AxCACHE is 0b0011 and AxPROT is 0b000. The
-read IDs name the client: 0 for descriptors, 1 for signatures and 2 for Σ_y.
+read IDs name the client: 0 for descriptors and AP tables, 1 for signatures,
+2 for Σ_y and 3 for β columns.
 Write ID 0 carries results (list entries and convergence records) and ID 1
 completion entries. Read data of different IDs may return interleaved in any
 order. RREADY and BREADY are high from the second cycle after the block leaves
 reset, because a read is issued only when its data has room in the receive
 FIFO of its client. Each of these FIFOs holds 32 beats, so a single read
-client has at most 32 beats outstanding (two 16-beat bursts), and the three
+client has at most 32 beats outstanding (two 16-beat bursts), and the four
 read clients together at most eight bursts. Up to eight write bursts may be
 outstanding, from one write client or both. Every client also queues up to two
 cut bursts for the bus. The FIFO size in bursts and the queue depth are
@@ -165,7 +166,8 @@ PHASE reads 0 idle, 1 descriptor fetch, 2 field check, 3 signature and Σ_y
 load, 4 sweeps, 5 result writes, 6 draining outstanding transfers,
 7 completion write, 8 waiting for completion-queue space, 9 halted. A
 context's own status (section Two job contexts) can also read 10, a checked
-job waiting for the other context before its signature load.
+job waiting for the other context before its signature load, and 11, a
+checked job waiting for its banks.
 
 Rings
 -----
@@ -209,7 +211,7 @@ offset  bits   field               legal values (full build; small build)
 0x26    8      sample shift        0–7
 0x27    8      log2 S              0–3 (S = 1, 2, 4 or 8 signatures per user)
 0x28    32     record base         16-byte aligned
-0x2C    32     reserved            ignored
+0x2C    32     AP word             0 for an ordinary job (section Cell-free jobs)
 0x30    64     early-exit thresh.  U17.22 in bits 38:0, bits 63:39 zero
 0x38    64     decision thresh.    U17.22 in bits 38:0, bits 63:39 zero
 ======  =====  ==================  =================================================
@@ -564,16 +566,143 @@ offset  name                reset  fields
 0x20    CTX_JOB_DECIDE_LO   0      decision threshold, bits 31:0
 0x24    CTX_JOB_DECIDE_HI   0      bits 38:32
 0x28    CTX_JOB_SIGS        0      1:0 log2 S
+0x2C    CTX_JOB_APS         0      2:0 B, 9:8 first bank (section Cell-free jobs)
 ======  ==================  =====  ================================================
 
 CTX_STATUS.PHASE uses the values of STATUS.PHASE and adds 10, a checked job
-waiting for the other context before its signature load. A context that
+waiting for the other context before its signature load, and 11, a checked
+job waiting for its banks (section Cell-free jobs). A context that
 waits while the other context writes its completion entry reads 7. The
 halted phase 9 shows in both banks. CTX_JOB_INDEX is set when the context
 starts its descriptor fetch. The CTX_JOB_* parameter registers are set when
 the job passes its check, so for a job that failed its check or its fetch
 they still hold the previous job of that context. All of them keep their
 values after the job has ended, and the unused offsets of a bank read zero.
+
+Cell-free jobs
+--------------
+
+A cell-free job detects one population of K signatures from the covariances
+of B access points (APs) at once, 1 ≤ B ≤ NBANKS. Each AP has its own
+antenna count M_b, noise level σ_b² and Σ_y, and the host supplies for each
+user its large-scale fading β to each AP. The engine keeps the state of each
+AP in a bank: the Σ⁻¹ and Σ_y triangles, the β column and the pending rank-1
+update. Both shipped tops have NBANKS = 4, and a build with one context has
+one bank. An ordinary job uses one bank, so it is a cell-free job of one AP
+whose weight and β are all 1.0, and it gives exactly that job's outputs.
+
+The host scales each user's β so that its strongest AP has β = 1.0. The
+decision threshold then keeps its meaning, because γ̂ estimates the user's
+power at its strongest AP. A β of zero leaves the AP out of the user's
+cluster. The AP weight ω_b = M_b / max M makes an AP with more antennas
+count for more.
+
+AP word and tables
+~~~~~~~~~~~~~~~~~~
+
+The descriptor's AP word at 0x2C holds B in bits 4:0 and the address of the
+AP table in bits 31:5, so the table is 32-byte aligned. An AP word of zero
+is an ordinary job. For a cell-free job the descriptor's M, 1/M, 1/σ²,
+Σ_y base, Σ_y pitch and sample shift are neither used nor checked, because
+each AP record gives its own.
+
+The AP table is a 32-byte header followed by B records of 32 bytes, record i
+at table + 0x20 + 0x20·i. Reserved bytes are ignored.
+
+======  =====  ===================  ============================================
+offset  bits   field                legal values
+======  =====  ===================  ============================================
+0x00    32     β table base         16-byte aligned
+0x04    224    reserved
+======  =====  ===================  ============================================
+
+Each AP record:
+
+======  =====  ===================  ============================================
+offset  bits   field                legal values (as the descriptor's field)
+======  =====  ===================  ============================================
+0x00    16     M_b                  16–256
+0x02    16     1/M_b                U0.16, any (sample variant)
+0x04    32     1/σ_b²               U3.29, non-zero
+0x08    16     weight ω_b           U1.15, 1–0x8000 (0x8000 is 1.0)
+0x0A    8      sample shift         0–7
+0x0B    40     reserved
+0x10    32     Σ_y base             16-byte aligned
+0x14    32     Σ_y row pitch        bytes, 16-byte multiple, at least 4·L
+0x18    64     reserved
+======  =====  ===================  ============================================
+
+The β table holds one column of U = K/S entries per AP, column i at
+β table base + 2·U·i. Entry u of a column is the 16-bit U1.15 β of user u,
+little-endian, so all S signatures of a user share it. An entry above
+0x8000 is read as 0x8000 (1.0).
+
+For example, a job with K = 64, S = 1 and B = 2 whose AP table is at
+0x0004_0000 and whose β table is at 0x0005_0000 has the AP word 0x0004_0002.
+The table's header holds 0x0005_0000 at 0x0004_0000, the two records sit at
+0x0004_0020 and 0x0004_0040, and the β columns at 0x0005_0000 and
+0x0005_0080. A user heard best by AP 1 and at a quarter of that power by AP
+0 has the β entries 0x2000 in column 0 and 0x8000 in column 1.
+
+Checks and errors
+~~~~~~~~~~~~~~~~~
+
+The following are parameter errors, and the job is not run:
+
+* B > NBANKS, or B = 0 with a non-zero table address,
+* a β table base that is not 16-byte aligned, and
+* an AP record field outside its legal values.
+
+The descriptor's own checks come first. The AP table is read through the
+descriptor's read ID after those checks pass, and its fields are checked when
+it has arrived, so a job that fails there has already passed its descriptor
+checks. This matters only in the sample top (below). An error response on
+the AP table, on a β column or on any AP's Σ_y read fails the job with
+BUS_ERROR like any other read of the job.
+
+Banks
+~~~~~
+
+A job holds B banks, an ordinary job one. Context 0 takes banks 0, 1, ...
+in AP order and context 1 takes banks NBANKS − 1, NBANKS − 2, ..., so two
+ordinary jobs never share a bank. A checked job whose banks are still held
+by the other context's job waits in its context with CTX_STATUS.PHASE 11,
+and no further descriptor is fetched meanwhile, as for a job waiting for its
+signature set (phase 10). The job it waits for always ends, and the ring
+order holds. A job's banks are released when it ends, whatever its status.
+
+CTX_JOB_APS (offset 0x2C of a context bank) shows the held job's B in bits
+2:0 (zero for an ordinary job) and its first bank in bits 9:8. It is set
+with the other CTX_JOB_* registers.
+
+Updates
+~~~~~~~
+
+The cluster of a user is the set of APs whose β entry is non-zero. Every
+update of a user runs over its cluster's banks, and banks outside it are
+neither read nor written. The step that combines the APs is defined in the
+datapath chapter, section Cell-free combining, and equals the single-AP
+update when the cluster has one AP with ω = β = 1.0. If any AP of the
+cluster gives c ≤ 0 or 1 + dβc ≤ 0, the whole update is rejected and
+FLAGS.REJECTED is set.
+
+A user whose cluster is empty gets no update. In sweep 1 its γ̂ is written as
+zero, and later sweeps skip it, so it is never listed, whatever an earlier
+job left in the γ̂ store. It still counts as one step of each sweep, so
+LAST_UPDATES counts K updates a sweep as for an ordinary job.
+
+Frames in the sample top
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A cell-free sample job takes B frames in AP order. Frame i has M_i·L beats
+with its own tlast on its last beat, and uses AP i's sample shift and 1/M_i.
+A job that passes its descriptor checks pushes one owner entry for each of
+its B frames. A job that then fails (on its AP table, a bus error, an abort
+or a stream error) owes exactly the frames it has not finished, and the
+rest of a frame in progress is dropped. A job that fails its descriptor
+checks owes max(B, 1) frames, with B read from bits 4:0 of its AP word, also
+when B exceeds NBANKS. An entry is delivered only to a job that holds its
+banks, and smp_tready stays low until then.
 
 Concurrent requests
 -------------------

@@ -112,7 +112,7 @@ module dmn_adder_tree
   assign token_code = col_code[(CONTEXTS > 1) ? int'(in_token.ctx) : 0];
   assign fused = in_token.mode == PASS_FUSED;
   assign quadratic = in_token.mode == PASS_SY;
-  assign c_sum = in_token.mode == PASS_FINAL && in_token.last && !in_token.first;
+  assign c_sum = in_token.mode == PASS_FINAL && !in_token.first;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_native_in
     t_word_t    term_word;

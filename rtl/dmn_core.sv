@@ -175,7 +175,6 @@ module dmn_core
   logic [CONTEXTS-1:0]                 beta_rd_valid;
   logic [CONTEXTS-1:0][USER_W-1:0]     beta_rd_user;
   beta_t [NBANKS-1:0]                  beta_rd_data;
-  logic                                beta_rd_data_unused;
 
   logic [CONTEXTS-1:0] engine_busy;
   logic         engine_inflight;
@@ -368,11 +367,6 @@ module dmn_core
     .beta_wr_data    (beta_wr_data)
   );
 
-  // The sequencers do not read β yet
-  assign beta_rd_valid       = '0;
-  assign beta_rd_user        = '0;
-  assign beta_rd_data_unused = ^beta_rd_data;
-
   dmn_beta_store #(
       .CONTEXTS(CONTEXTS)
   ) u_beta_store (
@@ -527,6 +521,9 @@ module dmn_core
     .src_window      (source_window),
     .src_blocked     (source_blocked),
     .src_room        (source_room),
+    .beta_rd_valid   (beta_rd_valid),
+    .beta_rd_user    (beta_rd_user),
+    .beta_rd_data    (beta_rd_data),
     .sig_rd_valid    (engine_sig_rd_valid),
     .sig_rd_user     (engine_sig_rd_user),
     .sig_rd_data     (sig_engine_rd_data),

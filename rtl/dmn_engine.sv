@@ -41,6 +41,10 @@ module dmn_engine
   input  logic          [FRAME_WINDOW_W-1:0]       src_window,
   output logic                                     src_blocked,
   output logic                                     src_room,
+  // β of the users in hand, one word of every bank
+  output logic          [      CONTEXTS-1:0]       beta_rd_valid,
+  output logic          [      CONTEXTS-1:0][USER_W-1:0] beta_rd_user,
+  input  beta_t         [        NBANKS-1:0]       beta_rd_data,
   // signature read
   output logic                                     sig_rd_valid,
   output logic          [        USER_W-1:0]       sig_rd_user,
@@ -154,31 +158,16 @@ module dmn_engine
     end
   end
 
-  // Sequencer to bank mapping. Each sequencer runs its job on the job's
-  // first bank, so its tokens name that bank and its pending rank-1 term is
-  // that bank's. A sequencer that steps through the banks of a cluster
-  // replaces this block with per-bank outputs of its own.
-  token_t   [CONTEXTS-1:0]                 seq_raw_token;
-  logic     [CONTEXTS-1:0]                 seq_rank1_active;
-  g_value_t [CONTEXTS-1:0]                 seq_rank1_g;
+  // Pending rank-1 terms by bank, each from the sequencer of the bank's owner
+  logic     [CONTEXTS-1:0][NBANKS-1:0]     seq_rank1_active;
+  g_value_t [CONTEXTS-1:0][NBANKS-1:0]     seq_rank1_g;
   logic     [  NBANKS-1:0]                 rank1_active;
   g_value_t [  NBANKS-1:0]                 rank1_g;
 
   always_comb begin
-    for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
-      seq_token[ctx] = seq_raw_token[ctx];
-      seq_token[ctx].ap_bank = job_params[ctx].first_bank;
-    end
     for (int bank = 0; bank < NBANKS; bank++) begin
-      rank1_active[bank] = 1'b0;
-      rank1_g[bank] = '0;
-      for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
-        if (bank_index(job_params[ctx].first_bank) == bank && bank_held[bank] &&
-            bank_owner[bank] == ctx_t'(ctx)) begin
-          rank1_active[bank] = seq_rank1_active[ctx];
-          rank1_g[bank] = seq_rank1_g[ctx];
-        end
-      end
+      rank1_active[bank] = bank_held[bank] && seq_rank1_active[bank_owner[bank]][bank];
+      rank1_g[bank] = bank_held[bank] ? seq_rank1_g[bank_owner[bank]][bank] : '0;
     end
   end
 
@@ -225,6 +214,10 @@ module dmn_engine
   logic     [CONTEXTS-1:0]                 result_rejected;
   logic     [CONTEXTS-1:0]                 result_saturated;
   logic     [CONTEXTS-1:0]                 datapath_saturated;
+  g_value_t [CONTEXTS-1:0][NBANKS_MAX-1:0] result_g_all;
+  logic     [CONTEXTS-1:0][     APS_W-1:0] cluster_count;
+  beta_t    [CONTEXTS-1:0][NBANKS_MAX-1:0] cluster_beta;
+  weight_t  [CONTEXTS-1:0][NBANKS_MAX-1:0] cluster_weight;
 
   dmn_pass_arbiter #(
       .CONTEXTS   (CONTEXTS),
@@ -242,6 +235,7 @@ module dmn_engine
     .pass_grant      (pass_grant)
   );
 
+  // verilator lint_off PINCONNECTEMPTY
   for (genvar ctx = 0; ctx < CONTEXTS; ctx++) begin : g_sequencer
     dmn_sequencer #(
         .CTX     (ctx),
@@ -257,12 +251,21 @@ module dmn_engine
       .engine_done       (engine_done[ctx]),
       .engine_stats      (engine_stats[ctx]),
       .engine_busy       (engine_busy[ctx]),
-      .issue_token       (seq_raw_token[ctx]),
+      .issue_token       (seq_token[ctx]),
       .pass_req          (pass_req[ctx]),
       .pass_len          (pass_len[ctx]),
       .pass_grant        (pass_grant[ctx]),
-      .rank1_active      (seq_rank1_active[ctx]),
-      .rank1_g           (seq_rank1_g[ctx]),
+      .rank1_active      (),
+      .rank1_g           (),
+      .bank_rank1_active (seq_rank1_active[ctx]),
+      .bank_rank1_g      (seq_rank1_g[ctx]),
+      .beta_rd_valid     (beta_rd_valid[ctx]),
+      .beta_rd_user      (beta_rd_user[ctx]),
+      .beta_rd_data      (beta_rd_data),
+      .cluster_count     (cluster_count[ctx]),
+      .cluster_beta      (cluster_beta[ctx]),
+      .cluster_weight    (cluster_weight[ctx]),
+      .result_g_all      (result_g_all[ctx]),
       .next_user         (next_user[ctx]),
       .gamma_rd_valid    (gamma_rd_valid[ctx]),
       .gamma_rd_user     (gamma_rd_user[ctx]),
@@ -283,6 +286,7 @@ module dmn_engine
       .rec               (rec[ctx])
     );
   end
+  // verilator lint_on PINCONNECTEMPTY
 
   // Column registers: b of each bank, chips of each context
   b_word_t [  NBANKS-1:0][LANES-1:0]      col_b;
@@ -677,6 +681,7 @@ module dmn_engine
   // Scalar elements, each fed by the sum-stage tokens of its own context
   logic     [CONTEXTS-1:0] c_valid;
   logic     [CONTEXTS-1:0] q_valid;
+  logic     [CONTEXTS-1:0] c_first;
   c_value_t                c_value;
   logic     [CONTEXTS-1:0] scalar_inflight;
 
@@ -686,8 +691,9 @@ module dmn_engine
     logic own_token;
 
     assign own_token = sum_token.valid && sum_token.ctx == ctx_t'(ctx);
-    assign c_valid[ctx] = own_token && sum_token.mode == PASS_FINAL && sum_token.last &&
-        !sum_token.first;
+    // c tokens of a cluster carry their position in the wordline field
+    assign c_valid[ctx] = own_token && sum_token.mode == PASS_FINAL && !sum_token.first;
+    assign c_first[ctx] = sum_token.wordline == '0;
     assign q_valid[ctx] = own_token && sum_token.mode == PASS_SY;
 
     dmn_scalar u_scalar (
@@ -695,6 +701,10 @@ module dmn_engine
       .rst_n              (rst_n),
       .flush              (job_flush[ctx]),
       .c_valid            (c_valid[ctx]),
+      .c_first            (c_first[ctx]),
+      .cluster_count      (cluster_count[ctx]),
+      .cluster_beta       (cluster_beta[ctx]),
+      .cluster_weight     (cluster_weight[ctx]),
       .c_value            (c_value),
       .gamma_old          (gamma_old[ctx]),
       .q_valid            (q_valid[ctx]),
@@ -708,9 +718,7 @@ module dmn_engine
       .result_valid       (result_valid[ctx]),
       .result_d           (result_d[ctx]),
       .result_g           (result_g[ctx]),
-      // verilator lint_off PINCONNECTEMPTY
-      .result_g_all       (),
-      // verilator lint_on PINCONNECTEMPTY
+      .result_g_all       (result_g_all[ctx]),
       .result_gamma       (result_gamma[ctx]),
       .result_rejected    (result_rejected[ctx]),
       .result_saturated   (result_saturated[ctx]),

@@ -488,7 +488,7 @@ module dmn_mac_lane
   assign comb_diagonal = role_q[3][2];
   assign comb_fused = comb_token.mode == PASS_FUSED;
   assign comb_sy = comb_token.mode == PASS_SY;
-  assign comb_c = comb_token.mode == PASS_FINAL && comb_token.last && !comb_token.first;
+  assign comb_c = comb_token.mode == PASS_FINAL && !comb_token.first;
   assign comb_build = comb_token.mode == PASS_BUILD;
   assign comb_scale = comb_token.mode == PASS_SCALE;
   assign term_load = comb_token.valid && comb_present &&

@@ -1,11 +1,12 @@
 // Coordinate sequencer. It visits the users of sweep i in the order
 // p = (2i-1)·j mod K, kept as a running sum, and for each update issues the
-// fused Σ⁻¹ pass, the finalize and c tokens and the Σ_y pass, one token per
-// wordline. The scalar result sets the pending rank-1 term for the next fused
-// pass, writes γ̂ and feeds the sweep statistics, the convergence record and
-// the stop decision. The gaps between passes cover the pipeline hazards on b.
-// Each pass is requested from the pass arbiter with its length and issues from
-// the cycle after its grant, so the other context's passes can fill the gaps.
+// fused Σ⁻¹ passes of the user's cluster banks, then a c token and a Σ_y pass
+// per bank, one token per wordline. An ordinary job's cluster is its one bank;
+// a cell-free job reads the user's β row to find it, and a user with an empty
+// cluster gets no passes. The scalar result sets each cluster bank's pending
+// rank-1 term, writes γ̂ and feeds the sweep statistics, the record and the
+// stop decision. Each pass is requested from the pass arbiter with its length
+// and issues from the cycle after its grant.
 module dmn_sequencer
   import dmn_pkg::*;
 #(
@@ -24,14 +25,24 @@ module dmn_sequencer
   output logic                       engine_done,
   output engine_stats_t              engine_stats,
   output logic                       engine_busy,
-  // tokens and pending rank-1 term
+  // tokens and pending rank-1 terms
   output token_t                     issue_token,
   output logic                       pass_req,
   output logic          [PASS_LEN_W-1:0] pass_len,
   input  logic                       pass_grant,
   output logic                       rank1_active,
   output g_value_t                   rank1_g,
+  output logic          [NBANKS-1:0] bank_rank1_active,
+  output g_value_t      [NBANKS-1:0] bank_rank1_g,
   output logic          [USER_W-1:0] next_user,
+  // β store
+  output logic                       beta_rd_valid,
+  output logic          [USER_W-1:0] beta_rd_user,
+  input  beta_t         [NBANKS-1:0] beta_rd_data = '0,
+  // cluster of the update in hand, in cluster position order
+  output logic          [ APS_W-1:0] cluster_count,
+  output beta_t     [NBANKS_MAX-1:0] cluster_beta,
+  output weight_t   [NBANKS_MAX-1:0] cluster_weight,
   // γ̂ store
   output logic                       gamma_rd_valid,
   output logic          [USER_W-1:0] gamma_rd_user,
@@ -44,6 +55,7 @@ module dmn_sequencer
   input  logic                       result_valid,
   input  e_value_t                   result_d,
   input  g_value_t                   result_g,
+  input  g_value_t  [NBANKS_MAX-1:0] result_g_all = '0,
   input  gamma_t                     result_gamma,
   input  logic                       result_rejected,
   input  logic                       result_saturated,
@@ -55,9 +67,11 @@ module dmn_sequencer
 );
 
   localparam int unsigned GAP_W = 5;
+  localparam int unsigned POS_W = $clog2(NBANKS_MAX);
 
-  // gap_q counts the cycles since the load or finalize token was set up, so
-  // the next pass issues no earlier than its gap after that token
+  // gap_q[p] counts the cycles since the finalize token of cluster position
+  // p was set up, so that its c token and Σ_y pass issue no earlier than
+  // their gaps after it. Position 0 also times the load gap.
   localparam int unsigned LOAD_WAIT = LOAD_GAP - 2;
   localparam int unsigned C_WAIT = C_GAP - 1;
   localparam int unsigned SY_WAIT = SY_GAP - 1;
@@ -73,45 +87,112 @@ module dmn_sequencer
     SEQ_SY,
     SEQ_RESULT,
     SEQ_SWEEP_END,
-    SEQ_DONE
+    SEQ_DONE,
+    SEQ_BETA,
+    SEQ_NEXT,
+    SEQ_SKIP
   } seq_state_e;
 
-  seq_state_e               state_q;
-  logic       [   WL_W-1:0] wordline_q;
-  logic       [  GAP_W-1:0] gap_q;
-  logic       [ USER_W-1:0] user_q;
-  logic       [ USER_W-1:0] step_q;
-  logic       [    K_W-1:0] index_q;
-  logic       [SWEEP_W-1:0] sweep_q;
-  token_t                   token_q;
+  typedef struct packed {
+    logic [APS_W-1:0]            count;
+    ap_bank_t [NBANKS_MAX-1:0]   bank;
+    beta_t [NBANKS_MAX-1:0]      beta;
+    weight_t [NBANKS_MAX-1:0]    weight;
+  } cluster_t;
+
+  seq_state_e                          state_q;
+  logic       [   WL_W-1:0]            wordline_q;
+  logic       [NBANKS_MAX-1:0][GAP_W-1:0] gap_q;
+  logic       [  POS_W-1:0]            pos_q;
+  logic       [ USER_W-1:0]            user_q;
+  logic       [ USER_W-1:0]            step_q;
+  logic       [    K_W-1:0]            index_q;
+  logic       [SWEEP_W-1:0]            sweep_q;
+  token_t                              token_q;
 
   // Job shape
   logic       [ USER_W-1:0] user_mask;
   logic       [   WL_W-1:0] last_wordline;
   logic                     sweep_last_user;
+  logic                     cell_free;
 
   assign user_mask = USER_W'(job_params.num_users - K_W'(1));
   assign last_wordline = (job_params.sig_len > L_W'(HALF)) ? WL_W'(HALF - 1) :
                                                            WL_W'(job_params.sig_len - L_W'(1));
   assign sweep_last_user = index_q == job_params.num_users - K_W'(1);
   assign next_user = sweep_last_user ? '0 : (user_q + step_q) & user_mask;
+  assign cell_free = job_params.num_aps != '0;
 
-  // Finalize (first), c and chip load (last) and chip load alone (both)
-  function automatic token_t final_token(logic first, logic last);
+  // Cluster of a user: the job's banks in AP order whose β is non-zero, β
+  // above 1.0 read as 1.0. An ordinary job's cluster is its one bank at 1.0.
+  function automatic cluster_t cluster_of(logic [APS_W-1:0] num_aps, ap_params_t [NBANKS_MAX-1:0] aps,
+                                          beta_t [NBANKS-1:0] data);
+    cluster_t  cluster;
+    ap_bank_t  bank;
+    beta_t     beta;
+    cluster = '0;
+    if (num_aps == '0) begin
+      cluster.count = APS_W'(1);
+      cluster.bank[0] = job_bank(ctx_t'(CTX), '0);
+      cluster.beta[0] = BETA_ONE;
+      cluster.weight[0] = WEIGHT_ONE;
+    end else begin
+      for (int ap = 0; ap < NBANKS; ap++) begin
+        bank = job_bank(ctx_t'(CTX), AP_BANK_W'(ap));
+        beta = '0;
+        for (int index = 0; index < NBANKS; index++) begin
+          if (AP_BANK_W'(index) == bank) begin
+            beta = data[index];
+          end
+        end
+        if (beta > BETA_ONE) begin
+          beta = BETA_ONE;
+        end
+        if (APS_W'(ap) < num_aps && beta != '0) begin
+          cluster.bank[POS_W'(cluster.count)] = bank;
+          cluster.beta[POS_W'(cluster.count)] = beta;
+          cluster.weight[POS_W'(cluster.count)] = aps[ap].weight;
+          cluster.count = cluster.count + APS_W'(1);
+        end
+      end
+    end
+    return cluster;
+  endfunction
+
+  // Cluster of the user in hand, and of the next one once its β row is read
+  cluster_t             cluster_q;
+  cluster_t             next_cluster_q;
+  cluster_t             read_cluster;
+  logic     [POS_W-1:0] last_pos;
+  ap_bank_t             pass_bank;
+
+  assign read_cluster = cluster_of(job_params.num_aps, job_params.aps, beta_rd_data);
+  assign last_pos = POS_W'(cluster_q.count - APS_W'(1));
+  assign pass_bank = cluster_q.bank[pos_q];
+
+  // Finalize (first), c token of a cluster position (neither), c token of
+  // the last position with the chip load of the next user (last), and chip
+  // load alone (both). The wordline field of a c token holds its position.
+  function automatic token_t final_token(logic first, logic last, logic [WL_W-1:0] position,
+                                         ap_bank_t bank);
     token_t token;
     token = '0;
     token.valid = 1'b1;
     token.ctx = ctx_t'(CTX);
     token.mode = PASS_FINAL;
+    token.wordline = position;
     token.first = first;
     token.last = last;
+    token.ap_bank = bank;
     return token;
   endfunction
 
-  function automatic token_t pass_token(pass_mode_e mode, logic [WL_W-1:0] wordline);
+  function automatic token_t pass_token(pass_mode_e mode, logic [WL_W-1:0] wordline,
+                                        ap_bank_t bank);
     token_t token;
     token = wordline_token(mode, wordline, last_wordline, job_params.sig_len, 1'b0);
     token.ctx = ctx_t'(CTX);
+    token.ap_bank = bank;
     return token;
   endfunction
 
@@ -159,20 +240,20 @@ module dmn_sequencer
   logic                  c_ready;
   logic                  sy_wait;
   logic                  sy_ready;
-  logic                  gap_done;
+  logic                  next_empty;
 
   assign fused_len = PASS_LEN_W'(last_wordline) + PASS_LEN_W'(2);
   assign fused_wait = state_q == SEQ_FUSED && wordline_q == '0;
-  assign c_ready = state_q == SEQ_GAP_C && gap_q >= GAP_W'(C_WAIT);
+  assign c_ready = state_q == SEQ_GAP_C && gap_q[pos_q] >= GAP_W'(C_WAIT);
   assign sy_wait = state_q == SEQ_SY && wordline_q == '0;
-  assign sy_ready = sy_wait && gap_q >= GAP_W'(SY_WAIT);
-  assign gap_done = gap_q >= GAP_W'(GAP_MAX);
+  assign sy_ready = sy_wait && gap_q[pos_q] >= GAP_W'(SY_WAIT);
+  assign next_empty = next_cluster_q.count == '0;
 
   always_comb begin
     pass_req = 1'b0;
     pass_len = PASS_LEN_W'(1);
     unique case (state_q)
-      SEQ_IDLE:  pass_req = engine_start;
+      SEQ_IDLE:  pass_req = engine_start && !cell_free;
       SEQ_START: pass_req = 1'b1;
       SEQ_FUSED: begin
         pass_req = fused_wait;
@@ -184,13 +265,28 @@ module dmn_sequencer
         pass_len = PASS_LEN_W'(last_wordline) + PASS_LEN_W'(1);
       end
       SEQ_RESULT: begin
-        pass_req = result_valid && !sweep_last_user;
+        pass_req = result_valid && !sweep_last_user && !next_empty;
         pass_len = fused_len;
       end
       default: pass_req = 1'b0;
     endcase
     if (job_flush) begin
       pass_req = 1'b0;
+    end
+  end
+
+  // Where a user goes once its cluster is known: no passes for an empty
+  // cluster, and a chip load first when the a registers hold another user
+  logic       chips_ready_q;
+  seq_state_e dispatch_state;
+
+  always_comb begin
+    if (cluster_q.count == '0) begin
+      dispatch_state = SEQ_SKIP;
+    end else if (chips_ready_q) begin
+      dispatch_state = SEQ_FUSED;
+    end else begin
+      dispatch_state = SEQ_START;
     end
   end
 
@@ -203,6 +299,12 @@ module dmn_sequencer
   logic                       done_q;
   logic                       rank1_active_q;
   g_value_t                   rank1_g_q;
+  logic         [NBANKS-1:0]  bank_rank1_active_q;
+  g_value_t     [NBANKS-1:0]  bank_rank1_g_q;
+  logic                       beta_rd_q;
+  logic                       beta_wait_q;
+  logic                       beta_ahead_q;
+  logic         [ USER_W-1:0] beta_rd_user_q;
   logic                       gamma_wr_valid_q;
   logic         [ USER_W-1:0] gamma_wr_user_q;
   gamma_t                     gamma_wr_data_q;
@@ -214,11 +316,15 @@ module dmn_sequencer
       state_q <= SEQ_IDLE;
       wordline_q <= '0;
       gap_q <= '0;
+      pos_q <= '0;
       user_q <= '0;
       step_q <= '0;
       index_q <= '0;
       sweep_q <= '0;
       token_q <= '0;
+      cluster_q <= '0;
+      next_cluster_q <= '0;
+      chips_ready_q <= 1'b0;
       gamma_old_q <= '0;
       gamma_rd_q <= 1'b0;
       gamma_wait_q <= 1'b0;
@@ -233,6 +339,12 @@ module dmn_sequencer
       done_q <= 1'b0;
       rank1_active_q <= 1'b0;
       rank1_g_q <= '0;
+      bank_rank1_active_q <= '0;
+      bank_rank1_g_q <= '0;
+      beta_rd_q <= 1'b0;
+      beta_wait_q <= 1'b0;
+      beta_ahead_q <= 1'b0;
+      beta_rd_user_q <= '0;
       gamma_wr_valid_q <= 1'b0;
       gamma_wr_user_q <= '0;
       gamma_wr_data_q <= '0;
@@ -243,23 +355,34 @@ module dmn_sequencer
       token_q.valid <= 1'b0;
       gamma_rd_q <= 1'b0;
       gamma_wait_q <= 1'b0;
+      beta_rd_q <= 1'b0;
+      beta_wait_q <= 1'b0;
       gamma_wr_valid_q <= 1'b0;
       rec_valid_q <= 1'b0;
       rank1_active_q <= 1'b0;
+      bank_rank1_active_q <= '0;
+      bank_rank1_g_q <= '0;
       done_q <= 1'b0;
     end else begin
       token_q.valid <= 1'b0;
       done_q <= 1'b0;
       gamma_wr_valid_q <= 1'b0;
       gamma_rd_q <= 1'b0;
+      beta_rd_q <= 1'b0;
       if (rec_valid_q && rec_ready) begin
         rec_valid_q <= 1'b0;
       end
 
-      // γ̂ of the user arrives the cycle after its read
+      // γ̂ and β rows arrive the cycle after their reads
       gamma_wait_q <= gamma_rd_q;
       if (gamma_wait_q) begin
         gamma_old_q <= gamma_rd_data;
+      end
+      beta_wait_q <= beta_rd_q;
+      if (beta_wait_q && beta_ahead_q) begin
+        next_cluster_q <= read_cluster;
+      end else if (beta_wait_q) begin
+        cluster_q <= read_cluster;
       end
 
       // Both sources set the flag here, so that neither masks the other
@@ -267,8 +390,10 @@ module dmn_sequencer
         stat_saturated_q <= 1'b1;
       end
 
-      if (!gap_done) begin
-        gap_q <= gap_q + GAP_W'(1);
+      for (int position = 0; position < NBANKS_MAX; position++) begin
+        if (gap_q[position] < GAP_W'(GAP_MAX)) begin
+          gap_q[position] <= gap_q[position] + GAP_W'(1);
+        end
       end
 
       unique case (state_q)
@@ -287,9 +412,21 @@ module dmn_sequencer
             stat_early_exit_q <= 1'b0;
             stat_sweeps_q <= '0;
             rank1_active_q <= 1'b0;
-            gap_q <= '0;
-            if (pass_grant) begin
-              token_q <= final_token(1'b1, 1'b1);
+            bank_rank1_active_q <= '0;
+            bank_rank1_g_q <= '0;
+            gap_q[0] <= '0;
+            pos_q <= '0;
+            cluster_q <= cluster_of('0, job_params.aps, '0);
+            next_cluster_q <= cluster_of('0, job_params.aps, '0);
+            beta_rd_q <= cell_free;
+            beta_ahead_q <= 1'b0;
+            beta_rd_user_q <= '0;
+            chips_ready_q <= 1'b0;
+            if (cell_free) begin
+              state_q <= SEQ_BETA;
+            end else if (pass_grant) begin
+              token_q <= final_token(1'b1, 1'b1, '0, job_bank(ctx_t'(CTX), '0));
+              chips_ready_q <= 1'b1;
               state_q <= SEQ_LOAD;
             end else begin
               state_q <= SEQ_START;
@@ -298,45 +435,60 @@ module dmn_sequencer
         end
 
         SEQ_START: begin
-          gap_q <= '0;
+          gap_q[0] <= '0;
           if (pass_grant) begin
-            token_q <= final_token(1'b1, 1'b1);
+            token_q <= final_token(1'b1, 1'b1, '0, cluster_q.bank[0]);
+            chips_ready_q <= 1'b1;
             state_q <= SEQ_LOAD;
           end
         end
 
         SEQ_LOAD: begin
-          if (gap_q >= GAP_W'(LOAD_WAIT)) begin
+          if (gap_q[0] >= GAP_W'(LOAD_WAIT)) begin
             wordline_q <= '0;
+            pos_q <= '0;
             state_q <= SEQ_FUSED;
           end
         end
 
         SEQ_FUSED: begin
           if (!fused_wait || pass_grant) begin
-            token_q <= pass_token(PASS_FUSED, wordline_q);
+            token_q <= pass_token(PASS_FUSED, wordline_q, pass_bank);
             wordline_q <= wordline_q + WL_W'(1);
-            if (wordline_q == '0 && sweep_q == SWEEP_W'(1)) begin
+            if (wordline_q == '0 && pos_q == '0 && sweep_q == SWEEP_W'(1)) begin
               gamma_old_q <= '0;
             end
             if (wordline_q == last_wordline) begin
-              gamma_rd_q <= sweep_q != SWEEP_W'(1);
+              gamma_rd_q <= sweep_q != SWEEP_W'(1) && pos_q == last_pos;
               state_q <= SEQ_FINALIZE;
             end
           end
         end
 
+        // The next user's β row is read while this user's passes run
         SEQ_FINALIZE: begin
-          token_q <= final_token(1'b1, 1'b0);
-          gap_q   <= '0;
-          state_q <= SEQ_GAP_C;
+          token_q <= final_token(1'b1, 1'b0, '0, pass_bank);
+          gap_q[pos_q] <= '0;
+          wordline_q <= '0;
+          if (pos_q == '0 && cell_free) begin
+            beta_rd_q <= 1'b1;
+            beta_ahead_q <= 1'b1;
+            beta_rd_user_q <= next_user >> job_params.log2_sigs;
+          end
+          if (pos_q == last_pos) begin
+            pos_q <= '0;
+            state_q <= SEQ_GAP_C;
+          end else begin
+            pos_q <= pos_q + POS_W'(1);
+            state_q <= SEQ_FUSED;
+          end
         end
 
         // When the c token had to wait for the other context, the Σ_y pass
         // may follow it in the next cycle
         SEQ_GAP_C: begin
           if (c_ready && pass_grant) begin
-            token_q <= final_token(1'b0, 1'b1);
+            token_q <= final_token(1'b0, pos_q == last_pos, WL_W'(pos_q), pass_bank);
             wordline_q <= '0;
             state_q <= SEQ_SY;
           end
@@ -344,14 +496,21 @@ module dmn_sequencer
 
         SEQ_SY: begin
           if (!sy_wait || (sy_ready && pass_grant)) begin
-            token_q <= pass_token(PASS_SY, wordline_q);
+            token_q <= pass_token(PASS_SY, wordline_q, pass_bank);
             wordline_q <= wordline_q + WL_W'(1);
             if (wordline_q == last_wordline) begin
-              state_q <= SEQ_RESULT;
+              if (pos_q == last_pos) begin
+                state_q <= SEQ_RESULT;
+              end else begin
+                pos_q <= pos_q + POS_W'(1);
+                state_q <= SEQ_GAP_C;
+              end
             end
           end
         end
 
+        // Every cluster bank takes its new pending update; the job's other
+        // banks keep theirs
         SEQ_RESULT: begin
           if (result_valid) begin
             gamma_wr_valid_q <= 1'b1;
@@ -364,20 +523,67 @@ module dmn_sequencer
             stat_rejected_q <= stat_rejected_q || result_rejected;
             rank1_active_q <= result_g != '0;
             rank1_g_q <= result_g;
+            for (int position = 0; position < NBANKS_MAX; position++) begin
+              for (int bank = 0; bank < NBANKS; bank++) begin
+                if (APS_W'(position) < cluster_q.count &&
+                    cluster_q.bank[position] == AP_BANK_W'(bank)) begin
+                  bank_rank1_active_q[bank] <= result_g_all[position] != '0;
+                  bank_rank1_g_q[bank] <= result_g_all[position];
+                end
+              end
+            end
+            chips_ready_q <= 1'b1;
+            cluster_q <= next_cluster_q;
+            beta_ahead_q <= 1'b0;
+            pos_q <= '0;
             if (sweep_last_user) begin
               state_q <= SEQ_SWEEP_END;
             end else begin
               user_q <= next_user;
               index_q <= index_q + K_W'(1);
-              state_q <= SEQ_FUSED;
-              if (pass_grant) begin
-                token_q <= pass_token(PASS_FUSED, '0);
-                wordline_q <= WL_W'(1);
+              wordline_q <= '0;
+              if (next_empty) begin
+                state_q <= SEQ_SKIP;
               end else begin
-                wordline_q <= '0;
+                state_q <= SEQ_FUSED;
+                if (pass_grant) begin
+                  token_q <= pass_token(PASS_FUSED, '0, next_cluster_q.bank[0]);
+                  wordline_q <= WL_W'(1);
+                end
               end
             end
           end
+        end
+
+        // A user with an empty cluster: γ̂ = 0 written in sweep 1, nothing
+        // later, and a step of the sweep either way
+        SEQ_SKIP: begin
+          gamma_wr_valid_q <= sweep_q == SWEEP_W'(1);
+          gamma_wr_user_q <= user_q;
+          gamma_wr_data_q <= '0;
+          updates_q <= updates_q + 32'd1;
+          chips_ready_q <= 1'b0;
+          if (sweep_last_user) begin
+            state_q <= SEQ_SWEEP_END;
+          end else begin
+            user_q <= next_user;
+            index_q <= index_q + K_W'(1);
+            beta_rd_q <= 1'b1;
+            beta_rd_user_q <= next_user >> job_params.log2_sigs;
+            state_q <= SEQ_BETA;
+          end
+        end
+
+        SEQ_BETA: begin
+          if (beta_wait_q) begin
+            state_q <= SEQ_NEXT;
+          end
+        end
+
+        SEQ_NEXT: begin
+          wordline_q <= '0;
+          pos_q <= '0;
+          state_q <= dispatch_state;
         end
 
         SEQ_SWEEP_END: begin
@@ -400,14 +606,25 @@ module dmn_sequencer
               max_d_q <= '0;
               rejected_count_q <= '0;
               wordline_q <= '0;
-              state_q <= SEQ_FUSED;
+              pos_q <= '0;
+              if (cell_free) begin
+                beta_rd_q <= 1'b1;
+                beta_ahead_q <= 1'b0;
+                beta_rd_user_q <= '0;
+                state_q <= SEQ_BETA;
+              end else begin
+                state_q <= SEQ_FUSED;
+              end
             end
           end
         end
 
+        // Pending updates are dropped with the job
         SEQ_DONE: begin
           if (!rec_valid_q || rec_ready) begin
-            done_q  <= 1'b1;
+            done_q <= 1'b1;
+            bank_rank1_active_q <= '0;
+            bank_rank1_g_q <= '0;
             state_q <= SEQ_IDLE;
           end
         end
@@ -420,8 +637,16 @@ module dmn_sequencer
   assign issue_token = token_q;
   assign rank1_active = rank1_active_q;
   assign rank1_g = rank1_g_q;
+  assign bank_rank1_active = bank_rank1_active_q;
+  assign bank_rank1_g = bank_rank1_g_q;
   assign engine_busy = state_q != SEQ_IDLE;
   assign engine_done = done_q;
+
+  assign beta_rd_valid = beta_rd_q;
+  assign beta_rd_user = beta_rd_user_q;
+  assign cluster_count = cluster_q.count;
+  assign cluster_beta = cluster_q.beta;
+  assign cluster_weight = cluster_q.weight;
 
   assign gamma_rd_valid = gamma_rd_q;
   assign gamma_rd_user = user_q;

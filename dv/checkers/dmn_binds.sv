@@ -83,6 +83,8 @@ bind dmn_sequencer dmn_sequencer_checker #(
   .issue_token   (issue_token),
   .pass_req      (pass_req),
   .pass_grant    (pass_grant),
+  .bank_rank1_active(bank_rank1_active),
+  .cluster_count (cluster_count),
   .gamma_wr_valid(gamma_wr_valid),
   .gamma_wr_user (gamma_wr_user),
   .result_valid  (result_valid),

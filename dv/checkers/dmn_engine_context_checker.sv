@@ -129,7 +129,7 @@ module dmn_engine_context_checker
   function automatic int use_stage(resource_e resource, pass_mode_e mode, logic first,
                                    logic last);
     logic c_token;
-    c_token = mode == PASS_FINAL && last && !first;
+    c_token = mode == PASS_FINAL && !first;
     unique case (resource)
       RES_MULTIPLIER: return (mode inside {PASS_FUSED, PASS_SY, PASS_BUILD, PASS_SCALE}) ?
           int'(ST_OPERAND) : NONE;

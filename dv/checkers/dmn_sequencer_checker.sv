@@ -1,4 +1,4 @@
-// Sequencer rules: user order, one visit per user a sweep, update bound and stop rules
+// Sequencer rules: user order, one step per user a sweep, update bound, stop rules and banks
 module dmn_sequencer_checker
   import dmn_pkg::*;
 #(
@@ -16,6 +16,8 @@ module dmn_sequencer_checker
   input token_t              issue_token,
   input logic                pass_req,
   input logic                pass_grant,
+  input logic [NBANKS-1:0]   bank_rank1_active,
+  input logic [APS_W-1:0]    cluster_count,
   input logic                gamma_wr_valid,
   input logic [USER_W-1:0]   gamma_wr_user,
   input logic                result_valid,
@@ -27,15 +29,34 @@ module dmn_sequencer_checker
 
   localparam int unsigned CYCLE_W = 16;
 
-  // Job shape
+  // Job shape. Each further cluster bank adds a fused pass with its
+  // finalize, a c token and a Σ_y pass. A user after one with an empty
+  // cluster may wait for its β row, its dispatch and a chip load.
   logic [USER_W-1:0]  user_mask;
   logic [CYCLE_W-1:0] wordlines;
+  logic [CYCLE_W-1:0] banks;
   logic [CYCLE_W-1:0] update_bound;
+  logic               cell_free;
 
   assign user_mask = USER_W'(job_params.num_users - 1'b1);
   assign wordlines = (job_params.sig_len > L_W'(HALF)) ? CYCLE_W'(HALF) :
                                                          CYCLE_W'(job_params.sig_len);
-  assign update_bound = CYCLE_W'(2) * wordlines + CYCLE_W'(LOAD_GAP + SY_GAP);
+  assign cell_free = job_params.num_aps != '0;
+  assign banks = (cluster_count > APS_W'(1)) ? CYCLE_W'(cluster_count) : CYCLE_W'(1);
+  assign update_bound = banks * (CYCLE_W'(2) * wordlines + CYCLE_W'(2)) - CYCLE_W'(2)
+      + CYCLE_W'(LOAD_GAP + SY_GAP) + (cell_free ? CYCLE_W'(4) : '0);
+
+  // Banks of the job, in AP order from the context's end
+  logic [NBANKS-1:0] job_banks;
+
+  always_comb begin
+    job_banks = '0;
+    for (int ap = 0; ap < NBANKS; ap++) begin
+      if (ap == 0 || APS_W'(ap) < job_params.num_aps) begin
+        job_banks[job_bank(ctx_t'(CTX), AP_BANK_W'(ap))] = 1'b1;
+      end
+    end
+  end
 
   // Scalar answer owed, and the cycles spent waiting for it, for a record or
   // for the other context's passes. The job's first pass is asked for in the
@@ -68,6 +89,21 @@ module dmn_sequencer_checker
       result_owed_q <= 1'b1;
     end
   end
+
+  // A step is one more update in the statistics: an update's result, or a
+  // user with an empty cluster, which has a γ̂ write only in sweep 1
+  logic [31:0] updates_q;
+  logic        step;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      updates_q <= '0;
+    end else begin
+      updates_q <= engine_stats.updates;
+    end
+  end
+
+  assign step = engine_stats.updates == updates_q + 32'd1;
 
   // A record is new in the cycle it appears or follows an accepted one
   logic rec_valid_q;
@@ -138,10 +174,11 @@ module dmn_sequencer_checker
       if (!waiting && (update_cycles_q != '1)) begin
         update_cycles_q <= update_cycles_q + 1'b1;
       end
-      if (gamma_wr_valid) begin
+      if (step) begin
         visits_q <= visits_q + 1'b1;
-        visited_q[gamma_wr_user] <= 1'b1;
+        visited_q[expected_user_q] <= 1'b1;
         expected_user_q <= (expected_user_q + step_q) & user_mask;
+        update_cycles_q <= '0;
       end
       if (result_valid) begin
         update_cycles_q <= '0;
@@ -175,9 +212,13 @@ module dmn_sequencer_checker
 
   seq_user_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-    gamma_wr_valid |-> !visited_q[gamma_wr_user] && (visits_q < job_params.num_users))
-  else $error("dmn_sequencer_checker: user %0d updated twice in sweep %0d", gamma_wr_user,
+    step |-> running_q && !visited_q[expected_user_q] && (visits_q < job_params.num_users))
+  else $error("dmn_sequencer_checker: user %0d updated twice in sweep %0d", expected_user_q,
               sweep_q);
+
+  seq_write_is_step :
+  assert property (@(posedge clk) disable iff (!rst_n) gamma_wr_valid |-> step)
+  else $error("dmn_sequencer_checker: γ̂ write of user %0d outside a step", gamma_wr_user);
 
   seq_sweep_whole :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -204,6 +245,17 @@ module dmn_sequencer_checker
     issue_token.valid |-> issue_token.ctx == ctx_t'(CTX))
   else $error("dmn_sequencer_checker: token of context %0d from sequencer %0d", issue_token.ctx,
               CTX);
+
+  // Tokens and pending updates stay on the job's own banks
+  seq_token_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    issue_token.valid |-> job_banks[issue_token.ap_bank])
+  else $error("dmn_sequencer_checker: token on bank %0d outside the job", issue_token.ap_bank);
+
+  seq_pending_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    running_q |-> (bank_rank1_active & ~job_banks) == '0)
+  else $error("dmn_sequencer_checker: pending update on a bank outside the job");
 
   seq_grant_requested :
   assert property (@(posedge clk) disable iff (!rst_n) pass_grant |-> pass_req)

@@ -1,4 +1,5 @@
-// Sequencer proof harness: user order, one visit per user, sweep bound and stop rules
+// Sequencer proof harness: user order, one visit per user, sweep bound and stop rules of
+// ordinary jobs, and the pass order and banks of cell-free clusters
 module dmn_sequencer_formal
   import dmn_pkg::*;
 #(
@@ -15,6 +16,8 @@ module dmn_sequencer_formal
   input logic          result_valid,
   input e_value_t      result_d,
   input g_value_t      result_g,
+  input g_value_t [NBANKS_MAX-1:0] result_g_all,
+  input logic [USERS-1:0][NBANKS-1:0][1:0] beta_code_in,
   input gamma_t        result_gamma,
   input logic          result_rejected,
   input logic          result_saturated,
@@ -23,6 +26,8 @@ module dmn_sequencer_formal
   input logic          pass_grant
 );
 
+
+  localparam int unsigned USERS_LOG2 = $clog2(USERS);
 
   // Reset in the first cycle only
   logic rst_n = 1'b0;
@@ -39,6 +44,14 @@ module dmn_sequencer_formal
   logic [PASS_LEN_W-1:0] pass_len;
   logic          rank1_active;
   g_value_t      rank1_g;
+  logic [NBANKS-1:0] bank_rank1_active;
+  g_value_t [NBANKS-1:0] bank_rank1_g;
+  logic          beta_rd_valid;
+  logic [USER_W-1:0] beta_rd_user;
+  beta_t [NBANKS-1:0] beta_rd_data;
+  logic [APS_W-1:0] cluster_count;
+  beta_t [NBANKS_MAX-1:0] cluster_beta;
+  weight_t [NBANKS_MAX-1:0] cluster_weight;
   logic [USER_W-1:0] next_user;
   logic          gamma_rd_valid;
   logic [USER_W-1:0] gamma_rd_user;
@@ -68,6 +81,14 @@ module dmn_sequencer_formal
     .pass_grant        (pass_grant),
     .rank1_active      (rank1_active),
     .rank1_g           (rank1_g),
+    .bank_rank1_active (bank_rank1_active),
+    .bank_rank1_g      (bank_rank1_g),
+    .beta_rd_valid     (beta_rd_valid),
+    .beta_rd_user      (beta_rd_user),
+    .beta_rd_data      (beta_rd_data),
+    .cluster_count     (cluster_count),
+    .cluster_beta      (cluster_beta),
+    .cluster_weight    (cluster_weight),
     .next_user         (next_user),
     .gamma_rd_valid    (gamma_rd_valid),
     .gamma_rd_user     (gamma_rd_user),
@@ -79,6 +100,7 @@ module dmn_sequencer_formal
     .result_valid      (result_valid),
     .result_d          (result_d),
     .result_g          (result_g),
+    .result_g_all      (result_g_all),
     .result_gamma      (result_gamma),
     .result_rejected   (result_rejected),
     .result_saturated  (result_saturated),
@@ -111,7 +133,10 @@ module dmn_sequencer_formal
     SEQ_SY,
     SEQ_RESULT,
     SEQ_SWEEP_END,
-    SEQ_DONE
+    SEQ_DONE,
+    SEQ_BETA,
+    SEQ_NEXT,
+    SEQ_SKIP
   } seq_state_e;
 
   seq_state_e state;
@@ -129,10 +154,12 @@ module dmn_sequencer_formal
   assign waiting = (result_owed_q && !result_valid) || (rec_valid && !rec_ready) ||
       (pass_req && !pass_grant) || (state == SEQ_START);
 
+  logic sy_final;
+
   always_ff @(posedge clk) begin
     if (!rst_n || job_flush || result_valid) begin
       result_owed_q <= 1'b0;
-    end else if (sy_last) begin
+    end else if (sy_final) begin
       result_owed_q <= 1'b1;
     end
   end
@@ -143,6 +170,14 @@ module dmn_sequencer_formal
     assume (job_params.sig_len >= L_W'(2));
     assume (job_params.sig_len <= L_W'(LANES));
     assume (job_params.sweep_limit != '0);
+`ifdef SEQUENCER_CLUSTER
+    assume (job_params.num_aps != '0 && job_params.num_aps <= APS_W'(NBANKS));
+    assume (job_params.log2_sigs <= LOG2_SIGS_W'(USERS_LOG2 - 1));
+    // Two or three wordlines, so that the bounded runs reach several updates
+    assume (job_params.sig_len <= L_W'(3));
+`else
+    assume (job_params.num_aps == '0);
+`endif
     if (rst_n && (engine_busy || engine_done)) begin
       assume (job_params == params_q);
     end
@@ -273,7 +308,7 @@ module dmn_sequencer_formal
   logic [UPDATE_W-1:0] sequencer_wordline;
 
   assign update_bound = UPDATE_W'(2) * UPDATE_W'(wordlines) + UPDATE_W'(LOAD_GAP + SY_GAP);
-  assign sequencer_gap = UPDATE_W'(u_sequencer.gap_q);
+  assign sequencer_gap = UPDATE_W'(u_sequencer.gap_q[0]);
   assign sequencer_wordline = UPDATE_W'(u_sequencer.wordline_q);
 
   // Counted cycles left in the update from each state. gap_q counts up from
@@ -356,6 +391,7 @@ module dmn_sequencer_formal
       assert ((engine_busy || engine_done) == running_q);
 `endif
 
+`ifndef SEQUENCER_CLUSTER
       // Invariants that make the proofs inductive
 `ifdef SEQUENCER_BOUND
       if (running_q && !stop_owed_q) begin
@@ -363,13 +399,28 @@ module dmn_sequencer_formal
                 <= (UPDATE_W + 1)'(update_bound));
       end
 `endif
-      assert (u_sequencer.gap_q <= 5'(GAP_MAX));
+      for (int position = 0; position < NBANKS_MAX; position++) begin
+        assert (u_sequencer.gap_q[position] <= 5'(GAP_MAX));
+      end
       if (state == SEQ_LOAD) begin
-        assert (u_sequencer.gap_q <= 5'(LOAD_WAIT));
+        assert (u_sequencer.gap_q[0] <= 5'(LOAD_WAIT));
       end
       if (state == SEQ_SY && u_sequencer.wordline_q == '0) begin
-        assert (u_sequencer.gap_q >= 5'(C_GAP));
+        assert (u_sequencer.gap_q[u_sequencer.pos_q] >= 5'(C_GAP));
       end
+`ifndef SEQUENCER_CLUSTER
+      // An ordinary job: one bank at β = 1.0, no β reads and no skipped users
+      assert (u_sequencer.pos_q == '0);
+      assert (!u_sequencer.beta_rd_q && !u_sequencer.beta_wait_q);
+      assert (state != SEQ_BETA && state != SEQ_NEXT && state != SEQ_SKIP);
+      if (running_q) begin
+        assert (u_sequencer.cluster_q.count == APS_W'(1));
+        assert (u_sequencer.next_cluster_q.count == APS_W'(1));
+      end
+      if (running_q && state != SEQ_START) begin
+        assert (u_sequencer.chips_ready_q);
+      end
+`endif
       if ((state == SEQ_FUSED) || (state == SEQ_SY)) begin
         assert (UPDATE_W'(u_sequencer.wordline_q) < UPDATE_W'(wordlines));
       end
@@ -409,7 +460,209 @@ module dmn_sequencer_formal
         assert (u_sequencer.rec_q.max_abs_d == record_max_d_q);
       end
       assert (u_sequencer.sweep_q != '0 || !running_q);
+`endif
     end
   end
+
+  // Cell-free clusters. The β store holds one of four values per user and
+  // AP: zero, the smallest step, 1.0 and the largest word, which reads as 1.0.
+  // The β codes are taken in the reset cycle and held for the whole trace
+  logic [USERS-1:0][NBANKS-1:0][1:0] beta_code;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beta_code <= beta_code_in;
+    end
+  end
+
+  function automatic beta_t beta_value(logic [1:0] code);
+    unique case (code)
+      2'd0: return '0;
+      2'd1: return BETA_W'(1);
+      2'd2: return BETA_ONE;
+      default: return '1;
+    endcase
+  endfunction
+
+  always_ff @(posedge clk) begin
+    for (int bank = 0; bank < NBANKS; bank++) begin
+      beta_rd_data[bank] <= beta_value(beta_code[beta_rd_user[USERS_LOG2-1:0]][bank]);
+    end
+  end
+
+  // A step is one more update in the statistics
+  logic [31:0] updates_q;
+  logic        step;
+
+  always_ff @(posedge clk) begin
+    updates_q <= engine_stats.updates;
+  end
+
+  assign step = rst_n && running_q && (engine_stats.updates == updates_q + 32'd1);
+
+  // Signature in hand, counted by steps; after K steps the running sum is
+  // back at zero for the next sweep
+  logic [INDEX_W-1:0] step_sig_q;
+  logic [INDEX_W-1:0] sig_step_q;
+  logic [INDEX_W-1:0] sig_now;
+  logic [NBANKS-1:0]  cluster_now;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || engine_start) begin
+      step_sig_q <= '0;
+      sig_step_q <= INDEX_W'(1);
+    end else begin
+      if (step) begin
+        step_sig_q <= step_sig_q + sig_step_q;
+      end
+      if (record_issue && !(stop_limit || stop_exit)) begin
+        sig_step_q <= sig_step_q + INDEX_W'(2);
+      end
+    end
+  end
+
+  assign sig_now = step ? step_sig_q + sig_step_q : step_sig_q;
+
+  // Cluster of the user stepping this cycle, and of the user in hand after it
+  logic [NBANKS-1:0] cluster_stepped;
+
+  always_comb begin
+    cluster_now = '0;
+    cluster_stepped = '0;
+    for (int bank = 0; bank < NBANKS; bank++) begin
+      cluster_now[bank] = APS_W'(bank) < job_params.num_aps &&
+          beta_code[sig_now >> job_params.log2_sigs][bank] != 2'd0;
+      cluster_stepped[bank] = APS_W'(bank) < job_params.num_aps &&
+          beta_code[step_sig_q >> job_params.log2_sigs][bank] != 2'd0;
+    end
+  end
+
+  // Passes of the update in hand: the fused passes in bank order, then a
+  // c token and a Σ_y pass per bank in the same order
+  logic                            fused_first;
+  logic                            finalize;
+  logic                            c_token;
+  logic                            load_token;
+  logic [2:0]                      fused_count_q;
+  logic [2:0]                      c_count_q;
+  logic [NBANKS_MAX-1:0][AP_BANK_W-1:0] fused_bank_q;
+  logic [NBANKS-1:0]               fused_seen_q;
+  logic                            sy_owed_q;
+  g_value_t [NBANKS_MAX-1:0]       result_g_q;
+  logic [NBANKS-1:0]               bank_active_q;
+  g_value_t [NBANKS-1:0]           bank_g_q;
+  logic                            start_q;
+  logic                            flush_q;
+
+  assign fused_first = issue_token.valid && issue_token.mode == PASS_FUSED &&
+      issue_token.wordline == '0;
+  assign finalize = issue_token.valid && issue_token.mode == PASS_FINAL && issue_token.first &&
+      !issue_token.last;
+  assign c_token = issue_token.valid && issue_token.mode == PASS_FINAL && !issue_token.first;
+  assign load_token = issue_token.valid && issue_token.mode == PASS_FINAL && issue_token.first &&
+      issue_token.last;
+`ifdef SEQUENCER_CLUSTER
+  assign sy_final = sy_last && (c_count_q == fused_count_q);
+`else
+  assign sy_final = sy_last;
+`endif
+
+  always_ff @(posedge clk) begin
+    start_q <= engine_start;
+    flush_q <= job_flush;
+    bank_active_q <= bank_rank1_active;
+    bank_g_q <= bank_rank1_g;
+    if (result_valid) begin
+      result_g_q <= result_g_all;
+    end
+    if (!rst_n || job_flush || engine_start || step) begin
+      fused_count_q <= '0;
+      c_count_q <= '0;
+      fused_seen_q <= '0;
+      sy_owed_q <= 1'b0;
+    end
+    // A token in the cycle of a step belongs to the next update
+    if (rst_n && !job_flush) begin
+      if (fused_first) begin
+        fused_count_q <= (step ? 3'd0 : fused_count_q) + 3'd1;
+        fused_bank_q[step ? 3'd0 : fused_count_q] <= issue_token.ap_bank;
+        fused_seen_q <= (step ? '0 : fused_seen_q) | (NBANKS'(1) << issue_token.ap_bank);
+      end
+      if (c_token) begin
+        c_count_q <= c_count_q + 3'd1;
+        sy_owed_q <= 1'b1;
+      end
+      if (sy_last) begin
+        sy_owed_q <= 1'b0;
+      end
+    end
+  end
+
+`ifdef SEQUENCER_CLUSTER
+  always_comb begin
+    if (rst_n && !job_flush) begin
+      // Every token on a bank of the user's cluster, none for an empty one
+      if (issue_token.valid) begin
+        assert (running_q && cluster_now != '0);
+        assert (APS_W'(issue_token.ap_bank) < job_params.num_aps);
+        assert (cluster_now[issue_token.ap_bank]);
+      end
+      if (load_token) begin
+        assert ((step || fused_count_q == '0) && !sy_owed_q);
+      end
+      // Fused passes first, one per cluster bank, in bank order
+      if (fused_first) begin
+        assert (step || c_count_q == '0);
+        assert (step || !fused_seen_q[issue_token.ap_bank]);
+        if (!step && fused_count_q != '0) begin
+          assert (issue_token.ap_bank > fused_bank_q[fused_count_q - 3'd1]);
+        end
+      end
+      if (finalize) begin
+        assert (!step && fused_count_q != '0 && c_count_q == '0);
+        assert (issue_token.ap_bank == fused_bank_q[fused_count_q - 3'd1]);
+      end
+      // Then a c token and a Σ_y pass per bank, in the same order; the last
+      // c token loads the next user's chips
+      if (c_token) begin
+        assert (!step && fused_seen_q == cluster_now);
+        assert (!sy_owed_q && c_count_q < fused_count_q);
+        assert (issue_token.wordline == WL_W'(c_count_q));
+        assert (issue_token.ap_bank == fused_bank_q[c_count_q]);
+        assert (issue_token.last == (c_count_q == fused_count_q - 3'd1));
+        assert (cluster_count == APS_W'(fused_count_q));
+      end
+      if (issue_token.valid && issue_token.mode == PASS_SY) begin
+        assert (!step && sy_owed_q && c_count_q != '0);
+        assert (issue_token.ap_bank == fused_bank_q[c_count_q - 3'd1]);
+      end
+      // An update's step comes after all its passes, a user of empty
+      // cluster steps without any
+      if (step && cluster_stepped == '0) begin
+        assert (fused_count_q == '0);
+      end else if (step) begin
+        assert (fused_seen_q == cluster_stepped && c_count_q == fused_count_q && !sy_owed_q);
+      end
+      // Each bank's pending update changes only at the step of an update
+      // whose fused pass of that bank applied it, to that bank's new g
+      for (int bank = 0; bank < NBANKS; bank++) begin
+        if (step && fused_seen_q[bank]) begin
+          for (int position = 0; position < NBANKS_MAX; position++) begin
+            if (position < int'(fused_count_q) && fused_bank_q[position] == AP_BANK_W'(bank)) begin
+              assert (bank_rank1_g[bank] == result_g_q[position]);
+              assert (bank_rank1_active[bank] == (result_g_q[position] != '0));
+            end
+          end
+        end else if (!start_q && !flush_q && !engine_done) begin
+          assert (bank_rank1_g[bank] == bank_g_q[bank]);
+          assert (bank_rank1_active[bank] == bank_active_q[bank]);
+        end
+        if (bank_rank1_active[bank]) begin
+          assert (APS_W'(bank) < job_params.num_aps);
+        end
+      end
+    end
+  end
+`endif
 
 endmodule

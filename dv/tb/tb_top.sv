@@ -302,6 +302,7 @@ module tb_top;
   } job_t;
 
   job_t   jobs[$];
+  bit     cell_free_queued = 1'b0;
   int     errors = 0;
   longint cycle = 0;
   longint budget = 0;
@@ -353,8 +354,9 @@ module tb_top;
       if (axi_awvalid && (axi_awcache != 4'b0011 || axi_awprot != 3'b000)) begin
         fail($sformatf("AWCACHE %b AWPROT %b", axi_awcache, axi_awprot));
       end
-      if (axi_arvalid && axi_arid > 2'd2) begin
-        fail($sformatf("read ID %0d", axi_arid));
+      // β columns are read only for a cell-free job
+      if (axi_arvalid && axi_arid == 2'(RD_BETA) && !cell_free_queued) begin
+        fail("β read with no cell-free job queued");
       end
       if (axi_awvalid && axi_awid > 2'd1) begin
         fail($sformatf("write ID %0d", axi_awid));
@@ -594,6 +596,9 @@ module tb_top;
       job.bank_writes = "";
       read_job_file(job);
       read_expect_file(job);
+      if (job.num_aps > 0) begin
+        cell_free_queued = 1'b1;
+      end
       jobs.push_back(job);
     end
   endfunction

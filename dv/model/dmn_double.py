@@ -265,10 +265,14 @@ class CellFreeDouble:
         return np.flatnonzero(self.beta[:, user // self.sigs_per_user] > 0)
 
     def step(self, cluster, beta, c, q, gamma_old):
+        """d of one user, None when H = Σ ω β² c² is zero and the update is rejected."""
         omega = self.omega[cluster]
         if self.exact:
             return exact_step(c, q, beta, omega, gamma_old)
-        e = np.sum(omega * beta * (q - c)) / np.sum(omega * beta * beta * c * c)
+        total = np.sum(omega * beta * beta * c * c)
+        if total <= 0:
+            return None
+        e = np.sum(omega * beta * (q - c)) / total
         return max(float(e), -gamma_old)
 
     def update(self, user, sweep=1):
@@ -288,6 +292,9 @@ class CellFreeDouble:
         beta = self.beta[cluster, user // self.sigs_per_user]
         gamma_old = self.gamma[user]
         d = self.step(cluster, beta, c, q, gamma_old)
+        if d is None:
+            self.rejected += 1
+            return 0.0
         if d == 0:
             return 0.0
         denominators = 1.0 + d * beta * c
@@ -349,9 +356,68 @@ class CellFreeInverseCheck:
             self.worst = max(self.worst, error)
 
 
+def fixed_point_step_check(rng, cases=2000):
+    """The bit-accurate combined step against this model's step on the same
+    c, q, β and ω, and its rejections. Returns the number of failures."""
+    import dmn_model
+
+    failures = 0
+    worst_e = worst_g = 0.0
+    for _ in range(cases):
+        size = int(rng.integers(1, 5))
+        beta_words = rng.integers(300, dmn_model.BETA_ONE + 1, size)
+        beta_words[0] = dmn_model.BETA_ONE
+        weight_words = rng.integers(0x2000, dmn_model.WEIGHT_ONE + 1, size)
+        c = rng.uniform(0.05, 2.0, size)
+        q = c * rng.uniform(0.2, 5.0, size)
+        c_words = [int(round(value * 2.0 ** dmn_model.C_F)) for value in c]
+        q_words = [int(round(value * 2.0 ** dmn_model.Q_F)) for value in q]
+        c = np.array(c_words) / 2.0 ** dmn_model.C_F
+        q = np.array(q_words) / 2.0 ** dmn_model.Q_F
+        beta = beta_words / float(dmn_model.BETA_ONE)
+        omega = weight_words / float(dmn_model.WEIGHT_ONE)
+
+        # γ_old high enough that e is never clamped
+        e = float(np.sum(omega * beta * (q - c)) / np.sum(omega * beta * beta * c * c))
+        gamma_old = int(2.0 ** dmn_model.E_F * max(0.0, -e)) + (1 << dmn_model.E_F)
+        step = dmn_model.combined_step(gamma_old, c_words, q_words,
+                                       [int(value) for value in beta_words],
+                                       [int(value) for value in weight_words])
+        error = abs(step.e / 2.0 ** dmn_model.E_F - e) / max(1.0, abs(e))
+        worst_e = max(worst_e, error)
+        if error > 1e-4 or step.rejected:
+            failures += 1
+            continue
+        d = step.d / 2.0 ** dmn_model.E_F
+        denominators = 1.0 + d * beta * c
+        if denominators.min() < 0.05:
+            continue
+        g = -d * beta / denominators
+        fixed = np.array(step.g) / 2.0 ** dmn_model.G_F
+        error = float(np.max(np.abs(fixed - g))) / max(1.0, float(np.max(np.abs(g))))
+        worst_g = max(worst_g, error)
+        if error > 1e-4:
+            failures += 1
+
+    # Rejections: c ≤ 0 on any AP, and H = 0 when every u_i rounds to zero
+    gamma_old = 5 << dmn_model.E_F
+    rejects = (([1 << dmn_model.C_F, 0], [1 << dmn_model.Q_F] * 2, [dmn_model.BETA_ONE] * 2),
+               ([1, 1], [1 << dmn_model.Q_F] * 2, [1, 1]))
+    for c_words, q_words, beta_words in rejects:
+        step = dmn_model.combined_step(gamma_old, c_words, q_words, beta_words,
+                                       [dmn_model.WEIGHT_ONE] * 2)
+        if (step.rejected != dmn_model.REJECT_C or step.gamma_new != gamma_old or step.d != 0
+                or any(step.g)):
+            failures += 1
+    print(f"bit-accurate combined step against the double step, {cases} clusters of 1 to 4: "
+          f"largest relative error of e {worst_e:.1e}, of g {worst_g:.1e}; "
+          f"{len(rejects)} rejection cases")
+    return failures
+
+
 def self_check():
-    """Small cell-free cases: the step against the exact minimum, and Σ⁻¹ of
-    every AP against a direct inverse."""
+    """Small cell-free cases: the step against the exact minimum, Σ⁻¹ of
+    every AP against a direct inverse, and the bit-accurate step."""
     import scenario
 
     failures = 0
@@ -422,6 +488,8 @@ def self_check():
               f"{model.skipped} visits of users with no AP")
         if check.updates == 0 or check.worst > inverse_tolerance[exact] or model.skipped == 0:
             failures += 1
+
+    failures += fixed_point_step_check(np.random.default_rng(7))
 
     print(f"cell-free double model: {failures} failures")
     return 1 if failures else 0

@@ -184,6 +184,14 @@ def pack_ap_record(fields):
     return pack_fields(AP_RECORD_FIELDS, fields, AP_RECORD_BYTES)
 
 
+def pack_ap_table(beta_base, records, reserved=bytes(AP_HEADER_BYTES - 4)):
+    """Header and records of an AP table, as the host writes them."""
+    if len(reserved) != AP_HEADER_BYTES - 4:
+        raise ValueError(f"the header has {AP_HEADER_BYTES - 4} reserved bytes")
+    header = beta_base.to_bytes(4, "little") + bytes(reserved)
+    return header + b"".join(pack_ap_record(record) for record in records)
+
+
 def read_ap_table(memory, ap_word):
     """β base and the B records of a cell-free job's AP table."""
     num_aps, table = ap_word_fields(ap_word)
@@ -430,6 +438,13 @@ def load_signatures(memory, base, num_users, sig_len):
     return codes[:, :sig_len]
 
 
+def hermitian(part_re, part_im):
+    """Full Σ_y from its upper triangle, as the loader would give it."""
+    upper_re = np.triu(np.asarray(part_re, dtype=np.int64))
+    upper_im = np.triu(np.asarray(part_im, dtype=np.int64), 1)
+    return upper_re + np.triu(upper_re, 1).T, upper_im - upper_im.T
+
+
 def load_sigma_y(memory, base, pitch, sig_len):
     """Upper triangle of Σ_y as full Hermitian int64 parts, and the saturation flag."""
     real = np.zeros((sig_len, sig_len), dtype=np.int64)
@@ -666,10 +681,6 @@ class Engine:
         return d, gamma_old, gamma_new, rejected
 
 
-class ModelGap(Exception):
-    """A case that the specification leaves open, so the model has no answer."""
-
-
 @dataclass
 class Step:
     e: int
@@ -701,8 +712,11 @@ def combined_step(gamma_old, c, q, beta, weight):
         w2 = [rnd(w1[i] * beta[i], 15) for i in aps]
         numerator = sum(rnd(w1[i] * ((q[i] << N_SHIFT) - c[i]), 30) for i in aps)
         h = sum(rnd(w2[i] * c[i], 30) * c[i] for i in aps)
-        if h <= 0:
-            raise ModelGap(f"H = {h} for c = {c}, β = {beta}, ω = {weight}: 1/H is not defined")
+        # H is zero when every u_i rounds to zero, and is rejected like c <= 0
+        if h == 0:
+            rejected = REJECT_C
+
+    if not rejected:
         mantissa, exponent = recip(h)
         e, e_sat = sat(rnd(numerator * mantissa, exponent + 32 - E_SCALE), E_W)
         if e_sat:
@@ -763,7 +777,7 @@ class CellFreeEngine:
     def __init__(self, banks, beta, weights, sigs_per_user, keep_trace=False):
         self.banks = banks
         self.beta = [[int(value) for value in column] for column in beta]
-        self.weights = list(weights)
+        self.weights = [int(value) for value in weights]
         self.sigs_per_user = sigs_per_user
         self.num_users = banks[0].num_users
         self.keep_trace = keep_trace
@@ -910,8 +924,14 @@ def param_error(fields, errors, desc_index, desc_wrap):
 
 
 def run_job(descriptor, memory, build="full", desc_index=0, desc_wrap=0, keep_trace=False,
-            nbanks=NBANKS):
-    """Runs one job from its 64-byte descriptor and the memory image."""
+            nbanks=NBANKS, sigma_y=None):
+    """Runs one job from its 64-byte descriptor and the memory image.
+
+    sigma_y, when given, holds the Σ_y upper triangles (real, imaginary) of
+    every AP in AP order, one for an ordinary job, and replaces the Σ_y reads.
+    The sample variant forms them from its frames, so they never pass through
+    memory and are taken as already clamped.
+    """
     if isinstance(build, str):
         build = BUILDS[build]
     fields = parse_descriptor(descriptor)
@@ -924,9 +944,18 @@ def run_job(descriptor, memory, build="full", desc_index=0, desc_wrap=0, keep_tr
     sigs_per_user = 1 << fields["log2_sigs"]
     codes = load_signatures(memory, fields["sig_base"], num_users, sig_len)
 
+    def bank_sigma_y(ap, base, pitch):
+        if sigma_y is None:
+            return load_sigma_y(memory, base, pitch, sig_len)
+        part_re, part_im = sigma_y[ap]
+        if np.shape(part_re) != (sig_len, sig_len) or np.shape(part_im) != (sig_len, sig_len):
+            raise ValueError(f"Σ_y of AP {ap} is not {sig_len} x {sig_len}")
+        return hermitian(part_re, part_im) + (False,)
+
     if fields["ap_word"] == 0:
-        sy_re, sy_im, sy_saturated = load_sigma_y(memory, fields["sy_base"], fields["sy_pitch"],
-                                                  sig_len)
+        if sigma_y is not None and len(sigma_y) != 1:
+            raise ValueError(f"an ordinary job takes one Σ_y, not {len(sigma_y)}")
+        sy_re, sy_im, sy_saturated = bank_sigma_y(0, fields["sy_base"], fields["sy_pitch"])
         engine = Engine(codes, sy_re, sy_im, fields["inv_sigma2"], keep_trace=keep_trace)
         aps = None
     else:
@@ -934,11 +963,12 @@ def run_job(descriptor, memory, build="full", desc_index=0, desc_wrap=0, keep_tr
         errors = ap_table_errors(beta_base, aps, sig_len)
         if errors:
             return param_error(fields, errors, desc_index, desc_wrap)
+        if sigma_y is not None and len(sigma_y) != len(aps):
+            raise ValueError(f"{len(aps)} APs take {len(aps)} Σ_y, not {len(sigma_y)}")
         banks = []
         sy_saturated = False
-        for record in aps:
-            sy_re, sy_im, saturated = load_sigma_y(memory, record["sy_base"], record["sy_pitch"],
-                                                   sig_len)
+        for ap, record in enumerate(aps):
+            sy_re, sy_im, saturated = bank_sigma_y(ap, record["sy_base"], record["sy_pitch"])
             sy_saturated |= saturated
             banks.append(Engine(codes, sy_re, sy_im, record["inv_sigma2"]))
         beta = load_beta(memory, beta_base, len(aps), num_users // sigs_per_user)

@@ -313,15 +313,11 @@ def read_info(folder):
 
 
 # Cell-free jobs: AP table and β table inside the job's region, and each
-# AP's Σ_y area (used by the model only in the sample variant)
+# AP's Σ_y area (written in the covariance variant only)
 AP_TABLE_OFFSET = 0x0000_0100
 BETA_OFFSET = 0x0000_1000
 AP_SY_STRIDE = 0x0000_8000
 STATUS_STREAM_ERROR = 4
-
-
-def ap_word_field():
-    return next(name for name, offset, _ in dmn_model.DESCRIPTOR_FIELDS if offset == 0x2C)
 
 
 def parse_job_spec(text):
@@ -367,7 +363,7 @@ def ordinary_listed_job(args, keys, index, ring, folder, sets):
            "--K", str(chosen["K"]), "--L", str(chosen["L"]), "--M", keys.get("M", "32"),
            "--sweeps", keys.get("sweeps", "6"), "--activity", keys.get("activity", "0.2"),
            "--sample-shift", keys.get("shift", "0"), "--no-trace",
-           "--override", f"{ap_word_field()}=0"]
+           "--override", "ap_word=0"]
     if "S" in keys:
         job += ["--sigs-per-user", keys["S"]]
     if "override" in keys:
@@ -435,8 +431,8 @@ def cellfree_job(args, keys, index, ring, folder, sets, listed):
         samples = [plain.samples]
         num_antennas = [twin_args.M]
         shifts = [twin_args.sample_shift]
-        beta_words = np.full((1, num_users // sigs_per_user), scenario.BETA_ONE, dtype=np.int64)
-        omega_words = [scenario.OMEGA_ONE]
+        beta_words = np.full((1, num_users // sigs_per_user), dmn_model.BETA_ONE, dtype=np.int64)
+        omega_words = [dmn_model.WEIGHT_ONE]
         inv_sigma2 = plain.inv_sigma2
         codes = plain.codes
         encode_rngs = [np.random.default_rng([twin_args.seed, 11])]
@@ -467,22 +463,15 @@ def cellfree_job(args, keys, index, ring, folder, sets, listed):
         raise SystemExit(f"job {index} writes other chips into signature set {number}")
     sets[number] = codes
 
-    # Frames in AP order, and each AP's Σ_y as the sample variant forms it
+    # Frames and AP records in AP order
     pitch = (4 * sig_len + 15) // 16 * 16
     frames = []
-    triangles = []
-    clamped = saturated = False
     records = []
     for ap in range(frames_aps):
         parts = np.stack([samples[ap].real, samples[ap].imag]).astype(np.int64)
         parts = stream.encode_parts(parts, shifts[ap], encode_rngs[ap])
         frames.append((parts[0], parts[1]))
         inv_m = min(int(round(65536 / num_antennas[ap])), 0xFFFF)
-        y_re, y_im, sample_clamped = stream.scale_samples(parts[0], parts[1], shifts[ap])
-        sy_re, sy_im, sy_clamped = stream.sigma_y(y_re, y_im, inv_m)
-        clamped |= sample_clamped
-        saturated |= sy_clamped
-        triangles.append((sy_re, sy_im))
         records.append({"num_antennas": num_antennas[ap], "inv_m": inv_m,
                         "inv_sigma2": inv_sigma2, "weight": omega_words[ap],
                         "sample_shift": shifts[ap], "reserved_0b": int(rng.integers(0, 256)),
@@ -492,6 +481,19 @@ def cellfree_job(args, keys, index, ring, folder, sets, listed):
     if "record" in keys:
         ap, field, value = keys["record"].split(":")
         records[int(ap)][field] = int(value, 0)
+
+    # Each AP's Σ_y as the sample variant forms it, with the shift and 1/M of
+    # its record, so that a record override reaches Σ_y as it does the engine
+    triangles = []
+    clamped = saturated = False
+    for (parts_re, parts_im), record in zip(frames, records):
+        y_re, y_im, sample_clamped = stream.scale_samples(parts_re, parts_im,
+                                                          record["sample_shift"])
+        sy_re, sy_im, sy_clamped = stream.sigma_y(y_re, y_im, record["inv_m"])
+        clamped |= sample_clamped
+        saturated |= sy_clamped
+        triangles.append((sy_re, sy_im))
+
     faults = tlast_faults(keys.get("tlast", ""), frames)
     beats, frame_lengths = stream.cellfree_beats(frames, faults, rng)
     stream.write_frame(os.path.join(folder, "frame.txt"), beats)
@@ -514,7 +516,7 @@ def cellfree_job(args, keys, index, ring, folder, sets, listed):
         "sy_base": region + SY_OFFSET + 0x4_0000, "sy_pitch": pitch + 16,
         "list_base": region + LIST_OFFSET, "list_capacity": num_users // sigs_per_user,
         "sample_shift": (shifts[0] + 3) % 8, "log2_sigs": sigs_per_user.bit_length() - 1,
-        "conv_base": region + CONV_OFFSET, ap_word_field(): ap_word,
+        "conv_base": region + CONV_OFFSET, "ap_word": ap_word,
         "exit_threshold": 0, "decision_threshold": decision,
     }
     if keys.get("unused") == "illegal":
@@ -532,14 +534,14 @@ def cellfree_job(args, keys, index, ring, folder, sets, listed):
     descriptor = dmn_model.pack_descriptor(fields)
     memory.write(desc_addr, descriptor)
     gen_job.write_signatures(memory, rng, chosen["base"], codes)
-    header = beta_base.to_bytes(4, "little") + bytes(rng.integers(0, 256, size=28, dtype=np.uint8))
-    memory.write(table, header + b"".join(dmn_model.pack_ap_record(record) for record in records))
+    reserved = bytes(rng.integers(0, 256, size=dmn_model.AP_HEADER_BYTES - 4, dtype=np.uint8))
+    memory.write(table, dmn_model.pack_ap_table(beta_base, records, reserved))
     users = num_users // sigs_per_user
     words = np.asarray(beta_words, dtype=np.int64)
     if num_aps and twin is None:
         # Entries above 1.0 read as 1.0, so some are written above it
-        above = (words == scenario.BETA_ONE) & (rng.random(words.shape) < 0.3)
-        words = np.where(above, rng.integers(scenario.BETA_ONE, 1 << 16, size=words.shape),
+        above = (words == dmn_model.BETA_ONE) & (rng.random(words.shape) < 0.3)
+        words = np.where(above, rng.integers(dmn_model.BETA_ONE, 1 << 16, size=words.shape),
                          words)
     for ap in range(words.shape[0]):
         memory.write(beta_base + 2 * users * ap, words[ap].astype("<u2").tobytes())
@@ -554,15 +556,13 @@ def cellfree_job(args, keys, index, ring, folder, sets, listed):
             value = int.from_bytes(memory.beats[address], "little")
             image.write(f"{address:08x} {value:032x}\n")
 
-    # In the sample variant the Σ_y triangles go into the model's memory only
-    for record, (sy_re, sy_im) in zip(records if args.variant == "sample" else [], triangles):
-        for row, line in enumerate(stream.sigma_y_words(sy_re, sy_im, sig_len)):
-            memory.write(record["sy_base"] + row * record["sy_pitch"], line.tobytes())
     for ap, triangle in enumerate(triangles):
         stream.write_triangle(os.path.join(folder, f"sigma_y_ap{ap}.txt"), *triangle)
     stream.write_triangle(os.path.join(folder, "sigma_y.txt"), *triangles[0])
 
-    result = dmn_model.run_cellfree_job(descriptor, memory, args.build, desc_index, desc_wrap)
+    # The sample variant's Σ_y comes from each AP's frame, not from memory
+    result = dmn_model.run_job(descriptor, memory, args.build, desc_index, desc_wrap,
+                               sigma_y=triangles if args.variant == "sample" else None)
     frame_error = bool(faults)
     if result.status == dmn_model.STATUS_OK:
         if frame_error:
@@ -575,7 +575,7 @@ def cellfree_job(args, keys, index, ring, folder, sets, listed):
             result.sweeps = 0
             result.flags = 0
             result.active_count = 0
-        elif clamped or saturated:
+        elif args.variant == "sample" and (clamped or saturated):
             result.flags |= dmn_model.FLAG_SATURATED
             result.completion = dmn_model.completion_entry(
                 fields["job_tag"], desc_index, desc_wrap, dmn_model.STATUS_OK, result.flags,

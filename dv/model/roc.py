@@ -279,32 +279,27 @@ def cellfree_seed(index):
 
 
 def bit_accurate_cellfree(job):
-    """γ̂ of the bit-accurate cell-free model in units of σ², and its flags.
-
-    Raises LookupError when the bit-accurate model has no cell-free engine.
-    """
-    engine_class = getattr(dmn_model, "CellFreeEngine", None)
-    if engine_class is None:
-        raise LookupError("dmn_model has no CellFreeEngine")
-    banks = [(matrix.real.astype(np.int64), matrix.imag.astype(np.int64), job.inv_sigma2)
+    """γ̂ of the bit-accurate cell-free model in units of σ², and its engine."""
+    banks = [dmn_model.Engine(job.codes, matrix.real.astype(np.int64),
+                              matrix.imag.astype(np.int64), job.inv_sigma2)
              for matrix in job.sigma_y]
-    engine = engine_class(job.codes, banks, job.beta_words, job.omega_words, job.sigs_per_user)
+    beta = np.minimum(job.beta_words, dmn_model.BETA_ONE)
+    engine = dmn_model.CellFreeEngine(banks, beta, job.omega_words, job.sigs_per_user)
     dmn_model.run_engine(engine, SWEEPS, 0, dmn_model.GAMMA_MAX)
     noise_fixed = 2.0 ** dmn_model.INV_SIGMA2_F / job.inv_sigma2
     return engine.gamma / 2.0 ** dmn_model.GAMMA_F / noise_fixed, engine
 
 
-def run_cellfree_trial(index, activity=CELLFREE_ACTIVITY, fixed=True):
+def run_cellfree_trial(index, activity=CELLFREE_ACTIVITY):
     """One job of the cell-free figures, every model on the same Σ̂_b."""
     job = scenario.generate_cellfree(cellfree_seed(index), activity=activity)
     trial = {"active": job.active, "sample_saturated": job.sample_saturated,
              "sigma_y_saturated": job.sigma_y_saturated, "seconds": {}}
-    if fixed:
-        started = time.time()
-        trial["fixed"], engine = bit_accurate_cellfree(job)
-        trial["saturated"] = engine.saturated
-        trial["rejected"] = engine.rejected
-        trial["seconds"]["fixed"] = time.time() - started
+    started = time.time()
+    trial["fixed"], engine = bit_accurate_cellfree(job)
+    trial["saturated"] = engine.saturated
+    trial["rejected"] = engine.rejected
+    trial["seconds"]["fixed"] = time.time() - started
     for name, options in (("double", {}), ("exact", {"exact": True}),
                           ("strongest", {"beta": scenario.strongest_only(job)})):
         started = time.time()
@@ -320,12 +315,11 @@ def count_errors(scores, actives, threshold):
     return missed, alarms
 
 
-def report_cellfree(trials, args, elapsed, jobs, fixed):
+def report_cellfree(trials, args, elapsed, jobs):
     """The three cell-free figures. Returns True when both targets are met."""
     actives = [trial["active"] for trial in trials]
-    names = [name for name in CELLFREE_MODELS if name != "fixed" or fixed]
     results = {}
-    for name in names:
+    for name in CELLFREE_MODELS:
         scores = [trial[name] for trial in trials]
         probability, threshold = equal_error(scores, actives)
         results[name] = (probability, threshold) + count_errors(scores, actives, threshold)
@@ -342,14 +336,13 @@ def report_cellfree(trials, args, elapsed, jobs, fixed):
           f"{elapsed:.0f} s")
     print(f"{'model':28s} {'equal-error':>12s} {'threshold':>10s} {'missed':>7s} "
           f"{'false alarm':>12s} {'errors':>7s} {'s per job':>10s}")
-    for name in names:
+    for name in CELLFREE_MODELS:
         probability, threshold, missed, alarms = results[name]
         seconds = np.mean([trial["seconds"][name] for trial in trials])
         print(f"{CELLFREE_MODELS[name]:28s} {probability:12.5f} {threshold:10.3f} {missed:7d} "
               f"{alarms:12d} {missed + alarms:7d} {seconds:10.1f}")
-    if fixed:
-        print(f"bit-accurate jobs with SATURATED {sum(t['saturated'] for t in trials)}, "
-              f"with REJECTED {sum(t['rejected'] for t in trials)}")
+    print(f"bit-accurate jobs with SATURATED {sum(t['saturated'] for t in trials)}, "
+          f"with REJECTED {sum(t['rejected'] for t in trials)}")
     print(f"double jobs with a rejected update: step "
           f"{sum(t['double_rejected'] > 0 for t in trials)}, exact minimum "
           f"{sum(t['exact_rejected'] > 0 for t in trials)}; with clipped samples "
@@ -363,16 +356,11 @@ def report_cellfree(trials, args, elapsed, jobs, fixed):
         print(f"MISSED: the double model made {double_errors} errors, fewer than "
               f"{CELLFREE_MIN_ERRORS}; raise the activity (--cellfree-activity)")
         met = False
-    if fixed:
-        ratio = results["fixed"][0] / double if double > 0 else float("inf")
-        print(f"(a) bit-accurate against double: ratio {ratio:.4f}, target {TARGET_RATIO:.2f}")
-        if ratio > TARGET_RATIO:
-            print(f"MISSED: bit-accurate equal-error probability is {ratio:.4f} times the "
-                  f"double model")
-            met = False
-    else:
-        print("FAILED: (a) bit-accurate against double not computed, because the bit-accurate "
-              "model has no cell-free engine (dmn_model.CellFreeEngine)")
+    ratio = results["fixed"][0] / double if double > 0 else float("inf")
+    print(f"(a) bit-accurate against double: ratio {ratio:.4f}, target {TARGET_RATIO:.2f}")
+    if ratio > TARGET_RATIO:
+        print(f"MISSED: bit-accurate equal-error probability is {ratio:.4f} times the "
+              f"double model")
         met = False
     exact = results["exact"][0]
     ratio = double / exact if exact > 0 else float("inf")
@@ -422,14 +410,9 @@ def main(argv=None):
         if args.figure in ("joint", "both", "all"):
             pending["joint"] = pool.map_async(functools.partial(run_joint_trial, **options),
                                               range(args.trials), chunksize=1)
-        fixed = hasattr(dmn_model, "CellFreeEngine")
         if args.figure in ("cellfree", "all"):
-            if not fixed:
-                print("FAILED: the bit-accurate model has no cell-free engine "
-                      "(dmn_model.CellFreeEngine), so figure (a) cannot be computed")
             pending["cellfree"] = pool.map_async(
-                functools.partial(run_cellfree_trial, activity=args.cellfree_activity,
-                                  fixed=fixed),
+                functools.partial(run_cellfree_trial, activity=args.cellfree_activity),
                 range(args.trials), chunksize=1)
         if "activity" in pending:
             trials = pending["activity"].get()
@@ -443,7 +426,7 @@ def main(argv=None):
             trials = pending["cellfree"].get()
             if len(pending) > 1:
                 print()
-            met &= report_cellfree(trials, args, time.time() - started, jobs, fixed)
+            met &= report_cellfree(trials, args, time.time() - started, jobs)
     print(f"\n{args.figure}: {'met' if met else 'MISSED'}, {time.time() - started:.0f} s in all")
     return 0 if met else 1
 

@@ -671,24 +671,13 @@ def model_check(rng, t_w, max_cycles, runs):
     sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)),
                                     os.pardir, "model"))
     import dmn_model
-    if not hasattr(dmn_model, "combined_step"):
-        print("model check: not run, the model has no combined_step")
-        return 1
     mismatches = 0
-    gaps = 0
     for index in range(runs):
         gamma_old, positions = random_cluster(rng, t_w, max_cycles)
         ours = cluster_update(gamma_old, positions)
-        try:
-            step = dmn_model.combined_step(gamma_old, [p["c"] for p in positions],
-                                           ours["q"], [p["beta"] for p in positions],
-                                           [p["weight"] for p in positions])
-        except dmn_model.ModelGap:
-            gaps += 1
-            if ours["H"] != 0:
-                mismatches += 1
-                print("model check: gap where H = {}".format(ours["H"]))
-            continue
+        step = dmn_model.combined_step(gamma_old, [p["c"] for p in positions],
+                                       ours["q"], [p["beta"] for p in positions],
+                                       [p["weight"] for p in positions])
         theirs = (step.d, step.gamma_new, list(step.g) + [0] * (NBANKS_MAX - len(step.g)),
                   bool(step.rejected), ours["q_sat"] or step.saturated != 0)
         mine = (ours["d"], ours["gamma"], ours["g"], ours["rejected"], ours["saturated"])
@@ -700,8 +689,7 @@ def model_check(rng, t_w, max_cycles, runs):
                           index, gamma_old,
                           [(p["c"], q, p["beta"], p["weight"])
                            for p, q in zip(positions, ours["q"])], mine, theirs))
-    print("model check: {} clusters, {} differ, {} with H = 0 that the model"
-          " leaves open".format(runs, mismatches, gaps))
+    print("model check: {} clusters, {} differ".format(runs, mismatches))
     return 1 if mismatches else 0
 
 

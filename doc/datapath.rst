@@ -243,6 +243,77 @@ entry, as before. The completion entry's active count, its list count and
 the LIST_OVERFLOW flag count users, while the convergence records go on
 counting signatures above the threshold.
 
+Cell-free combining
+-------------------
+
+A cell-free job estimates one γ̂ per user from the covariances of B access
+points. AP b has its own Σ_b = Σ_k γ_k β_kb a_k a_kᴴ + σ_b² I, and the job
+minimizes Σ_b ω_b (log det Σ_b + tr(Σ_b⁻¹ Σ̂_b)) over the users' γ. Each AP's
+state sits in a bank: its Σ⁻¹ triangle (all banks share the one 1R1W
+memory, with the bank in the top address bits), its written flags, which
+give I/σ_b², its Σ_y triangle, its β column and its pending rank-1 update.
+The a registers, the γ̂ store and the scalar accumulators stay with the
+context.
+
+**The step.** For user k with cluster C_k (the APs with β_kb > 0), each AP
+gives c_b and q_b exactly as an ordinary update does on its own bank. The
+exact minimum of the cost along γ_k is a root of a polynomial of degree
+2|C_k| − 1, which has no closed form, so we take
+
+  e = Σ_b ω_b β_kb (q_b − c_b) / Σ_b ω_b β_kb² c_b²,
+
+d = max(e, −γ̂_k) and, for every AP of the cluster,
+g_b = −d β_kb / (1 + d β_kb c_b). With one AP this is the exact minimum of
+the single-AP update. It is zero exactly where the derivative of the cost
+along γ_k is zero, so the sweeps settle where exact coordinate descent
+settles, and it is a weighted mean of the per-AP minima
+(q_b − c_b)/(β_kb c_b²), between the smallest and largest of which the exact
+minimum also lies. The double-precision model runs both the step and the
+exact minimum (make roc compares them).
+
+**Exactly.** In the integers of the formats above, with ω and β in U1.15
+(1.0 = 2¹⁵) and the sums taken over the cluster in AP order:
+
+  w1_b = ω_b·β_b,   w2_b = rnd(w1_b·β_b, 15),
+
+  N = Σ_b rnd(w1_b·(q_b·2¹⁰ − c_b), 30),   H = Σ_b rnd(w2_b·c_b, 30)·c_b.
+
+If any c_b ≤ 0 the update is rejected. Otherwise, with (m, n) = recip(H),
+e = sat_41(rnd(N·m, n + 32 − 48)), and the clamp gives d and γ̂_new as for
+one AP. If d ≠ 0, each AP of the cluster forms dβ_b = rnd(d·β_b, 15) and
+D_b = 2⁴⁸ + dβ_b·c_b. If any D_b ≤ 0 the update is rejected. Otherwise,
+with (m_b, n_b) = recip(D_b),
+
+  g_b = sat_52(rnd(−dβ_b·m_b, n_b + 32 − 56)).
+
+At ω = β = 1.0, w1 = w2 = 2³⁰ and dβ = d, so every line reduces to the
+single-AP update bit for bit. N and H are wide enough never to saturate. A
+rejected update keeps γ̂ and every bank's Σ⁻¹, and sets g_b = 0 for every AP.
+
+**Pending corrections.** The fused pass of bank b for user k applies bank
+b's own pending correction, left by the last user whose cluster held bank b,
+however many users and sweep boundaries ago. After the update, every bank of
+the cluster holds (g_b, b_b) pending, or nothing when g_b = 0, and banks
+outside the cluster keep theirs. All are dropped with the job.
+
+**Empty clusters.** A user whose β are all zero gets no passes. In sweep 1
+its γ̂ is written as zero, one write that counts as its visit, and later
+sweeps skip it. Without that write the γ̂ store would keep an earlier job's
+estimate, and the list scan would report it.
+
+**Pass order.** For a user with cluster banks b_1 … b_C the context issues
+F_1 … F_C (the fused passes), then c_1, Y_1, …, c_C, Y_C (each bank's c
+token and Σ_y pass). H is complete after c_C and its reciprocal forms during
+Y_C. N is complete when Y_C's q has drained, and then come e, the clamp and
+the C divisions of the g_b, which the divider takes one after the other.
+One context now issues fused passes back to back, and F_2's first token would
+reload accumulators that F_1's finalize still needs, so the b registers, the
+mirror accumulators and the row sums are kept per bank, not per context.
+The budget at L = 100 is about 211, 320 and 580 cycles at C = 1, 2 and 4,
+against a limit of 130·C + 95 (the README gives the measured figures). Every bank of the cluster
+has each stored element read once and written at most once in the update,
+and the other banks are not touched.
+
 Pass schedule
 -------------
 
@@ -260,8 +331,10 @@ chip stage). The next fused pass waits for the scalar's g.
 
 With two contexts the engine interleaves whole passes of both jobs on the
 one array, tree and Σ⁻¹ port. Each context has its own sequencer, scalar
-element, Σ_y triangle, column registers (a, b, the mirror accumulators and
-the row sums) and half of the Σ⁻¹ memory. A pass arbiter grants one pass at
+element and a registers, and each bank its own Σ_y triangle, column
+registers (b, the mirror accumulators and the row sums) and share of the
+Σ⁻¹ memory. An ordinary job in context 0 uses bank 0 and one in context 1
+bank NBANKS − 1. A pass arbiter grants one pass at
 a time, in the cycle it is requested, so a context alone never waits. When
 both contexts wait they take turns. The next pass may issue in the cycle
 after the last token of the previous one, whatever its context, so one

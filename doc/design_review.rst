@@ -10,7 +10,7 @@ through the lanes and the power controller as built, and its cases are rows
 14 to 19. The second job context was reviewed the same way before its RTL
 was written, and its cases are rows C1 to C5. So were several signatures
 per user in release 1.2, whose cases are rows D1 to D3 in a table of their
-own below. The tables keep every finding, its fix and the test or run that
+own below, and cell-free combining in release 1.3, rows E1 to E5. The tables keep every finding, its fix and the test or run that
 covers it. Test names refer to the top-level test lists
 (``dv/tests/tests.txt`` and ``dv/tests/tests_sample.txt``) unless a unit
 run or a make target is named.
@@ -398,6 +398,93 @@ D3, in the form of the table above.
        signatures above the threshold, with the count and the second
        largest γ̂ checked against the model).
 
+Cell-free combining (release 1.3)
+---------------------------------
+
+Release 1.3 lets one job detect its users from the covariances of up to four
+access points (interface chapter, section Cell-free jobs, and datapath
+chapter, section Cell-free combining). The plan was reviewed before its RTL
+was written, with NumPy checks of the combined step, and its cases are rows
+E1 to E5. Several of the covering tests are still listed as known issues in
+the README, because the cell-free work is not finished. The table names
+them all the same, so that the rows can be closed as they pass.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - E1
+     - A user whose β are all zero was to be skipped and never written. A
+       job in the same context leaves γ̂ = 0.8 for user 5, above a
+       threshold of 0.3. The next job is cell-free with user 5's cluster
+       empty, and the list scan reports user 5 at 0.8 where the model has
+       zero.
+     - major
+     - In sweep 1 the sequencer writes γ̂ = 0 for a user with an empty
+       cluster, one write that counts as its visit, and skips it in later
+       sweeps.
+     - ``cellfree_empty_after_job``, ``cellfree_empty_random_init``; the
+       sequencer's unit run (``tb_sequencer``) and its bounded
+       ``cluster_k4`` task (``make formal``).
+   * - E2
+     - B was only in the AP table. A cell-free sample job of B = 2 with
+       4,900-beat frames gets SLVERR on its table read and owes one frame or
+       none. Its second frame goes to the next ordinary job of M = 49, whose
+       tlast lands on beat 4,900, so that job completes OK on another AP's
+       samples and every later job is one frame off.
+     - major
+     - B is in the descriptor's AP word. A job that passes its descriptor
+       checks pushes B owner entries, any later failure owes exactly the
+       frames not yet finished, and a job failing its descriptor checks owes
+       the B frames it names.
+     - ``sample_cellfree_bus_error_ap_table``,
+       ``sample_cellfree_bus_error_beta``,
+       ``sample_cellfree_param_ap_record``,
+       ``sample_cellfree_param_descriptor``,
+       ``sample_cellfree_abort_third_frame``; the stream unit run's
+       ``frames`` step; the front end's checker and proof.
+   * - E3
+     - Context 0 runs a B = 4 job. An ordinary sample job fetched into
+       context 1 waits for bank 3, but it has a context, so its frame is
+       taken. The build passes then write into bank 3, the live Σ⁻¹ and
+       Σ_y of the running job, or the frame is lost.
+     - major
+     - An owner entry is delivered only to a job that holds its banks, and
+       smp_tready stays low until then.
+     - ``sample_cellfree_bank_wait``; the stream unit run's ``frames``
+       step (smp_tready low while the banks are held elsewhere);
+       ``cellfree_wait_behind_b4`` and ``cellfree_wait_b3_behind_b2`` in the
+       covariance top; the job controller's unit run
+       ``job_ctrl_cell_free``.
+   * - E4
+     - Release 1.1 allowed the row sums and b accumulators to be kept per
+       context. In a cell-free update one context issues F_1 and F_2 back
+       to back, and F_2's first token loads the accumulators while F_1's
+       finalize still needs them, so b_1 is lost.
+     - medium
+     - The b registers, mirror accumulators and row sums are kept per bank.
+       The option of keeping them per context is withdrawn.
+     - ``cellfree_bitexact_b2``, ``cellfree_bitexact_b3``,
+       ``cellfree_bitexact_b4``, ``cellfree_perf_c2`` and
+       ``cellfree_perf_c4``; the engine isolation proof and the per-bank
+       checks of the engine's context checker.
+   * - E5
+     - The update budget hid the last fused pass's drain and finalize under
+       the next pass also at C = 1, where no pass follows, which gave 190
+       cycles, below release 1.0's 203 for the same work.
+     - minor
+     - Recomputed as about 211, 320 and 580 cycles at C = 1, 2 and 4, all
+       within 130·C + 95. The Σ⁻¹ access rule is stated per bank of the
+       user's cluster.
+     - ``cellfree_perf_c1``, ``cellfree_perf_c2``, ``cellfree_perf_c4``
+       (cycles per update at L = 100) and ``cellfree_perf_access_l128``
+       (accesses per bank).
+
 Budgets rechecked
 -----------------
 
@@ -414,3 +501,9 @@ other's fused pass and the q drain, scalar and h tail under its Σ_y pass. It
 estimated two default sample jobs queued together at about 3.22 million
 cycles against 3.45 million, and Σ⁻¹ at 50% of the full matrix per context
 in one double-depth register-file set.
+
+The review of cell-free combining estimated the default cell-free sample job
+at about 3.96 million cycles against 4.50 million, and Σ⁻¹ of four banks at
+2.42 Mbit in 296 fakeregfile_128x64 macros, 50% of the full matrix per bank.
+The added scalar arithmetic is six pipelined multiplies, one reciprocal and
+C pipelined divisions.

@@ -50,6 +50,7 @@ bind dmn_engine dmn_engine_context_checker #(
     .result_valid      (result_valid),
     .result_d          (result_d),
     .result_g          (result_g),
+    .result_g_all      (result_g_all),
     .result_gamma      (result_gamma),
     .result_rejected   (result_rejected),
     .gamma_wr_valid    (gamma_wr_valid),

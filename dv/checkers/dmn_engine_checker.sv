@@ -31,7 +31,7 @@ module dmn_engine_checker
     input logic          [ LANES-1:0]                    lane_present,
     input logic          [ LANES-1:0]                    lane_diagonal,
     input logic          [ LANES-1:0]                    lane_present_im,
-    input logic                                          rank1_active,
+    input logic          [NBANKS-1:0]                    rank1_active,
     input logic                                          sy_wr_valid,
     input logic                                          c_valid,
     input gamma_t                                        gamma_old,
@@ -60,6 +60,10 @@ module dmn_engine_checker
   localparam int unsigned READ_TO_WRITE = ST_TERM - ST_SI_READ;
   localparam int unsigned MIN_WORDLINES = (L_MIN < HALF) ? L_MIN : HALF;
 
+  function automatic int unsigned bank_index(ap_bank_t bank);
+    return (NBANKS > 1) ? int'(bank) : 0;
+  endfunction
+
   // Failures seen, for testbenches that count them
   int unsigned            failures = 0;
 
@@ -76,7 +80,7 @@ module dmn_engine_checker
   assign seq_fused = seq.valid && seq.mode == PASS_FUSED;
   assign seq_sy = seq.valid && seq.mode == PASS_SY;
   assign seq_finalize = seq.valid && seq.mode == PASS_FINAL && seq.first && !seq.last;
-  assign seq_c = seq.valid && seq.mode == PASS_FINAL && !seq.first && seq.last;
+  assign seq_c = seq.valid && seq.mode == PASS_FINAL && !seq.first;
 
   // The write-back must land before a wordline can be read again
   initial begin
@@ -132,7 +136,9 @@ module dmn_engine_checker
     $error("dmn_engine_checker: finalize token without a finished fused pass");
   end
 
-  // Pass order inside one update: fused, finalize, c, Σ_y, result
+  // Pass order inside one update: F_1, finalize, ..., F_C, finalize, then
+  // c_1, Y_1, ..., c_C, Y_C and the result. c_j carries its cluster position
+  // in the wordline field and runs on the bank of F_j, and so does Y_j.
   typedef enum logic [2:0] {
     PHASE_WAIT,
     PHASE_FUSED,
@@ -142,29 +148,65 @@ module dmn_engine_checker
     PHASE_SCALAR
   } phase_e;
 
-  phase_e phase_q;
+  phase_e                  phase_q;
+  ap_bank_t    [NBANKS-1:0] fused_bank_q;
+  int unsigned              fused_count_q;
+  int unsigned              c_count_q;
+  ap_bank_t                 c_bank_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       phase_q <= PHASE_WAIT;
+      fused_count_q <= 0;
+      c_count_q <= 0;
     end else if (job_flush) begin
       phase_q <= PHASE_WAIT;
+      fused_count_q <= 0;
+      c_count_q <= 0;
     end else begin
       if (seq_fused && seq.first) begin
-        if (phase_q != PHASE_WAIT) begin
+        if (!(phase_q == PHASE_WAIT || (phase_q == PHASE_FINAL && c_count_q == 0))) begin
           failures++;
           $error("dmn_engine_checker: fused pass started while an update is in flight");
         end
+        if (fused_count_q >= NBANKS) begin
+          failures++;
+          $error("dmn_engine_checker: more than %0d fused passes in one update", NBANKS);
+        end else begin
+          for (int position = 0; position < fused_count_q; position++) begin
+            if (fused_bank_q[position] == seq.ap_bank) begin
+              failures++;
+              $error("dmn_engine_checker: bank %0d has two fused passes in one update",
+                     seq.ap_bank);
+            end
+          end
+          fused_bank_q[fused_count_q] <= seq.ap_bank;
+        end
+        fused_count_q <= fused_count_q + 1;
         phase_q <= PHASE_FUSED;
       end
       if (seq_finalize) begin
         phase_q <= PHASE_FINAL;
       end
       if (seq_c) begin
-        if (phase_q != PHASE_FINAL) begin
+        if (!((phase_q == PHASE_FINAL && c_count_q == 0) ||
+              (phase_q == PHASE_SCALAR && c_count_q < fused_count_q))) begin
           failures++;
-          $error("dmn_engine_checker: c token before the finalize token");
+          $error("dmn_engine_checker: c token out of its place in the update");
         end
+        if (int'(seq.wordline) != c_count_q || c_count_q >= fused_count_q ||
+            seq.ap_bank != fused_bank_q[c_count_q]) begin
+          failures++;
+          $error("dmn_engine_checker: c token of position %0d on bank %0d, expected position %0d",
+                 seq.wordline, seq.ap_bank, c_count_q);
+        end
+        if (seq.last != (c_count_q + 1 == fused_count_q)) begin
+          failures++;
+          $error("dmn_engine_checker: c token of position %0d marked last %0d", seq.wordline,
+                 seq.last);
+        end
+        c_bank_q <= seq.ap_bank;
+        c_count_q <= c_count_q + 1;
         phase_q <= PHASE_C;
       end
       if (seq_sy && seq.first) begin
@@ -174,15 +216,22 @@ module dmn_engine_checker
         end
         phase_q <= PHASE_SY;
       end
+      if (seq_sy && seq.ap_bank != c_bank_q) begin
+        failures++;
+        $error("dmn_engine_checker: Σ_y token on bank %0d after the c token of bank %0d",
+               seq.ap_bank, c_bank_q);
+      end
       if (seq_sy && seq.last) begin
         phase_q <= PHASE_SCALAR;
       end
       if (result_valid) begin
-        if (phase_q != PHASE_SCALAR) begin
+        if (phase_q != PHASE_SCALAR || c_count_q != fused_count_q) begin
           failures++;
           $error("dmn_engine_checker: scalar result outside its update");
         end
         phase_q <= PHASE_WAIT;
+        fused_count_q <= 0;
+        c_count_q <= 0;
       end
     end
   end
@@ -212,11 +261,12 @@ module dmn_engine_checker
   // A wordline is never read while its write-back is outstanding. This holds
   // across passes too: a build pass must not read a wordline that the previous
   // build pass has yet to write, nor the scale pass one of the last build pass.
-  logic            si_rd_writes;
-  logic [HALF-1:0] write_pending_q;
+  logic                        si_rd_writes;
+  logic [NBANKS-1:0][HALF-1:0] write_pending_q;
 
   assign si_rd_writes = si_rd_token.valid &&
-      ((si_rd_token.mode == PASS_FUSED && rank1_active) || si_rd_token.mode == PASS_BUILD);
+      ((si_rd_token.mode == PASS_FUSED && rank1_active[bank_index(si_rd_token.ap_bank)]) ||
+       si_rd_token.mode == PASS_BUILD);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -224,16 +274,17 @@ module dmn_engine_checker
     end else if (job_flush || engine_start) begin
       write_pending_q <= '0;
     end else begin
-      if (si_rd_token.valid && write_pending_q[si_rd_token.wordline]) begin
+      if (si_rd_token.valid &&
+          write_pending_q[bank_index(si_rd_token.ap_bank)][si_rd_token.wordline]) begin
         failures++;
-        $error("dmn_engine_checker: wordline %0d read before its previous write",
-               si_rd_token.wordline);
+        $error("dmn_engine_checker: wordline %0d of bank %0d read before its previous write",
+               si_rd_token.wordline, si_rd_token.ap_bank);
       end
       if (si_wr_valid) begin
-        write_pending_q[tok[ST_TERM].wordline] <= 1'b0;
+        write_pending_q[bank_index(tok[ST_TERM].ap_bank)][tok[ST_TERM].wordline] <= 1'b0;
       end
       if (si_rd_writes) begin
-        write_pending_q[si_rd_token.wordline] <= 1'b1;
+        write_pending_q[bank_index(si_rd_token.ap_bank)][si_rd_token.wordline] <= 1'b1;
       end
     end
   end
@@ -246,41 +297,62 @@ module dmn_engine_checker
     $error("dmn_engine_checker: Σ⁻¹ read and write of one wordline in one cycle");
   end
 
-  // One read of every visited wordline per update, one write when the rank-1
-  // term is non-zero and none otherwise
-  logic [HALF-1:0][1:0] read_count_q;
-  logic [HALF-1:0][1:0] write_count_q;
+  // One read of every visited wordline of each cluster bank per update, one
+  // write when that bank's rank-1 term is non-zero and none otherwise. The
+  // counts are checked at the update's first c token, once every fused pass
+  // of the cluster has been read.
+  logic [NBANKS-1:0][HALF-1:0][1:0] read_count_q;
+  logic [NBANKS-1:0][HALF-1:0][1:0] write_count_q;
+  logic [NBANKS-1:0]                fused_seen_q;
+  logic                             counts_checked_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_count_q  <= '0;
-      write_count_q <= '0;
+      read_count_q     <= '0;
+      write_count_q    <= '0;
+      fused_seen_q     <= '0;
+      counts_checked_q <= 1'b0;
     end else if (job_flush || engine_start) begin
-      read_count_q  <= '0;
-      write_count_q <= '0;
-    end else if (c_valid) begin
-      for (int w = 0; w < HALF; w++) begin
-        if (read_count_q[w] != ((w <= int'(last_wordline)) ? 2'd1 : 2'd0)) begin
-          failures++;
-          $error("dmn_engine_checker: wordline %0d read %0d times in one update", w,
-                 read_count_q[w]);
-        end
-        if (write_count_q[w] != ((w <= int'(last_wordline) && rank1_active) ? 2'd1 : 2'd0)) begin
-          failures++;
-          $error("dmn_engine_checker: wordline %0d written %0d times in one update (rank-1 %0d)",
-                 w, write_count_q[w], rank1_active);
+      read_count_q     <= '0;
+      write_count_q    <= '0;
+      fused_seen_q     <= '0;
+      counts_checked_q <= 1'b0;
+    end else if (c_valid && !counts_checked_q) begin
+      for (int bank = 0; bank < NBANKS; bank++) begin
+        for (int w = 0; w < HALF; w++) begin
+          if (read_count_q[bank][w] !=
+              ((fused_seen_q[bank] && w <= int'(last_wordline)) ? 2'd1 : 2'd0)) begin
+            failures++;
+            $error("dmn_engine_checker: wordline %0d of bank %0d read %0d times in one update", w,
+                   bank, read_count_q[bank][w]);
+          end
+          if (write_count_q[bank][w] != ((fused_seen_q[bank] && w <= int'(last_wordline) &&
+                                          rank1_active[bank]) ? 2'd1 : 2'd0)) begin
+            failures++;
+            $error("dmn_engine_checker: wordline %0d of bank %0d written %0d times in one update (rank-1 %0d)",
+                   w, bank, write_count_q[bank][w], rank1_active[bank]);
+          end
         end
       end
-      read_count_q  <= '0;
-      write_count_q <= '0;
+      read_count_q     <= '0;
+      write_count_q    <= '0;
+      fused_seen_q     <= '0;
+      counts_checked_q <= 1'b1;
     end else begin
-      if (si_rd_token.valid && si_rd_token.mode == PASS_FUSED &&
-          read_count_q[si_rd_token.wordline] != 2'd3) begin
-        read_count_q[si_rd_token.wordline] <= read_count_q[si_rd_token.wordline] + 2'd1;
+      if (result_valid) begin
+        counts_checked_q <= 1'b0;
+      end
+      if (si_rd_token.valid && si_rd_token.mode == PASS_FUSED) begin
+        fused_seen_q[bank_index(si_rd_token.ap_bank)] <= 1'b1;
+        if (read_count_q[bank_index(si_rd_token.ap_bank)][si_rd_token.wordline] != 2'd3) begin
+          read_count_q[bank_index(si_rd_token.ap_bank)][si_rd_token.wordline] <=
+              read_count_q[bank_index(si_rd_token.ap_bank)][si_rd_token.wordline] + 2'd1;
+        end
       end
       if (si_wr_valid && tok[ST_TERM].mode == PASS_FUSED &&
-          write_count_q[tok[ST_TERM].wordline] != 2'd3) begin
-        write_count_q[tok[ST_TERM].wordline] <= write_count_q[tok[ST_TERM].wordline] + 2'd1;
+          write_count_q[bank_index(tok[ST_TERM].ap_bank)][tok[ST_TERM].wordline] != 2'd3) begin
+        write_count_q[bank_index(tok[ST_TERM].ap_bank)][tok[ST_TERM].wordline] <=
+            write_count_q[bank_index(tok[ST_TERM].ap_bank)][tok[ST_TERM].wordline] + 2'd1;
       end
     end
   end
@@ -369,39 +441,97 @@ module dmn_engine_checker
     $error("dmn_engine_checker: update without its γ̂ write");
   end
 
-  // Every user exactly once a sweep, in the order (2i-1)·j mod K
+  // Every user exactly once a sweep, in the order (2i-1)·j mod K. A cell-free
+  // user with an empty cluster is written once in sweep 1 with γ̂ = 0, with no
+  // passes and no scalar result, and is skipped in later sweeps.
   logic        [K_MAX-1:0] visited_q;
+  logic        [K_MAX-1:0] empty_q;
   int unsigned             index_q;
   int unsigned             sweep_q;
+  logic                    result_q;
+  logic                    passes_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      result_q <= 1'b0;
+      passes_q <= 1'b0;
+    end else if (job_flush || engine_start) begin
+      result_q <= 1'b0;
+      passes_q <= 1'b0;
+    end else begin
+      result_q <= result_valid;
+      if (gamma_wr_valid) begin
+        passes_q <= 1'b0;
+      end
+      if (seq.valid && seq.mode inside {PASS_FUSED, PASS_SY}) begin
+        passes_q <= 1'b1;
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       visited_q <= '0;
+      empty_q   <= '0;
       index_q   <= 0;
       sweep_q   <= 1;
     end else if (job_flush || engine_start) begin
       visited_q <= '0;
+      empty_q   <= '0;
       index_q   <= 0;
       sweep_q   <= 1;
     end else if (gamma_wr_valid) begin
-      int unsigned expected;
-      expected = ((2 * sweep_q - 1) * index_q) % int'(job_params.num_users);
-      if (visited_q[gamma_wr_user]) begin
+      logic        [K_MAX-1:0] visited;
+      int unsigned             index;
+      int unsigned             sweep;
+      int unsigned             expected;
+      visited  = visited_q;
+      index    = index_q;
+      sweep    = sweep_q;
+      expected = ((2 * sweep - 1) * index) % int'(job_params.num_users);
+
+      // skipped empty users of later sweeps
+      for (int step = 0; step < K_MAX && sweep > 1 && empty_q[expected]; step++) begin
+        if (index + 1 == int'(job_params.num_users)) begin
+          visited = '0;
+          index   = 0;
+          sweep   = sweep + 1;
+        end else begin
+          visited[expected] = 1'b1;
+          index = index + 1;
+        end
+        expected = ((2 * sweep - 1) * index) % int'(job_params.num_users);
+      end
+
+      if (!result_q) begin
+        if (sweep != 1 || gamma_wr_data != '0 || job_params.num_aps == '0 || passes_q) begin
+          failures++;
+          $error("dmn_engine_checker: γ̂ of user %0d written without a result (sweep %0d, data %0h, passes %0d)",
+                 gamma_wr_user, sweep, gamma_wr_data, passes_q);
+        end
+        empty_q[gamma_wr_user] <= 1'b1;
+      end else if (empty_q[gamma_wr_user]) begin
         failures++;
-        $error("dmn_engine_checker: user %0d visited twice in sweep %0d", gamma_wr_user, sweep_q);
+        $error("dmn_engine_checker: user %0d with an empty cluster updated", gamma_wr_user);
+      end
+      if (visited[gamma_wr_user]) begin
+        failures++;
+        $error("dmn_engine_checker: user %0d visited twice in sweep %0d", gamma_wr_user, sweep);
       end
       if (int'(gamma_wr_user) != expected) begin
         failures++;
         $error("dmn_engine_checker: user %0d at step %0d of sweep %0d, expected %0d",
-               gamma_wr_user, index_q, sweep_q, expected);
+               gamma_wr_user, index, sweep, expected);
       end
-      if (index_q + 1 == int'(job_params.num_users)) begin
+      if (index + 1 == int'(job_params.num_users)) begin
         visited_q <= '0;
         index_q   <= 0;
-        sweep_q   <= sweep_q + 1;
+        sweep_q   <= sweep + 1;
       end else begin
-        visited_q[gamma_wr_user] <= 1'b1;
-        index_q <= index_q + 1;
+        visited[gamma_wr_user] = 1'b1;
+        visited_q <= visited;
+        index_q   <= index + 1;
+        sweep_q   <= sweep;
       end
     end
   end
@@ -420,9 +550,23 @@ module dmn_engine_checker
 
   assign record_new = rec_valid && record_taken_q;
 
+  // The users left in the sweep are all skipped empty ones
+  logic sweep_rest_empty;
+
+  always_comb begin
+    sweep_rest_empty = rec_valid && sweep_q > 1;
+    for (int index = 0; index < K_MAX && sweep_rest_empty; index++) begin
+      if (index >= index_q && index < int'(job_params.num_users) &&
+          !empty_q[((2 * sweep_q - 1) * index) % int'(job_params.num_users)]) begin
+        sweep_rest_empty = 1'b0;
+      end
+    end
+  end
+
   record_after_sweep :
   assert property (@(posedge clk) disable iff (!rst_n || job_flush)
-    record_new |-> index_q == 0 && int'(rec.sweep) == sweep_q - 1)
+    record_new |-> (index_q == 0 && int'(rec.sweep) == sweep_q - 1) ||
+                   (sweep_rest_empty && int'(rec.sweep) == sweep_q))
   else begin
     failures++;
     $error("dmn_engine_checker: record of sweep %0d after %0d users", rec.sweep, index_q);

@@ -52,6 +52,7 @@ module dmn_engine_context_checker
     input logic          [ CONTEXTS-1:0]                         result_valid,
     input e_value_t      [ CONTEXTS-1:0]                         result_d,
     input g_value_t      [ CONTEXTS-1:0]                         result_g,
+    input g_value_t      [ CONTEXTS-1:0][NBANKS_MAX-1:0]         result_g_all,
     input gamma_t        [ CONTEXTS-1:0]                         result_gamma,
     input logic          [ CONTEXTS-1:0]                         result_rejected,
     input logic          [ CONTEXTS-1:0]                         gamma_wr_valid,
@@ -452,9 +453,13 @@ module dmn_engine_context_checker
       $error("dmn_engine_context_checker: scalar element %0d took q of another context", ctx);
     end
 
+    // An empty-cluster user of a cell-free job is written γ̂ = 0 in sweep 1
+    // with no scalar result. The per-context checker holds such a write to
+    // sweep 1 and to a visit without passes.
     gamma_write_own_result :
     assert property (@(posedge clk) disable iff (!rst_n)
-      gamma_wr_valid[ctx] |-> $past(result_valid[ctx]))
+      gamma_wr_valid[ctx] |-> $past(result_valid[ctx]) ||
+          (gamma_wr_data[ctx] == '0 && job_params[ctx].num_aps != '0))
     else begin
       own_failures++;
       $error("dmn_engine_context_checker: γ̂ of context %0d written with no result of its own",
@@ -607,17 +612,24 @@ module dmn_engine_context_checker
 
     token_t [ST_SUM:0] view_tok;
     logic              term_own;
-    int unsigned       own_bank;
-    logic              bank_own;
+    logic [NBANKS-1:0] banks_own;
     token_t            own_sy_rd_token;
 
-    // Each context runs its job on its first bank, while it owns that bank
-    assign own_bank = bank_index(job_params[ctx].first_bank);
-    assign bank_own = CONTEXTS == 1 || bank_owner[own_bank] == ctx_t'(ctx);
+    // Each context runs its job on the banks it holds
+    always_comb begin
+      for (int bank = 0; bank < NBANKS; bank++) begin
+        banks_own[bank] = bank_held[bank] &&
+            (CONTEXTS == 1 || bank_owner[bank] == ctx_t'(ctx));
+      end
+    end
 
     always_comb begin
-      own_sy_rd_token = sy_rd_token[own_bank];
-      own_sy_rd_token.valid = sy_rd_token[own_bank].valid && bank_own;
+      own_sy_rd_token = '0;
+      for (int bank = 0; bank < NBANKS; bank++) begin
+        if (sy_rd_token[bank].valid && banks_own[bank]) begin
+          own_sy_rd_token = sy_rd_token[bank];
+        end
+      end
     end
 
     always_comb begin
@@ -644,7 +656,7 @@ module dmn_engine_context_checker
       .tok               (view_tok),
       .seq_token         (seq_token[ctx]),
       .src_token         (own(src_token)),
-      .src_flags_clear   (src_flags_clear && bank_index(src_flags_bank) == own_bank && bank_own),
+      .src_flags_clear   (src_flags_clear && banks_own[bank_index(src_flags_bank)]),
       .src_write_last    (src_write_last && term_own),
       .scale_wr_valid    (scale_wr_valid && term_own),
       .bcast_token       (own(bcast_token)),
@@ -658,8 +670,8 @@ module dmn_engine_context_checker
       .lane_present      (lane_present),
       .lane_diagonal     (lane_diagonal),
       .lane_present_im   (lane_present_im),
-      .rank1_active      (rank1_active[own_bank] && bank_own),
-      .sy_wr_valid       (sy_wr_valid && bank_index(sy_wr_bank) == own_bank && bank_own),
+      .rank1_active      (rank1_active & banks_own),
+      .sy_wr_valid       (sy_wr_valid && banks_own[bank_index(sy_wr_bank)]),
       .c_valid           (c_valid[ctx]),
       .gamma_old         (gamma_old[ctx]),
       .result_valid      (result_valid[ctx]),
@@ -715,17 +727,40 @@ module dmn_engine_context_checker
     end
   end
 
-  // Pending updates. A result of a context sets the pending update of the
-  // bank its sequencer runs on, and that bank's next fused pass applies it.
-  // Every update must be applied once before the next result replaces it,
-  // a fused pass must find one unapplied update exactly when its bank's
-  // rank-1 term is active, and a write-back goes to the token's own bank.
-  logic [NBANKS-1:0] unapplied_q;
+  // Pending updates. Each fused pass of an update applies its bank's pending
+  // update, and the result then gives every bank of the cluster its new one,
+  // g of cluster position j for the bank of the j-th fused pass. The cluster
+  // is taken from the fused passes seen here, not from the sequencer. A bank
+  // outside the cluster keeps its update across users and sweeps until its
+  // next fused pass. Every update must be applied exactly once before the
+  // next result replaces it, a fused pass must find one unapplied update
+  // exactly when its bank's rank-1 term is active, and a write-back goes to
+  // the token's own bank.
+  logic     [  NBANKS-1:0]             unapplied_q;
+  ap_bank_t [CONTEXTS-1:0][NBANKS-1:0] cluster_bank_q;
+  int unsigned                         cluster_count_q[CONTEXTS];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       unapplied_q <= '0;
+      for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
+        cluster_count_q[ctx] <= 0;
+      end
     end else begin
+      for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
+        if (job_flush[ctx] || engine_start[ctx] || result_valid[ctx]) begin
+          cluster_count_q[ctx] <= 0;
+        end
+      end
+      if (shadow_valid[ST_TERM] && shadow_mode[ST_TERM] == PASS_FUSED && tok[ST_TERM].first) begin
+        int unsigned ctx;
+        ctx = ctx_index(shadow_ctx[ST_TERM]);
+        if (cluster_count_q[ctx] < NBANKS) begin
+          cluster_bank_q[ctx][cluster_count_q[ctx]] <= shadow_bank[ST_TERM];
+        end
+        cluster_count_q[ctx] <= cluster_count_q[ctx] + 1;
+      end
+
       for (int bank = 0; bank < NBANKS; bank++) begin
         int unsigned owner;
         owner = ctx_index(bank_owner[bank]);
@@ -741,13 +776,18 @@ module dmn_engine_context_checker
             end
             unapplied_q[bank] <= 1'b0;
           end
-          if (result_valid[owner] && bank_index(job_params[owner].first_bank) == bank) begin
-            if (unapplied_q[bank]) begin
-              own_failures++;
-              $error("dmn_engine_context_checker: pending update of bank %0d replaced unapplied",
-                     bank);
+          if (result_valid[owner]) begin
+            for (int position = 0; position < cluster_count_q[owner] && position < NBANKS;
+                 position++) begin
+              if (bank_index(cluster_bank_q[owner][position]) == bank) begin
+                if (unapplied_q[bank]) begin
+                  own_failures++;
+                  $error("dmn_engine_context_checker: pending update of bank %0d replaced unapplied",
+                         bank);
+                end
+                unapplied_q[bank] <= result_g_all[owner][position] != '0;
+              end
             end
-            unapplied_q[bank] <= result_g[owner] != '0;
           end
         end
       end

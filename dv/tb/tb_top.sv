@@ -476,7 +476,7 @@ module tb_top;
         "status":     job.model_status = parse_number(value);
         "M":          job.num_antennas = parse_number(value);
         "frame_beats": job.frame_beats = parse_number(value);
-        "aps":        job.num_aps = parse_number(value);
+        "aps", "num_aps": job.num_aps = parse_number(value);
         "users":      job.users = parse_number(value);
         "ap_table":   job.ap_table = parse_number(value);
         "beta_base":  job.beta_base = parse_number(value);

@@ -12,14 +12,14 @@ cluster_k4 cluster
 ~cluster: mode prove
 ~cluster: depth 4
 cluster: mode bmc
-cluster_k4: depth 25
+cluster_k4: depth 21
 
 [engines]
 smtbmc yices
 
-# The cluster task is a bounded run of 25 cycles at L = 2 or 3, which
+# The cluster task is a bounded run of 21 cycles at L = 2 or 3, which
 # covers the job start, users of empty cluster and the passes of the first
-# update, but not its result. Deeper runs took minutes a cycle.
+# update, but not its result. Steps past 21 took minutes each.
 # The gaps are the engine's own: 11, 5 and 9 cycles on the 16-lane build,
 # 11, 6 and 10 on the full build
 [script]

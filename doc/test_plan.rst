@@ -1493,6 +1493,63 @@ With the expected data bit at S = 4 flipped in a scratch copy of
 (full build), ``sample_sigs_ctx_s1_s8``, ``sample_sigs_capacity_s4`` and
 ``sample_sigs_scan_abort`` pass with the checker in.
 
+Cell-free combining
+-------------------
+
+The cell-free tests reuse the job, bus-error, abort-phase and stream test
+modes with jobs from the generators' cell-free options (``--aps``,
+cluster sizes, ``--empty-users``, weights, β above 1.0 and per-AP record
+overrides in ``gen_job.py``, and ``--job cellfree:...`` and
+``--random-aps`` in ``gen_stream.py``). Every job's completion, list and
+records are compared with the bit-accurate model, which runs one bank per
+access point and the combined step of the datapath chapter. The generators
+stop unless a job of one access point with ω = β = 1.0 gives the ordinary
+model's results and trace.
+
+=============================  ==================================================
+group                          tests
+=============================  ==================================================
+bit-exact, covariance top      ``cellfree_bitexact_b1`` to ``_b4`` (clusters of
+                               one to four access points, β above 1.0 read as
+                               1.0), ``cellfree_sigs_s4_b2``,
+                               ``cellfree_identity_b1`` (the ordinary job and its
+                               one-AP twin, equal to each other and the model)
+empty clusters (row E1)        ``cellfree_empty_after_job``,
+                               ``cellfree_empty_random_init``
+two jobs at once               ``cellfree_pair_b2``, ``cellfree_beside_ordinary``,
+                               ``cellfree_beside_ordinary_b``
+bank waits                     ``cellfree_wait_behind_b4``,
+                               ``cellfree_wait_b3_behind_b2``,
+                               ``cellfree_wait_bank_and_set`` (phase 11 seen,
+                               RING_HEAD held during the wait, ring order)
+errors and aborts              ``cellfree_param_errors_a``, ``_b``,
+                               ``cellfree_param_one_context``,
+                               ``cellfree_bus_error_ap_table``, ``_beta``,
+                               ``_ap3_sigma_y``, ``cellfree_abort_sweep``,
+                               ``cellfree_abort_scan``, ``cellfree_reset_mid_job``,
+                               ``cellfree_ctx_stream_a``, ``_b``
+cycles and accesses (full)     ``cellfree_perf_c1``, ``_c2``, ``_c4``,
+                               ``cellfree_perf_access_l128``
+sample top (rows E2 and E3)    ``sample_cellfree_*``: one to four frames, the
+                               one-AP twin, a bank wait with the frame offered
+                               early, bus and parameter errors, an abort in the
+                               third frame, tlast faults
+=============================  ==================================================
+
+The engine's bound checkers follow the cluster: the fused passes of one
+update come back to back before their c tokens and Σ_y passes, each bank of
+the cluster has every wordline read once and written once exactly when its
+pending update is active, a bank's pending update is applied once by its
+next fused pass, banks outside the cluster are untouched, and an empty
+cluster's only trace is a zero γ̂ write in sweep 1. The job controller's
+checker holds that no bank is held by both contexts and that banks are
+held from the load to the job's end. The unit runs ``scalar_small`` and
+``scalar_full`` add about 1,600 cluster updates a build, ``job_ctrl_cell_free``
+covers every AP-word and record error and each bank wait, ``cov_loader``
+the loader and β store, ``stream_16`` the counted frame entries, and
+``tb_sequencer`` the pass order with a stand-in scalar. The README's known
+issues say which of these tests still fail.
+
 Line and branch coverage
 ------------------------
 

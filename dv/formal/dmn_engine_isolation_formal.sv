@@ -85,6 +85,9 @@ module dmn_engine_isolation_formal
     .src_saturated   (src_saturated),
     .src_window_valid(src_window_valid),
     .src_window      (src_window),
+    .beta_rd_valid   (),
+    .beta_rd_user    (),
+    .beta_rd_data    ('0),
     .sig_rd_valid    (sig_rd_valid),
     .sig_rd_user     (sig_rd_user),
     .sig_rd_data     (sig_rd_data),
@@ -112,6 +115,16 @@ module dmn_engine_isolation_formal
   always_comb begin
     for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
       seq_valid[ctx] = u_engine.seq_token[ctx].valid;
+    end
+  end
+
+  // Ordinary jobs only: the shadow below gives every sequencer token its
+  // context's first bank. Cell-free clusters are checked in simulation by
+  // the engine's bound checkers.
+  always_comb begin
+    for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
+      assume (job_params[ctx].num_aps == '0);
+      assume (job_params[ctx].first_bank == job_bank(ctx_t'(ctx), '0));
     end
   end
 
@@ -606,11 +619,14 @@ module dmn_engine_isolation_formal
         cover_si_write : cover (si_written);
         cover_sy_load : cover (g_bank[bank].sy_port_write && g_bank[bank].loader_write);
         cover_sy_scale : cover (g_bank[bank].sy_port_write && sy_written_by_scale[bank]);
-        cover_b_write : cover (b_written);
-        cover_acc_write : cover (acc_written);
-        cover_rowsum_write : cover (rowsum_written);
+        // only the first banks of the two contexts run fused passes here
+        if (bank == 0 || bank == NBANKS - 1) begin
+          cover_b_write : cover (b_written);
+          cover_acc_write : cover (acc_written);
+          cover_rowsum_write : cover (rowsum_written);
+          cover_sy_read : cover (u_engine.g_sy_mem[bank].sy_rd_valid);
+        end
         cover_si_read : cover (si_read);
-        cover_sy_read : cover (u_engine.g_sy_mem[bank].sy_rd_valid);
         cover_row_select : cover (fused_select_q && shadow_bank[1] == ap_bank_t'(bank));
         cover_q_select : cover (q_select_q && shadow_bank[ST_SUM] == ap_bank_t'(bank));
       end

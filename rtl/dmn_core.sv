@@ -1,11 +1,11 @@
 // Detector core shared by both tops
 //
 // The core holds everything except the Σ_y source: registers and job
-// control, the AXI4 master, the signature store, the β loader and store, the
-// coordinate-update engine and the result writer. A top adds its own Σ_y source, which gets a
-// DMA read client, each context's fill start and flush, and the engine's Σ_y
-// write port. The sample source gets a second gated clock, for its
-// covariance builder, and the frame owners in job order.
+// control, the AXI4 master, the signature store, the β loader and store,
+// the coordinate-update engine and the result writer. A top adds its own Σ_y
+// source, which gets a DMA read client, each context's fill start and flush,
+// and the engine's Σ_y write port. The sample source gets a second gated
+// clock, for its covariance builder, and the frame owners in job order.
 module dmn_core
   import dmn_pkg::*;
 #(
@@ -571,8 +571,6 @@ module dmn_core
     .res_data              (wr_data[WR_RESULT]),
     .res_strb              (wr_strb[WR_RESULT])
   );
-
-  // The engine clears the written flags per context until it takes the bank
 
   // Power controller
   logic host_write;

@@ -209,7 +209,10 @@ module dmn_engine
   gamma_t   [CONTEXTS-1:0]                 gamma_old;
   logic     [CONTEXTS-1:0]                 result_valid;
   e_value_t [CONTEXTS-1:0]                 result_d;
+  // g of the first cluster position, observed by the bound checker only
+  // verilator lint_off UNUSEDSIGNAL
   g_value_t [CONTEXTS-1:0]                 result_g;
+  // verilator lint_on UNUSEDSIGNAL
   gamma_t   [CONTEXTS-1:0]                 result_gamma;
   logic     [CONTEXTS-1:0]                 result_rejected;
   logic     [CONTEXTS-1:0]                 result_saturated;
@@ -255,8 +258,6 @@ module dmn_engine
       .pass_req          (pass_req[ctx]),
       .pass_len          (pass_len[ctx]),
       .pass_grant        (pass_grant[ctx]),
-      .rank1_active      (),
-      .rank1_g           (),
       .bank_rank1_active (seq_rank1_active[ctx]),
       .bank_rank1_g      (seq_rank1_g[ctx]),
       .beta_rd_valid     (beta_rd_valid[ctx]),
@@ -276,7 +277,6 @@ module dmn_engine
       .gamma_old         (gamma_old[ctx]),
       .result_valid      (result_valid[ctx]),
       .result_d          (result_d[ctx]),
-      .result_g          (result_g[ctx]),
       .result_gamma      (result_gamma[ctx]),
       .result_rejected   (result_rejected[ctx]),
       .result_saturated  (result_saturated[ctx]),

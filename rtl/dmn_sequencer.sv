@@ -30,8 +30,6 @@ module dmn_sequencer
   output logic                       pass_req,
   output logic          [PASS_LEN_W-1:0] pass_len,
   input  logic                       pass_grant,
-  output logic                       rank1_active,
-  output g_value_t                   rank1_g,
   output logic          [NBANKS-1:0] bank_rank1_active,
   output g_value_t      [NBANKS-1:0] bank_rank1_g,
   output logic          [USER_W-1:0] next_user,
@@ -54,7 +52,6 @@ module dmn_sequencer
   // scalar result
   input  logic                       result_valid,
   input  e_value_t                   result_d,
-  input  g_value_t                   result_g,
   input  g_value_t  [NBANKS_MAX-1:0] result_g_all = '0,
   input  gamma_t                     result_gamma,
   input  logic                       result_rejected,
@@ -297,8 +294,6 @@ module dmn_sequencer
   logic                       stat_early_exit_q;
   logic         [SWEEP_W-1:0] stat_sweeps_q;
   logic                       done_q;
-  logic                       rank1_active_q;
-  g_value_t                   rank1_g_q;
   logic         [NBANKS-1:0]  bank_rank1_active_q;
   g_value_t     [NBANKS-1:0]  bank_rank1_g_q;
   logic                       beta_rd_q;
@@ -337,8 +332,6 @@ module dmn_sequencer
       stat_early_exit_q <= 1'b0;
       stat_sweeps_q <= '0;
       done_q <= 1'b0;
-      rank1_active_q <= 1'b0;
-      rank1_g_q <= '0;
       bank_rank1_active_q <= '0;
       bank_rank1_g_q <= '0;
       beta_rd_q <= 1'b0;
@@ -359,7 +352,6 @@ module dmn_sequencer
       beta_wait_q <= 1'b0;
       gamma_wr_valid_q <= 1'b0;
       rec_valid_q <= 1'b0;
-      rank1_active_q <= 1'b0;
       bank_rank1_active_q <= '0;
       bank_rank1_g_q <= '0;
       done_q <= 1'b0;
@@ -411,7 +403,6 @@ module dmn_sequencer
             stat_saturated_q <= 1'b0;
             stat_early_exit_q <= 1'b0;
             stat_sweeps_q <= '0;
-            rank1_active_q <= 1'b0;
             bank_rank1_active_q <= '0;
             bank_rank1_g_q <= '0;
             gap_q[0] <= '0;
@@ -521,8 +512,6 @@ module dmn_sequencer
             active_q <= active_next;
             updates_q <= updates_q + 32'd1;
             stat_rejected_q <= stat_rejected_q || result_rejected;
-            rank1_active_q <= result_g != '0;
-            rank1_g_q <= result_g;
             for (int position = 0; position < NBANKS_MAX; position++) begin
               for (int bank = 0; bank < NBANKS; bank++) begin
                 if (APS_W'(position) < cluster_q.count &&
@@ -635,8 +624,6 @@ module dmn_sequencer
   end
 
   assign issue_token = token_q;
-  assign rank1_active = rank1_active_q;
-  assign rank1_g = rank1_g_q;
   assign bank_rank1_active = bank_rank1_active_q;
   assign bank_rank1_g = bank_rank1_g_q;
   assign engine_busy = state_q != SEQ_IDLE;

@@ -15,7 +15,6 @@ module dmn_sequencer_formal
   input gamma_t        gamma_rd_data,
   input logic          result_valid,
   input e_value_t      result_d,
-  input g_value_t      result_g,
   input g_value_t [NBANKS_MAX-1:0] result_g_all,
   input logic [USERS-1:0][NBANKS-1:0][1:0] beta_code_in,
   input gamma_t        result_gamma,
@@ -42,8 +41,6 @@ module dmn_sequencer_formal
   token_t        issue_token;
   logic          pass_req;
   logic [PASS_LEN_W-1:0] pass_len;
-  logic          rank1_active;
-  g_value_t      rank1_g;
   logic [NBANKS-1:0] bank_rank1_active;
   g_value_t [NBANKS-1:0] bank_rank1_g;
   logic          beta_rd_valid;
@@ -79,8 +76,6 @@ module dmn_sequencer_formal
     .pass_req          (pass_req),
     .pass_len          (pass_len),
     .pass_grant        (pass_grant),
-    .rank1_active      (rank1_active),
-    .rank1_g           (rank1_g),
     .bank_rank1_active (bank_rank1_active),
     .bank_rank1_g      (bank_rank1_g),
     .beta_rd_valid     (beta_rd_valid),
@@ -99,7 +94,6 @@ module dmn_sequencer_formal
     .gamma_old         (gamma_old),
     .result_valid      (result_valid),
     .result_d          (result_d),
-    .result_g          (result_g),
     .result_g_all      (result_g_all),
     .result_gamma      (result_gamma),
     .result_rejected   (result_rejected),

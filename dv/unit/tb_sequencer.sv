@@ -47,7 +47,6 @@ module tb_sequencer;
   gamma_t        [CONTEXTS-1:0]                           gamma_wr_data;
   logic          [CONTEXTS-1:0]                           result_valid;
   e_value_t      [CONTEXTS-1:0]                           result_d;
-  g_value_t      [CONTEXTS-1:0]                           result_g;
   g_value_t      [CONTEXTS-1:0][NBANKS_MAX-1:0]           result_g_all;
   gamma_t        [CONTEXTS-1:0]                           result_gamma;
   logic          [CONTEXTS-1:0]                           rec_valid;
@@ -89,8 +88,6 @@ module tb_sequencer;
       .pass_req          (pass_req[ctx]),
       .pass_len          (pass_len[ctx]),
       .pass_grant        (pass_grant[ctx]),
-      .rank1_active      (),
-      .rank1_g           (),
       .bank_rank1_active (bank_rank1_active[ctx]),
       .bank_rank1_g      (bank_rank1_g[ctx]),
       .next_user         (next_user[ctx]),
@@ -109,7 +106,6 @@ module tb_sequencer;
       .gamma_old         (),
       .result_valid      (result_valid[ctx]),
       .result_d          (result_d[ctx]),
-      .result_g          (result_g[ctx]),
       .result_g_all      (result_g_all[ctx]),
       .result_gamma      (result_gamma[ctx]),
       .result_rejected   (1'b0),
@@ -438,7 +434,6 @@ module tb_sequencer;
               result_g_all[ctx][position] <= g;
               model_g[ctx][position] = g;
             end
-            result_g[ctx] <= '0;
             if (last_result_cycle[ctx] >= 0) begin
               longint interval;
               interval = cycle - last_result_cycle[ctx];
@@ -562,7 +557,6 @@ module tb_sequencer;
     job_flush = '0;
     result_valid = '0;
     result_d = '0;
-    result_g = '0;
     result_g_all = '0;
     result_gamma = '0;
     for (int ctx = 0; ctx < CONTEXTS; ctx++) begin

@@ -619,16 +619,16 @@ module dmn_engine_isolation_formal
         cover_si_write : cover (si_written);
         cover_sy_load : cover (g_bank[bank].sy_port_write && g_bank[bank].loader_write);
         cover_sy_scale : cover (g_bank[bank].sy_port_write && sy_written_by_scale[bank]);
-        // only the first banks of the two contexts run fused passes here
+        // only the first banks of the two contexts take sequencer passes here
         if (bank == 0 || bank == NBANKS - 1) begin
           cover_b_write : cover (b_written);
           cover_acc_write : cover (acc_written);
           cover_rowsum_write : cover (rowsum_written);
           cover_sy_read : cover (u_engine.g_sy_mem[bank].sy_rd_valid);
+          cover_row_select : cover (fused_select_q && shadow_bank[1] == ap_bank_t'(bank));
+          cover_q_select : cover (q_select_q && shadow_bank[ST_SUM] == ap_bank_t'(bank));
         end
         cover_si_read : cover (si_read);
-        cover_row_select : cover (fused_select_q && shadow_bank[1] == ap_bank_t'(bank));
-        cover_q_select : cover (q_select_q && shadow_bank[ST_SUM] == ap_bank_t'(bank));
       end
     end
   end

@@ -1528,13 +1528,36 @@ errors and aborts              ``cellfree_param_errors_a``, ``_b``,
                                ``_ap3_sigma_y``, ``cellfree_abort_sweep``,
                                ``cellfree_abort_scan``, ``cellfree_reset_mid_job``,
                                ``cellfree_ctx_stream_a``, ``_b``
+faults beside a running job    ``cellfree_ctx_bus_error_ap_table``, ``_beta``,
+                               ``_ap3_sigma_y`` (the job beside fetched before
+                               the error and completed after it),
+                               ``cellfree_ctx_abort_pending``,
+                               ``cellfree_ctx_abort_scan``
 cycles and accesses (full)     ``cellfree_perf_c1``, ``_c2``, ``_c4``,
                                ``cellfree_perf_access_l128``
 sample top (rows E2 and E3)    ``sample_cellfree_*``: one to four frames, the
                                one-AP twin, a bank wait with the frame offered
                                early, bus and parameter errors, an abort in the
-                               third frame, tlast faults
+                               third frame, tlast faults, two jobs at once, a
+                               job beside an ordinary one, a bank and set wait,
+                               aborts at the pending point and in the scan, and
+                               random two-context streams, each with a B = 1
+                               line where the case allows one
 =============================  ==================================================
+
+The abort tests ``cellfree_abort_sweep``, ``cellfree_ctx_abort_pending`` and
+``sample_cellfree_abort_pending*`` take their abort point from the model.
+The generators list the γ̂ writes n from sweep 2 on after which every bank
+of the job holds a pending update and still does after write n + 1
+(``pending_all`` in the job summary). The testbench counts the γ̂ writes of
+the job's context, writes the abort at the first such n, and fails unless
+the abort acted before write n + 1. The next B = 4 job then uses every bank
+and must be bit-exact, which it is not if a dropped correction survives.
+
+Completions may leave the ring order when a job that starts after a bank
+wait is shorter than the one that waited, so the bank-wait tests check the
+ring order on the fetches: RING_HEAD stays at the waiting job while it
+waits (phase 11).
 
 The engine's bound checkers follow the cluster: the fused passes of one
 update come back to back before their c tokens and Σ_y passes, each bank of

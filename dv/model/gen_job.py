@@ -641,6 +641,30 @@ def user_outcome(result, job):
     return keys, lines
 
 
+def pending_all_points(trace, num_aps, limit=8):
+    """γ̂ writes n, from sweep 2 on, after which every bank of the job holds a
+    pending update and still does after write n + 1. An abort that lands
+    between the two finds a correction pending in every bank. Users with an
+    empty cluster are not written after sweep 1."""
+    if not trace:
+        return "-"
+    pending = [False] * num_aps
+    writes = 0
+    full_before = False
+    marks = []
+    for update in trace:
+        if not update.cluster and update.sweep > 1:
+            continue
+        writes += 1
+        for position, ap in enumerate(update.cluster):
+            pending[ap] = update.g[position] != 0
+        full = all(pending)
+        if full and full_before and update.sweep >= 2:
+            marks.append(writes - 1)
+        full_before = full
+    return ",".join(str(mark) for mark in marks[:limit]) or "-"
+
+
 def main(argv=None):
     args = parse_arguments(argv)
     start = time.time()
@@ -748,6 +772,7 @@ def main(argv=None):
         if result.status == dmn_model.STATUS_OK:
             ap_summary["bank_updates"] = ",".join(map(str, result.engine.bank_updates))
             ap_summary["bank_writes"] = ",".join(map(str, result.engine.bank_writes))
+            ap_summary["pending_all"] = pending_all_points(result.trace, args.aps)
     if args.variant == "sample":
         result = sample_outcome(result, sample, fields, args.desc_index, args.desc_wrap)
 

@@ -103,6 +103,8 @@ def parse_arguments(argv):
                         help="make about half the jobs cell-free, drawing B, the cluster "
                              "sizes and the weights, and add AP-record and AP-word errors "
                              "to the parameter errors")
+    parser.add_argument("--max-aps", type=int, default=dmn_model.NBANKS,
+                        help="largest B that --random-aps draws in a sample stream")
     parser.add_argument("--frame-error-rate", type=float, default=0.0,
                         help="sample variant: share of frames with an early tlast or "
                              "extra beats; such a job runs alone")
@@ -562,7 +564,10 @@ def cellfree_job(args, keys, index, ring, folder, sets, listed):
 
     # The sample variant's Σ_y comes from each AP's frame, not from memory
     result = dmn_model.run_job(descriptor, memory, args.build, desc_index, desc_wrap,
-                               sigma_y=triangles if args.variant == "sample" else None)
+                               sigma_y=triangles if args.variant == "sample" else None,
+                               keep_trace=True)
+    pending_all = gen_job.pending_all_points(result.trace, num_aps) \
+        if result.status == dmn_model.STATUS_OK else "-"
     frame_error = bool(faults)
     if result.status == dmn_model.STATUS_OK:
         if frame_error:
@@ -615,6 +620,7 @@ def cellfree_job(args, keys, index, ring, folder, sets, listed):
         "ap_M": ",".join(str(value) for value in num_antennas),
         "ap_shift": ",".join(str(value) for value in shifts),
         "ap_weight": ",".join(f"0x{value:04x}" for value in omega_words),
+        "pending_all": pending_all,
         "cluster_sizes": ",".join(str(int(np.sum(clusters == size))) for size in range(5))
                          if num_aps else "-",
         "exit_threshold": 0, "early_exit": int(bool(result.flags & dmn_model.FLAG_EARLY_EXIT)),
@@ -636,8 +642,31 @@ def check_twin(folder, twin_folder):
         raise SystemExit(f"{folder}: results differ from the ordinary job {twin_folder}")
 
 
-def listed_stream(args):
-    """The jobs of --job in order, with quiet events, for tests that name each job."""
+def drawn_listed_jobs(rng, args):
+    """Job list of a random sample stream with cell-free jobs. B, the cluster
+    sizes, users with no AP and ordinary jobs are drawn, on two signature sets,
+    and AP weights of zero join the parameter errors."""
+    specs = []
+    for _ in range(args.count):
+        number = int(rng.integers(0, 2))
+        sweeps = int(rng.integers(1, args.max_sweeps + 1))
+        if rng.random() < 0.4:
+            specs.append(f"ordinary:M={int(rng.integers(16, 49))},sweeps={sweeps},set={number}")
+            continue
+        aps = int(rng.integers(1, args.max_aps + 1))
+        keys = [f"aps={aps}", f"cluster={int(rng.integers(1, aps + 1))}", "mixed=1",
+                f"sweeps={sweeps}", f"set={number}", f"activity={rng.choice([0.1, 0.2, 0.3])}"]
+        if rng.random() < 0.3:
+            keys.append(f"empty={int(rng.integers(1, 5))}")
+        if rng.random() < args.param_rate:
+            keys.append(f"record={int(rng.integers(aps))}:weight:0")
+        specs.append("cellfree:" + ",".join(keys))
+    return specs
+
+
+def listed_stream(args, rng=None):
+    """The jobs of --job in order, for tests that name each job. Their events
+    are quiet unless rng is given, which draws them as for a random stream."""
     ring = args.ring or 16
     os.makedirs(args.out, exist_ok=True)
     sets = {}
@@ -666,8 +695,20 @@ def listed_stream(args):
                        f"clusters={info['cluster_sizes']}")
         with open(os.path.join(folder, "args.txt"), "w") as handle:
             handle.write(text + "\n")
-        lines.append(f"job {index} stall 0 latency 1 hold 0 abort -1 stale 0 error none 0 0 "
-                     f"barrier 0\n")
+        if rng is None:
+            lines.append(f"job {index} stall 0 latency 1 hold 0 abort -1 stale 0 error none 0 0 "
+                         f"barrier 0\n")
+        else:
+            frames = max(1, int(info.get("num_aps", 0)))
+            cycles = 200 + 3 * int(info["K"]) + int(info["K"]) * frames * \
+                max(1, int(info["sweeps"])) * update_cycles(args.build, int(info["L"])) + \
+                frames * int(info.get("M", 32)) * int(info["L"])
+            events = pick_events(rng, args, cycles, int(info["sweeps"]),
+                                 int(info["status"]) != 0, info)
+            lines.append(f"job {index} stall {events['stall']} latency {events['latency']} "
+                         f"hold {events['hold']} abort {events['abort']} stale {events['stale']} "
+                         f"error {events['error']} {events['error_id']} {events['error_skip']} "
+                         f"barrier 0\n")
         lines.append(comment + "\n")
     with open(os.path.join(args.out, "stream.txt"), "w") as plan:
         plan.write(f"stream jobs {len(args.job)} ring {ring} cq {args.cq or 16} "
@@ -682,6 +723,12 @@ def main(argv=None):
     if args.job:
         return listed_stream(args)
     rng = np.random.default_rng([args.seed, 0x5E])
+
+    # The random generator writes one frame a job, so cell-free sample jobs
+    # come from the listed path
+    if args.random_aps and args.variant == "sample":
+        args.job = drawn_listed_jobs(rng, args)
+        return listed_stream(args, rng)
     spec = dmn_model.BUILDS[args.build]
     ring = args.ring or int(rng.integers(2, 9))
     window = args.window or int(rng.integers(1, ring + 1))

@@ -238,6 +238,9 @@
         $display("tb_top: job %0d reads %h to %h with SLVERR (%s)", i, low, high, kind);
         mem.add_read_error_range(low, high, AXI_RESP_SLVERR);
         jobs[i].forced_status = 8'(STATUS_BUS_ERROR);
+        // The AP records belong to the job's check, so a job whose table
+        // never arrived has not passed it and JOB_* keep the previous job
+        jobs[i].params_kept = kind == "ap_table";
       end
       submit(1);
       collect(i);
@@ -397,6 +400,108 @@
     fail("the cell-free performance test needs the engine probes");
   endtask
 `endif
+
+`ifndef DMN_TB_NO_PROBES
+  // Abort at a γ̂ write after which every bank of the job holds a pending
+  // update (pending_all from the generator, counted from the submit)
+  longint cf_context_writes[CONTEXTS];
+  longint cf_pending_mark = -1;
+  int     cf_pending_context = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int c = 0; c < int'(CONTEXTS); c++) begin
+        if (probe_gamma_writes[c]) begin
+          cf_context_writes[c]++;
+        end
+      end
+    end
+  end
+
+  function automatic string cf_job_key(int index, string name);
+    int fd;
+    string line;
+    string found;
+    found = "";
+    fd = $fopen({jobs[index].dir, "/job.txt"}, "r");
+    if (fd == 0) begin
+      return found;
+    end
+    while ($fgets(line, fd) > 0) begin
+      if (line.len() > name.len() + 1 && line.substr(0, name.len()) == {name, "="}) begin
+        found = line.substr(name.len() + 1, line.len() - 1);
+        while (found.len() > 0 && (found[found.len() - 1] == "\n" ||
+                                   found[found.len() - 1] == " ")) begin
+          found = found.substr(0, found.len() - 2);
+        end
+      end
+    end
+    $fclose(fd);
+    return found;
+  endfunction
+
+  // Called right after the submit of the job, which must land in context_index
+  task automatic cf_wait_pending(int index, int context_index);
+    int mark;
+    longint base;
+    base = cf_context_writes[context_index];
+    mark = list_item(cf_job_key(index, "pending_all"), 0);
+    if (mark <= 0) begin
+      fail($sformatf("job %0d has no point with a pending update in every bank", index));
+      return;
+    end
+    cf_pending_context = context_index;
+    cf_pending_mark = base + mark;
+    wait (cf_context_writes[context_index] >= cf_pending_mark);
+    $display("tb_top: job %0d aborted after γ̂ write %0d, every bank pending", index, mark);
+  endtask
+
+  // The abort must have acted before the next γ̂ write of the job
+  task automatic cf_pending_landed();
+    logic [31:0] status;
+    @(posedge clk);
+    if (cf_context_writes[cf_pending_context] != cf_pending_mark) begin
+      fail($sformatf("the abort acted after %0d more γ̂ writes, past the pending point",
+                     cf_context_writes[cf_pending_context] - cf_pending_mark));
+    end
+    if (arg_int("BESIDE_SWEEPING", 0) != 0) begin
+      reg_read(ctx_reg(1 - cf_pending_context, BANK_STATUS), status);
+      if (status[7:4] != 4'(PHASE_SWEEP)) begin
+        fail($sformatf("the other context was in phase %0d, not sweeping, at the abort",
+                       status[7:4]));
+      end
+    end
+  endtask
+`else
+  task automatic cf_wait_pending(int index, int context_index);
+    fail("the pending-update abort needs the engine probes");
+  endtask
+
+  task automatic cf_pending_landed();
+  endtask
+`endif
+
+  // Cycles in which the source offers a beat of the watched frame and the
+  // port refuses it, before any completion is issued. No beat is taken in
+  // such a cycle, so the tlast count is stable here.
+  int cf_refused_beats = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && sample_watch_frame >= 0 && smp_tvalid && !smp_tready &&
+        sample_tlasts_taken == sample_watch_frame && sample_completion_issues.size() == 0) begin
+      cf_refused_beats++;
+    end
+  end
+
+  // The waiting job's frame must really be offered during the wait, for
+  // longer than the two cycles that follow every tlast
+  task automatic cf_check_frame_offered(int index);
+    $display("MEASURE sample_bank_wait refused_cycles=%0d", cf_refused_beats);
+    if (cf_refused_beats <= 2) begin
+      fail($sformatf("job %0d's frame was refused in only %0d cycles while it waited", index,
+                     cf_refused_beats));
+    end
+  endtask
 
   task automatic run_cellfree_test(string name, output bit known);
     known = 1'b1;

@@ -540,6 +540,7 @@
         repeat (delay) @(posedge clk);
       end
       "results": wait_context_phase(target, PHASE_RESULTS, holder);
+      "pending": cf_wait_pending(target, 0);
       "drain": begin
         wait_activity(target, "list");
         mem.b_hold[WR_RESULT] = 1'b1;
@@ -554,6 +555,9 @@
     endcase
     phase_completion_bursts = mem.wr_bursts[WR_COMPLETION];
     reg_write(REG_ABORT, abort_request(target));
+    if (phase == "pending") begin
+      cf_pending_landed();
+    end
     $display("tb_top: abort of job %0d in phase %s accepted at cycle %0d", target, phase,
              apb.last_done_cycle);
     jobs[target].forced_status = 8'(STATUS_ABORTED);
@@ -635,8 +639,10 @@
   task automatic test_ctx_bus_error();
     string kind;
     int target;
+    int ap;
     kind = arg_str("ERR_KIND", "sigma_y");
     target = arg_int("ERR_JOB", 0);
+    ap = arg_int("ERR_AP", 0);
     set_budget(2);
     ctx_begin();
     foreach (jobs[i]) begin
@@ -656,6 +662,19 @@
                                         AXI_RESP_SLVERR);
       "record": mem.add_write_error_range(jobs[target].conv_base,
                                           jobs[target].conv_base + 32'd15, AXI_RESP_SLVERR);
+      "ap_table": begin
+        mem.add_read_error_range(jobs[target].ap_table,
+                                 jobs[target].ap_table + 32'(32 + 32 * jobs[target].num_aps - 1),
+                                 AXI_RESP_SLVERR);
+        jobs[target].params_kept = 1'b1;
+      end
+      "beta": mem.add_read_error_range(jobs[target].beta_base + 32'(2 * jobs[target].users * ap),
+                                       jobs[target].beta_base +
+                                       32'(2 * jobs[target].users * (ap + 1) - 1),
+                                       AXI_RESP_SLVERR);
+      "ap_sy": mem.add_read_error_range(jobs[target].ap_sy_base[ap], jobs[target].ap_sy_base[ap] +
+                                        32'(jobs[target].sy_pitch * jobs[target].sig_len - 1),
+                                        AXI_RESP_SLVERR);
       default: fail({"unknown ERR_KIND ", kind});
     endcase
     jobs[target].forced_status = 8'(STATUS_BUS_ERROR);
@@ -669,6 +688,21 @@
     foreach (activity[i]) begin
       if (i != target && activity[i].error >= 0) begin
         fail($sformatf("job %0d took an error response meant for job %0d", i, target));
+      end
+    end
+
+    // BESIDE names a job that must hold the other context when the error lands
+    if (arg_int("BESIDE", -1) >= 0) begin
+      int beside;
+      beside = arg_int("BESIDE", -1);
+      $display("MEASURE ctx_bus_error_beside job=%0d fetch=%0d error=%0d completion=%0d",
+               beside, activity[beside].fetch, activity[target].error,
+               activity[beside].completion_response);
+      if (activity[target].error < 0 || activity[beside].fetch < 0 ||
+          activity[beside].fetch > activity[target].error ||
+          activity[beside].completion_response < activity[target].error) begin
+        fail($sformatf("job %0d did not hold the other context when job %0d took its error",
+                       beside, target));
       end
     end
     check_contexts_empty();

@@ -21,7 +21,9 @@
       sample_completion_cycles.delete();
       sample_issue_open = 1'b0;
     end else begin
-      if (axi_arvalid && axi_arready && axi_arid == 2'(RD_DESC)) begin
+      // AP tables come on the descriptor's ID too, so only reads of the ring count
+      if (axi_arvalid && axi_arready && axi_arid == 2'(RD_DESC) && axi_araddr >= RING_BASE_ADDR &&
+          axi_araddr < RING_BASE_ADDR + 32'(64 * ring_size)) begin
         sample_fetch_cycles.push_back(cycle);
       end
       if (axi_awvalid && axi_awid == 2'(WR_COMPLETION) && !sample_issue_open) begin
@@ -720,6 +722,9 @@
     if (sample_early_beats != 0) begin
       fail($sformatf("%0d beats of job %0d's frame taken while both contexts held a job",
                      sample_early_beats, watched));
+    end
+    if (bank_wait) begin
+      cf_check_frame_offered(watched);
     end
     if (!bank_wait && (frame >= sample_frame_end.size() || sample_completion_issues.size() == 0 ||
         sample_frame_end[frame] >= sample_completion_issues[0])) begin

@@ -1181,6 +1181,8 @@ module tb_top;
         table_base = ap_word & ~32'h1f;
         column = 32'(2 * (jobs[i].num_users >> word_24[31:24]));
         first = mem.read_word(table_base) + column * 32'(arg_int("ERR_COLUMN", 0));
+        // A job whose AP table never arrived has not passed its check
+        jobs[i].params_kept = error_on == "ap_table";
         case (error_on)
           "ap_table": mem.add_read_error_range(table_base, table_base + 32'(32 * ap_word[4:0] + 31),
                                                resp);
@@ -1266,6 +1268,8 @@ module tb_top;
       if (i == target) begin
         if (phase == "load") begin
           wait (mem.rd_beats[RD_SIG] - baseline >= longint'(delay));
+        end else if (phase == "pending") begin
+          cf_wait_pending(i, 0);
         end else begin
           do begin
             reg_read(REG_STATUS, status);
@@ -1279,6 +1283,9 @@ module tb_top;
           jobs[i].forced_status = 8'(STATUS_ABORTED);
         end
         reg_write(REG_ABORT, request);
+        if (phase == "pending") begin
+          cf_pending_landed();
+        end
       end
       collect(i);
       if (i != target) begin

@@ -260,24 +260,32 @@ function that ends in `return`.
 
 Each item is listed with its reason. None of them fails CI.
 
-- Cell-free combining is not finished. In the covariance top, 22 of the
-  25 small-build `cellfree_` tests pass bit-exact, among them B = 1 to 4
+- Cell-free combining is not finished. In the covariance top every
+  small-build `cellfree_` test passes bit-exact, among them B = 1 to 4
   with clusters of one to four access points, users with an empty cluster,
   S = 4 with B = 2, two cell-free jobs at once, a cell-free job beside an
-  ordinary one, bank waits, parameter errors, bus errors on a β column and
-  on AP 3's Σ_y, aborts and random two-context streams. Three still fail
-  and are listed in the test list with what they show, none traced yet:
-  `cellfree_wait_b3_behind_b2` (completions end in the order 0, 2, 1 where
-  the test expects 0, 1, 2, which may be the test's own expectation),
-  `cellfree_bus_error_ap_table` (the CTX_JOB_* registers read zero after an
-  AP table bus error) and `cellfree_reset_mid_job`. In the sample top only
-  the jobs of one frame pass (`sample_cellfree_bitexact_b1`,
-  `sample_cellfree_one_ap_equal`). The other eleven `sample_cellfree_`
-  tests, every job of two or more frames among them, fail their checks
-  and are not traced. The full-build `cellfree_perf_*` tests (cycles per
-  update at C = 1, 2 and 4 against 130·C + 95, and Σ⁻¹ accesses per bank)
-  had not been run on the combining RTL when this list was written, so no
-  cell-free cycle figure is given.
+  ordinary one, bank waits, parameter errors, bus errors on the AP table, a
+  β column and AP 3's Σ_y (also while the other context holds a job), aborts
+  with an update pending in every bank and in the list scan, reset in
+  mid-job and random two-context streams. The three that failed before were
+  test faults: completions may leave the ring order after a bank wait, JOB_*
+  keep the previous job when the AP table read fails, because the job has
+  not passed its check, and the reset test's last descriptor sat at the
+  wrong ring index. In the sample top the jobs of one frame pass, and every
+  `sample_cellfree_` test of two or more frames fails and is listed as a
+  known issue. In the runs we made, these failures came from the
+  testbench's Σ_y write check, which watches only the first bank of each
+  context, compares every write with AP 0's triangle and expects the writes
+  after the job's last beat, although AP i's triangle is built after frame
+  i. With that check switched off (`+SY_CHECK=0`, which the single-job test
+  modes take) the B = 2 to 4 bit-exact, β bus error, parameter, abort and
+  tlast tests of the sample top passed, with results and completions
+  bit-exact. The two-context modes have no such switch, and their failing
+  runs showed only Σ_y write errors. The Σ_y check must follow the banks
+  of a cell-free job before these tests can pass. The full-build
+  `cellfree_perf_*` tests (cycles per update at C = 1, 2 and 4 against
+  130·C + 95, and Σ⁻¹ accesses per bank) had not been run on the combining
+  RTL when this list was written, so no cell-free cycle figure is given.
 - Not yet done for cell-free combining: the 100-trial detection figures of
   `make roc` (a 16-trial run gave 1.065 for the bit-accurate against the
   double model and 1.022 for the step against the exact minimum, both

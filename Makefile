@@ -109,7 +109,7 @@ endef
 export UNIT_RUNS
 
 .PHONY: all lint test elab coverage formal synth synth-sample fullsize roc wordlength \
-  wordlength-corners wordlength-input model-check mutants clean \
+  wordlength-corners wordlength-input wordlength-cellfree model-check mutants clean \
   $(LINT_VERILATOR) $(LINT_SLANG) $(ELAB)
 
 all: lint test elab
@@ -351,6 +351,10 @@ wordlength-corners:
 # Bit-accurate against double model at four input levels, on the first 50 trials of make roc
 wordlength-input:
 	python3 dv/model/wordlength.py --part scaling --trials 50
+
+# One node of the cell-free step at a time, on the first 4 cell-free trials of make roc
+wordlength-cellfree:
+	python3 dv/model/wordlength.py --cellfree
 
 model-check:
 	python3 dv/model/check_inverse.py

@@ -278,7 +278,8 @@ exact minimum (make roc compares them).
 
   N = Σ_b rnd(w1_b·(q_b·2¹⁰ − c_b), 30),   H = Σ_b rnd(w2_b·c_b, 30)·c_b.
 
-If any c_b ≤ 0 the update is rejected. Otherwise, with (m, n) = recip(H),
+If any c_b ≤ 0, or if H = 0 because every term rounds to zero (a very small
+β), the update is rejected. Otherwise, with (m, n) = recip(H),
 e = sat_41(rnd(N·m, n + 32 − 48)), and the clamp gives d and γ̂_new as for
 one AP. If d ≠ 0, each AP of the cluster forms dβ_b = rnd(d·β_b, 15) and
 D_b = 2⁴⁸ + dβ_b·c_b. If any D_b ≤ 0 the update is rejected. Otherwise,

@@ -683,8 +683,8 @@ update of a user runs over its cluster's banks, and banks outside it are
 neither read nor written. The step that combines the APs is defined in the
 datapath chapter, section Cell-free combining, and equals the single-AP
 update when the cluster has one AP with ω = β = 1.0. If any AP of the
-cluster gives c ≤ 0 or 1 + dβc ≤ 0, the whole update is rejected and
-FLAGS.REJECTED is set.
+cluster gives c ≤ 0 or 1 + dβc ≤ 0, or the combined H rounds to zero, the
+whole update is rejected and FLAGS.REJECTED is set.
 
 A user whose cluster is empty gets no update. In sweep 1 its γ̂ is written as
 zero, and later sweeps skip it, so it is never listed, whatever an earlier

@@ -563,3 +563,147 @@ joint figure is set by activity, at a threshold near 1.27σ² rather than the
 more signatures above the threshold. These are the uncertain data decisions
 of the interface chapter, and at most 27 of the 437 carry a wrong data
 value.
+
+Cell-free combining
+-------------------
+
+A cell-free job combines the covariances of several APs with the step of
+the datapath chapter (section Cell-free combining). That step is not the
+exact coordinate minimum, and it adds nodes with formats of their own (N,
+H, 1/H, β, ω and the g_b path). We therefore measure three detection
+figures on a cell-free scenario and rerun the one-node method on the new
+nodes.
+
+=====================  ==================================================
+parameter              value
+=====================  ==================================================
+signatures K           2048, one a user
+signature length L     100
+APs                    4, with M_b = 49 each, at the centres of the four
+                       quadrants of a unit square
+users                  placed uniformly in the square, each active with
+                       probability 0.1
+path loss              distance to the power −3.7
+β                      ratio of each AP's gain to the user's strongest,
+                       kept for the two strongest APs and rounded to U1.15,
+                       zero for the other two
+ω                      M_b / max M, so 1.0 at every AP
+user SNR               log-normal, 10 dB mean and 3 dB standard deviation,
+                       at the user's strongest AP
+input                  one block AGC over all four APs to 16 LSB RMS a
+                       part, so the APs share σ²
+sweeps                 6
+seeds                  5000 onwards, one a trial
+=====================  ==================================================
+
+The bit-accurate model runs on the rounded Σ_y of each AP with the β and
+ω words. The double model takes the same step on the Σ̂_b of the unrounded
+samples, with the same β and ω. The three figures are pooled over the
+trials, with the equal-error point of section Scenario, and the counts are
+taken at each model's own equal-error threshold:
+
+(a) The bit-accurate model against the double model. The target is at
+    most 1.10, and the double model must make at least 100 errors.
+    ``roc.py`` flags a run with fewer, and its ``--cellfree-activity``
+    option then raises the activity, which the output states.
+(b) The step against the exact coordinate minimum, both in double
+    precision. The exact minimum is a root of the derivative of the cost
+    along γ_k. The real roots of the polynomial of degree 2C − 1 split the
+    interval between the smallest and the largest per-AP minimum into pieces
+    of one sign, and every change of the derivative from negative to
+    positive is refined by bisection to the last bit of a double. When
+    there are several, the one of lowest cost is taken. The target is again
+    at most 1.10.
+(c) For information, each user detected from its strongest AP alone (β of
+    1.0 there and zero elsewhere), in double precision on the same samples.
+
+``make roc`` runs these figures after the joint figure, over 100 trials.
+On a heavily shared machine one trial took about 11 minutes in one process
+for the four models together, so the 100 trials were not run. The
+figures below come from the first 24 trials (seeds 5000 to 5023, 4,974
+active users among 49,152), the trials that three processes finished in 90
+minutes (``python3 dv/model/roc.py --figure cellfree -j 3 --stop-after
+90``). The script estimates about 375 minutes for all 100 at that load.
+
+===========================  ===========  =========  ======  ===========  ======
+model                        equal-error  threshold  missed  false alarm  errors
+                             probability  (σ²)
+===========================  ===========  =========  ======  ===========  ======
+bit-accurate                 0.00177      1.150      9       78           87
+double, step                 0.00174      1.146      9       77           86
+double, exact minimum        0.00174      1.139      9       77           86
+double, strongest AP alone   0.01304      1.974      66      575          641
+===========================  ===========  =========  ======  ===========  ======
+
+The ratios are 1.015 for (a) and 1.000 for (b), both within 1.10, and 7.50
+for (c). No job raised SATURATED or REJECTED, no update of either double
+model was rejected, and no sample or Σ_y word was clipped. The figures do
+not meet the requirement, however, because the double model made only 86
+errors in 24 trials, fewer than the 100 needed to judge a ratio, and the
+script reports the run as missed. At the rate of these trials, about 4 errors
+a trial, the 100 trials at the default activity would give well over 100,
+so the activity was not raised. The step and the exact minimum made the
+same errors, and combining the two strongest APs cuts the equal-error
+probability of the strongest AP alone by a factor of 7.5.
+
+Word lengths of the step
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The scan rounds one node at a time in the double model with the step, as
+in section Fraction bits. Its reference keeps the path-loss ratios as β,
+unrounded, and ω exact, so that the β row measures the U1.15 word itself.
+The nodes are rounded where the datapath rounds them:
+
+* N, each AP's term ω_b β_b (q_b − c_b), to the 26 fraction bits of c,
+* H, each AP's ω_b β_b² c_b, which the datapath rounds to 26 fraction bits
+  before it multiplies by c_b exactly,
+* 1/H, to a mantissa of 32 bits,
+* β and ω, to the 15 fraction bits of U1.15,
+* dβ_b, to the 22 fraction bits of d,
+* 1/(1 + dβ_b c_b), to a mantissa of 32 bits, and
+* g_b, to its 30 fraction bits.
+
+Each node is tried 8 and 16 bits below its width. When it exceeds the
+limit, the scan bisects between the last width within it and the first
+width over it, which assumes that fewer bits never help. A node still
+within the limit 16 bits down is listed as at most that width. The limit is
+a ratio of 1.02, the mark of section Fraction bits. ``make
+wordlength-cellfree`` produces the table from the first 4 trials of the
+cell-free figures (seeds 5000 to 5003).
+
+The double model with the step made 2 misses and 17 false alarms on these
+trials (equal-error probability 0.00224), so one more error moves the ratio
+by about 5%, and a width within 1.02 made no more errors at the equal-error
+point. The last column counts the users that the rounded model puts on the
+other side of the reference's threshold at the smallest width. The run took
+59 minutes with two processes on a heavily shared machine.
+
+=========================  ==========  ===========  ======  =========
+node                       width used  smallest     margin  decisions
+                                       within 1.02          changed
+=========================  ==========  ===========  ======  =========
+N (ω_b β_b (q_b − c_b))    26          at most 10   ≥ 16    1
+H (ω_b β_b² c_b)           26          at most 10   ≥ 16    0
+1/H                        32          at most 16   ≥ 16    0
+β                          15          at most 7    ≥ 8     2
+ω                          15          not run      –       –
+dβ_b                       22          at most 6    ≥ 16    0
+1/(1 + dβ_b c_b)           32          at most 16   ≥ 16    6
+g_b                        30          20           10      13
+=========================  ==========  ===========  ======  =========
+
+Widths are fraction bits, and mantissa bits for the two reciprocals. Every
+node of the step has at least 8 bits to spare except g_b, which keeps 10.
+g_b at 19 bits reached a ratio of 2.49 (48 decisions changed), at 18 bits
+4.14, and at 14 bits the rounded corrections drove Σ⁻¹ so far off that
+47,629 updates were rejected. As in section Fraction bits, g is the node
+with the least to spare, and the cell-free path keeps its 30 bits.
+
+Three rows need care. ω is 1.0 at every AP of this scenario, because all
+four APs have 49 antennas, so no rounding changes it and the row was not
+measured. A scenario with unequal M_b is needed for it. 1/(1 + dβ_b c_b) at
+16 bits gave a ratio of 0.789 with 6 changed decisions, so the rounding
+already acts there, and the lower ratio is the chance of 4 trials, not a
+gain. Finally, 4 trials are few. With more of them a narrow width has more
+chances to cost an error, so the smallest widths above are optimistic and
+are no design values. The formats of the datapath chapter are unchanged.

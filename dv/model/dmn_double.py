@@ -8,6 +8,11 @@ NODES = ("sigma_inv", "b", "c", "t", "q", "inv_c2", "e", "d", "gamma",
          "inv_d", "g", "h", "q_terms", "d_c")
 RELATIVE_NODES = ("inv_c2", "inv_d")
 
+# Nodes of the cell-free step: the terms of N and H, 1/H, β and ω, and the
+# g_b path (dβ_b, 1/(1 + dβ_b c_b) and g_b)
+CELLFREE_NODES = ("n_terms", "h_terms", "inv_h", "beta", "omega", "d_beta", "inv_den", "g")
+CELLFREE_RELATIVE_NODES = ("inv_h", "inv_den")
+
 
 def quantize(value, frac_bits):
     scale = float(1 << frac_bits) if frac_bits >= 0 else 2.0 ** frac_bits
@@ -241,7 +246,8 @@ class CellFreeDouble:
     """
 
     def __init__(self, codes, sigma_ys, noise_powers, beta, omega, sigs_per_user=1,
-                 exact=False):
+                 exact=False, quant=None):
+        self.quant = dict(quant or {})
         self.codes = np.asarray(codes)
         self.num_users, self.sig_len = self.codes.shape
         self.chips = (1j) ** self.codes
@@ -249,8 +255,8 @@ class CellFreeDouble:
         self.num_aps = len(self.sigma_ys)
         self.noise_powers = np.broadcast_to(np.asarray(noise_powers, dtype=float),
                                             (self.num_aps,)).copy()
-        self.beta = np.asarray(beta, dtype=float)
-        self.omega = np.asarray(omega, dtype=float)
+        self.beta = self._node("beta", np.asarray(beta, dtype=float))
+        self.omega = self._node("omega", np.asarray(omega, dtype=float))
         self.sigs_per_user = sigs_per_user
         self.exact = exact
         self.inverses = [np.eye(self.sig_len, dtype=complex) / power
@@ -261,6 +267,15 @@ class CellFreeDouble:
         self.smallest_denominator = np.inf
         self.after_update = None
 
+    def _node(self, name, value):
+        """value rounded as quant asks for node name, else unchanged."""
+        bits = self.quant.get(name)
+        if bits is None:
+            return value
+        if name in CELLFREE_RELATIVE_NODES:
+            return np.vectorize(lambda item: quantize_mantissa(item, bits))(value)
+        return quantize(value, bits)
+
     def cluster(self, user):
         return np.flatnonzero(self.beta[:, user // self.sigs_per_user] > 0)
 
@@ -269,10 +284,14 @@ class CellFreeDouble:
         omega = self.omega[cluster]
         if self.exact:
             return exact_step(c, q, beta, omega, gamma_old)
-        total = np.sum(omega * beta * beta * c * c)
+        total = np.sum(self._node("h_terms", omega * beta * beta * c) * c)
         if total <= 0:
             return None
-        e = np.sum(omega * beta * (q - c)) / total
+        numerator = np.sum(self._node("n_terms", omega * beta * (q - c)))
+        if "inv_h" in self.quant:
+            e = numerator * self._node("inv_h", 1.0 / total)
+        else:
+            e = numerator / total
         return max(float(e), -gamma_old)
 
     def update(self, user, sweep=1):
@@ -297,13 +316,17 @@ class CellFreeDouble:
             return 0.0
         if d == 0:
             return 0.0
-        denominators = 1.0 + d * beta * c
+        d_beta = self._node("d_beta", d * beta)
+        denominators = 1.0 + d_beta * c
         if np.any(denominators <= 0):
             self.rejected += 1
             return 0.0
         self.smallest_denominator = min(self.smallest_denominator, float(denominators.min()))
-        for ap, b, weight, denominator in zip(cluster, vectors, beta, denominators):
-            g = -d * weight / denominator
+        if "inv_den" in self.quant:
+            gains = self._node("g", -d_beta * self._node("inv_den", 1.0 / denominators))
+        else:
+            gains = self._node("g", -d_beta / denominators)
+        for ap, b, g in zip(cluster, vectors, gains):
             term = np.triu(g * np.outer(b, np.conj(b)))
             term = term + np.triu(term, 1).conj().T
             term[np.diag_indices(self.sig_len)] = term.diagonal().real
@@ -326,12 +349,14 @@ class CellFreeDouble:
         return self.gamma.copy(), history
 
 
-def run_cellfree(job, sweeps=6, quantized_input=False, exact=False, beta=None):
+def run_cellfree(job, sweeps=6, quantized_input=False, exact=False, beta=None, omega=None,
+                 quant=None):
     """γ̂ of a scenario.CellFreeScenario, in units of σ²."""
     sigma_ys = job.sigma_y if quantized_input else job.sigma_y_float
     model = CellFreeDouble(job.codes, sigma_ys, job.noise_power,
-                           job.beta if beta is None else beta, job.omega,
-                           job.sigs_per_user, exact=exact)
+                           job.beta if beta is None else beta,
+                           job.omega if omega is None else omega,
+                           job.sigs_per_user, exact=exact, quant=quant)
     gamma, _ = model.run(sweeps)
     return gamma / job.noise_power, model
 

@@ -315,9 +315,20 @@ def count_errors(scores, actives, threshold):
     return missed, alarms
 
 
+def save_cellfree(trials, path):
+    arrays = {name: np.array([trial[name] for trial in trials])
+              for name in ("active", *CELLFREE_MODELS, "saturated", "rejected",
+                           "double_rejected", "exact_rejected", "strongest_rejected")}
+    for name in CELLFREE_MODELS:
+        arrays[name + "_seconds"] = np.array([trial["seconds"][name] for trial in trials])
+    np.savez_compressed(path, **arrays)
+
+
 def report_cellfree(trials, args, elapsed, jobs):
     """The three cell-free figures. Returns True when both targets are met."""
     actives = [trial["active"] for trial in trials]
+    if args.save_cellfree:
+        save_cellfree(trials, args.save_cellfree)
     results = {}
     for name in CELLFREE_MODELS:
         scores = [trial[name] for trial in trials]
@@ -378,6 +389,21 @@ def report_cellfree(trials, args, elapsed, jobs):
     return met
 
 
+def collect(results, count, deadline):
+    """Trials of an imap in seed order, up to the deadline (wall-clock seconds)."""
+    trials = []
+    while len(trials) < count:
+        try:
+            if deadline is None:
+                trials.append(next(results))
+            else:
+                trials.append(results.next(timeout=max(0.0, deadline - time.time())))
+        except multiprocessing.TimeoutError:
+            break
+        print(f"cell-free trial {len(trials) - 1} done", file=sys.stderr, flush=True)
+    return trials
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--trials", type=int, default=100)
@@ -395,6 +421,11 @@ def main(argv=None):
     parser.add_argument("--agc-rms", type=float, default=scenario.AGC_RMS,
                         help="sample RMS per part after the AGC, in LSB")
     parser.add_argument("--save", help="write every activity trial's estimates to this .npz file")
+    parser.add_argument("--save-cellfree",
+                        help="write every cell-free trial's estimates to this .npz file")
+    parser.add_argument("--stop-after", type=float, metavar="MINUTES",
+                        help="report the cell-free figures over the trials finished by then, "
+                             "in seed order, and count the run as missed")
     args = parser.parse_args(argv)
     jobs = max(1, args.jobs)
     options = {"agc_rms": args.agc_rms, "shadowing_db": args.shadowing}
@@ -411,7 +442,7 @@ def main(argv=None):
             pending["joint"] = pool.map_async(functools.partial(run_joint_trial, **options),
                                               range(args.trials), chunksize=1)
         if args.figure in ("cellfree", "all"):
-            pending["cellfree"] = pool.map_async(
+            pending["cellfree"] = pool.imap(
                 functools.partial(run_cellfree_trial, activity=args.cellfree_activity),
                 range(args.trials), chunksize=1)
         if "activity" in pending:
@@ -423,10 +454,22 @@ def main(argv=None):
                 print()
             met &= report_joint(trials, args, time.time() - started, jobs)
         if "cellfree" in pending:
-            trials = pending["cellfree"].get()
+            deadline = None if args.stop_after is None else started + 60.0 * args.stop_after
+            trials = collect(pending["cellfree"], args.trials, deadline)
             if len(pending) > 1:
                 print()
-            met &= report_cellfree(trials, args, time.time() - started, jobs)
+            elapsed = time.time() - started
+            if len(trials) < args.trials:
+                pool.terminate()
+                print(f"STOPPED after {args.stop_after:g} minutes with {len(trials)} of "
+                      f"{args.trials} cell-free trials")
+                if trials:
+                    print(f"all {args.trials} would need about "
+                          f"{elapsed * args.trials / len(trials) / 60:.0f} minutes with "
+                          f"{jobs} processes")
+                met = False
+            if trials:
+                met &= report_cellfree(trials, args, elapsed, jobs)
     print(f"\n{args.figure}: {'met' if met else 'MISSED'}, {time.time() - started:.0f} s in all")
     return 0 if met else 1
 

@@ -172,6 +172,130 @@ def scan_job(task):
     return gamma > gen_job.DECISION_SNR * job.noise_power, model.rejected
 
 
+# Cell-free step: the node, the fraction bits of the bit-accurate model (the
+# mantissa bits for the reciprocals) and the name of the table
+def cellfree_formats():
+    model = dmn_model
+    return {
+        "n_terms": ("N (ωβ(q − c) terms)", model.C_F),
+        "h_terms": ("H (ωβ²c terms)", model.C_F),
+        "inv_h": ("1/H", 32),
+        "beta": ("β", 15),
+        "omega": ("ω", 15),
+        "d_beta": ("dβ_b", model.E_F),
+        "inv_den": ("1/(1 + dβ_b c_b)", 32),
+        "g": ("g_b", model.G_F),
+    }
+
+
+CELLFREE_TRIALS = 4
+CELLFREE_COARSE_STEP = 8
+
+
+def cellfree_job(task):
+    """γ̂ of the step model in units of σ², with exact β and ω and one node rounded."""
+    seed, quant = task
+    job = scenario.generate_cellfree(seed)
+    beta = np.where(job.beta > 0, job.beta_true, 0.0)
+    omega = job.num_antennas / job.num_antennas.max()
+    gamma, model = dmn_double.run_cellfree(job, SWEEPS, beta=beta, omega=omega, quant=quant)
+    return gamma, job.active, model.rejected
+
+
+def study_cellfree(pool, seeds, nodes):
+    """Smallest width of each node of the cell-free step that keeps the ratio
+    within NOTICEABLE, searched downwards from the model's width in coarse steps
+    and then bit by bit. Assumes the ratio does not improve as bits are taken
+    away. Returns the number of nodes over the limit at their own width."""
+    formats = cellfree_formats()
+    base = pool.map(cellfree_job, [(seed, {}) for seed in seeds], chunksize=1)
+    actives = [item[1] for item in base]
+    reference, threshold = roc.equal_error([item[0] for item in base], actives)
+    missed, alarms = roc.count_errors([item[0] for item in base], actives, threshold)
+    print(f"Cell-free step, one node rounded at a time in the double model with exact beta "
+          f"and omega, default cell-free scenario, {len(seeds)} trials "
+          f"(seeds {seeds[0]}..{seeds[-1]})")
+    print(f"double model equal-error probability {reference:.5f}, {missed} missed and "
+          f"{alarms} false alarms at its threshold", flush=True)
+    if reference <= 0:
+        print("MISSED: the double model made no error, so no ratio can be formed")
+        return len(nodes)
+
+    measured = {}
+
+    def ratio_at(name, bits):
+        if bits not in measured:
+            result = pool.map(cellfree_job, [(seed, {name: bits}) for seed in seeds],
+                              chunksize=1)
+            probability, _ = roc.equal_error([item[0] for item in result], actives)
+            changed = sum(int(np.sum((item[0] > threshold) != (first[0] > threshold)))
+                          for item, first in zip(result, base))
+            measured[bits] = (probability / reference, sum(item[2] for item in result))
+            print(f"  {formats[name][0]:20s} {bits:3d} bits: ratio {measured[bits][0]:.3f}, "
+                  f"{changed} decisions changed at the reference threshold, "
+                  f"{measured[bits][1]} rejected updates", flush=True)
+        return measured[bits][0]
+
+    antennas = scenario.generate_cellfree(seeds[0]).num_antennas
+    rows = []
+    narrow = 0
+    for name in nodes:
+        label, used = formats[name]
+        measured = {}
+        if name == "omega" and np.all(antennas == antennas.max()):
+            print(f"{label}: every AP has the same M_b, so omega is 1.0 and no rounding "
+                  f"changes it; not measured in this scenario", flush=True)
+            rows.append((label, used, None, False, None))
+            continue
+
+        # Two coarse steps down, then bisection below the first width over the
+        # limit. A node still within it two steps down is reported as at most
+        # that width, to keep the run short.
+        passing, failing = used, None
+        for steps in (1, 2):
+            width = used - steps * CELLFREE_COARSE_STEP
+            if width < 1:
+                break
+            if ratio_at(name, width) <= NOTICEABLE:
+                passing = width
+            else:
+                failing = width
+                break
+        if failing is not None and passing == used and ratio_at(name, used) > NOTICEABLE:
+            smallest = None
+        else:
+            while failing is not None and passing - failing > 1:
+                middle = (passing + failing) // 2
+                if ratio_at(name, middle) <= NOTICEABLE:
+                    passing = middle
+                else:
+                    failing = middle
+            smallest = passing
+        if smallest is None:
+            narrow += 1
+        rows.append((label, used, smallest, failing is None and smallest > 1, measured))
+
+    print(f"{'node':22s} {'used':>5s} {'smallest':>9s} {'margin':>7s}  ratio at smallest, "
+          f"at one bit fewer (limit {NOTICEABLE})")
+    for label, used, smallest, bound, measured in rows:
+        if measured is None:
+            print(f"{label:22s} {used:5d} {'-':>9s} {'-':>7s}  not measured")
+            continue
+        if smallest is None:
+            print(f"{label:22s} {used:5d} {'none':>9s} {'-':>7s}  over the limit at its width: "
+                  f"{measured[used][0]:.3f}")
+            continue
+        at = measured.get(smallest)
+        below = measured.get(smallest - 1)
+        at_text = f"{at[0]:.3f}" if at else "not run"
+        below_text = f"{below[0]:.3f}" if below else "not run"
+        prefix = "<= " if bound else ""
+        margin_prefix = ">= " if bound else ""
+        print(f"{label:22s} {used:5d} {prefix + str(smallest):>9s} "
+              f"{margin_prefix + str(used - smallest):>7s}  {at_text}, {below_text}")
+    return narrow
+
+
 def integer_bits(peak, signed):
     if peak <= 0:
         return 1 if signed else 0
@@ -362,6 +486,13 @@ def main(argv=None):
                              "run-time range")
     parser.add_argument("--scan", action="store_true",
                         help="one node at a time in the double model at the K = 256 corners")
+    parser.add_argument("--cellfree", action="store_true",
+                        help="one node of the cell-free step at a time, in the double model "
+                             f"on the first trials of the cell-free figures (default "
+                             f"{CELLFREE_TRIALS})")
+    parser.add_argument("--cellfree-node", action="append",
+                        choices=dmn_double.CELLFREE_NODES,
+                        help="cell-free scan: only this node (repeatable)")
     parser.add_argument("--part", action="append", choices=PARTS,
                         help="run only this part of the study (repeatable); default all")
     parser.add_argument("--node", action="append", choices=FRACTION_NODES,
@@ -373,14 +504,23 @@ def main(argv=None):
     corners = args.corners or args.scan
     trials = args.trials or (CORNER_TRIALS if corners else 10)
     seeds = [roc.trial_seed(index) for index in range(trials)]
-    parts = args.part or ([] if corners else PARTS)
+    parts = args.part or ([] if corners or args.cellfree else PARTS)
     use_formats(args.format)
 
     started = time.time()
     missed = 0
     with multiprocessing.Pool(jobs, use_formats, (args.format,)) as pool:
+        if args.cellfree:
+            cellfree_seeds = [roc.cellfree_seed(index)
+                              for index in range(args.trials or CELLFREE_TRIALS)]
+            narrow = study_cellfree(pool, cellfree_seeds,
+                                    args.cellfree_node or dmn_double.CELLFREE_NODES)
+            if narrow:
+                print(f"MISSED: {narrow} nodes of the cell-free step over {NOTICEABLE} at "
+                      f"their own width")
+                missed += narrow
         if args.corners:
-            missed = study_corners(pool, seeds)
+            missed += study_corners(pool, seeds)
         if args.scan:
             study_corner_scan(pool, seeds)
         if "maxima" in parts:

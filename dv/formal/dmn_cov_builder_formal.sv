@@ -100,7 +100,7 @@ module dmn_cov_builder_formal
   // Fills, frames and the engine's writes as the builder sees them
   logic [CONTEXTS-1:0] filling_q;
   logic [CONTEXTS-1:0] framed_q;
-  ap_bank_t            scales_issued_q [CONTEXTS];
+  logic [APS_W-1:0]    scales_issued_q [CONTEXTS];
   logic [APS_W-1:0]    scales_written_q [CONTEXTS];
   logic [APS_W-1:0]    frames_q [CONTEXTS];
   logic [M_W-1:0]      build_writes_q [CONTEXTS];
@@ -236,11 +236,19 @@ module dmn_cov_builder_formal
     end
   end
 
+  logic [APS_W-1:0] new_frames [CONTEXTS];
+
+  always_comb begin
+    for (int c = 0; c < CONTEXTS; c++) begin
+      new_frames[c] = (job_params[c].num_aps == '0) ? APS_W'(1) : job_params[c].num_aps;
+    end
+  end
+
   always_ff @(posedge clk) begin
     length_q <= length_q;
     for (int c = 0; c < CONTEXTS; c++) begin
       if (fill_start[c]) begin
-        frames_q[c] <= (job_params[c].num_aps == '0) ? APS_W'(1) : job_params[c].num_aps;
+        frames_q[c] <= new_frames[c];
         for (int ap = 0; ap < NBANKS; ap++) begin
           antennas_q[c][ap] <= (job_params[c].num_aps == '0) ? job_params[c].num_antennas
                                                              : job_params[c].aps[ap].num_antennas;
@@ -327,6 +335,14 @@ module dmn_cov_builder_formal
         assume (!filling_q[c] && !job_flush[c]);
       end
     end
+    // Context 0 takes banks upward and context 1 downward, and the job
+    // controller gives two jobs no more banks than there are
+    if (fill_start[0] && filling_q[1]) begin
+      assume ((APS_W+1)'(new_frames[0]) + frames_q[1] <= (APS_W+1)'(NBANKS));
+    end
+    if (fill_start[1] && filling_q[0]) begin
+      assume ((APS_W+1)'(new_frames[1]) + frames_q[0] <= (APS_W+1)'(NBANKS));
+    end
     assume ((length_q != '0) && (length_q <= L_W'(LENGTH_MAX)));
     assume ((fill_start & (fill_start - 1'b1)) == '0);
     if (open_valid) begin
@@ -352,12 +368,14 @@ module dmn_cov_builder_formal
       // Every pass of a frame goes to the bank of its AP, frames in AP
       // order, one scale pass a frame
       if (src_token.valid && (src_token.mode == PASS_BUILD)) begin
-        assert (src_token.ap_bank == job_bank(src_token.ctx, scales_issued_q[src_token.ctx]));
-        assert (APS_W'(scales_issued_q[src_token.ctx]) < frames_q[src_token.ctx]);
+        assert (src_token.ap_bank
+                == job_bank(src_token.ctx, ap_bank_t'(scales_issued_q[src_token.ctx])));
+        assert (scales_issued_q[src_token.ctx] < frames_q[src_token.ctx]);
       end
       if (src_token.valid && src_token.first && (src_token.mode == PASS_SCALE)) begin
-        assert (src_token.ap_bank == job_bank(src_token.ctx, scales_issued_q[src_token.ctx]));
-        assert (APS_W'(scales_issued_q[src_token.ctx]) < frames_q[src_token.ctx]);
+        assert (src_token.ap_bank
+                == job_bank(src_token.ctx, ap_bank_t'(scales_issued_q[src_token.ctx])));
+        assert (scales_issued_q[src_token.ctx] < frames_q[src_token.ctx]);
       end
       if (src_flags_clear) begin
         assert (filling_q[src_flags_ctx]
@@ -408,6 +426,285 @@ module dmn_cov_builder_formal
 `endif
     end
   end
+
+`ifdef COV_BUILDER_INVARIANTS
+  // Invariants that make the properties inductive
+  logic [APS_W-1:0]          frames_opened [CONTEXTS];
+  logic [1:0]                scale_writes;
+  logic [1:0]                build_writes_pending;
+  logic                      scale_first;
+  logic                      sample_end_pending;
+  logic [M_W-1:0]            antennas_ended;
+  logic [WL_W-1:0]           last_wordline;
+  logic [FRAME_WINDOW_W-1:0] rows_left;
+  logic                      building;
+  ctx_t                      build_ctx;
+  ap_bank_t                  build_ap;
+  logic                      frame_taken;
+  logic                      scaling;
+  ctx_t                      scale_ctx;
+
+  assign building           = u_cov_builder.build_q;
+  assign build_ctx          = u_cov_builder.build_ctx_q;
+  assign build_ap           = u_cov_builder.build_ap_q;
+  assign frame_taken        = building && (APS_W'(build_ap) != frames_opened[build_ctx]);
+  assign scaling            = u_cov_builder.scale_q;
+  assign scale_ctx          = u_cov_builder.scale_ctx_q;
+  assign scale_first        = src_token.valid && src_token.first && (src_token.mode == PASS_SCALE);
+  assign sample_end_pending = sample_valid_q && sample_end_q;
+  assign last_wordline      = (length_q > L_W'(HALF)) ? WL_W'(HALF - 1)
+                                                      : WL_W'(length_q - L_W'(1));
+  assign rows_left          = FRAME_WINDOW_W'(length_q) - FRAME_WINDOW_W'(row_q);
+
+  logic [WRITE_LATENCY-1:0] scale_later;
+  logic [WRITE_LATENCY-1:0] write_younger;
+
+  always_comb begin
+    write_younger = '0;
+    for (int stage = 1; stage < WRITE_LATENCY; stage++) begin
+      write_younger[stage] = write_younger[stage-1] || write_valid_q[stage-1];
+    end
+    scale_later = '0;
+    for (int stage = WRITE_LATENCY - 2; stage >= 0; stage--) begin
+      scale_later[stage] = scale_later[stage+1]
+                        || (write_valid_q[stage+1] && write_scale_q[stage+1]);
+    end
+  end
+
+  always_comb begin
+    scale_writes = '0;
+    build_writes_pending = '0;
+    for (int stage = 0; stage < WRITE_LATENCY; stage++) begin
+      if (write_valid_q[stage] && write_scale_q[stage]) begin
+        scale_writes = scale_writes + 2'd1;
+      end
+      if (write_valid_q[stage] && !write_scale_q[stage]) begin
+        build_writes_pending = build_writes_pending + 2'd1;
+      end
+    end
+    for (int c = 0; c < CONTEXTS; c++) begin
+      frames_opened[c] = framed_q[c] ? frames_q[c] : APS_W'(open_ap_q[c]);
+    end
+    antennas_ended = ((APS_W'(build_ap) == frames_opened[build_ctx])
+                      ? antenna_q
+                      : antennas_q[build_ctx][build_ap])
+                   - M_W'(sample_end_pending);
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      assert ((filling_q != '1)
+              || ((APS_W+1)'(frames_q[0]) + frames_q[1] <= (APS_W+1)'(NBANKS)));
+      for (int c = 0; c < CONTEXTS; c++) begin
+        if (filling_q[c]) begin
+          // Shapes
+          assert (u_cov_builder.rows_q[c] == length_q);
+          assert (u_cov_builder.last_wordline_q[c] == last_wordline);
+          assert ((frames_q[c] != '0) && (frames_q[c] <= APS_W'(NBANKS)));
+          assert (APS_W'(u_cov_builder.last_ap_q[c]) + APS_W'(1) == frames_q[c]);
+          for (int ap = 0; ap < NBANKS; ap++) begin
+            assert ((antennas_q[c][ap] != '0) && (antennas_q[c][ap] <= M_W'(ANTENNAS_MAX)));
+            assert (u_cov_builder.last_antenna_q[c][ap] + M_W'(1) == antennas_q[c][ap]);
+          end
+
+          // Frames taken and scaled
+          assert (framed_q[c] ? (APS_W'(open_ap_q[c]) == frames_q[c] % NBANKS)
+                              : (APS_W'(open_ap_q[c]) < frames_q[c]));
+          assert (scales_issued_q[c] <= frames_opened[c]);
+          assert (frames_opened[c] <= scales_issued_q[c] + APS_W'(1));
+          if (!framed_q[c]) begin
+            assert (u_cov_builder.armed_q[c] || (building && (build_ctx == ctx_t'(c))));
+          end
+          if (u_cov_builder.armed_q[c]) begin
+            assert (!framed_q[c]);
+            assert (!(building && (build_ctx == ctx_t'(c))));
+            assert (!(in_frame_q && (frame_ctx_q == ctx_t'(c))));
+            assert (frames_opened[c] == scales_issued_q[c]
+                    + APS_W'(scale_first && (src_token.ctx == ctx_t'(c))));
+          end
+          if (fill_done[c]) begin
+            assert (!u_cov_builder.armed_q[c]);
+            assert (!(building && (build_ctx == ctx_t'(c))));
+            assert (!(scaling && (scale_ctx == ctx_t'(c))));
+            assert (framed_q[c] && (scales_issued_q[c] == frames_q[c]));
+          end
+        end else begin
+          assert (!fill_done[c]);
+          assert (!u_cov_builder.armed_q[c]);
+          assert (!(building && (build_ctx == ctx_t'(c))));
+          assert (!(scaling && (scale_ctx == ctx_t'(c))));
+          assert (!(in_frame_q && (frame_ctx_q == ctx_t'(c))));
+        end
+      end
+
+      // Frame position
+      if (in_frame_q) begin
+        assert (filling_q[frame_ctx_q] && !framed_q[frame_ctx_q]);
+        assert (L_W'(row_q) < length_q);
+        assert (antenna_q < antennas_q[frame_ctx_q][open_ap_q[frame_ctx_q] % NBANKS]);
+      end else begin
+        assert ((row_q == '0) && (antenna_q == '0));
+      end
+
+      // The frame building
+      if (building) begin
+        assert (APS_W'(build_ap) == scales_issued_q[build_ctx]);
+        assert (APS_W'(build_ap) < frames_q[build_ctx]);
+        assert (u_cov_builder.builds_done_q
+                <= u_cov_builder.last_antenna_q[build_ctx][build_ap]);
+        if (in_frame_q) begin
+          assert (frame_ctx_q == build_ctx);
+          assert (APS_W'(build_ap) == frames_opened[build_ctx]);
+        end
+        assert (u_cov_builder.builds_done_q + M_W'(build_writes_pending)
+                + M_W'(src_token.valid && (src_token.mode == PASS_BUILD)) == antennas_ended);
+      end else begin
+        assert (!in_frame_q);
+        assert (build_writes_pending == '0);
+        assert (!(src_token.valid && (src_token.mode == PASS_BUILD)));
+        assert (!sample_end_pending);
+      end
+
+      // The frame scaling
+      if (scaling) begin
+        if (src_token.valid && (src_token.mode == PASS_SCALE)) begin
+          assert (scale_writes == '0);
+        end else begin
+          assert (scale_writes == 2'd1);
+        end
+        assert (scales_issued_q[scale_ctx] + APS_W'(scale_first) != '0);
+        assert (scales_issued_q[scale_ctx] + APS_W'(scale_first)
+                <= frames_q[scale_ctx]);
+        assert (u_cov_builder.scale_final_q
+                == (scales_issued_q[scale_ctx] + APS_W'(scale_first)
+                    == frames_q[scale_ctx]));
+        if (u_cov_builder.scale_final_q) begin
+          assert (framed_q[scale_ctx]);
+          assert (!u_cov_builder.armed_q[scale_ctx]);
+          assert (!(building && (build_ctx == scale_ctx)));
+        end
+      end else begin
+        assert (scale_writes == '0);
+        assert (!(src_token.valid && (src_token.mode == PASS_SCALE)));
+      end
+
+      // Tokens and passes
+      if (src_token.valid) begin
+        assert ((src_token.mode == PASS_BUILD) || (src_token.mode == PASS_SCALE));
+        assert (src_token.wordline <= last_wordline);
+        assert (src_token.first == (src_token.wordline == '0));
+        assert (src_token.last == (src_token.wordline == last_wordline));
+        assert (u_cov_builder.pass_active_q == !src_token.last);
+        if (src_token.mode == PASS_BUILD) begin
+          assert (src_token.ctx == build_ctx);
+          assert (src_token.ap_bank == job_bank(src_token.ctx, build_ap));
+        end else begin
+          assert (src_token.ctx == scale_ctx);
+          assert (src_token.ap_bank == job_bank(src_token.ctx,
+              ap_bank_t'(scales_issued_q[src_token.ctx] - APS_W'(!src_token.first))));
+        end
+      end else begin
+        assert (!u_cov_builder.pass_active_q);
+      end
+      if (u_cov_builder.pass_active_q) begin
+        assert (u_cov_builder.pass_wordline_q == src_token.wordline);
+        assert (u_cov_builder.pass_ctx_q == src_token.ctx);
+        assert (u_cov_builder.pass_mode_q == src_token.mode);
+        assert (u_cov_builder.pass_ap_bank_q == src_token.ap_bank);
+        assert (L_W'(row_q) <= L_W'(src_token.wordline) + L_W'(1));
+        assert (!sample_end_pending);
+      end
+      assert (in_pass_q == (src_token.valid && !src_token.first));
+      if (in_pass_q) begin
+        assert (pass_ctx_q == src_token.ctx);
+      end
+
+`ifdef COV_BUILDER_COUNTS
+      // Writes counted by the builder and by the engine
+      for (int c = 0; c < CONTEXTS; c++) begin
+        if (filling_q[c]) begin
+          if (scaling && (scale_ctx == ctx_t'(c))) begin
+            assert (scales_written_q[c] + APS_W'(1) == scales_issued_q[c] + APS_W'(scale_first));
+            assert (build_writes_q[c]
+                    == antennas_q[c][(scales_issued_q[c] + APS_W'(scale_first) - APS_W'(1))
+                                     % NBANKS]);
+          end else begin
+            assert (scales_written_q[c] == scales_issued_q[c]);
+            if (building && (build_ctx == ctx_t'(c))) begin
+              assert (build_writes_q[c] == u_cov_builder.builds_done_q);
+            end else begin
+              assert (build_writes_q[c] == '0);
+            end
+          end
+        end
+      end
+      if (building && scaling && (build_ctx == scale_ctx)) begin
+        assert (u_cov_builder.builds_done_q == '0);
+      end
+`endif
+
+`ifdef COV_BUILDER_WINDOW
+      // The window given never runs past the next token
+      if (src_token.valid) begin
+        assert (free_q == '0);
+      end else if (building) begin
+        if (sample_end_pending || frame_taken) begin
+          assert (free_q <= FRAME_WINDOW_W'(1));
+        end else begin
+          assert (free_q <= rows_left + FRAME_WINDOW_W'(1));
+        end
+      end else begin
+        assert (free_q <= FRAME_WINDOW_W'(length_q) + FRAME_WINDOW_W'(1));
+      end
+`endif
+
+`ifdef COV_BUILDER_ARBITER
+      // The pass arbiter grants nothing from the frame's last beat until the
+      // build or scale pass that follows it has issued
+      if (building && sample_end_pending) begin
+        assert (u_arbiter.remain_q <= PASS_LEN_W'(1));
+      end
+      if (frame_taken && !sample_end_pending && !src_token.valid) begin
+        assert (u_arbiter.remain_q == '0);
+        assert (!u_cov_builder.release_q);
+        for (int stage = 0; stage < WRITE_LATENCY; stage++) begin
+          for (int slot = 0; slot <= stage; slot++) begin
+            if (write_valid_q[stage] && !write_younger[stage]) begin
+              assert (!engine_recent_q[slot]);
+            end
+          end
+        end
+      end
+      for (int stage = 0; stage < WRITE_LATENCY; stage++) begin
+        if (write_valid_q[stage]) begin
+          assert (!engine_recent_q[stage]);
+        end
+      end
+`endif
+
+      // Writes on their way back
+      for (int stage = 0; stage < WRITE_LATENCY; stage++) begin
+        if (write_valid_q[stage]) begin
+          assert (filling_q[write_ctx_q[stage]]);
+          if (write_scale_q[stage]) begin
+            assert (scaling && (write_ctx_q[stage] == scale_ctx));
+          end else begin
+            assert (building && (write_ctx_q[stage] == build_ctx));
+          end
+        end
+      end
+      // A scale pass's write comes back ahead of the next frame's build writes
+      if (scaling && src_token.valid && (src_token.mode == PASS_BUILD)) begin
+        assert (scale_writes == 2'd1);
+      end
+      for (int stage = 0; stage < WRITE_LATENCY; stage++) begin
+        if (scaling && write_valid_q[stage] && !write_scale_q[stage]) begin
+          assert (scale_later[stage]);
+        end
+      end
+    end
+  end
+`endif
 
 `ifdef COV_BUILDER_COVER
   // Both contexts fill, one after the other, in this environment

@@ -42,8 +42,9 @@ smtbmc yices
 # tables legal or not). The banks task is a bounded check of 16 cycles, not
 # a proof: no bank held by both contexts, banks held from the load to the
 # job's end, B frames pushed, and the fetch rules, ring order among them.
-# Its covers (CTX_BANKS_COVER) are not run: only a refused AP table was
-# reached within 20 cycles in 9 minutes.
+# No cover task reaches the bank waits or a cell-free completion: a bounded
+# cover search of 20 cycles reached only a refused AP table in 9 minutes, so
+# those covers were taken out of the harness.
 [script]
 fetch: read_slang -D DMN_SMALL -D CTX_FETCH -D CTX_INVARIANTS --top dmn_job_ctrl_contexts_formal dmn_pkg.sv dmn_job_fetch.sv dmn_job_seq.sv dmn_job_cpl.sv dmn_job_ctrl.sv dmn_job_ctrl_contexts_formal.sv
 abort: read_slang -D DMN_SMALL -D CTX_ABORT -D CTX_INVARIANTS --top dmn_job_ctrl_contexts_formal dmn_pkg.sv dmn_job_fetch.sv dmn_job_seq.sv dmn_job_cpl.sv dmn_job_ctrl.sv dmn_job_ctrl_contexts_formal.sv

@@ -669,35 +669,6 @@ module dmn_job_ctrl_contexts_formal
   end
 `endif
 
-`ifdef CTX_BANKS_COVER
-  logic [CONTEXTS-1:0] bank_waiting;
-  logic [CONTEXTS-1:0] both_waiting;
-  logic [CONTEXTS-1:0] cell_free_ok;
-  logic [CONTEXTS-1:0] table_refused;
-
-  for (genvar index = 0; index < CONTEXTS; index++) begin : g_bank_cover
-    assign bank_waiting[index]  = ctx_status[index].phase == PHASE_BANK_WAIT;
-    assign both_waiting[index]  = bank_waiting[index]
-                               && u_job_ctrl.g_context[index].u_seq.seq_set_wait_q;
-    assign cell_free_ok[index]  = u_job_ctrl.cpl_issue[index] && (seq_status[index] == STATUS_OK)
-                               && (ctx_params[index].num_aps != '0);
-    assign table_refused[index] = (seq_state[index] == SEQ_TABLE_DECIDE)
-                               && !u_job_ctrl.u_fetch.table_legal;
-  end
-
-  always_comb begin
-    if (rst_n) begin
-      cover_ordinary_behind_four : cover (bank_waiting[1] && (ctx_params[1].num_aps == '0)
-                                          && (ctx_params[0].num_aps == 3'd4));
-      cover_bank_and_set_wait : cover (both_waiting != '0);
-      cover_three_beside_ordinary : cover ((banks_held == '1) && (ctx_params[0].num_aps == 3'd3)
-                                           && (ctx_params[1].num_aps == '0));
-      cover_cell_free_ok : cover (cell_free_ok != '0);
-      cover_table_refused : cover (table_refused != '0);
-    end
-  end
-`endif
-
   // An abort acts on the job it names, in whichever context holds it, and
   // only on that job
 `ifdef CTX_ABORT

@@ -22,23 +22,24 @@ from job_slots import JobSlots  # noqa: E402
 # Tasks that took a minute or more, slowest first. They start ahead of the
 # rest, which follow in name order, so that no long task starts late.
 SLOW_TASKS = [
-    "dmn_list_scan:entry_s4",
-    "dmn_stream_rx:two",
-    "dmn_stream_rx:two_end",
     "dmn_list_scan:entry_bounded",
-    "dmn_list_scan:control",
     "dmn_list_scan:control_depth32",
+    "dmn_list_scan:control",
+    "dmn_cov_builder:cover",
+    "dmn_list_scan:entry_s8",
     "dmn_engine_isolation:cover",
     "dmn_axi_dma_rd:last",
-    "dmn_cov_builder:arbiter",
-    "dmn_cov_builder:bmc",
     "dmn_job_ctrl_contexts:cover",
     "dmn_job_ctrl:bound_cover",
     "dmn_job_ctrl:cover",
-    "dmn_list_scan:entry_s8",
     "dmn_job_ctrl_contexts:bound_cover",
     "dmn_axi_dma_rd_contexts:client",
     "dmn_axi_dma_wr_contexts:client",
+    "dmn_stream_rx:two",
+    "dmn_stream_rx:two_end",
+    "dmn_list_scan:cover",
+    "dmn_stream_rx:one",
+    "dmn_list_scan:entry_s4",
 ]
 
 

@@ -1521,7 +1521,8 @@ two jobs at once               ``cellfree_pair_b2``, ``cellfree_beside_ordinary`
 bank waits                     ``cellfree_wait_behind_b4``,
                                ``cellfree_wait_b3_behind_b2``,
                                ``cellfree_wait_bank_and_set`` (phase 11 seen,
-                               RING_HEAD held during the wait, ring order)
+                               RING_HEAD held during the wait, completions in
+                               end order)
 errors and aborts              ``cellfree_param_errors_a``, ``_b``,
                                ``cellfree_param_one_context``,
                                ``cellfree_bus_error_ap_table``, ``_beta``,

@@ -66,8 +66,9 @@ not run (parameter error)       none
 ended OK, or failed after its   each present wordline exactly once, all before
 sweeps began                    the first γ̂ write
 failed before its sweeps        each present wordline at most once
-any sample job that ran         none before the job's own last beat is taken,
-                                so none when it fails before or during its fill
+any sample job that ran         none before the last beat of its first frame
+                                is taken, so none when it fails before or
+                                during that frame
 aborted                         none later than the cycle after the abort acts
 stream error                    counted only
 ==============================  ================================================
@@ -75,6 +76,15 @@ stream error                    counted only
 Every value written must match the triangle, except in a covariance job
 that ends with a bus error, whose Σ_y data may have come with the error.
 ``+SY_CHECK=1`` turns the check on in the covariance top.
+
+The check watches the first bank of each context, which holds AP 0 of a
+cell-free job and the only AP of an ordinary one. A cell-free sample job
+fills its banks frame by frame, so the rules above apply to its first frame
+and AP 0's triangle. A frame of a later AP is identified by its place among
+the job's frames, and its writes are only checked for their bank: a job in
+context 0 with four APs fills the first bank of context 1 with AP 3. The
+Σ_y of banks 1 and 2 is not watched, and the later APs' triangles are judged
+only through the job's bit-exact results.
 
 ``make test`` runs the unit testbenches and the lists ``dv/tests/tests.txt``
 and ``dv/tests/tests_sample.txt``. ``make fullsize`` runs
@@ -705,7 +715,8 @@ interface chapter (sections Sample stream and Two job contexts):
 
 The testbench judges the Σ_y writes of each job by frame. The scale pass of
 a frame starts two cycles after its last beat and ends long before the next
-frame can end, so every Σ_y write belongs to the job whose frame ended last.
+frame can end, so every Σ_y write belongs to the job whose frame ended last,
+and a cell-free job's frames are told apart by their order (AP 0 first).
 The context of a job is the one whose Σ_y set it writes, and the first γ̂
 write of that context marks the job as sweeping. The rules are those of the
 table above: every present wordline exactly once, with the model's value,

@@ -83,20 +83,25 @@
   assign sample_probe_gamma_write = '0;
 `endif
 
-  function automatic int sample_frame_owner(int tlasts);
-    foreach (jobs[i]) begin
-      if (jobs[i].frame_last == longint'(tlasts)) begin
-        return i;
-      end
-    end
-    return -1;
-  endfunction
-
+  // Only the first bank of each context is watched. A later AP of a
+  // cell-free job in context 0 can fill the first bank of context 1, and
+  // such a write is only checked for its bank.
   function automatic void sample_sy_write(int context_index);
     int owner;
-    owner = sample_frame_owner(sample_tlasts_taken);
+    int ap;
+    owner = frame_job(longint'(sample_tlasts_taken), ap);
     if (owner < 0) begin
       fail($sformatf("Σ_y written by context %0d before any job's frame ended", context_index));
+      return;
+    end
+    if (ap != 0) begin
+      if (!sample_sy_context.exists(owner)) begin
+        fail($sformatf("job %0d: Σ_y of AP %0d written before that of AP 0", owner, ap));
+      end else if (job_bank(ctx_t'(sample_sy_context[owner]), AP_BANK_W'(ap)) !=
+                   job_bank(ctx_t'(context_index), '0)) begin
+        fail($sformatf("job %0d in context %0d: Σ_y of AP %0d written into bank %0d", owner,
+                       sample_sy_context[owner], ap, job_bank(ctx_t'(context_index), '0)));
+      end
       return;
     end
     if (owner != sample_sy_current) begin

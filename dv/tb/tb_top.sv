@@ -287,6 +287,7 @@ module tb_top;
     bit           params_kept;
     int           num_antennas;
     int           frame_beats;
+    longint       frame_first;
     longint       frame_last;
     bit           pending;
     bit           tag_either;
@@ -584,6 +585,7 @@ module tb_top;
       job.dir = $sformatf("%s/job%0d", case_dir, i);
       job.forced_status = 8'hff;
       job.forced_zero_tag = 0;
+      job.frame_first = -1;
       job.frame_last = -1;
       job.params_kept = 0;
       job.pending = 0;
@@ -1489,6 +1491,7 @@ module tb_top;
     longint lasts_before;
     lasts_before = src.lasts_queued;
     beats = src.load_frame({jobs[index].dir, "/frame.txt"});
+    jobs[index].frame_first = src.lasts_queued > lasts_before ? lasts_before + 1 : -1;
     jobs[index].frame_last = src.lasts_queued > lasts_before ? src.lasts_queued : -1;
     if (beats <= 0) begin
       fail({"no frame in ", jobs[index].dir});
@@ -1722,14 +1725,46 @@ module tb_top;
     end
   endfunction
 
-  // Job of the frame that ended last, or the open job
-  function automatic int sy_writer();
+  // Job whose frames include the given tlast, and the AP of that frame
+  function automatic int frame_job(longint tlasts, output int ap);
+    ap = 0;
     foreach (jobs[i]) begin
-      if (jobs[i].frame_last > 0 && jobs[i].frame_last == longint'(tlast_cycles.size())) begin
+      if (jobs[i].frame_first > 0 && tlasts >= jobs[i].frame_first &&
+          tlasts <= jobs[i].frame_last) begin
+        ap = int'(tlasts - jobs[i].frame_first);
         return i;
       end
     end
-    return sy_job;
+    return -1;
+  endfunction
+
+  // Job of the frame that ended last, or the open job
+  function automatic int sy_writer();
+    int ap;
+    int owner;
+    owner = frame_job(longint'(tlast_cycles.size()), ap);
+    return owner >= 0 ? owner : sy_job;
+  endfunction
+
+  // The Σ_y check follows the first bank of each context, which holds AP 0
+  // of the context's job. A cell-free job in context 0 may also fill the
+  // first bank of context 1 with a later AP, so such a write is not counted
+  // here, but its bank must be the one of that AP.
+  function automatic bit sy_other_ap(int context_index);
+    int ap;
+    int owner;
+    owner = frame_job(longint'(tlast_cycles.size()), ap);
+    if (owner < 0 || ap == 0) begin
+      return 1'b0;
+    end
+    if (!sy_context.exists(owner)) begin
+      fail($sformatf("job %0d: Σ_y of AP %0d written before that of AP 0", owner, ap));
+    end else if (job_bank(ctx_t'(sy_context[owner]), AP_BANK_W'(ap)) !=
+                 job_bank(ctx_t'(context_index), '0)) begin
+      fail($sformatf("job %0d in context %0d: Σ_y of AP %0d written into bank %0d", owner,
+                     sy_context[owner], ap, job_bank(ctx_t'(context_index), '0)));
+    end
+    return 1'b1;
   endfunction
 
   // Covariance top: a context's Σ_y writes belong to the job it holds until
@@ -1859,10 +1894,10 @@ module tb_top;
   endfunction
 
   // What each status allows. A job that was not run writes nothing. Σ_y is
-  // written by the scale pass after the job's last beat, so a sample job that
-  // fails before its tlast is taken writes none. A job that ran, or reached
-  // its sweeps before it failed, writes every present wordline exactly once
-  // before its first γ̂ write. An aborted job writes nothing later than the
+  // written by the scale pass after the last beat of the job's first frame
+  // (AP 0), so a sample job that fails before that tlast is taken writes
+  // none. A job that ran, or reached its sweeps before it failed, writes
+  // every present wordline exactly once before its first γ̂ write. An aborted job writes nothing later than the
   // cycle after the abort acts. A stream error may leave the frame and the triangle out of step,
   // so only its count is reported.
   function automatic void sy_close(logic [127:0] entry);
@@ -1874,6 +1909,7 @@ module tb_top;
     bit values_count;
     string name;
     longint abort_act;
+    longint frame_first;
     longint frame_last;
     longint tlast_cycle;
     if (sy_job < 0 || sy_job >= jobs.size()) begin
@@ -1903,8 +1939,9 @@ module tb_top;
           sy_last_write_cycle - abort_act : sy_abort_lag;
     end
     frame_last = jobs[sy_job].frame_last;
-    tlast_cycle = frame_last > 0 && tlast_cycles.size() >= frame_last ?
-        tlast_cycles[frame_last - 1] : -1;
+    frame_first = jobs[sy_job].frame_first;
+    tlast_cycle = frame_first > 0 && tlast_cycles.size() >= frame_first ?
+        tlast_cycles[frame_first - 1] : -1;
     $display("MEASURE sigma_y_writes job=%0d status=%0d writes=%0d wordlines=%0d sweeps_reached=%0d first=%0d last=%0d tlast=%0d abort_acts=%0d first_error=%0d",
              sy_job, status, written, wordlines, sy_sweeping, sy_first_write_cycle,
              sy_last_write_cycle, tlast_cycle, abort_act, sy_error_cycle);
@@ -1951,7 +1988,7 @@ module tb_top;
     end
     if (SAMPLE_TOP && frame_last > 0 && written != 0 &&
         (tlast_cycle < 0 || sy_first_write_cycle <= tlast_cycle)) begin
-      fail($sformatf("%s: Σ_y written from cycle %0d, before the job's last beat was taken (%0s)",
+      fail($sformatf("%s: Σ_y written from cycle %0d, before its frame's last beat was taken (%0s)",
                      name, sy_first_write_cycle,
                      tlast_cycle < 0 ? "not yet" : $sformatf("cycle %0d", tlast_cycle)));
     end
@@ -1971,6 +2008,7 @@ module tb_top;
   logic [1:0]   bus_aw_ids[$];
   logic [127:0] bus_w_first[$];
   bit           bus_w_inside = 1'b0;
+  bit           sy_skip = 1'b0;
 
   always @(posedge clk) begin
     if (smp_tvalid && smp_tready && smp_tlast) begin
@@ -1999,7 +2037,9 @@ module tb_top;
             end
           end
           for (int c = 0; c < int'(CONTEXTS); c++) begin
-            if (probe_sy_ctx_write[c]) begin
+            if (probe_sy_ctx_write[c] && SAMPLE_TOP && sy_other_ap(c)) begin
+              sy_skip = 1'b1;
+            end else if (probe_sy_ctx_write[c]) begin
               sy_select(SAMPLE_TOP ? sy_writer() : sy_fill_writer(c));
               if (sy_context.exists(sy_job) && sy_context[sy_job] != c) begin
                 fail($sformatf("job %0d: Σ_y written by context %0d and by context %0d", sy_job,
@@ -2012,9 +2052,10 @@ module tb_top;
         end else if (probe_sy_sweeping) begin
           sy_sweeping = 1'b1;
         end
-        if (probe_sy_write) begin
+        if (probe_sy_write && !sy_skip) begin
           sy_write(int'(probe_sy_wordline), probe_sy_line);
         end
+        sy_skip = 1'b0;
         if (apb_psel && apb_penable && apb_pready && apb_pwrite && apb_paddr == REG_ABORT &&
             apb_pstrb == 4'hf && apb_pwdata[31]) begin
           sy_abort_cycles.push_back(cycle);

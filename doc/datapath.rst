@@ -315,6 +315,20 @@ against a limit of 130·C + 95 (the README gives the measured figures). Every ba
 has each stored element read once and written at most once in the update,
 and the other banks are not touched.
 
+**Scalar element.** Each context's scalar element forms q from every Σ_y
+pass, then e, the clamp and d. Its combining unit (dmn_scalar_combine) keeps
+the c of every cluster position and forms w1, w2, u, N, H, recip(H), dβ, D,
+recip(D) and g. One shared multiplier and the divider take H, N·m, D and g
+in turn, and the weights, u, N and dβ have multipliers of their own. For a
+cluster of one AP at ω = β = 1.0, −c·m is formed from recip(H) during the
+pass, so e needs one multiply after the last q, as in release 1.2. With ω
+or β below 1.0 the N multiply has to come first, and with β below 1.0 the
+dβ multiply also comes before D. Each of these is a three-stage product
+that is rounded before the next product uses it, so neither can be folded
+into the product that follows, and a cluster of one pays 3 cycles for
+each. The e multiply of a cluster of one takes N straight from the N
+multiplier, a cycle ahead of the N sum register.
+
 Pass schedule
 -------------
 

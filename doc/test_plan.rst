@@ -1546,6 +1546,7 @@ faults beside a running job    ``cellfree_ctx_bus_error_ap_table``, ``_beta``,
                                ``cellfree_ctx_abort_pending``,
                                ``cellfree_ctx_abort_scan``
 cycles and accesses (full)     ``cellfree_perf_c1``, ``_c2``, ``_c4``,
+                               ``_c1_weighted`` (ω below 1.0),
                                ``cellfree_perf_access_l128``
 sample top (rows E2 and E3)    ``sample_cellfree_*``: one to four frames, the
                                one-AP twin, a bank wait with the frame offered

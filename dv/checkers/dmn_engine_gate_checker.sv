@@ -119,10 +119,10 @@ bind dmn_core dmn_engine_gate_checker u_engine_gate_checker (
                    || u_engine.g_scalar[0].u_scalar.u_reflected_mul.stage1_valid
                    || u_engine.g_scalar[0].u_scalar.u_reflected_mul.stage2_valid
                    || u_engine.g_scalar[0].u_scalar.u_reflected_mul.out_valid
-                   || u_engine.g_scalar[0].u_scalar.u_shared_mul.stage1_valid
-                   || u_engine.g_scalar[0].u_scalar.u_shared_mul.stage2_valid
-                   || u_engine.g_scalar[0].u_scalar.u_shared_mul.out_valid
-                   || (u_engine.g_scalar[0].u_scalar.u_divider.stage_valid != '0)
+                   || u_engine.g_scalar[0].u_scalar.u_combine.u_shared_mul.stage1_valid
+                   || u_engine.g_scalar[0].u_scalar.u_combine.u_shared_mul.stage2_valid
+                   || u_engine.g_scalar[0].u_scalar.u_combine.u_shared_mul.out_valid
+                   || (u_engine.g_scalar[0].u_scalar.u_combine.u_divider.stage_valid != '0)
                    || u_engine.g_scalar[CONTEXTS-1].u_scalar.busy
                    || u_engine.g_scalar[CONTEXTS-1].u_scalar.prep_valid
                    || u_engine.g_scalar[CONTEXTS-1].u_scalar.d_valid
@@ -133,8 +133,8 @@ bind dmn_core dmn_engine_gate_checker u_engine_gate_checker (
                    || u_engine.g_scalar[CONTEXTS-1].u_scalar.u_reflected_mul.stage1_valid
                    || u_engine.g_scalar[CONTEXTS-1].u_scalar.u_reflected_mul.stage2_valid
                    || u_engine.g_scalar[CONTEXTS-1].u_scalar.u_reflected_mul.out_valid
-                   || u_engine.g_scalar[CONTEXTS-1].u_scalar.u_shared_mul.stage1_valid
-                   || u_engine.g_scalar[CONTEXTS-1].u_scalar.u_shared_mul.stage2_valid
-                   || u_engine.g_scalar[CONTEXTS-1].u_scalar.u_shared_mul.out_valid
-                   || (u_engine.g_scalar[CONTEXTS-1].u_scalar.u_divider.stage_valid != '0))
+                   || u_engine.g_scalar[CONTEXTS-1].u_scalar.u_combine.u_shared_mul.stage1_valid
+                   || u_engine.g_scalar[CONTEXTS-1].u_scalar.u_combine.u_shared_mul.stage2_valid
+                   || u_engine.g_scalar[CONTEXTS-1].u_scalar.u_combine.u_shared_mul.out_valid
+                   || (u_engine.g_scalar[CONTEXTS-1].u_scalar.u_combine.u_divider.stage_valid != '0))
 );

@@ -315,6 +315,7 @@
     foreach (cf_last_reader[w]) begin
       cf_last_reader[w] = -1;
     end
+    whole_update_accesses = 1'b0;
     measure = 1;
     cf_measure = 1;
     submit(1);

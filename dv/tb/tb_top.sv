@@ -2397,6 +2397,9 @@ module tb_top;
   int     updates_with_writes = 0;
   int     access_faults = 0;
   bit     measure = 1'b0;
+  // Cleared where a cluster's fused passes run back to back, because the
+  // last writes of one pass then land after the next pass has read wordline 0
+  bit     whole_update_accesses = 1'b1;
   int     passes = 0;
 
   function automatic void close_update(int wordlines);
@@ -2445,7 +2448,7 @@ module tb_top;
         last_gamma_cycle = cycle;
         gamma_writes++;
       end
-      if (probe_si_read) begin
+      if (probe_si_read && whole_update_accesses) begin
         if (probe_si_read_wordline == 0 && updates_seen > 0) begin
           close_update(active_wordlines);
         end
@@ -2454,7 +2457,7 @@ module tb_top;
         end
         reads_in_update[probe_si_read_wordline]++;
       end
-      if (probe_si_write) begin
+      if (probe_si_write && whole_update_accesses) begin
         writes_in_update[probe_si_write_wordline]++;
       end
     end

@@ -124,6 +124,9 @@ module tb_scalar;
   int flush_cases;
   int cluster_cases;
   int cluster_latency_max;
+  // clusters of one that move γ̂, after a full pass: unit, ω below one, β below one
+  int alone_latency_min[3];
+  int alone_latency_max[3];
   int single_latency[string];
 
   task automatic fail(input string name, input string what);
@@ -432,6 +435,17 @@ module tb_scalar;
     if (last_cycle - first_cycle - c_at[count-1] >= PASS_MIN && latency > cluster_latency_max) begin
       cluster_latency_max = latency;
     end
+    if (count == 1 && last_cycle - first_cycle - c_at[0] >= PASS_MIN && !exp_rej
+        && exp_d != 0) begin
+      int kind;
+      kind = pos[0].beta != BETA_ONE ? 2 : pos[0].weight != WEIGHT_ONE ? 1 : 0;
+      if (latency < alone_latency_min[kind]) begin
+        alone_latency_min[kind] = latency;
+      end
+      if (latency > alone_latency_max[kind]) begin
+        alone_latency_max[kind] = latency;
+      end
+    end
     @(negedge clk);
     now++;
     while (now <= flush_at) begin
@@ -482,6 +496,8 @@ module tb_scalar;
     flush_cases = 0;
     cluster_cases = 0;
     cluster_latency_max = 0;
+    alone_latency_min = '{1 << 30, 1 << 30, 1 << 30};
+    alone_latency_max = '{0, 0, 0};
     rst_n = 1'b0;
     flush = 1'b0;
     c_valid = 1'b0;
@@ -609,6 +625,9 @@ module tb_scalar;
     $display("flush cases: %0d", flush_cases);
     $display("cluster updates checked: %0d, latency after the last q at most %0d cycles",
              cluster_cases, cluster_latency_max);
+    $display("clusters of one that move γ̂, latency after the last q: %0d..%0d unit, %0d..%0d with ω below one, %0d..%0d with β below one",
+             alone_latency_min[0], alone_latency_max[0], alone_latency_min[1],
+             alone_latency_max[1], alone_latency_min[2], alone_latency_max[2]);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $error("scalar testbench failed");

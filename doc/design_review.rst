@@ -405,9 +405,7 @@ Release 1.3 lets one job detect its users from the covariances of up to four
 access points (interface chapter, section Cell-free jobs, and datapath
 chapter, section Cell-free combining). The plan was reviewed before its RTL
 was written, with NumPy checks of the combined step, and its cases are rows
-E1 to E5. Several of the covering tests are still listed as known issues in
-the README, because the cell-free work is not finished. The table names
-them all the same, so that the rows can be closed as they pass.
+E1 to E5. Every covering test named below passes in ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -471,8 +469,9 @@ them all the same, so that the rows can be closed as they pass.
        The option of keeping them per context is withdrawn.
      - ``cellfree_bitexact_b2``, ``cellfree_bitexact_b3``,
        ``cellfree_bitexact_b4``, ``cellfree_perf_c2`` and
-       ``cellfree_perf_c4``; the engine isolation proof and the per-bank
-       checks of the engine's context checker.
+       ``cellfree_perf_c4``; the per-bank checks of the engine's context
+       checker. The engine isolation proof is bounded to ordinary jobs and
+       does not reach this case.
    * - E5
      - The update budget hid the last fused pass's drain and finalize under
        the next pass also at C = 1, where no pass follows, which gave 190

@@ -78,7 +78,10 @@ module dmn_power_checker
   input logic [SI_PINS_W-1:0]   si_pins,
   input logic [CONTEXTS-1:0]    sy_quiet,
   input logic [CONTEXTS-1:0]    sy_request,
-  input logic [CONTEXTS-1:0][SY_PINS_W-1:0] sy_pins
+  input logic [CONTEXTS-1:0][SY_PINS_W-1:0] sy_pins,
+  // Σ_y RAM quiet pin and held state of every bank
+  input logic [dmn_pkg::NBANKS-1:0] sy_bank_quiet,
+  input logic [dmn_pkg::NBANKS-1:0] sy_bank_held
 );
 
   // Events reach their units in the cycle they are presented. A register
@@ -227,6 +230,14 @@ module dmn_power_checker
     else $error("dmn_power_checker: Σ_y RAM pins of context %0d move while quiet", ctx);
   end : g_sy
 
+  // A bank that no job holds keeps its Σ_y RAM quiet, whatever its
+  // context's state
+  sy_unheld_bank_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (~sy_bank_held & ~sy_bank_quiet) == '0)
+  else $error("dmn_power_checker: Σ_y RAM of a bank no job holds is out of quiet mode (%b)",
+              ~sy_bank_held & ~sy_bank_quiet);
+
   // Cover points, a pair for each gate. The simulator merges the points of a
   // generate loop into one, so every gate has its own labels.
   logic [6:0] gate_all_open;
@@ -331,6 +342,8 @@ bind dmn_core dmn_power_checker #(
   .si_pins             ({u_engine.u_si_mem.g_ram_1r1w.u_ram.rd_addr,
                          u_engine.u_si_mem.g_ram_1r1w.u_ram.wr_addr,
                          u_engine.u_si_mem.g_ram_1r1w.u_ram.wr_data}),
+  .sy_bank_quiet       (u_engine.sy_mem_quiet),
+  .sy_bank_held        (u_engine.bank_held),
 `ifdef DMN_ONE_CONTEXT
   .sy_quiet            (u_power.sy_ram_quiet[0]),
   .sy_request          (u_engine.g_sy_mem[0].u_sy_mem.g_ram_1rw.u_ram.ram_en),

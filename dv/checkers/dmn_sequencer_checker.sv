@@ -246,6 +246,28 @@ module dmn_sequencer_checker
   else $error("dmn_sequencer_checker: token of context %0d from sequencer %0d", issue_token.ctx,
               CTX);
 
+  // Chip load spacing. A chip load (a finalize token with last set) must
+  // lead the context's next fused wordline 0 by LOAD_GAP cycles, because the
+  // chips land one cycle after the load token's chip stage.
+  logic [CYCLE_W-1:0] since_chips_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_chips_q <= '1;
+    end else if (issue_token.valid && (issue_token.mode == PASS_FINAL) && issue_token.last) begin
+      since_chips_q <= CYCLE_W'(1);
+    end else if (since_chips_q != '1) begin
+      since_chips_q <= since_chips_q + CYCLE_W'(1);
+    end
+  end
+
+  seq_chip_load_gap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    issue_token.valid && (issue_token.mode == PASS_FUSED) && (issue_token.wordline == '0)
+    |-> since_chips_q >= CYCLE_W'(LOAD_GAP))
+  else $error("dmn_sequencer_checker: fused pass %0d cycles after the chip load, at least %0d",
+              since_chips_q, LOAD_GAP);
+
   // Tokens and pending updates stay on the job's own banks
   seq_token_bank :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -19,11 +19,11 @@ sample top's stream port. The ID register reads 0x444D4E12 on both tops,
 with the revision in bits 7:0 (major 1, minor 2).
 
 Cell-free combining, the detection of one population of users from the
-covariances of up to four access points, is being built for release 1.3.
-Its interface, banks, job control, loaders, sample frames, sequencer and
-scalar combining are in the RTL, and a cell-free job of one access point
-runs bit-exact. Jobs of two to four access points do not yet pass their
-tests. The known issues list what runs and what does not. The results table below
+covariances of up to four access points, is built for release 1.3 in both
+tops and passes its tests bit-exact. The release's closure runs are still
+to come: full-size synthesis, layout and netlist runs on the banked RTL,
+and the 100-trial detection figures. The ID register still reads release
+1.2 until then. The results table below
 gives each figure with the make target and code that measured it, and the
 known issues list what was not run.
 
@@ -69,7 +69,7 @@ known issues list what was not run.
   above the decision threshold and the second largest γ̂, still one γ̂ a
   cycle, so no cycle is added. At S = 1 every output equals release 1.1's.
   The two contexts may run jobs of different S on one signature set.
-- Cell-free combining (not finished, see the known issues). A job names
+- Cell-free combining of up to four access points in one job. A job names
   B access points in its descriptor's AP word, and an AP table gives each
   one's antennas, noise level, weight and Σ_y (or sample shift). Each access
   point's state is a bank (NBANKS = 4 in both tops): its Σ⁻¹ and Σ_y
@@ -79,6 +79,8 @@ known issues list what was not run.
   user's update runs over the banks of its cluster (the access points with
   β > 0) and combines them in the scalar element. An ordinary job is one
   bank with weight and β of 1.0 and gives release 1.2's outputs.
+  In the sample top a job takes one frame per access point, in AP order,
+  each built into its bank while the next arrives.
 - Folded triangular storage of Σ⁻¹ (37+37 bits) and Σ_y (15+15 bits): each
   triangle takes 50% of the full-matrix bits.
 - Fused pass: the rank-1 write-back of one user and the b product of the
@@ -262,59 +264,46 @@ function that ends in `return`.
 
 Each item is listed with its reason. None of them fails CI.
 
-- Cell-free combining is not finished. In the covariance top every
-  small-build `cellfree_` test passes bit-exact, among them B = 1 to 4
-  with clusters of one to four access points, users with an empty cluster,
-  S = 4 with B = 2, two cell-free jobs at once, a cell-free job beside an
-  ordinary one, bank waits, parameter errors, bus errors on the AP table, a
-  β column and AP 3's Σ_y (also while the other context holds a job), aborts
-  with an update pending in every bank and in the list scan, reset in
-  mid-job and random two-context streams. The three that failed before were
-  test faults: completions may leave the ring order after a bank wait, JOB_*
-  keep the previous job when the AP table read fails, because the job has
-  not passed its check, and the reset test's last descriptor sat at the
-  wrong ring index. In the sample top the jobs of one frame pass, and every
-  `sample_cellfree_` test of two or more frames fails and is listed as a
-  known issue. In the runs we made, these failures came from the
-  testbench's Σ_y write check, which watches only the first bank of each
-  context, compares every write with AP 0's triangle and expects the writes
-  after the job's last beat, although AP i's triangle is built after frame
-  i. With that check switched off (`+SY_CHECK=0`, which the single-job test
-  modes take) the B = 2 to 4 bit-exact, β bus error, parameter, abort and
-  tlast tests of the sample top passed, with results and completions
-  bit-exact. The two-context modes have no such switch, and their failing
-  runs showed only Σ_y write errors. The Σ_y check must follow the banks
-  of a cell-free job before these tests can pass. The full-build
-  `cellfree_perf_*` tests (cycles per update at C = 1, 2 and 4 against
-  130·C + 95, and Σ⁻¹ accesses per bank) had not been run on the combining
-  RTL when this list was written, so no cell-free cycle figure is given.
-- Not yet done for cell-free combining: the 100-trial detection figures of
-  `make roc` (a 16-trial run gave 1.065 for the bit-accurate against the
-  double model and 1.022 for the step against the exact minimum, both
-  against 1.10, with 69 double-model errors, too few to judge), the
-  word-length study of N, H, 1/H, β, ω and the g_b path, the full-size
-  default cell-free sample job against 4.50 M cycles, a mutant draw on the
-  new lines, and the documents' test plan entries. Full-size synthesis,
-  layout, netlist runs and `make fullsize` were not rerun after the banks
-  were added, so their figures above belong to release 1.2's RTL. The
-  coverage, proof and mutant figures above are those of release 1.2's CI
-  run. The bank changes removed the lines of several mutant rows (M01, M15,
-  M80 and M85 among them), which are no longer scored.
+- Cell-free detection quality was measured on 24 of the 100 trials the
+  requirement names. `make roc` ran them in 90 minutes on a loaded machine
+  (about 11 minutes a trial in one process) and reports the run as missed:
+  the double model made 86 errors, fewer than the 100 required, so the
+  figures below are not the requirement's. Over those 24 trials the
+  bit-accurate model gives 1.015 times the double model's equal-error
+  probability (0.00177 against 0.00174, 9 missed and 78 false alarms against
+  9 and 77), the plan's step gives 1.000 times the exact minimum's, and each
+  user's strongest access point alone gives 7.50 times the combined step's.
+  The 100 trials need about six hours in three processes on such a machine.
+- The word lengths of the combined step (`make wordlength-cellfree`) were
+  scanned on 4 trials only, so a width is judged on 19 double-model errors
+  and the smallest widths found are not design values. The weight ω was not
+  scanned, because every ω of the default scenario is 1.0.
+- Full-size synthesis, layout, netlist runs and the full-size jobs of
+  release 1.2 (`make synth`, `make pnr`, `make gate`, `make fullsize`) were
+  not rerun after the banks were added, so their figures above belong to
+  release 1.2's RTL. The four banks take the Σ⁻¹ memory from 148 to 296
+  macros at full size.
+- The coverage plan has no cell-free runs yet, so the per-file figures of
+  the cell-free units (the β loader, the job fetch's AP table checks, the
+  sequencer's cluster states) come only from the ordinary runs.
 - Proofs weakened by the cell-free changes, each with its reason in its
-  task file: the stream front end's two-context tasks are now bounded
-  checks of 5 cycles from reset (the counted owner entries left their
-  induction undecided in 30 minutes and step 6 of a bounded check
-  unfinished after several minutes); the covariance builder's bounded tasks
-  are cut from 18 and 24 cycles to 13 and 15; the job controller's bank
-  task is a bounded check of 16 cycles and its cover task is not run (one
-  of its five covers was reached within 20 cycles); the sequencer's cluster
-  task is bounded at 21 cycles, before the first update's result; the
-  datapath's context isolation is now a bounded check of 16 cycles for
-  ordinary jobs only (its induction failed with the cluster-aware
-  sequencer), and its covers of the fused-pass registers and Σ_y reads
-  are kept for the two banks that ordinary jobs use. The
-  stream front end's checker, which runs on every sample-top test, keeps
-  the full properties.
+  task file: the stream front end's two-context tasks are bounded checks of
+  7 cycles from reset (the counted owner entries left their induction
+  undecided in 30 minutes); the job controller's bank task is a bounded
+  check of 16 cycles, with no cover task; the sequencer's cluster task is
+  bounded at 21 cycles, before the first update's result; the datapath's
+  context isolation is a bounded check of 16 cycles for ordinary jobs only
+  (its induction failed with the cluster-aware sequencer), and its covers
+  of the fused-pass registers and Σ_y reads are kept for the two banks
+  that ordinary jobs use. The covariance builder is proved again by
+  induction, with the assumption that the two contexts hold at most NBANKS
+  banks between them, which the job controller ensures. The stream front
+  end's checker, which runs on every sample-top test, keeps the full
+  properties.
+- The testbench's Σ_y write check of a cell-free sample job follows each
+  write to its job and AP, but compares values only for AP 0's bank; the
+  triangles of the other APs are checked through the job's bit-exact
+  results.
 - A cluster of one access point with ω below 1.0 and β = 1.0 takes 3
   cycles more after the last q than one with ω = β = 1.0, and one with β
   below 1.0 takes 6 more, whatever its ω. The first 3 are the N multiply
@@ -339,7 +328,19 @@ Each item is listed with its reason. None of them fails CI.
   other context, because their banks never overlap, so that case of the
   plan is tested as a job that runs beside it (`cellfree_beside_ordinary_b`).
   The wait of a B = 3 job is tested behind a B = 2 job.
-
+- The tests of a bank wait combined with a signature-set wait
+  (`cellfree_wait_bank_and_set`, `sample_cellfree_wait_bank_and_set`)
+  check the ring order and every result, but do not show that the job
+  really waited for both. The sample top has no cell-free reset in mid-job
+  (a listed job stream cannot renumber its descriptors after a reset), and
+  among the AP field errors its tests plant only a weight of zero; the
+  covariance top tests every field.
+- dmn_core derives each context's bank mask for the β store and the power
+  controller with the same loop over job_bank as the engine's bank
+  ownership and the job sequencer's held mask. One derivation, exported by
+  the job controller, should serve all three; the change touches the port
+  lists of the engine and the job controller, their benches and the
+  isolation proof, and was left for that reason.
 - In the sample top the random streams plant a halt only on a job that
   runs alone. A halt beside a job that waits for its frame, takes it or
   sweeps is covered by the directed `sample_halt_*` tests only. A Σ_y read

@@ -1583,8 +1583,13 @@ held from the load to the job's end. The unit runs ``scalar_small`` and
 ``scalar_full`` add about 1,600 cluster updates a build, ``job_ctrl_cell_free``
 covers every AP-word and record error and each bank wait, ``cov_loader``
 the loader and β store, ``stream_16`` the counted frame entries, and
-``tb_sequencer`` the pass order with a stand-in scalar. The README's known
-issues say which of these tests still fail.
+``tb_sequencer`` the pass order with a stand-in scalar. The sequencer's
+checker also holds every context's first fused wordline at least
+``LOAD_GAP`` cycles after its chip load, and the power controller's checker
+holds the Σ_y RAM of every bank that no job holds in quiet mode. Both rules
+were added when the mutant draw on the cell-free lines left M133 (the load
+wait skipped) and M129 (a released bank's RAM woken with its context) alive,
+and both mutants are now killed.
 
 Line and branch coverage
 ------------------------

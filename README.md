@@ -174,6 +174,9 @@ formatted with Verible's formatter and the flags in
 | default sample job at four signatures per user, K = 2048 signatures (512 users, each active with probability 0.4), L = 100, M = 196, six sweeps | bit-exact, at most 2,850,000 cycles | 2,065,267 cycles, bit-exact | `make fullsize` (fullsize_sample_s4) |
 | two default sample jobs queued together from reset | at most 3,450,000 cycles from the first descriptor fetch to the second completion, both bit-exact | 3,238,380 cycles, both jobs bit-exact | `make fullsize` (fullsize_sample_two_contexts) |
 | Σ⁻¹ accesses per update, L = 128 (full build, two sweeps) | each wordline read once; written once when the rank-1 term is non-zero, never otherwise | a job alone: 64 reads in every one of 512 updates; writes in exactly the 410 updates whose rank-1 term the model says is non-zero; never two. Two jobs at once (K = 256, one set): context 0 read all 64 wordlines once in each of its 512 updates and wrote them in exactly the model's 390; context 1 likewise in its 256 updates, writing in the model's 196; 255 and 256 of those updates ran while the other context swept | `make test` (perf_access_l128, ctx_perf_access_l128) |
+| cell-free update cycles, L = 100 (full build, K = 256, one sweep, every user's cluster C access points) | at most 130·C + 95: 225, 355 and 615 at C = 1, 2 and 4 | 183, 313 and 575 (median and maximum over 256 updates; minimum 160, 286 and 542); at C = 1 with ω below 1.0, 186 | `make test` (cellfree_perf_c1, _c2, _c4, _c1_weighted) |
+| cell-free Σ⁻¹ accesses, L = 128 (full build, K = 256, two sweeps, clusters of one to three of four access points) | per bank of the cluster, each wordline read once an update and written only when that bank's rank-1 term is non-zero; banks outside the cluster untouched | banks 0 to 3 passed 246, 246, 258 and 282 times, each the model's count, writing in 240, 239, 244 and 271 of them, each the model's; no access fault and no access to a bank outside the cluster | `make test` (cellfree_perf_access_l128) |
+| cell-free bit-exact, K = 64, L = 16 (small build) | γ̂, lists and completions equal the model's for B = 1 to 4, clusters of 1 to 4, users with no access point, two cell-free jobs at once, beside an ordinary job, at S = 4; one access point with ω = β = 1.0 equal to the ordinary job | every `cellfree_` test of the covariance top and every `sample_cellfree_` test of the sample top bit-exact, among them the twins of the ordinary job in both tops | `make test` |
 | Σ⁻¹ storage at L = 128 | at most 55% of the full matrix, for each context | 606,208 bits a bank, 50%; the four banks in one set of 296 fakeregfile_128x64 at full size (release 1.2, with one bank a context: 148) | none: worked out from the RAM wrappers' parameters |
 | idle: no flop outside the register file toggles over 10,000 cycles | none | no value change of any signal outside the register file (about 14,700 signals on the small build, 101,082 on the full build) after reset, after a completed job, after a bus-error job and after an aborted job, in both tops, and after two jobs that ran at once | `make test` (idle_after_*) |
 | equal-error probability, 100 default trials | at most 1.10 × the double model | 1.013 (0.01791 against 0.01769) | `make roc` |

@@ -489,7 +489,7 @@
 
   always @(posedge clk) begin
     if (rst_n && sample_watch_frame >= 0 && smp_tvalid && !smp_tready &&
-        sample_tlasts_taken == sample_watch_frame && sample_completion_issues.size() == 0) begin
+        sample_tlasts_taken == sample_watch_frame && !sample_completion_seen()) begin
       cf_refused_beats++;
     end
   end

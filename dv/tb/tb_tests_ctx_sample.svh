@@ -138,6 +138,14 @@
     end
   endfunction
 
+  // A completion counts as issued from the first cycle of its AWVALID. We
+  // look at the bus as well as the queue, because the block that fills the
+  // queue can run after a block that reads it in the same clock edge.
+  function automatic bit sample_completion_seen();
+    return sample_completion_issues.size() != 0 ||
+           axi_awvalid && axi_awid == 2'(WR_COMPLETION);
+  endfunction
+
   always @(posedge clk) begin
     if (rst_n && sample_sy_on) begin
       for (int c = 0; c < int'(CONTEXTS_MAX); c++) begin
@@ -159,7 +167,7 @@
       // Counted here, ahead of the tlast count below, so that the tlast of
       // the frame before is never taken for a beat of the watched frame
       if (rst_n && sample_watch_frame >= 0 && sample_tlasts_taken == sample_watch_frame &&
-          sample_completion_issues.size() == 0) begin
+          !sample_completion_seen()) begin
         sample_early_beats++;
       end
       if (!sample_frame_open) begin

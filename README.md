@@ -138,10 +138,10 @@ the make include `tools/flow.mk` holds their commands.
 | `make synth`, `make synth-sample` | full-size synthesis of either top at the ASAP7 slow corner, 360 MHz |
 | `make pnr` | synthesis and layout of both tops on the small build at 360 MHz, slow and fast corner; outside CI (`make -j 2 pnr` runs the two side by side) |
 | `make gate` | after `make pnr`: the equivalence check of each routed netlist against its RTL through the synthesized netlist (the top's own logic with the large units as black boxes, each of those units alone, then the synthesized netlist against the routed one), a test of each synthesized netlist with two jobs in the two contexts, checked at the ports and registers, and both netlists of each top out of reset from unknown state; outside CI |
-| `make fullsize` | two full-size default jobs on each top, bit-exact, with the whole-job cycle count, two default sample jobs queued together from reset, and one default sample job at four signatures per user; on the simulator of record with one thread a run, `FULLSIZE_JOBS` (3) side by side, or under Verilator with `FULLSIZE_SIM=verilator` |
+| `make fullsize` | two full-size default jobs on each top, bit-exact, with the whole-job cycle count, two default sample jobs queued together from reset, one default sample job at four signatures per user, and one default cell-free sample job of four access points; on the simulator of record with one thread a run, `FULLSIZE_JOBS` (3) side by side, or under Verilator with `FULLSIZE_SIM=verilator` |
 | `make random-long` | longer random job streams than `make test` runs |
-| `make roc` | 100 default trials, equal-error probability of the bit-accurate and the double model, and the joint activity and data figure at four signatures per user |
-| `make wordlength`, `make wordlength-corners`, `make wordlength-input` | the word-length study, at the default scenario, at the corners of the run-time range and at four input levels |
+| `make roc` | 100 default trials, equal-error probability of the bit-accurate and the double model, the joint activity and data figure at four signatures per user, and the three cell-free figures (bit-accurate against double model, the step against the exact minimum, and the strongest access point alone) |
+| `make wordlength`, `make wordlength-corners`, `make wordlength-input`, `make wordlength-cellfree` | the word-length study, at the default scenario, at the corners of the run-time range, at four input levels and for the nodes of the cell-free step |
 | `make model-check` | the double model's Σ⁻¹ against a direct inverse after every update |
 | `make coverage` | line and branch coverage of both tops under Verilator, on the runs of `dv/tests/coverage.txt`, and the hit count of every cover point |
 
@@ -175,6 +175,7 @@ formatted with Verible's formatter and the flags in
 | two default sample jobs queued together from reset | at most 3,450,000 cycles from the first descriptor fetch to the second completion, both bit-exact | 3,238,380 cycles, both jobs bit-exact | `make fullsize` (fullsize_sample_two_contexts) |
 | Σ⁻¹ accesses per update, L = 128 (full build, two sweeps) | each wordline read once; written once when the rank-1 term is non-zero, never otherwise | a job alone: 64 reads in every one of 512 updates; writes in exactly the 410 updates whose rank-1 term the model says is non-zero; never two. Two jobs at once (K = 256, one set): context 0 read all 64 wordlines once in each of its 512 updates and wrote them in exactly the model's 390; context 1 likewise in its 256 updates, writing in the model's 196; 255 and 256 of those updates ran while the other context swept | `make test` (perf_access_l128, ctx_perf_access_l128) |
 | cell-free update cycles, L = 100 (full build, K = 256, one sweep, every user's cluster C access points) | at most 130·C + 95: 225, 355 and 615 at C = 1, 2 and 4 | 183, 313 and 575 (median and maximum over 256 updates; minimum 160, 286 and 542); at C = 1 with ω below 1.0, 186 | `make test` (cellfree_perf_c1, _c2, _c4, _c1_weighted) |
+| default cell-free sample job: four access points of 49 antennas, each user's cluster its two strongest, K = 2048, L = 100, six sweeps | at most 4,500,000 cycles from descriptor fetch to completion, bit-exact | 3,667,960 cycles, bit-exact (four frames of 4,900 beats, no bubble) | `make fullsize` (fullsize_sample_cellfree) |
 | cell-free Σ⁻¹ accesses, L = 128 (full build, K = 256, two sweeps, clusters of one to three of four access points) | per bank of the cluster, each wordline read once an update and written only when that bank's rank-1 term is non-zero; banks outside the cluster untouched | banks 0 to 3 passed 246, 246, 258 and 282 times, each the model's count, writing in 240, 239, 244 and 271 of them, each the model's; no access fault and no access to a bank outside the cluster | `make test` (cellfree_perf_access_l128) |
 | cell-free bit-exact, K = 64, L = 16 (small build) | γ̂, lists and completions equal the model's for B = 1 to 4, clusters of 1 to 4, users with no access point, two cell-free jobs at once, beside an ordinary job, at S = 4; one access point with ω = β = 1.0 equal to the ordinary job | every `cellfree_` test of the covariance top and every `sample_cellfree_` test of the sample top bit-exact, among them the twins of the ordinary job in both tops | `make test` |
 | Σ⁻¹ storage at L = 128 | at most 55% of the full matrix, for each context | 606,208 bits a bank, 50%; the four banks in one set of 296 fakeregfile_128x64 at full size (release 1.2, with one bank a context: 148) | none: worked out from the RAM wrappers' parameters |

@@ -192,8 +192,8 @@ formatted with Verible's formatter and the flags in
 | synthesis, full size, slow corner, covariance top, two contexts, several signatures per user | 360 MHz | worst slack +365 ps with ideal clocks (the synthesis tool times with ideal clocks only; the six clock gates, all the kit's ICGx1 cell, are in the netlist), on the path from apb_psel to apb_pslverr; period 1,791 ps by its layout estimate with a clock tree, set by the path from the captured APB address to PRDATA; 3,418,608 cells, 375,033 registers, 591,182 µm², peak memory 10.4 GB. Measured before the ID register was set to 1.2, the only RTL change since. Release 1.1 gave +365 ps, 1,817 ps, 3,425,608 cells, 372,730 registers and 591,819 µm² | `make synth` |
 | synthesis, full size, slow corner, sample top, two contexts, several signatures per user, registered stream port | 360 MHz | worst slack +414 ps with ideal clocks, on the path from apb_psel to apb_pslverr; period 1,922 ps by the layout estimate, set by the stream front end's path from its owner queue to the tail drop count; 3,399,809 cells, 372,434 registers, 589,656 µm², peak memory 10.0 GB. Measured before the ID register was set to 1.2, as above. Release 1.1, with the stream port unregistered, gave +53 ps on the path from the smp_tlast input to the tail drop count and 2,037 ps set by smp_tready, 3,357,374 cells, 370,061 registers and 589,162 µm² | `make synth-sample` |
 | deliberate one-line test bugs (mutants), 122 rows | every scored row killed by its test, proved equivalent by eqy or mcy, or one of at most two waived | 99 scored: 90 killed, 8 proved equivalent by eqy (M47, M58, M60, M86, M87, M89, M91, M105), 1 waived (M08); 20 rows whose line is gone with later changes and 3 whose copy does not build are not scored (M57, the table's second waiver, is among the lines gone). The draws for several signatures per user (M109 to M116) and the registered stream port (M117 to M122) are all killed. The whole table ran in 1,067 s, four rows at a time, in a whole CI run (`.ci/run` on a clean clone) of commit 69d3bce | `make mutants` |
-| formal proofs at small sizes | every task proved | 79 tasks, all proved in 1,170 s in a whole CI run of commit 69d3bce (release RTL). Unbounded: the FIFO, burst queue, arbiter, DMA request cut, DMA bus rules (at one context and at two), the DMA engines' delivery to their clients and to the W channel (one context) and their charge of each response to its context (two), stream front end (the owed count at one context, the owner queue at two), sequencer with its grants, pass arbiter (no overlapping passes, a granted pass inside the source window, turns), job controller with the register file at one context (order, queue, abort, and exactly one completion or halt for every fetched descriptor within 16N + 2 cycles when every wait of its surroundings ends within N, at N = 2, 4 and 6) and at two (fetch rules, aborts, completion or halt within 49N + 34 cycles at N = 2, 6 and 10, the set-change ring at N = 2), power controller, covariance builder, the datapath's context isolation (writes and reads), the stream port register (no beat lost, duplicated or reordered, smp_tready low in reset) and the list scan at K = 16 (control, order, counts and flush at S = 1 to 8, and each entry at S = 1 and 2). The list scan's entries at S = 4 and 8 are proved by k-induction of depth 24 only for surroundings that pop the list FIFO at least every other cycle while it holds entries, and with free pops every S is checked to 30 cycles from reset. Bounded: the read engine's last flag to 14 cycles, the DMA engines' delivery at two contexts to 13 cycles (read) and 11 (write), three covariance-builder properties to 18 cycles and the builder with the pass arbiter to 24 cycles. Twelve cover tasks | `make formal` |
-| line and branch coverage of the RTL (rtl/ without the macro models), small build under Verilator, and the cover points of the bound checkers | at least 90% of lines and 90% of branches in each top; every cover point hit | covariance top: 98.9% of lines (2,605 of 2,633) and 97.0% of branches (1,149 of 1,185); sample top: 99.1% (2,724 of 2,749) and 97.2% (1,198 of 1,233); below 90% in branches: dmn_sum_tree in both tops (16 of 18), for the reason in the test plan; all 119 cover points of the covariance top and all 146 of the sample top hit, those of several signatures per user and of the port register among them; whole CI run of commit 69d3bce | `make coverage` |
+| formal proofs at small sizes | every task proved | 81 tasks, all passed in 3,403 s in a whole CI run of commit af71d45 on a loaded machine (release 1.2: 79 tasks in 1,170 s). The cell-free changes left several tasks bounded, listed in the known issues; the rest of this cell describes release 1.2's set. Unbounded: the FIFO, burst queue, arbiter, DMA request cut, DMA bus rules (at one context and at two), the DMA engines' delivery to their clients and to the W channel (one context) and their charge of each response to its context (two), stream front end (the owed count at one context, the owner queue at two), sequencer with its grants, pass arbiter (no overlapping passes, a granted pass inside the source window, turns), job controller with the register file at one context (order, queue, abort, and exactly one completion or halt for every fetched descriptor within 16N + 2 cycles when every wait of its surroundings ends within N, at N = 2, 4 and 6) and at two (fetch rules, aborts, completion or halt within 49N + 34 cycles at N = 2, 6 and 10, the set-change ring at N = 2), power controller, covariance builder, the datapath's context isolation (writes and reads), the stream port register (no beat lost, duplicated or reordered, smp_tready low in reset) and the list scan at K = 16 (control, order, counts and flush at S = 1 to 8, and each entry at S = 1 and 2). The list scan's entries at S = 4 and 8 are proved by k-induction of depth 24 only for surroundings that pop the list FIFO at least every other cycle while it holds entries, and with free pops every S is checked to 30 cycles from reset. Bounded: the read engine's last flag to 14 cycles, the DMA engines' delivery at two contexts to 13 cycles (read) and 11 (write), three covariance-builder properties to 18 cycles and the builder with the pass arbiter to 24 cycles. Twelve cover tasks | `make formal` |
+| line and branch coverage of the RTL (rtl/ without the macro models), small build under Verilator, and the cover points of the bound checkers | at least 90% of lines and 90% of branches in each top; every cover point hit | covariance top: 94.8% of lines (3,109 of 3,281) and 92.0% of branches (1,337 of 1,454); sample top: 94.3% (3,220 of 3,413) and 91.2% (1,368 of 1,500); nine units below 90% in one top or both, for the reason below the table; all 119 cover points of the covariance top and all 149 of the sample top hit; whole CI run of commit af71d45 (release 1.2 gave 98.9% and 97.0%, 99.1% and 97.2%) | `make coverage` |
 | layout, covariance top, small build, two contexts | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corner, 360 MHz | met: 692,602 of 692,602 nets routed, no DRC violation; WC setup +171.9 ps, hold +45.4 ps; BC setup +424.0 ps, hold +10.3 ps; 632,254 standard cells and 26 macros, 104,228 µm² of cells, 42.6% of a 246,884 µm² die; release RTL (commit 3666e7d), one attempt | `make pnr` |
 | layout, sample top, small build, two contexts | as above | met: 686,870 of 686,870 nets routed, no DRC violation; WC setup +88.3 ps, hold +44.1 ps; BC setup +438.7 ps, hold +10.3 ps; 630,504 standard cells and 26 macros, 102,599 µm² of cells, 42.9% of a 241,540 µm² die; release RTL (commit 3666e7d). The first run was stopped by the machine running out of memory during detailed routing, and the second run of the same netlist met every target. Release 1.1's worst path, from smp_tvalid at +0.3 ps, is gone with the registered port | `make pnr` |
 | synthesized netlists, one bit-exact test each | pass | pass, two jobs of one set at different signatures per user sweeping together in the two contexts, each job's completion, list (data values, counts and second γ̂ included) and records equal to the model's: `ctx_port_pair_sigs_k64_l16` (covariance top, S = 2 and 8, 14,062 cycles) and `sample_ctx_port_pair_sigs_l16` (sample top, S = 8 and 2, 14,221 cycles), release RTL | `make gate` |
@@ -205,14 +205,21 @@ it: a read served from a wordline's written flag counts as its read, and a
 wordline is not written in an update whose rank-1 term is zero, which saves
 that share of the Σ⁻¹ write energy.
 
-Coverage by file, from `make coverage`. One unit is below 90% in branches.
-In dmn_sum_tree the `else` of `stage == 1` is taken only by the second
-compression stage of the 128-lane build, which is not measured, and the
-false side of `count > 1` is taken in neither build, because no group holds
-a single vector. The exclusions and the rules of the count are in the test
-plan. The wrap arm of `next_ptr` in `dmn_fifo` is counted as missed although
-the FIFOs wrap, because Verilator emits no counter increment for an arm of a
-function that ends in `return`.
+Coverage by file, from `make coverage` in a whole CI run of commit af71d45
+(cell-free RTL). Both tops stay above 90% of lines and branches, but nine
+units are below 90% in lines or branches in one top or both, because the
+coverage plan has no cell-free runs yet: the β loader and store, the job
+fetch's AP table checks, the job sequencer's bank waits, the sequencer's
+cluster states, the power controller's bank enables and the combining's
+cluster paths are taken only by the `cellfree_` tests, which `make test`
+runs on the simulator of record. In dmn_sum_tree the `else` of
+`stage == 1` is taken only by the second compression stage of the
+128-lane build, which is not measured, and the false side of `count > 1`
+is taken in neither build, because no group holds a single vector. The
+row broadcast's two missed branches (16 of 18) were not looked into. The exclusions and the rules of the count are in the test
+plan. The wrap arm of `next_ptr` in `dmn_fifo` is counted as missed
+although the FIFOs wrap, because Verilator emits no counter increment for
+an arm of a function that ends in `return`.
 
 | file | covariance top, lines | covariance top, branches | sample top, lines | sample top, branches |
 | --- | --- | --- | --- | --- |
@@ -221,48 +228,51 @@ function that ends in `return`.
 | dmn_axi_dma.sv | 12/12 (100.0%) | 4/4 (100.0%) | 12/12 (100.0%) | 4/4 (100.0%) |
 | dmn_axi_dma_rd.sv | 70/70 (100.0%) | 34/35 (97.1%) | 70/70 (100.0%) | 34/35 (97.1%) |
 | dmn_axi_dma_wr.sv | 93/93 (100.0%) | 52/53 (98.1%) | 93/93 (100.0%) | 52/53 (98.1%) |
+| dmn_beta_loader.sv | 74/100 (74.0%) | 27/44 (61.4%) | 70/100 (70.0%) | 25/44 (56.8%) |
+| dmn_beta_store.sv | 9/9 (100.0%) | 5/6 (83.3%) | 9/9 (100.0%) | 5/6 (83.3%) |
 | dmn_clock_gate.sv | 3/3 (100.0%) | 2/2 (100.0%) | 3/3 (100.0%) | 2/2 (100.0%) |
-| dmn_core.sv | no procedural code |    | no procedural code |    |
-| dmn_cov_builder.sv | not in this top |    | 130/130 (100.0%) | 54/54 (100.0%) |
-| dmn_cov_loader.sv | 174/176 (98.9%) | 69/71 (97.2%) | not in this top |    |
+| dmn_core.sv | 12/12 (100.0%) | 4/4 (100.0%) | 12/12 (100.0%) | 4/4 (100.0%) |
+| dmn_cov_builder.sv | not in this top |    | 146/146 (100.0%) | 57/57 (100.0%) |
+| dmn_cov_loader.sv | 195/204 (95.6%) | 78/83 (94.0%) | not in this top |    |
 | dmn_divider.sv | 39/39 (100.0%) | 13/13 (100.0%) | 39/39 (100.0%) | 13/13 (100.0%) |
 | dmn_dma_burst_queue.sv | 45/45 (100.0%) | 21/21 (100.0%) | 45/45 (100.0%) | 21/21 (100.0%) |
 | dmn_dma_ctx_track.sv | 18/18 (100.0%) | 15/15 (100.0%) | 18/18 (100.0%) | 15/15 (100.0%) |
 | dmn_dma_request.sv | 30/30 (100.0%) | 16/16 (100.0%) | 30/30 (100.0%) | 16/16 (100.0%) |
-| dmn_engine.sv | 58/58 (100.0%) | 24/24 (100.0%) | 58/58 (100.0%) | 24/24 (100.0%) |
+| dmn_engine.sv | 86/86 (100.0%) | 31/32 (96.9%) | 86/86 (100.0%) | 30/32 (93.8%) |
 | dmn_fifo.sv | 18/19 (94.7%) | 13/14 (92.9%) | 18/19 (94.7%) | 13/14 (92.9%) |
 | dmn_job_cpl.sv | 63/63 (100.0%) | 32/32 (100.0%) | 63/63 (100.0%) | 32/32 (100.0%) |
-| dmn_job_ctrl.sv | 54/55 (98.2%) | 27/28 (96.4%) | 54/55 (98.2%) | 27/28 (96.4%) |
-| dmn_job_fetch.sv | 78/78 (100.0%) | 26/26 (100.0%) | 78/78 (100.0%) | 26/26 (100.0%) |
-| dmn_job_seq.sv | 204/214 (95.3%) | 110/120 (91.7%) | 207/214 (96.7%) | 112/120 (93.3%) |
+| dmn_job_ctrl.sv | 56/57 (98.2%) | 27/28 (96.4%) | 56/57 (98.2%) | 27/28 (96.4%) |
+| dmn_job_fetch.sv | 119/146 (81.5%) | 41/54 (75.9%) | 110/146 (75.3%) | 36/54 (66.7%) |
+| dmn_job_seq.sv | 227/253 (89.7%) | 124/146 (84.9%) | 230/253 (90.9%) | 126/146 (86.3%) |
 | dmn_lane_role.sv | 17/17 (100.0%) | 5/5 (100.0%) | 17/17 (100.0%) | 5/5 (100.0%) |
 | dmn_list_scan.sv | 70/70 (100.0%) | 31/31 (100.0%) | 70/70 (100.0%) | 31/31 (100.0%) |
-| dmn_mac_array.sv | 38/38 (100.0%) | 13/14 (92.9%) | 38/38 (100.0%) | 13/14 (92.9%) |
-| dmn_mac_column.sv | 52/52 (100.0%) | 26/27 (96.3%) | 52/52 (100.0%) | 26/27 (96.3%) |
+| dmn_mac_array.sv | 40/40 (100.0%) | 13/14 (92.9%) | 40/40 (100.0%) | 13/14 (92.9%) |
+| dmn_mac_column.sv | 57/57 (100.0%) | 28/30 (93.3%) | 57/57 (100.0%) | 28/30 (93.3%) |
 | dmn_mac_lane.sv | 215/215 (100.0%) | 93/94 (98.9%) | 215/215 (100.0%) | 93/94 (98.9%) |
 | dmn_mult_pipe.sv | 48/48 (100.0%) | 17/18 (94.4%) | 48/48 (100.0%) | 17/18 (94.4%) |
 | dmn_multiplier.sv | 56/56 (100.0%) | 9/9 (100.0%) | 56/56 (100.0%) | 9/9 (100.0%) |
 | dmn_pass_arbiter.sv | 26/26 (100.0%) | 10/10 (100.0%) | 26/26 (100.0%) | 10/10 (100.0%) |
 | dmn_pkg.sv | no procedural code |    | no procedural code |    |
-| dmn_power_ctrl.sv | 10/10 (100.0%) | 4/4 (100.0%) | 10/10 (100.0%) | 4/4 (100.0%) |
+| dmn_power_ctrl.sv | 20/20 (100.0%) | 8/8 (100.0%) | 19/20 (95.0%) | 7/8 (87.5%) |
 | dmn_ram_1r1w.sv | 1/1 (100.0%) | 0/0 (-%) | 1/1 (100.0%) | 0/0 (-%) |
 | dmn_ram_1rw.sv | 1/1 (100.0%) | 0/0 (-%) | 1/1 (100.0%) | 0/0 (-%) |
-| dmn_regs.sv | 232/236 (98.3%) | 109/112 (97.3%) | 235/236 (99.6%) | 111/112 (99.1%) |
+| dmn_regs.sv | 236/240 (98.3%) | 110/113 (97.3%) | 239/240 (99.6%) | 112/113 (99.1%) |
 | dmn_reset_sync.sv | 5/5 (100.0%) | 2/2 (100.0%) | 5/5 (100.0%) | 2/2 (100.0%) |
 | dmn_result_writer.sv | 140/147 (95.2%) | 68/74 (91.9%) | 146/147 (99.3%) | 71/74 (95.9%) |
-| dmn_row_bcast.sv | 33/33 (100.0%) | 15/16 (93.8%) | 33/33 (100.0%) | 15/16 (93.8%) |
+| dmn_row_bcast.sv | 35/35 (100.0%) | 16/18 (88.9%) | 35/35 (100.0%) | 16/18 (88.9%) |
 | dmn_rr_arbiter.sv | 29/29 (100.0%) | 13/13 (100.0%) | 29/29 (100.0%) | 13/13 (100.0%) |
-| dmn_scalar.sv | 188/188 (100.0%) | 72/72 (100.0%) | 188/188 (100.0%) | 72/72 (100.0%) |
-| dmn_sequencer.sv | 201/201 (100.0%) | 69/70 (98.6%) | 193/201 (96.0%) | 64/70 (91.4%) |
+| dmn_scalar.sv | 127/128 (99.2%) | 49/51 (96.1%) | 127/128 (99.2%) | 49/51 (96.1%) |
+| dmn_scalar_combine.sv | 257/277 (92.8%) | 105/118 (89.0%) | 252/277 (91.0%) | 101/118 (85.6%) |
+| dmn_sequencer.sv | 276/323 (85.4%) | 86/104 (82.7%) | 256/323 (79.3%) | 75/104 (72.1%) |
 | dmn_sig_store.sv | 97/99 (98.0%) | 50/52 (96.2%) | 97/99 (98.0%) | 50/52 (96.2%) |
-| dmn_stream_rx.sv | not in this top |    | 127/130 (97.7%) | 44/47 (93.6%) |
+| dmn_stream_rx.sv | not in this top |    | 155/158 (98.1%) | 51/54 (94.4%) |
 | dmn_stream_skid.sv | not in this top |    | 32/32 (100.0%) | 18/18 (100.0%) |
 | dmn_sum_tree.sv | 41/41 (100.0%) | 16/18 (88.9%) | 41/41 (100.0%) | 16/18 (88.9%) |
 | dmn_token_pipe.sv | 28/28 (100.0%) | 10/10 (100.0%) | 28/28 (100.0%) | 10/10 (100.0%) |
 | dmn_top_covariance.sv | no procedural code |    | not in this top |    |
 | dmn_top_sample.sv | not in this top |    | no procedural code |    |
 | dmn_tri_mem.sv | 46/47 (97.9%) | 27/28 (96.4%) | 46/47 (97.9%) | 27/28 (96.4%) |
-| **total** | 2605/2633 (98.9%) | 1149/1185 (97.0%) | 2724/2749 (99.1%) | 1198/1233 (97.2%) |
+| **total** | 3109/3281 (94.8%) | 1337/1454 (92.0%) | 3220/3413 (94.3%) | 1368/1500 (91.2%) |
 
 ## Known issues
 

@@ -419,34 +419,12 @@
     end
   end
 
-  function automatic string cf_job_key(int index, string name);
-    int fd;
-    string line;
-    string found;
-    found = "";
-    fd = $fopen({jobs[index].dir, "/job.txt"}, "r");
-    if (fd == 0) begin
-      return found;
-    end
-    while ($fgets(line, fd) > 0) begin
-      if (line.len() > name.len() + 1 && line.substr(0, name.len()) == {name, "="}) begin
-        found = line.substr(name.len() + 1, line.len() - 1);
-        while (found.len() > 0 && (found[found.len() - 1] == "\n" ||
-                                   found[found.len() - 1] == " ")) begin
-          found = found.substr(0, found.len() - 2);
-        end
-      end
-    end
-    $fclose(fd);
-    return found;
-  endfunction
-
   // Called right after the submit of the job, which must land in context_index
   task automatic cf_wait_pending(int index, int context_index);
     int mark;
     longint base;
     base = cf_context_writes[context_index];
-    mark = list_item(cf_job_key(index, "pending_all"), 0);
+    mark = list_item(jobs[index].pending_all, 0);
     if (mark <= 0) begin
       fail($sformatf("job %0d has no point with a pending update in every bank", index));
       return;

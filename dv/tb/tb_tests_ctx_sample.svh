@@ -95,13 +95,8 @@
       return;
     end
     if (ap != 0) begin
-      if (!sample_sy_context.exists(owner)) begin
-        fail($sformatf("job %0d: Σ_y of AP %0d written before that of AP 0", owner, ap));
-      end else if (job_bank(ctx_t'(sample_sy_context[owner]), AP_BANK_W'(ap)) !=
-                   job_bank(ctx_t'(context_index), '0)) begin
-        fail($sformatf("job %0d in context %0d: Σ_y of AP %0d written into bank %0d", owner,
-                       sample_sy_context[owner], ap, job_bank(ctx_t'(context_index), '0)));
-      end
+      check_later_ap_bank(owner, ap, context_index,
+                          sample_sy_context.exists(owner) ? sample_sy_context[owner] : -1);
       return;
     end
     if (owner != sample_sy_current) begin

@@ -300,6 +300,7 @@ module tb_top;
     logic [31:0]  ap_sy_base[NBANKS_MAX];
     string        bank_updates;
     string        bank_writes;
+    string        pending_all;
   } job_t;
 
   job_t   jobs[$];
@@ -487,6 +488,7 @@ module tb_top;
         "ap3_sy_base": job.ap_sy_base[3] = parse_number(value);
         "bank_updates": job.bank_updates = value;
         "bank_writes": job.bank_writes = value;
+        "pending_all": job.pending_all = value;
         default: ;
       endcase
     end
@@ -596,6 +598,7 @@ module tb_top;
       job.users = 0;
       job.bank_updates = "";
       job.bank_writes = "";
+      job.pending_all = "";
       read_job_file(job);
       read_expect_file(job);
       if (job.num_aps > 0) begin
@@ -1757,14 +1760,23 @@ module tb_top;
     if (owner < 0 || ap == 0) begin
       return 1'b0;
     end
-    if (!sy_context.exists(owner)) begin
+    check_later_ap_bank(owner, ap, context_index,
+                        sy_context.exists(owner) ? sy_context[owner] : -1);
+    return 1'b1;
+  endfunction
+
+  // A Σ_y write of AP ap > 0, seen on the first bank of context_index, must
+  // follow its job's AP 0 (written by owner_context, -1 if not yet) and land
+  // in the bank of that AP
+  function automatic void check_later_ap_bank(int owner, int ap, int context_index,
+                                              int owner_context);
+    if (owner_context < 0) begin
       fail($sformatf("job %0d: Σ_y of AP %0d written before that of AP 0", owner, ap));
-    end else if (job_bank(ctx_t'(sy_context[owner]), AP_BANK_W'(ap)) !=
+    end else if (job_bank(ctx_t'(owner_context), AP_BANK_W'(ap)) !=
                  job_bank(ctx_t'(context_index), '0)) begin
       fail($sformatf("job %0d in context %0d: Σ_y of AP %0d written into bank %0d", owner,
-                     sy_context[owner], ap, job_bank(ctx_t'(context_index), '0)));
+                     owner_context, ap, job_bank(ctx_t'(context_index), '0)));
     end
-    return 1'b1;
   endfunction
 
   // Covariance top: a context's Σ_y writes belong to the job it holds until

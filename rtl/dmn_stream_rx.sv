@@ -351,7 +351,9 @@ module dmn_stream_rx
   end
 
   // A context takes beats from its fill start to its last frame's last
-  // beat, or to the beat that breaks a frame's framing
+  // beat, or to the beat that breaks a frame's framing. A fill that starts
+  // or is still running while the stream is disabled ends at once with a
+  // stream error, because no beat will reach it.
   for (genvar c = 0; c < CONTEXTS; c++) begin : g_fill
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -360,6 +362,8 @@ module dmn_stream_rx
         fill_q[c] <= 1'b0;
       end else if (fill_start[c]) begin
         fill_q[c] <= stream_enable;
+      end else if (!stream_enable) begin
+        fill_q[c] <= 1'b0;
       end else if (beat_take && (head_ctx == ctx_t'(c))
                    && (frame_early || frame_missing || (frame_end && head_final))) begin
         fill_q[c] <= 1'b0;
@@ -378,7 +382,7 @@ module dmn_stream_rx
       for (int unsigned c = 0; c < CONTEXTS; c++) begin
         fill_error_q[c] <= (beat_take && (head_ctx == ctx_t'(c))
                                   && !job_flush[c] && (frame_early || frame_missing))
-                              || (fill_start[c] && !stream_enable);
+                              || (!stream_enable && (fill_start[c] || (fill_q[c] && !job_flush[c])));
       end
     end
   end

@@ -390,7 +390,9 @@ module dmn_regs
   assign host_cfg.cq_size   = regs_cq_size_q;
   assign host_cfg.cq_head   = regs_cq_head_q;
 
-  // Pulses to the job controller
+  // Pulses to the job controller. Only a clear of a set ERROR.HALT is
+  // passed on: the bit is set a cycle after the contexts halt, and a clear
+  // in that gap would end the halt yet leave the bit set.
   logic      regs_ring_reset_q;
   logic      regs_cq_reset_q;
   logic      regs_abort_valid_q;
@@ -410,7 +412,7 @@ module dmn_regs
       regs_ring_reset_q  <= write_ring_size;
       regs_cq_reset_q    <= write_cq_size;
       regs_abort_valid_q <= abort_request;
-      regs_halt_clear_q  <= clear_error[ERROR_HALT];
+      regs_halt_clear_q  <= clear_error[ERROR_HALT] && regs_error_q[ERROR_HALT];
     end
   end
 

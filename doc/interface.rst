@@ -103,10 +103,11 @@ offset   name              access  reset        fields
 0x000    ID                RO      0x444D4E12   7:0 revision (7:4 major, 3:0 minor),
                                                 31:8 product code 0x444D4E ("DMN")
 0x004    BUILD             RO      build        7:0 LANES, 8 sample variant,
-                                                10:9 CONTEXTS, 31:16 K_MAX
+                                                10:9 CONTEXTS, 13:11 NBANKS,
+                                                31:16 K_MAX
 0x008    CTRL              RW      0            0 ENABLE, 1 STREAM_ENABLE
 0x00C    ABORT             WO      0            15:0 ring index, 16 wrap, 31 REQUEST
-0x010    STATUS            RO      0            0 BUSY, 1 HALTED, 7:4 PHASE,
+0x010    STATUS            RO      0x00010000   0 BUSY, 1 HALTED, 7:4 PHASE,
                                                 16 RING_EMPTY, 17 CQ_FULL
 0x014    ERROR             W1C     0            0 HALT, 1 BUS, 2 PARAM, 3 ABORT,
                                                 4 STREAM
@@ -147,20 +148,21 @@ RW* registers are configuration: they can only be written while CTRL.ENABLE
 is 0 and STATUS.BUSY is 0. Writing RING_SIZE sets RING_HEAD and RING_TAIL to
 zero, and writing CQ_SIZE sets CQ_HEAD and CQ_TAIL to zero. The JOB_*
 registers hold the shadow parameters of the job that was fetched last and
-passed its checks. LAST_CYCLES counts from the cycle the descriptor read is
-requested to the cycle the completion's write response arrives.
+passed its checks. LAST_CYCLES counts from three cycles before the
+descriptor's ARVALID (on a free read channel) through the cycle after the
+completion's write response. STATUS reads 0x00010000 after reset, because
+both ring pointers are 0 and RING_EMPTY is therefore 1.
 
 ERROR.BUS, ERROR.PARAM, ERROR.ABORT, ERROR.STREAM and the FLAGS bits are
-set when the
-completion entry of the job that raised them is written, together with
-INT_STATUS.DONE. INT_STATUS.ERROR is set only by a halt. STATUS.BUSY is zero
+set with INT_STATUS.DONE after the completion entry of the job that raised
+them is written, at the time given under Rings. INT_STATUS.ERROR is set
+only by a halt. STATUS.BUSY is zero
 while the engine is halted, so the rings can be reconfigured then. ABORT
 reads as zero, and a full write to it without REQUEST does nothing. Any
 accepted write to RING_SIZE or CQ_SIZE resets the pointers, whatever its
 PSTRB. A RING_SIZE of zero stops fetching, and a CQ_SIZE of zero holds the
 engine in phase 8. The LAST_* registers change only when an entry is written
-successfully; LAST_UPDATES and LAST_SWEEPS are zero for a failed job, and
-LAST_CYCLES stops within two cycles of the completion's write response.
+successfully, and LAST_UPDATES and LAST_SWEEPS are zero for a failed job.
 
 PHASE reads 0 idle, 1 descriptor fetch, 2 field check, 3 signature and Σ_y
 load, 4 sweeps, 5 result writes, 6 draining outstanding transfers,
@@ -183,9 +185,11 @@ Descriptor i is at RING_BASE + 64·i. The engine fetches while CTRL.ENABLE is
 1, the engine is not halted and RING_HEAD differs from RING_TAIL, and
 advances RING_HEAD when the descriptor's last beat has arrived. Completion
 entry i is at CQ_BASE + 16·i. The engine writes an entry only while the queue
-is not full (CQ_TAIL differs from CQ_HEAD or the wrap bits agree), and
-advances CQ_TAIL and sets INT_STATUS.DONE when the entry's write response
-arrives.
+is not full (CQ_TAIL differs from CQ_HEAD or the wrap bits agree). It
+advances CQ_TAIL four cycles after the entry's write response (the cycle in
+which BVALID and BREADY are high). One cycle after that it sets
+INT_STATUS.DONE and the entry's ERROR and FLAGS bits, and after a
+STREAM_ERROR job it clears STREAM_ENABLE.
 
 Descriptor
 ----------
@@ -408,21 +412,26 @@ response. They complete normally, and no address appears later. A failed or
 aborted job writes its completion entry only after every transfer it started
 has completed. The first cause wins: once a job has a
 parameter or bus error, a later abort has no effect, and a bus error after
-an accepted abort leaves the job ABORTED. An abort and an error in the same
+an accepted abort leaves the job ABORTED. A bus error counts from the second
+cycle after its error response. An abort and an error in the same
 cycle give ABORTED, and a bus error and a stream error in the same cycle give
 BUS_ERROR. An abort stops the datapath in the cycle after it acts: a Σ_y
 or Σ⁻¹ wordline write issued before then still lands in that cycle, and the
 job writes no wordline after it. A descriptor whose fetch fails or is
 aborted is still consumed, so RING_HEAD advances past it, and its entry
-carries a zero job tag. An error response during the completion write itself halts the engine
-once the outstanding transfers have drained. Its list, records and γ̂ are undefined.
+carries a zero job tag. An abort can overtake the descriptor read before its
+address is issued, and the read is then not made. An error response during
+the completion write itself halts the engine once the outstanding transfers
+have drained. Its list, records and γ̂ are undefined.
 Queued descriptors run normally afterwards. After a halt, software clears
 ERROR.HALT and sets CTRL.ENABLE again, and the engine continues with the next
 descriptor; the entry whose write failed is not retried.
 
 The signature set is marked invalid before the first store write of a load.
-Its tag, base, K and L become resident, and the set valid, only when the last
-beat of the load arrives with an OKAY response. A job reloads the set when
+Its tag, base, K and L become resident, and the set valid, three cycles after
+the last beat of the load arrives with an OKAY response. An abort or a
+failure of the loading job that acts within two cycles of that beat still
+leaves the set invalid. A job reloads the set when
 its tag, base, K or L differ from the resident ones or the set is invalid,
 so an abort, an error or a reset during a load always leads to a reload.
 
@@ -434,9 +443,9 @@ An ABORT write with REQUEST set names a job by its descriptor's ring pointer
 descriptor pointer matches, and its completion write has not yet been
 issued. Otherwise the write has no effect. A job counts as running from
 the cycle its descriptor read is requested. The completion write counts as
-issued when the job controller hands it to the AXI master, a few cycles
-before its AWVALID. The ABORT write acts one cycle after its APB access
-phase. Naming the job removes a race: a
+issued when the job controller hands it to the AXI master, four cycles
+before its AWVALID when the write address channel is free. The ABORT write
+acts one cycle after its APB access phase. Naming the job removes a race: a
 host that decides to abort job A while A finishes and B starts cannot abort
 B by mistake.
 
@@ -447,9 +456,11 @@ The block runs up to two jobs at once, one in each of its two job contexts,
 and interleaves their passes on the one datapath. BUILD.CONTEXTS reads the
 number of contexts, 2 in both shipped tops and 1 in a build made with
 ``DMN_ONE_CONTEXT``. A context holds a job from the cycle the job's
-descriptor read is requested until the response to its completion write
-arrives. A job that runs alone behaves, and takes the same number of cycles,
-as in a build with one context, and with one context everything below
+descriptor read is requested until CQ_TAIL advances past its entry, four
+cycles after the response to its completion write. A descriptor whose
+fetch is decided in between goes to the other context. A job that runs
+alone behaves, and takes the same number of cycles, as in a build with one
+context, and with one context everything below
 reduces to the one-job order of the previous sections.
 
 Fetch
@@ -575,7 +586,8 @@ job waiting for its banks (section Cell-free jobs). A context that
 waits while the other context writes its completion entry reads 7. The
 halted phase 9 shows in both banks. CTX_JOB_INDEX is set when the context
 starts its descriptor fetch. The CTX_JOB_* parameter registers are set when
-the job passes its check, so for a job that failed its check or its fetch
+the job passes its check (for a cell-free job, the check of its AP table,
+section Cell-free jobs), so for a job that failed its check or its fetch
 they still hold the previous job of that context. All of them keep their
 values after the job has ended, and the unused offsets of a bank read zero.
 
@@ -604,7 +616,8 @@ The descriptor's AP word at 0x2C holds B in bits 4:0 and the address of the
 AP table in bits 31:5, so the table is 32-byte aligned. An AP word of zero
 is an ordinary job. For a cell-free job the descriptor's M, 1/M, 1/σ²,
 Σ_y base, Σ_y pitch and sample shift are neither used nor checked, because
-each AP record gives its own.
+each AP record gives its own. JOB_ANTENNAS and CTX_JOB_ANTENNAS then show
+bits 8:0 of the descriptor's M and its 1/M, which the job does not use.
 
 The AP table is a 32-byte header followed by B records of 32 bytes, record i
 at table + 0x20 + 0x20·i. Reserved bytes are ignored.
@@ -672,8 +685,10 @@ signature set (phase 10). The job it waits for always ends, and the ring
 order holds. A job's banks are released when it ends, whatever its status.
 
 CTX_JOB_APS (offset 0x2C of a context bank) shows the held job's B in bits
-2:0 (zero for an ordinary job) and its first bank in bits 9:8. It is set
-with the other CTX_JOB_* registers.
+2:0 (zero for an ordinary job) and its first bank in bits 9:8. For a
+cell-free job the JOB_* and CTX_JOB_* registers, CTX_JOB_APS included, are
+set when its AP table has passed its checks, so a job that fails on its AP
+table leaves them unchanged.
 
 Updates
 ~~~~~~~
@@ -701,7 +716,8 @@ its B frames. A job that then fails (on its AP table, a bus error, an abort
 or a stream error) owes exactly the frames it has not finished, and the
 rest of a frame in progress is dropped. A job that fails its descriptor
 checks owes max(B, 1) frames, with B read from bits 4:0 of its AP word, also
-when B exceeds NBANKS. An entry is delivered only to a job that holds its
+when B exceeds NBANKS. A job whose descriptor read fails or is aborted owes
+one frame. An entry is delivered only to a job that holds its
 banks, and smp_tready stays low until then.
 
 Concurrent requests
@@ -906,12 +922,14 @@ STREAM_ENABLE. From then on frames go to the jobs in order. This realigns the st
 mid-frame, when the source may still hold the rest of an old frame. Software
 sets STREAM_ENABLE only while no sample job is queued or running. A job
 that starts to fill while STREAM_ENABLE is 0 ends at once with STREAM_ERROR
-and owes nothing.
+and owes nothing. A job that is taking its frame when STREAM_ENABLE is
+cleared ends with STREAM_ERROR.
 
 A frame of the wrong length puts every later frame out of step with the
 descriptors, and the front end cannot tell which beat starts the next
 frame. The completion of a STREAM_ERROR job therefore clears
-STREAM_ENABLE (also against a CTRL write in the same cycle), and later
+STREAM_ENABLE (also against a CTRL write in the same cycle, and at the time
+given under Rings), and later
 sample jobs end with STREAM_ERROR until software has stopped the source at a
 frame boundary and set STREAM_ENABLE again. No job can then complete with
 OK on another job's frame.
@@ -997,7 +1015,10 @@ reset value, the signature set becomes invalid and both rings return to
 index 0. An APB access whose setup phase falls in the first cycle after the
 block leaves reset completes normally. One set up while the block is still in
 reset waits with PREADY low and completes in the second cycle after the
-block leaves reset, which is the only case of APB wait states.
+block leaves reset, which is the only case of APB wait states. An access in
+progress when reset asserts is treated as one set up during reset. It
+completes, and a write acts, in the second cycle after the block leaves
+reset.
 
 Power
 -----

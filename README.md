@@ -168,8 +168,6 @@ formatted with Verible's formatter and the flags in
 | --- | --- | --- | --- |
 | cycles per steady-state update, L = 100 (full build, K = 256, one sweep), a job alone | at most 2L + 25 = 225 | 183 (median and maximum over 256 updates, minimum 160), the same with two contexts built in and with one | `make test` (perf_update_l100, perf_update_l100_one_context) |
 | two contexts in steady state, L = 100 (full build, K = 256): cycles for a pair of updates, one of each context | at most 270 | 260 in every one of 501 pairs, timed from the first Σ⁻¹ read of one context's fused pass to that of its next; the interval between one context's γ̂ writes ranges from 237 to 283 (median 260), because the γ̂ write comes at the end of a scalar tail whose length varies | `make test` (ctx_perf_pair_l100) |
-| cycles per steady-state cell-free update, L = 100 (full build, K = 256, one sweep), every user on a cluster of C access points | at most 130·C + 95, which is 225, 355 and 615 at C = 1, 2 and 4 | 183 and 313 at C = 1 and 2 (median and maximum over the steady-state updates, minimum 160 and 286). C = 4 gave 575 (minimum 542) on the RTL before the scalar element was split, and has not been rerun since. The C = 1 test with ω below 1.0 has not been run yet | `make test` (cellfree_perf_c1, cellfree_perf_c2, cellfree_perf_c4, cellfree_perf_c1_weighted) |
-| Σ⁻¹ accesses per bank of a cell-free job, L = 128 (full build, K = 256, two sweeps, four APs, clusters of one to three) | each wordline of each cluster bank read once per update and written once exactly when that bank's rank-1 term is non-zero, banks outside the cluster untouched | on the RTL before the scalar element was split, not rerun since: the four banks had 246, 246, 258 and 282 fused passes, each reading all 64 wordlines once, and wrote in exactly the 240, 239, 244 and 271 passes whose rank-1 term the model has non-zero. No Σ⁻¹ access fell outside a fused pass. That run failed on the per-update access probe of ordinary jobs, which the test no longer uses because a cluster's fused passes run back to back | `make test` (cellfree_perf_access_l128) |
 | default sample job, K = 2048, L = 100, M = 196, six sweeps | at most 2,850,000 cycles from descriptor fetch to completion | 2,068,645 and 2,066,541, both bit-exact (release 1.1, before the port register, gave 2,068,643 and 2,066,540) | `make fullsize` (fullsize_sample) |
 | default sample job at four signatures per user, K = 2048 signatures (512 users, each active with probability 0.4), L = 100, M = 196, six sweeps | bit-exact, at most 2,850,000 cycles | 2,065,267 cycles, bit-exact | `make fullsize` (fullsize_sample_s4) |
 | two default sample jobs queued together from reset | at most 3,450,000 cycles from the first descriptor fetch to the second completion, both bit-exact | 3,238,380 cycles, both jobs bit-exact | `make fullsize` (fullsize_sample_two_contexts) |
@@ -575,10 +573,6 @@ Each item is listed with its reason. None of them fails CI.
   request, ran for over nine minutes on a shared machine without an answer
   and was left out. No proof covers liveness, such as every request being
   served in the end.
-- An abort accepted up to about four cycles before the completion's AWVALID
-  has no effect, because the completion write is issued inside the block
-  before it reaches the bus. The specification defines the window at the
-  internal issue.
 - The tests `abort_check_cycles` and `sample_abort_check_cycles` take the
   expected tag and JOB registers of each aborted job from the phase that
   STATUS shows in the cycle the abort arrives, read through a probe of the

@@ -1,4 +1,4 @@
-// Job controller and register file proof harness: completions, queue space, aborts, busy, fetch and completion bounds
+// Job controller and register file proof harness: completions, queue space, aborts, busy, halt, fetch and completion bounds
 module dmn_job_ctrl_formal
   import dmn_pkg::*;
 #(
@@ -924,6 +924,16 @@ module dmn_job_ctrl_formal
 `endif
 `endif
 
+`ifdef JOB_CTRL_HALT
+  // A write that clears a set ERROR.HALT
+  logic halt_cleared_q;
+
+  always_ff @(posedge clk) begin
+    halt_cleared_q <= rst_n && write_access && apb_pready && (apb_paddr_q == REG_ERROR)
+                   && apb_pwdata_q[0] && u_regs.regs_error_q[0];
+  end
+`endif
+
   // Each task proves one group, so that each proof sees only its own cone
   always_comb begin
     if (rst_n) begin
@@ -985,6 +995,16 @@ module dmn_job_ctrl_formal
       // The engine starts only once both loads of its job are done
       if (engine_start) begin
         assert (sig_seen_q && fill_seen_q);
+      end
+`endif
+`ifdef JOB_CTRL_HALT
+      // ERROR.HALT is set only while the context is halted, and the halt
+      // ends only in the cycle after a write that cleared the set bit
+      if (u_regs.regs_error_q[0]) begin
+        assert ((u_job_ctrl.halted == '1) && host_status.halted);
+      end
+      if (u_job_ctrl.halt_release) begin
+        assert (halt_cleared_q && !u_regs.regs_error_q[0]);
       end
 `endif
 `ifdef JOB_CTRL_BOUND

@@ -1049,6 +1049,277 @@
     sample_finish();
   endtask
 
+  // Port beats counted at each completion's write response
+  longint sample_port_beats = 0;
+  longint sample_completion_beats[$];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sample_completion_beats.delete();
+    end else begin
+      if (axi_bvalid && axi_bready && axi_bid == 2'(WR_COMPLETION)) begin
+        sample_completion_beats.push_back(sample_port_beats);
+      end
+      if (smp_tvalid && smp_tready) begin
+        sample_port_beats++;
+      end
+    end
+  end
+
+  // Registers once the stream is off and no job is left: ENABLE kept,
+  // STREAM_ENABLE clear, ERROR.STREAM set and both contexts free
+  task automatic sample_expect_stream_off(string what);
+    repeat (8) @(posedge clk);
+    reg_expect(REG_CTRL, 32'h1, 32'h3, {"CTRL ", what});
+    reg_expect(REG_ERROR, 32'h10, 32'h10, {"ERROR.STREAM ", what});
+    reg_expect(REG_STATUS, 32'h0, 32'h1, {"STATUS.BUSY ", what});
+    for (int c = 0; c < int'(CONTEXTS); c++) begin
+      reg_expect(ctx_reg(c, BANK_STATUS), 32'h0, 32'hf1,
+                 $sformatf("CTX_STATUS of context %0d %s", c, what));
+    end
+    reg_write(REG_ERROR, 32'h10);
+  endtask
+
+  // Software stops the source at the frame boundary and sets the stream
+  // going again, with no sample job queued
+  task automatic sample_realign(longint limit, output bit done);
+    longint start;
+    src.hold = 1'b0;
+    src.hold_at_beat = -1;
+    start = cycle;
+    while (!src.idle() && cycle < start + limit) begin
+      @(posedge clk);
+    end
+    done = src.idle();
+    if (!done) begin
+      fail($sformatf("%0d beats still in the source %0d cycles after its release",
+                     src.pending(), limit));
+      return;
+    end
+    enable_stream();
+  endtask
+
+  // Job A's frame has the wrong length, and job B, on the same set, takes
+  // the frame behind it in the other context. A's completion clears
+  // STREAM_ENABLE while B is in its frame, so B must end with a stream error,
+  // free its context and owe nothing. NEXT_HOLD=n holds the source after n
+  // beats of B's frame, and NEXT_BEATS=min,max bounds the beats of B's frame
+  // taken at the port by A's completion write response. Job C is queued once
+  // the stream is enabled again and must run on its own frame.
+  task automatic test_sample_error_next();
+    int next_hold;
+    int beats_min;
+    int beats_max;
+    longint limit;
+    longint base;
+    longint frame_b;
+    longint beats_of_b;
+    bit done;
+    sample_begin();
+    set_budget(2);
+    if (jobs.size() != 3) begin
+      fail("the test needs jobs A, B and C");
+      return;
+    end
+    if (jobs[0].model_status != int'(STATUS_STREAM_ERROR) ||
+        jobs[1].model_status != int'(STATUS_OK) || jobs[2].model_status != int'(STATUS_OK)) begin
+      fail("job A needs a frame of the wrong length, and jobs B and C good frames");
+      return;
+    end
+    next_hold = arg_int("NEXT_HOLD", -1);
+    beats_min = list_item(arg_str("NEXT_BEATS", ""), 0);
+    beats_max = list_item(arg_str("NEXT_BEATS", ""), 1);
+    beats_min = beats_min < 0 ? 1 : beats_min;
+    beats_max = beats_max < 0 ? jobs[1].frame_beats - 16 : beats_max;
+    limit = arg_int("CTX_LIMIT", 20000);
+    base = sample_port_beats;
+    frame_b = src.beats_sent + jobs[0].frame_beats;
+    if (next_hold >= 0) begin
+      src.hold_at_beat = frame_b + next_hold;
+    end
+    jobs[1].forced_status = 8'(STATUS_STREAM_ERROR);
+    sample_submit(0);
+    sample_submit(1);
+
+    sample_wait_job(0, limit, done);
+    if (!done) begin
+      fail($sformatf("job A not complete within %0d cycles", limit));
+      return;
+    end
+    reg_expect(REG_CTRL, 32'h1, 32'h3, "CTRL after job A's stream error");
+    ctrl_run = 32'h1;
+    drop_all_expected = 1'b1;
+
+    // B was in its frame when A's completion was written
+    if (sample_order[0] != 0 || sample_completion_beats.size() == 0) begin
+      fail("job A's completion was not the first one written");
+      return;
+    end
+    beats_of_b = sample_completion_beats[0] - base - jobs[0].frame_beats;
+    $display("MEASURE sample_error_next beats_of_b=%0d of %0d at cycle %0d, hold=%0d gap=%0d",
+             beats_of_b, jobs[1].frame_beats, sample_done[0], next_hold, src.gap_pct);
+    if (beats_of_b < beats_min || beats_of_b > beats_max) begin
+      fail($sformatf("job B had taken %0d beats of its frame at job A's completion, expected %0d to %0d",
+                     beats_of_b, beats_min, beats_max));
+    end
+
+    sample_wait_job(1, limit, done);
+    if (!done) begin
+      fail($sformatf("job B not complete within %0d cycles of job A's stream error", limit));
+      report_waiting();
+      return;
+    end
+    if (next_hold >= 0 && (!src.held() || src.beats_sent != frame_b + next_hold)) begin
+      fail($sformatf("the source sent %0d beats of job B's frame before B ended, the hold is at %0d",
+                     src.beats_sent - frame_b, next_hold));
+    end
+    if (sample_sweeping.exists(1)) begin
+      fail("job B swept on a stream that was off");
+    end
+    sample_expect_stream_off("after jobs A and B");
+
+    sample_realign(limit, done);
+    if (!done) begin
+      return;
+    end
+    sample_submit(2);
+    sample_wait_all();
+    $display("MEASURE sample_error_next_frames job1 %s ; job2 %s", sample_frame_text(1),
+             sample_frame_text(2));
+    sample_finish();
+  endtask
+
+  // Software clears STREAM_ENABLE, keeping ENABLE, while job A takes its
+  // frame and job B waits in the other context for the next one. Both must
+  // end with a stream error and free their contexts, and job C, queued once
+  // the stream is enabled again, must run on its own frame. OFF_BEATS lists
+  // the beats of A's frame taken at the port when the CTRL write lands, one
+  // round of three jobs each, and a negative entry counts from the frame's
+  // end (-1 leaves the tlast beat). The source is held there, or with
+  // OFF_FLOWING=1 is released once both jobs are in their contexts and the
+  // write is started at that beat.
+  task automatic test_sample_stream_off();
+    string points;
+    bit flowing;
+    int rounds;
+    longint limit;
+    points = arg_str("OFF_BEATS", "1");
+    flowing = arg_int("OFF_FLOWING", 0) != 0;
+    limit = arg_int("CTX_LIMIT", 20000);
+    rounds = 1;
+    foreach (points[i]) begin
+      rounds += int'(points[i] == ",");
+    end
+    sample_begin();
+    set_budget(2);
+    if (jobs.size() != 3 * rounds) begin
+      fail($sformatf("OFF_BEATS names %0d rounds, which need %0d jobs, not %0d", rounds,
+                     3 * rounds, jobs.size()));
+      return;
+    end
+
+    for (int round = 0; round < rounds; round++) begin
+      int a;
+      int b;
+      int c;
+      int beats;
+      int holder_a;
+      int holder_b;
+      longint base;
+      longint start;
+      longint taken;
+      bit done;
+      a = 3 * round;
+      b = a + 1;
+      c = a + 2;
+      beats = list_item(points, round);
+      beats = beats < 0 ? jobs[a].frame_beats + beats : beats;
+      if (jobs[a].model_status != int'(STATUS_OK) || jobs[b].model_status != int'(STATUS_OK) ||
+          beats < 1 || beats >= jobs[a].frame_beats) begin
+        fail($sformatf("round %0d: jobs A and B need good frames and the point a beat inside A's",
+                       round));
+        return;
+      end
+      jobs[a].forced_status = 8'(STATUS_STREAM_ERROR);
+      jobs[b].forced_status = 8'(STATUS_STREAM_ERROR);
+      base = src.beats_sent;
+      if (flowing) begin
+        src.hold = 1'b1;
+      end else begin
+        src.hold_at_beat = base + beats;
+      end
+      sample_submit(a);
+      sample_submit(b);
+
+      // A fills and B waits for its fill in the other context
+      wait_context_phase(b, PHASE_LOAD, holder_b, limit);
+      find_context(jobs[a].completion[48:32], holder_a);
+      if (holder_a < 0 || holder_b < 0 || holder_a == holder_b) begin
+        fail($sformatf("round %0d: jobs A and B in contexts %0d and %0d", round, holder_a,
+                       holder_b));
+        return;
+      end
+      if (flowing) begin
+        src.hold = 1'b0;
+      end
+      start = cycle;
+      while ((src.beats_sent < base + beats || !flowing && !src.held()) &&
+             cycle < start + limit) begin
+        @(posedge clk);
+      end
+      if (!flowing) begin
+        repeat (4) @(posedge clk);
+        sample_expect_held(holder_a, a, PHASE_LOAD);
+        sample_expect_held(holder_b, b, PHASE_LOAD);
+      end
+      reg_write(REG_CTRL, 32'h1);
+      taken = src.beats_sent - base;
+      ctrl_run = 32'h1;
+      repeat (2) @(posedge clk);
+      drop_all_expected = 1'b1;
+      $display("MEASURE sample_stream_off round=%0d beats_of_a=%0d of %0d at cycle %0d flowing=%0d",
+               round, taken, jobs[a].frame_beats, apb.last_done_cycle, flowing);
+      if (flowing ? (taken < beats || taken > jobs[a].frame_beats - 2) : (taken != beats)) begin
+        fail($sformatf("round %0d: job A had taken %0d beats of its frame at the CTRL write, expected %0d",
+                       round, taken, beats));
+      end
+
+      sample_wait_job(a, limit, done);
+      if (!done) begin
+        fail($sformatf("round %0d: job A not complete within %0d cycles of the CTRL write",
+                       round, limit));
+        report_waiting();
+        return;
+      end
+      sample_wait_job(b, limit, done);
+      if (!done) begin
+        fail($sformatf("round %0d: job B not complete within %0d cycles of the CTRL write",
+                       round, limit));
+        report_waiting();
+        return;
+      end
+      if (!flowing && (!src.held() || src.beats_sent != base + beats)) begin
+        fail($sformatf("round %0d: the source sent %0d beats before jobs A and B ended, the hold is at %0d",
+                       round, src.beats_sent - base, beats));
+      end
+      if (sample_sweeping.exists(a) || sample_sweeping.exists(b)) begin
+        fail($sformatf("round %0d: job A or B swept on a stream that was off", round));
+      end
+      sample_expect_stream_off($sformatf("after round %0d's CTRL write", round));
+
+      sample_realign(limit, done);
+      if (!done) begin
+        return;
+      end
+      sample_submit(c);
+      sample_wait_job(c, 0, done);
+      $display("MEASURE sample_stream_off_frames round=%0d job%0d %s", round, c,
+               sample_frame_text(c));
+    end
+    sample_wait_all();
+    sample_finish();
+  endtask
+
   task automatic run_sample_ctx_test(string name, output bit known);
     known = 1'b1;
     case (name)
@@ -1059,6 +1330,8 @@
       "sample_fail_other":   test_sample_fail_other();
       "sample_queue":        test_sample_queue();
       "sample_stream":       test_sample_stream();
+      "sample_error_next":   test_sample_error_next();
+      "sample_stream_off":   test_sample_stream_off();
       default:            known = 1'b0;
     endcase
   endtask

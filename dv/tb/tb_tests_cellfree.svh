@@ -482,12 +482,223 @@
     end
   endtask
 
+  // STREAM_ENABLE cleared while a job takes its frames
+
+  // Port beats, and their count up to the edge at which a CTRL write landed
+  longint sc_port_beats = 0;
+  longint sc_ctrl_beats = -1;
+
+  always @(posedge clk) begin
+    if (smp_tvalid && smp_tready) begin
+      sc_port_beats <= sc_port_beats + 1;
+    end
+    if (apb_psel && apb_penable && apb_pready && apb_pwrite && apb_paddr == REG_CTRL) begin
+      sc_ctrl_beats <= sc_port_beats + longint'(smp_tvalid && smp_tready);
+    end
+  end
+
+  // Beats of a job's frames ahead of frame number frame, -1 if unknown
+  function automatic int sc_frame_start(int index, int frame);
+    int start;
+    int length;
+    start = 0;
+    for (int f = 0; f < frame; f++) begin
+      length = list_item(jobs[index].frame_lengths, f);
+      if (length <= 0) begin
+        return -1;
+      end
+      start += length;
+    end
+    return start;
+  endfunction
+
+  // The CTRL write that clears STREAM_ENABLE lands once the port has taken
+  // beats beats of the job's frames, counted from base. With hold the source
+  // is paused there and stays paused until the job has ended, so the job
+  // must end without another beat. Otherwise the source sends one beat a
+  // clock, and the write is issued three beats ahead of the target, which is
+  // the APB master's lead from a falling edge.
+  task automatic sc_clear(int index, longint base, int beats, bit hold);
+    logic [31:0] status;
+    longint landed;
+    int holder;
+    if (hold) begin
+      while (!(src.held() && src.beats_sent == base + beats)) begin
+        @(negedge clk);
+      end
+      // Before the first beat the fill has started once smp_tready is high
+      while (beats == 0 && smp_tready !== 1'b1) begin
+        @(negedge clk);
+      end
+      repeat (16) @(negedge clk);
+      find_context(jobs[index].completion[48:32], holder);
+      if (holder < 0) begin
+        fail($sformatf("job %0d is in no context before the clear", index));
+      end else begin
+        reg_read(ctx_reg(holder, BANK_STATUS), status);
+        if (status[7:4] != 4'(PHASE_LOAD)) begin
+          fail($sformatf("job %0d in phase %0d before the clear, not filling", index,
+                         status[7:4]));
+        end
+      end
+    end else begin
+      while (src.beats_sent < base + beats - 3) begin
+        @(negedge clk);
+      end
+    end
+
+    reg_write(REG_CTRL, 32'h1);
+    ctrl_run = 32'h1;
+    @(negedge clk);
+    landed = sc_ctrl_beats - base;
+    $display("MEASURE stream_clear job=%0d beats_taken=%0d planned=%0d frame_beats=%0d hold=%0d",
+             index, landed, beats, jobs[index].frame_beats, hold);
+    if (hold ? landed != beats : landed < beats - 2 || landed > beats + 2) begin
+      fail($sformatf("the clear of job %0d landed after %0d beats, planned at %0d", index,
+                     landed, beats));
+    end
+    if (landed >= jobs[index].frame_beats) begin
+      fail($sformatf("the clear of job %0d landed after its last beat", index));
+    end
+    repeat (3) @(negedge clk);
+    drop_all_expected = 1'b1;
+  endtask
+
+  // Waits for count more completion entries, for at most limit cycles
+  task automatic sc_wait_entries(int count, longint limit, string what);
+    logic [31:0] tail;
+    int distance;
+    longint start;
+    start = cycle;
+    forever begin
+      reg_read(REG_CQ_TAIL, tail);
+      distance = (int'(tail[16]) * int'(cq_size) + int'(tail[15:0]) + 2 * int'(cq_size) -
+                  completed % (2 * int'(cq_size))) % (2 * int'(cq_size));
+      if (distance >= count) begin
+        return;
+      end
+      if (cycle - start > limit) begin
+        report_waiting();
+        fail($sformatf("%0d of %0d completion entries within %0d cycles %s, at cycle %0d",
+                       distance, count, limit, what, cycle));
+        $display("TEST FAILED %s (%0d errors)", test_name, errors);
+        $finish;
+      end
+      repeat (32) @(posedge clk);
+    end
+  endtask
+
+  // Jobs run one at a time, QUEUE_FIRST of them at once at the start.
+  // CLEAR_BEATS names, per job, the beat of frame CLEAR_FRAME (0 if empty)
+  // after which a CTRL write clears STREAM_ENABLE, with the source paused
+  // there when CLEAR_HOLD is 1. STREAM_ERRORS lists 1 for each job that must
+  // end with a stream error. After such a group the source finishes its
+  // frames, which are dropped, and STREAM_ENABLE is set again, so the next
+  // job takes its own frame.
+  task automatic test_stream_clear();
+    string beats_text;
+    string frames_text;
+    string hold_text;
+    string errors_text;
+    int first_group;
+    longint limit;
+    int next;
+    beats_text = arg_str("CLEAR_BEATS", "");
+    frames_text = arg_str("CLEAR_FRAME", "");
+    hold_text = arg_str("CLEAR_HOLD", "");
+    errors_text = arg_str("STREAM_ERRORS", "");
+    first_group = arg_int("QUEUE_FIRST", 1);
+    limit = arg_int("CLEAR_LIMIT", 20000);
+    set_budget(2);
+    next = 0;
+    while (next < jobs.size()) begin
+      int group;
+      int last;
+      int beats;
+      int frame;
+      bit hold;
+      bit stream_error;
+      longint base;
+      group = next == 0 ? first_group : 1;
+      last = next + group - 1;
+      beats = list_item(beats_text, next);
+      frame = list_item(frames_text, next);
+      hold = list_item(hold_text, next) == 1;
+      stream_error = 1'b0;
+
+      // Expected ends
+      for (int i = next; i <= last; i++) begin
+        if (list_item(errors_text, i) == 1) begin
+          stream_error = 1'b1;
+          if (jobs[i].model_status == int'(STATUS_OK)) begin
+            jobs[i].forced_status = 8'(STATUS_STREAM_ERROR);
+          end else if (jobs[i].model_status != int'(STATUS_STREAM_ERROR)) begin
+            fail($sformatf("job %0d: the model gives status %0d", i, jobs[i].model_status));
+          end
+        end else if (jobs[i].model_status != int'(STATUS_OK)) begin
+          fail($sformatf("job %0d should run clean, the model gives status %0d", i,
+                         jobs[i].model_status));
+        end
+        load_job(i);
+      end
+
+      // Clear point in beats from the job's first frame
+      base = src.beats_sent;
+      if (beats >= 0 && frame > 0) begin
+        if (sc_frame_start(next, frame) < 0) begin
+          fail($sformatf("job %0d has no frame %0d", next, frame));
+          return;
+        end
+        beats += sc_frame_start(next, frame);
+      end
+      if (beats >= 0 && hold) begin
+        if (beats == 0) begin
+          src.hold = 1'b1;
+        end else begin
+          src.hold_at_beat = base + beats;
+        end
+      end
+      submit(group);
+      if (beats >= 0) begin
+        sc_clear(next, base, beats, hold);
+      end
+
+      if (stream_error) begin
+        sc_wait_entries(group, limit, $sformatf("of jobs %0d to %0d", next, last));
+      end
+      for (int i = next; i <= last; i++) begin
+        collect(i);
+        check_context_released(i);
+      end
+      reg_expect(REG_STATUS, 0, 32'h1, $sformatf("STATUS.BUSY after job %0d", last));
+      if (stream_error) begin
+        reg_expect(REG_CTRL, 32'h1, 32'h3, $sformatf("CTRL after job %0d", last));
+        ctrl_run = 32'h1;
+        drop_all_expected = SAMPLE_TOP;
+        check_failed_job(last);
+      end
+      check_job_registers(last);
+
+      // Realign: the rest of the frames is dropped, then the stream is enabled
+      if (stream_error) begin
+        src.hold_at_beat = -1;
+        src.hold = 1'b0;
+        while (!src.idle()) begin
+          @(posedge clk);
+        end
+        enable_stream();
+      end
+      next += group;
+    end
+  endtask
+
   task automatic run_cellfree_test(string name, output bit known);
     known = 1'b1;
     case (name)
       "cellfree_jobs":      test_cellfree_jobs();
       "cellfree_bus_error": test_cellfree_bus_error();
       "cellfree_perf":      test_cellfree_perf();
+      "stream_clear":       test_stream_clear();
       default: known = 1'b0;
     endcase
   endtask

@@ -46,6 +46,7 @@ bind dmn_stream_rx dmn_stream_rx_checker #(
   .sample_ctx         (sample_ctx),
   .sample_antenna_end (sample_antenna_end),
   .fill_error         (fill_error),
+  .fill               (fill_q),
   .owners             (owner_q),
   .owner_frames       (frames_q),
   .tail_drops         (tail_drops_q)

@@ -36,6 +36,7 @@ module dmn_stream_rx_checker
   input ctx_t                                sample_ctx,
   input logic                                sample_antenna_end,
   input logic        [CONTEXTS-1:0]          fill_error,
+  input logic        [CONTEXTS-1:0]          fill,
   input logic        [CONTEXTS-1:0][OWNER_W-1:0] owners,
   input logic        [CONTEXTS-1:0][AP_WORD_B_W-1:0] owner_frames,
   input logic        [DROPS_W-1:0]           tail_drops
@@ -60,6 +61,7 @@ module dmn_stream_rx_checker
   logic        take_bad_q;
   logic        take_row_end_q;
   logic        start_disabled_q[CONTEXTS];
+  logic        running_disabled_q[CONTEXTS];
 
   int          head;
   logic        head_fill;
@@ -142,6 +144,7 @@ module dmn_stream_rx_checker
           frame_beats_q[c][ap] = 0;
         end
         start_disabled_q[c] = 1'b0;
+        running_disabled_q[c] = 1'b0;
       end
       beat_q         = 0;
       head_q         = DROP - 1;
@@ -230,8 +233,11 @@ module dmn_stream_rx_checker
         end
       end
 
+      // A fill that starts or runs while the stream is disabled ends with
+      // an error, unless its job is flushed in that cycle
       for (int c = 0; c < CONTEXTS; c++) begin
         start_disabled_q[c] = fill_start[c] && !stream_enable && !job_flush[c];
+        running_disabled_q[c] = fill_q[c] && !fill_start[c] && !stream_enable && !job_flush[c];
         if (job_flush[c]) begin
           fill_q[c] = 1'b0;
         end else if (fill_start[c]) begin
@@ -243,6 +249,8 @@ module dmn_stream_rx_checker
                 * ((job_params[c].num_aps == '0) ? int'(job_params[c].num_antennas)
                                                  : int'(job_params[c].aps[ap].num_antennas));
           end
+        end else if (!stream_enable) begin
+          fill_q[c] = 1'b0;
         end
       end
 
@@ -315,8 +323,28 @@ module dmn_stream_rx_checker
         $error("dmn_stream_rx_checker: context %0d filled with the stream disabled, no error", c);
       end
 
+    // A fill that runs when the stream is disabled, in its frame or between
+    // the frames of a cell-free job, ends in the next cycle with an error
+    running_disabled_error: assert property (@(posedge clk) disable iff (!rst_n)
+      fill[c] && !stream_enable && !job_flush[c] |=> fill_error[c] && !fill[c])
+      else begin
+        failures++;
+        $error("dmn_stream_rx_checker: context %0d still fills with the stream disabled, error %0d",
+               c, $sampled(fill_error[c]));
+      end
+
+    // The front end's fill is the one of our account
+    fill_follows: assert property (@(posedge clk) disable iff (!rst_n)
+      fill[c] == fill_q[c])
+      else begin
+        failures++;
+        $error("dmn_stream_rx_checker: context %0d fill %0d, expected %0d", c, $sampled(fill[c]),
+               $sampled(fill_q[c]));
+      end
+
     error_from_take: assert property (@(posedge clk) disable iff (!rst_n)
-      fill_error[c] |-> start_disabled_q[c] || (take_q && (take_ctx_q == c)))
+      fill_error[c] |-> start_disabled_q[c] || running_disabled_q[c]
+                        || (take_q && (take_ctx_q == c)))
       else begin
         failures++;
         $error("dmn_stream_rx_checker: stream error of context %0d without a bad beat", c);
@@ -379,6 +407,12 @@ module dmn_stream_rx_checker
 
   cover_fill_disabled : cover property (@(posedge clk) disable iff (!rst_n)
     (fill_start != '0) && !stream_enable);
+
+  cover_running_disabled : cover property (@(posedge clk) disable iff (!rst_n)
+    (fill != '0) && !stream_enable);
+
+  cover_between_frames_disabled : cover property (@(posedge clk) disable iff (!rst_n)
+    (head >= 0) && fill[head] && (ap_q[head] != 0) && (beat_q == 0) && !stream_enable);
 
   cover_owner_behind_drop : cover property (@(posedge clk) disable iff (!rst_n)
     owners_expected[0][OWNER_W-1] && (owners_expected[0][DROPS_W-1:0] != '0));

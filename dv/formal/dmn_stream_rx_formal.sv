@@ -3,7 +3,8 @@
 // job takes. A job's frames go to it in job order and AP order, only while
 // it holds its banks, a dropped frame feeds no context, and a job that is
 // flushed or ends early turns exactly its unfinished frames into drops and
-// leaves the other's frame where it was. With one context the queue is
+// leaves the other's frame where it was. A fill that runs when the stream is
+// disabled ends in the next cycle with an error. With one context the queue is
 // driven as the job controller of one context drives it and must follow the
 // owed-frame count.
 module dmn_stream_rx_formal
@@ -111,9 +112,21 @@ module dmn_stream_rx_formal
     end
   end
 
+  // Fills that run with the stream disabled and no flush
+  logic [CONTEXTS-1:0] disabled_fill_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      disabled_fill_q <= '0;
+    end else begin
+      disabled_fill_q <= u_rx.fill_q & ~job_flush & {CONTEXTS{!stream_enable}};
+    end
+  end
+
   always_comb begin
     if (rst_n) begin
       fill_in_job : assert ((u_rx.fill_q & ~filled_q) == '0);
+      disabled_fill_ends : assert ((disabled_fill_q & ~(fill_error & ~u_rx.fill_q)) == '0);
     end
     assume ((fill_start & (fill_start - 1'b1)) == '0);
     for (int c = 0; c < CONTEXTS; c++) begin
@@ -260,6 +273,8 @@ module dmn_stream_rx_formal
         fill_q <= 1'b0;
       end else if (fill_start[0]) begin
         fill_q <= stream_enable;
+      end else if (!stream_enable) begin
+        fill_q <= 1'b0;
       end else if (take_expected && (port_last || (taken_q + 1'b1 == frame_beats))) begin
         fill_q <= 1'b0;
       end

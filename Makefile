@@ -96,6 +96,7 @@ stream_16       | tb_stream   | small | dv/unit/stream_vectors.py --lanes 16 --o
 stream_16_gaps  | tb_stream   | small | dv/unit/stream_vectors.py --lanes 16 --seed 2 --out {out} | +vectors={out} +gaps=30
 stream_128      | tb_stream   | full  | dv/unit/stream_vectors.py --lanes 128 --out {out}  | +vectors={out}
 stream_128_gaps | tb_stream   | full  | dv/unit/stream_vectors.py --lanes 128 --seed 2 --out {out} | +vectors={out} +gaps=30
+stream_16_one_context | tb_stream | small1 | dv/unit/stream_vectors.py --lanes 16 --contexts 1 --out {out} | +vectors={out}
 axi_dma         | tb_axi_dma  | full  |                                                    |
 job_ctrl_1      | tb_job_ctrl | small |                                                    | +seed=1 +jobs=400
 job_ctrl_2      | tb_job_ctrl | small |                                                    | +seed=2 +jobs=400 +abort_per_10000=5 +same_set_percent=90

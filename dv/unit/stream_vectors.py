@@ -11,10 +11,12 @@ Writes three files into the output folder:
 
 Every descriptor is matched with one frame. A job that never fills, is
 aborted or misses its tlast owes its frame, which the front end drops. A job
-that sees an early tlast ends there and owes nothing. Pair steps queue two
-jobs, one in each context, with failed jobs between them. Frames steps run
-cell-free jobs of one frame per access point, which owe every frame they
-have not finished.
+that sees an early tlast ends there and owes nothing. A job whose fill runs
+when the stream is disabled ends with a stream error, and the rest of its
+frames is dropped until software enables the stream at a frame boundary. Pair
+steps queue two jobs, one in each context, with failed jobs between them.
+Frames steps run cell-free jobs of one frame per access point, which owe
+every frame they have not finished.
 """
 
 import argparse
@@ -33,6 +35,7 @@ job ID KIND L M SHIFT ARG SYSAT RESULT SAT PASSES
                               KIND 0 normal, 1 no fill, 2 abort after ARG
                               samples, 3 fill while disabled for ARG cycles,
                               4 flush in the scale pass, 5 reset after ARG
+                              samples, 6 stream disabled after ARG
                               samples; SYSAT makes the engine model report a
                               Σ_y clamp; RESULT 0 fill done, 1 stream error,
                               2 neither; PASSES -1 leaves the count open
@@ -45,13 +48,15 @@ frames ID KIND L B M0 M1 M2 M3 ARG
                               its third frame, 3 the job waits ARG cycles
                               for its banks with its frame offered, 4 a
                               second job of B frames in context 1 (IDs
-                              from ID + B)
+                              from ID + B), 5 the stream is disabled at
+                              the hold after frame ARG - 1
 pair ID KIND L M0 SHIFT0 M1 SHIFT1 DROPS ARG
                               jobs ID in context 0 and ID + 1 in context 1,
                               DROPS failed jobs between them; KIND 0 both
                               fill, 1 the first ends ARG cycles before its
                               frame is released, 2 the first is aborted
-                              after ARG samples
+                              after ARG samples, 3 the stream is disabled
+                              after ARG samples of both frames
 """
 
 KIND_NORMAL = 0
@@ -60,16 +65,19 @@ KIND_ABORT = 2
 KIND_DISABLED = 3
 KIND_FLUSH_SCALE = 4
 KIND_RESET = 5
+KIND_DISABLE_FRAME = 6
 
 CF_NORMAL = 0
 CF_DROPPED = 1
 CF_FAIL_THIRD = 2
 CF_BANK_WAIT = 3
 CF_TWO = 4
+CF_DISABLE_BETWEEN = 5
 
 PAIR_BOTH = 0
 PAIR_END_BEFORE = 1
 PAIR_END_MIDFRAME = 2
+PAIR_DISABLE = 3
 
 RESULT_DONE = 0
 RESULT_STREAM_ERROR = 1
@@ -200,12 +208,18 @@ class Scenario:
             result = RESULT_DONE if kind == KIND_NORMAL else RESULT_NONE
             if kind == KIND_FLUSH_SCALE:
                 saturated = 0
-        elif kind in (KIND_ABORT, KIND_RESET):
+        elif kind in (KIND_ABORT, KIND_RESET, KIND_DISABLE_FRAME):
             # The pass count depends on when the abort lands, so every
             # antenna of the frame is given for the passes that do run
             parts = self.frame(rows, antennas, shift)
             self.expect_samples(job, parts, rows, antennas, shift)
             assert 0 < arg < length
+            if kind == KIND_DISABLE_FRAME:
+                # The beat in flight when the stream is disabled completes
+                # no antenna
+                assert 0 < arg % rows < rows - 2
+                passes = arg // rows
+                result = RESULT_STREAM_ERROR
         elif kind == KIND_DISABLED:
             passes = 0
         self.step(f"job {job} {kind} {rows} {antennas} {shift} {arg} {sysat} {result} "
@@ -217,6 +231,11 @@ class Scenario:
         between their frames."""
         job = self.next_job
         self.next_job += 2
+        if kind == PAIR_DISABLE:
+            # Away from the first frame's end, so that the beat in flight
+            # does not decide whether the first fill is still running
+            first = rows * antennas[0]
+            assert 0 < arg < first - 2 or first + 2 < arg < first + rows * antennas[1]
         if kind == PAIR_END_BEFORE:
             self.hold()
         parts = self.frame(rows, antennas[0], shifts[0])
@@ -239,7 +258,10 @@ class Scenario:
             for ap, count in enumerate(antennas):
                 frame_job = job + user * frames + ap
                 shift = frame_job % 8
-                if kind == CF_DROPPED or (kind == CF_FAIL_THIRD and ap > 2):
+                if kind == CF_DISABLE_BETWEEN and ap == arg:
+                    self.hold()
+                if kind == CF_DROPPED or (kind == CF_FAIL_THIRD and ap > 2) \
+                        or (kind == CF_DISABLE_BETWEEN and ap >= arg):
                     self.junk_frame(rows * count)
                     continue
                 parts = self.frame(rows, count, shift)
@@ -314,6 +336,16 @@ def build_scenario(lanes, rng, big, contexts):
     s.step("go")
     s.job(KIND_NORMAL, short, antennas_min, 0)
 
+    # A job whose frame flows when the stream is disabled ends with a stream
+    # error, and the rest of its frame is dropped. Software enables the
+    # stream again at the frame boundary.
+    s.job(KIND_DISABLE_FRAME, shapes[1], antennas_min, 6, arg=3 * shapes[1] + 4)
+    s.hold()
+    s.step("wait_held")
+    s.step("enable 1")
+    s.step("go")
+    s.job(KIND_NORMAL, short, antennas_min, 5)
+
     # Reset in mid-frame with the source left running; software then waits
     # for the frame boundary and enables the stream again
     s.job(KIND_RESET, shapes[1], antennas_min, 1, arg=shapes[1] * 2 + 7)
@@ -351,6 +383,15 @@ def build_scenario(lanes, rng, big, contexts):
         s.pair(PAIR_END_MIDFRAME, shapes[1], (antennas_min, antennas_min), (3, 3), 2,
                arg=shapes[1] * antennas_min - 1)
 
+        # The stream is disabled while both fills run, and while the second
+        # job takes its frame after the first has finished its own
+        for arg in (2 * short + 3, short * (antennas_min + 5) + 3):
+            s.pair(PAIR_DISABLE, short, (antennas_min, antennas_min + 6), (4, 1), 1, arg=arg)
+            s.hold()
+            s.step("wait_held")
+            s.step("enable 1")
+            s.step("go")
+
     # Cell-free jobs: B frames each in AP order, drops of B frames for a
     # failed descriptor, a failure in the third frame, a job that waits for
     # its banks with its frame offered, and two jobs in two contexts
@@ -366,6 +407,15 @@ def build_scenario(lanes, rng, big, contexts):
         s.cell_free(CF_BANK_WAIT, short, (antennas_min, antennas_min + 1), arg=60)
         s.cell_free(CF_TWO, short, (antennas_min, antennas_min + 1))
         s.step("idle 30")
+
+        # The stream is disabled between the frames of a cell-free job
+        s.cell_free(CF_DISABLE_BETWEEN, short, (antennas_min, antennas_min + 1, antennas_min),
+                    arg=1)
+        s.hold()
+        s.step("wait_held")
+        s.step("enable 1")
+        s.step("go")
+        s.job(KIND_NORMAL, short, antennas_min, 6)
 
     # The largest frames
     if big:

@@ -14,6 +14,7 @@ module tb_stream;
   localparam int KIND_DISABLED = 3;
   localparam int KIND_FLUSH_SCALE = 4;
   localparam int KIND_RESET = 5;
+  localparam int KIND_DISABLE_FRAME = 6;
   localparam int RESULT_DONE = 0;
   localparam int RESULT_STREAM_ERROR = 1;
   localparam int RESULT_NONE = 2;
@@ -424,7 +425,14 @@ module tb_stream;
     end
   end
 
-  // Port and hand-off monitors
+  // Port and hand-off monitors. A sample follows its beat by a cycle, so it
+  // is checked against the enable of the cycle its beat was taken in.
+  logic take_enabled_q = 1'b0;
+
+  always @(posedge clk) begin
+    take_enabled_q <= stream_enable;
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       if (port_wanted) begin
@@ -442,7 +450,7 @@ module tb_stream;
         ready_low[cycle] = 1'b1;
       end
       if (sample_valid && !pair_mode) begin
-        if (!job_filling || !stream_enable) begin
+        if (!job_filling || !take_enabled_q) begin
           tb_fail("sample taken outside an enabled fill");
         end
         // No bubble between two takes of the job, which came a cycle earlier
@@ -648,6 +656,27 @@ module tb_stream;
         block_reset();
         return;
       end
+      KIND_DISABLE_FRAME: begin
+        int samples;
+        wait_samples(arg, "disable");
+        if (fill_error_seen) begin
+          tb_fail("stream error before the stream was disabled");
+        end
+        stream_enable <= 1'b0;
+        wait_cycles(3);
+        checks++;
+        samples = job_samples;
+        if (!fill_error_seen || fill_done_seen) begin
+          tb_fail($sformatf("stream disabled in mid-frame: fill done %0d, error %0d, expected a stream error",
+                            fill_done_seen, fill_error_seen));
+        end
+        pulse_job_flush();
+        wait_cycles(20);
+        if (job_samples != samples || samples > arg + 2 || fill_done_seen) begin
+          tb_fail($sformatf("%0d samples, %0d three cycles after the stream was disabled, fill done %0d",
+                            job_samples, samples, fill_done_seen));
+        end
+      end
       default: tb_fail($sformatf("job kind %0d", kind));
     endcase
     finish_job(passes);
@@ -658,6 +687,7 @@ module tb_stream;
   localparam int PAIR_BOTH = 0;
   localparam int PAIR_END_BEFORE = 1;
   localparam int PAIR_END_MIDFRAME = 2;
+  localparam int PAIR_DISABLE = 3;
 
   int     pair_job[2];
   int     pair_samples[2];
@@ -752,6 +782,72 @@ module tb_stream;
     job_end    <= '0;
   endtask
 
+  // The stream is disabled after ARG samples of both frames. Every fill
+  // still running ends with a stream error, which the job controller turns
+  // into a flush and the job's end; a first job whose frame was complete
+  // finishes its fill.
+  task automatic run_pair_disable(int rows, int antennas0, int arg);
+    int waited;
+    bit expect_error[2];
+    int samples[2];
+    expect_error[0] = arg < rows * antennas0;
+    expect_error[1] = 1'b1;
+    waited = 0;
+    while (pair_samples[0] + pair_samples[1] < arg && waited < RESULT_TIMEOUT) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (pair_error[0] || pair_error[1]) begin
+      tb_fail("stream error before the stream was disabled");
+    end
+    stream_enable <= 1'b0;
+    wait_cycles(3);
+    checks++;
+    for (int c = 0; c < 2; c++) begin
+      samples[c] = pair_samples[c];
+      if (pair_error[c] != expect_error[c]) begin
+        tb_fail($sformatf("stream disabled after %0d samples: context %0d error %0d, expected %0d",
+                          arg, c, pair_error[c], expect_error[c]));
+      end
+    end
+
+    for (int c = 0; c < 2; c++) begin
+      if (expect_error[c]) begin
+        pulse_context(c, 1'b0, 1'b1, 1'b0);
+      end
+    end
+    wait_cycles(4);
+    for (int c = 0; c < 2; c++) begin
+      if (expect_error[c]) begin
+        pulse_context(c, 1'b0, 1'b0, 1'b1);
+      end
+    end
+    if (!expect_error[0]) begin
+      waited = 0;
+      while (!pair_done[0] && waited < RESULT_TIMEOUT) begin
+        @(posedge clk);
+        waited++;
+      end
+      checks++;
+      if (!pair_done[0] || pair_samples[0] != rows * antennas0) begin
+        tb_fail($sformatf("context 0: fill done %0d after %0d samples, expected %0d",
+                          pair_done[0], pair_samples[0], rows * antennas0));
+      end
+      pulse_context(0, 1'b0, 1'b0, 1'b1);
+    end
+
+    wait_cycles(20);
+    checks++;
+    for (int c = 0; c < 2; c++) begin
+      if (expect_error[c] && (pair_done[c] || pair_samples[c] != samples[c])) begin
+        tb_fail($sformatf("context %0d: fill done %0d, %0d samples after its stream error", c,
+                          pair_done[c], pair_samples[c] - samples[c]));
+      end
+    end
+    pair_mode = 1'b0;
+    job_filled = 1'b0;
+  endtask
+
   task automatic run_pair(int job, int kind, int rows, int antennas0, int shift0, int antennas1,
                           int shift1, int drops, int arg);
     int waited;
@@ -807,6 +903,9 @@ module tb_stream;
       pulse_context(0, 1'b0, 1'b1, 1'b0);
       wait_cycles(4);
       pulse_context(0, 1'b0, 1'b0, 1'b1);
+    end else if (kind == PAIR_DISABLE) begin
+      run_pair_disable(rows, antennas0, arg);
+      return;
     end
 
     waited = 0;
@@ -854,6 +953,7 @@ module tb_stream;
   localparam int CF_FAIL_THIRD = 2;
   localparam int CF_BANK_WAIT = 3;
   localparam int CF_TWO = 4;
+  localparam int CF_DISABLE_BETWEEN = 5;
 
   // Job parameters of a cell-free job of frames AP 0 to frames - 1; the
   // descriptor's own antenna count and shift must not be used
@@ -948,6 +1048,47 @@ module tb_stream;
         tb_fail("no beat offered while the job waited for its banks");
       end
       banks_held[0] <= 1'b1;
+    end
+
+    // The stream is disabled while the source waits after frame ARG - 1.
+    // The job still fills, so it ends with a stream error, and its later
+    // frames are dropped once the source goes on.
+    if (kind == CF_DISABLE_BETWEEN) begin
+      int samples;
+      waited = 0;
+      while (!(source_at_hold && (cf_frame[0] == arg)) && waited < RESULT_TIMEOUT) begin
+        @(posedge clk);
+        waited++;
+      end
+      checks++;
+      if (!source_at_hold || (cf_frame[0] != arg) || !frame_open || pair_error[0]
+          || pair_done[0]) begin
+        tb_fail($sformatf("between frames: at hold %0d, frame %0d, open %0d, error %0d, done %0d",
+                          source_at_hold, cf_frame[0], frame_open, pair_error[0],
+                          pair_done[0]));
+      end
+      stream_enable <= 1'b0;
+      wait_cycles(3);
+      checks++;
+      if (!pair_error[0] || pair_done[0]) begin
+        tb_fail($sformatf("stream disabled between frames: done %0d, error %0d, expected a stream error",
+                          pair_done[0], pair_error[0]));
+      end
+      pulse_context(0, 1'b0, 1'b1, 1'b0);
+      wait_cycles(4);
+      pulse_context(0, 1'b0, 1'b0, 1'b1);
+      samples = pair_samples[0];
+      source_releases++;
+      wait_cycles(20);
+      checks++;
+      if (pair_done[0] || (pair_samples[0] != samples)) begin
+        tb_fail($sformatf("failed job: done %0d, %0d samples after its stream error",
+                          pair_done[0], pair_samples[0] - samples));
+      end
+      pair_mode = 1'b0;
+      cf_mode = 1'b0;
+      job_filled = 1'b0;
+      return;
     end
 
     // A failure in the third frame: the rest of it and every later frame

@@ -131,7 +131,13 @@ tb_stream              stream front end and builder: every shift, back-to-back
                        tlast is dropped; two contexts with none, one and two
                        dropped frames between their frames, and the first
                        job ending before or inside its frame while the
-                       second waits
+                       second waits; STREAM_ENABLE cleared in mid-frame of
+                       one job, while both contexts fill, while the second
+                       job takes its frame after the first ended, and
+                       between a cell-free job's frames, each fill ending
+                       with a stream error and the next job taking its own
+                       frame (also at one context, run
+                       ``stream_16_one_context``)
 =====================  ========================================================
 
 Formal proofs
@@ -259,8 +265,13 @@ takes six to eight minutes on a loaded machine.
    * - Two contexts: tready low in reset and while no job holds a frame, high while a frame flows to a context with room; each context owns at most one entry, the older owner is at the head, the drop count follows the drops pushed, the flushes and ends of jobs and the dropped tlasts; a flushed job owns no entry from the next cycle, and the flush or end of one job leaves the frame flowing to the other in place (task two_end); a beat is taken only for the head owner, and a dropped frame feeds no context
      - dmn_stream_rx
      - 16-lane build, L 1 to 16, M 1 to 256
-     - smtbmc yices, k-induction of depth 6
-     - unbounded
+     - smtbmc bitwuzla, bounded
+     - 7 cycles from reset
+   * - One and two contexts: a fill that is running while STREAM_ENABLE is 0 and whose job is not flushed ends, with its fill error in the next cycle (``disabled_fill_ends`` in all three tasks)
+     - dmn_stream_rx
+     - 16-lane build, L 1 to 16, M 1 to 256
+     - as the two rows above
+     - unbounded at one context, 7 cycles at two
 
 With two contexts the engines have harnesses of their own
 (``dmn_axi_dma_rd_contexts`` and ``dmn_axi_dma_wr_contexts``). Each request
@@ -430,7 +441,15 @@ sample bit-exact       K = 64 at L = 16 with several seeds and shifts, one from
 frames                 parameter error followed by a good job; abort with the
                        stream stalled, before the fill and with an idle period
                        of 10,000 cycles; early and missing tlast, a job queued
-                       while the stream is disabled, then realignment; reset
+                       while the stream is disabled, then realignment;
+                       STREAM_ENABLE cleared by a CTRL write before the
+                       first beat, in mid-frame and near the last beat, with
+                       the source paused or sending, at one context
+                       (``sample_stream_clear_*_one_context``), and a job
+                       queued behind an early tlast at one context
+                       (``sample_early_tlast_queued_one_context``), each
+                       such job ending with STREAM_ERROR and the next job
+                       bit-exact after realignment; reset
                        in mid-frame with the source running; a beat and an
                        APB access in the first cycle after reset; no bubble at
                        L = 8 and 32; two frames owed while the source is held
@@ -686,6 +705,23 @@ early halt clear       ``ctx_early_clear_job0`` and ``_job1``: three jobs on
                        at 0). After a clear and CTRL.ENABLE the third job
                        must match the model in queue slot 0. In ``_job0``
                        context 0 fails, in ``_job1`` context 1.
+halt clear sweep       ``halt_clear_sweep``: a job that fails its check (a
+                       sweep limit of 0) with rings of 8, whose completion
+                       write gets SLVERR. A full write of ERROR = 0x1 has its
+                       access phase on each cycle from 4 before to 12 after
+                       the response's BVALID and BREADY cycle, one run an
+                       offset with a reset between runs. Right after the
+                       clear and 200 cycles later ERROR.HALT, STATUS.HALTED,
+                       PHASE and CTRL.ENABLE must show the halt untouched
+                       (1, 1, 9, 0) or ended as a whole (0, 0, 0, 0), never
+                       a mix, with INT_STATUS.ERROR and irq as the chapter
+                       gives them, no halt left by a clear before the
+                       response, and at least one offset that releases.
+                       After the recovery the next job must match the model
+                       in queue slot 0. ``_swept`` fails a job that ran a
+                       sweep, ``_other`` halts with a job sweeping in the
+                       other context, which must write no entry, and
+                       ``_one_context`` runs on the one-context build.
 =====================  ========================================================
 
 Sample top with two job contexts
@@ -846,6 +882,27 @@ test                              case
                                   write fails (``a_b``), or with B's write failing
                                   while A sweeps (``b_a``). The stopped job's Σ_y
                                   must be whole and equal to the model's.
+``sample_ctx_error_next_*``       A's frame has the wrong length and B, on the same
+                                  set in the other context, takes the frame behind
+                                  it, so A's completion clears STREAM_ENABLE while
+                                  B is in mid-frame (after 5, 25, 3 and 170 of B's
+                                  beats in ``_last``, ``_mid_antenna``, ``_gap``
+                                  and ``_slow_entry``, with the source holding B's
+                                  frame in ``_held``, and the reported case at
+                                  K = 256, L = 32 on the full build in ``_l32``).
+                                  B must end with STREAM_ERROR and free its
+                                  context, with CTRL = 1, ERROR.STREAM set and
+                                  STATUS.BUSY and both CTX_STATUS words 0, and C
+                                  must match the model after the stream is set
+                                  again at a frame boundary.
+``sample_ctx_stream_off_*``       A CTRL write of 1 (STREAM_ENABLE cleared) while A
+                                  takes its frame and B waits for its own in the
+                                  other context, at three beats of A's frame with
+                                  the source held (``_held``) or sending
+                                  (``_flowing``). Both must end with STREAM_ERROR,
+                                  and C must match the model afterwards.
+``sample_halt_clear_sweep``,      ``halt_clear_sweep`` and ``_other`` in the sample
+``_other``                        top.
 ================================  ==================================================
 
 ``make random-long`` runs two longer streams of the same kind
@@ -989,6 +1046,14 @@ or the one that was given it.
      - smtbmc, induction
      - ``job_ends_in_bound``, ``completion_once``, ``halt_after_issue``,
        ``queued_head_bound``
+   * - ERROR.HALT is set only while the context is halted and STATUS.HALTED
+       reads 1, and a halt is released only in the cycle after a write that
+       cleared a set ERROR.HALT (task ``halt``).
+     - job controller and register file
+     - as above
+     - abc pdr
+     - ``error_halt_while_halted``, ``release_after_clear``
+       (``dmn_halt_checker``, bound to the core at both contexts)
    * - With two contexts, one context at a time owns the fetch unit and
        requests descriptors, in ring order, and no descriptor is granted or
        requested while a checked job waits for its set. A context requests
@@ -1556,6 +1621,15 @@ sample top (rows E2 and E3)    ``sample_cellfree_*``: one to four frames, the
                                aborts at the pending point and in the scan, and
                                random two-context streams, each with a B = 1
                                line where the case allows one
+stream disabled (sample top)   ``sample_cellfree_clear_between_frames`` (a CTRL
+                               write clears STREAM_ENABLE after frame 0 of a
+                               two-AP job, with the source paused),
+                               ``sample_cellfree_clear_in_frame1`` (100 beats
+                               into frame 1 of a two-AP job sending and a
+                               three-AP job paused): the job must end with
+                               STREAM_ERROR and release its banks, and a B = 4
+                               job and an ordinary job must then match the
+                               model
 =============================  ==================================================
 
 The abort tests ``cellfree_abort_sweep``, ``cellfree_ctx_abort_pending`` and

@@ -33,6 +33,10 @@ export PLACE_DENSITY = 0.60
 # Timing repair works on every failing endpoint, not only the worst share
 export TNS_END_PERCENT = 100
 
+# Hold is repaired to 20 ps above zero. Without a margin, the routed skew
+# inside the engine's gated clock tree left a hold path 6.1 ps short at BC.
+export HOLD_SLACK_MARGIN = 20
+
 # The final report gives the worst slacks over both corners; this adds them
 # corner by corner
 export POST_FINAL_REPORT_TCL = $(DMN_ROOT)/syn/corner_slack.tcl

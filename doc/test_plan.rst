@@ -1873,6 +1873,10 @@ point                              covariance top                    sample top
 ``cover_early_tlast``              (not in this top)                 sample_early_tlast
 ``cover_missing_tlast``            (not in this top)                 sample_missing_tlast
 ``cover_fill_disabled``            (not in this top)                 sample_early_tlast
+``cover_running_disabled``         (not in this top)                 sample_ctx_error_next_last
+``cover_between_frames_disabled``  (not in this top)                 sample_cellfree_clear_between_frames
+``cover_clear_before_bit``         halt_clear_sweep                  sample_halt_clear_sweep
+``cover_release``                  completion_error                  sample_completion_error
 ``cover_gate_ctrl_open``           gate_wake                         gate_wake_sample
 ``cover_gate_ctrl_close``          gate_close                        gate_wake_sample
 ``cover_gate_dma_open``            gate_wake                         gate_wake_sample
@@ -2402,6 +2406,21 @@ together with ``make mutants MUTANTS="M109 ... M122" MUTANT_JOBS=2`` and all
 fourteen were killed, in 70 s. No row of the two draws needed a new test, a
 proof or a waiver, and the table's waivers stay at M08 and M57 (whose line
 is gone). The other rows of the table were not run again.
+
+Draw on the disabled stream and the halt clear
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The mends of a fill that runs when STREAM_ENABLE falls and of the halt
+clear changed three lines. The draw (``--since 45d5f63``, seed in the
+table's comment line) found one of them eligible, the register file's
+halt-clear pulse, and M147 turns its ``&&`` into ``||``, so that a set
+ERROR.HALT releases the halt without any clear. ``halt_clear_sweep`` kills it
+through the halt checker's ``release_after_clear`` (``make mutants
+MUTANTS="M147 M60"``, 42 s), and M60 on the same register's reset line was
+proved equivalent again by eqy. The two changed lines of the stream front
+end are parts of statements that the draw does not take, so no row covers
+them. The front end's checker, proof and unit bench fail on their absence
+instead, as the commit that added each check records.
 
 CI time
 -------

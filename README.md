@@ -189,7 +189,7 @@ formatted with Verible's formatter and the flags in
 | operand isolation, L = 32 (full build) | lanes beyond L hold their operands | no operand register of the 96 absent lanes changes over a whole job | `make test` (isolation_l32) |
 | synthesis, full size, slow corner, covariance top, two contexts, several signatures per user | 360 MHz | worst slack +365 ps with ideal clocks (the synthesis tool times with ideal clocks only; the six clock gates, all the kit's ICGx1 cell, are in the netlist), on the path from apb_psel to apb_pslverr; period 1,791 ps by its layout estimate with a clock tree, set by the path from the captured APB address to PRDATA; 3,418,608 cells, 375,033 registers, 591,182 µm², peak memory 10.4 GB. Measured before the ID register was set to 1.2, the only RTL change since. Release 1.1 gave +365 ps, 1,817 ps, 3,425,608 cells, 372,730 registers and 591,819 µm² | `make synth` |
 | synthesis, full size, slow corner, sample top, two contexts, several signatures per user, registered stream port | 360 MHz | worst slack +414 ps with ideal clocks, on the path from apb_psel to apb_pslverr; period 1,922 ps by the layout estimate, set by the stream front end's path from its owner queue to the tail drop count; 3,399,809 cells, 372,434 registers, 589,656 µm², peak memory 10.0 GB. Measured before the ID register was set to 1.2, as above. Release 1.1, with the stream port unregistered, gave +53 ps on the path from the smp_tlast input to the tail drop count and 2,037 ps set by smp_tready, 3,357,374 cells, 370,061 registers and 589,162 µm² | `make synth-sample` |
-| deliberate one-line test bugs (mutants), 146 rows | every scored row killed by its test, proved equivalent by eqy or mcy, or one of at most two waived | 99 scored: 90 killed, 8 proved equivalent by eqy (M47, M58, M60, M86, M87, M89, M91, M105), 1 waived (M08); 20 rows whose line is gone with later changes and 3 whose copy does not build are not scored (M57, the table's second waiver, is among the lines gone). The draws for several signatures per user (M109 to M116) and the registered stream port (M117 to M122) are all killed. The whole table ran in 1,067 s, four rows at a time, in a whole CI run (`.ci/run` on a clean clone) of commit 69d3bce. The draw on the cell-free lines (M123 to M146, 13 of them in control logic) and M20, moved with the combining, were run by row on the cell-free RTL: all 25 killed, M129 and M133 only after the two checker rules of the test plan were added. With the banks 27 rows have lost their lines (M01, M15, M80 and M85 among them) and are not scored | `make mutants` |
+| deliberate one-line test bugs (mutants), 147 rows | every scored row killed by its test, proved equivalent by eqy or mcy, or one of at most two waived | 99 scored: 90 killed, 8 proved equivalent by eqy (M47, M58, M60, M86, M87, M89, M91, M105), 1 waived (M08); 20 rows whose line is gone with later changes and 3 whose copy does not build are not scored (M57, the table's second waiver, is among the lines gone). The draws for several signatures per user (M109 to M116) and the registered stream port (M117 to M122) are all killed. The whole table ran in 1,067 s, four rows at a time, in a whole CI run (`.ci/run` on a clean clone) of commit 69d3bce. The draw on the cell-free lines (M123 to M146, 13 of them in control logic) and M20, moved with the combining, were run by row on the cell-free RTL: all 25 killed, M129 and M133 only after the two checker rules of the test plan were added. With the banks 27 rows have lost their lines (M01, M15, M80 and M85 among them) and are not scored. M147, the one eligible line of the draw on the lines changed for a disabled stream and the halt clear, is killed by `halt_clear_sweep` through the halt checker, run by row with M60, which eqy again proved equivalent | `make mutants` |
 | formal proofs at small sizes | every task proved | 81 tasks, all passed in 3,403 s in a whole CI run of commit af71d45 on a loaded machine (release 1.2: 79 tasks in 1,170 s). The cell-free changes left several tasks bounded, listed in the known issues; the rest of this cell describes release 1.2's set. Unbounded: the FIFO, burst queue, arbiter, DMA request cut, DMA bus rules (at one context and at two), the DMA engines' delivery to their clients and to the W channel (one context) and their charge of each response to its context (two), stream front end (the owed count at one context, the owner queue at two), sequencer with its grants, pass arbiter (no overlapping passes, a granted pass inside the source window, turns), job controller with the register file at one context (order, queue, abort, and exactly one completion or halt for every fetched descriptor within 16N + 2 cycles when every wait of its surroundings ends within N, at N = 2, 4 and 6) and at two (fetch rules, aborts, completion or halt within 49N + 34 cycles at N = 2, 6 and 10, the set-change ring at N = 2), power controller, covariance builder, the datapath's context isolation (writes and reads), the stream port register (no beat lost, duplicated or reordered, smp_tready low in reset) and the list scan at K = 16 (control, order, counts and flush at S = 1 to 8, and each entry at S = 1 and 2). The list scan's entries at S = 4 and 8 are proved by k-induction of depth 24 only for surroundings that pop the list FIFO at least every other cycle while it holds entries, and with free pops every S is checked to 30 cycles from reset. Bounded: the read engine's last flag to 14 cycles, the DMA engines' delivery at two contexts to 13 cycles (read) and 11 (write), three covariance-builder properties to 18 cycles and the builder with the pass arbiter to 24 cycles. Twelve cover tasks | `make formal` |
 | line and branch coverage of the RTL (rtl/ without the macro models), small build under Verilator, and the cover points of the bound checkers | at least 90% of lines and 90% of branches in each top; every cover point hit | covariance top: 94.8% of lines (3,109 of 3,281) and 92.0% of branches (1,337 of 1,454); sample top: 94.3% (3,220 of 3,413) and 91.2% (1,368 of 1,500); nine units below 90% in one top or both, for the reason below the table; all 119 cover points of the covariance top and all 149 of the sample top hit; whole CI run of commit af71d45 (release 1.2 gave 98.9% and 97.0%, 99.1% and 97.2%) | `make coverage` |
 | layout, covariance top, small build, two contexts | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corner, 360 MHz | met: 692,602 of 692,602 nets routed, no DRC violation; WC setup +171.9 ps, hold +45.4 ps; BC setup +424.0 ps, hold +10.3 ps; 632,254 standard cells and 26 macros, 104,228 µm² of cells, 42.6% of a 246,884 µm² die; release RTL (commit 3666e7d), one attempt | `make pnr` |
@@ -295,8 +295,30 @@ Each item is listed with its reason. None of them fails CI.
   not rerun after the banks were added, so their figures above belong to
   release 1.2's RTL. The four banks take the Σ⁻¹ memory from 148 to 296
   macros at full size.
-- The coverage plan has no cell-free runs yet, so the per-file figures of
-  the cell-free units (the β loader, the job fetch's AP table checks, the
+- The halt's agreement with ERROR.HALT (the bit set only while every
+  context is halted, a release only after a write that cleared the set bit)
+  is proved at one context only (`make formal`, task `halt` of the job
+  controller with the register file). The two-context proof of the job
+  controller has no register file, so at two contexts the rule is checked
+  by the halt checker in simulation only. STATUS.HALTED reads 1 one cycle
+  before ERROR.HALT is set, and one cycle after a clear has cleared the bit.
+  An APB read cannot act on either cycle, so software sees them agree.
+- The halt clear sweeps (`halt_clear_sweep*`) accept either outcome at every
+  offset after the response and require at least one release, but do not
+  pin the offset at which the clear starts to act. The sample top's sweep
+  with a job in the other context (`sample_halt_clear_sweep_other`) halts
+  before that job's drain reaches the clear, so a clear during the other
+  context's drain is covered by `ctx_early_clear_*` only.
+- `sample_early_tlast_queued_one_context` passes on the RTL before the
+  running-fill mend too: with one context the second job is fetched after
+  the first one's completion, so it starts its fill with STREAM_ENABLE
+  already clear. It checks that rule, not the mend. The two-context tests of
+  a disabled stream always have the failing job in context 0, and they read
+  STATUS.BUSY and the context status some 8 cycles after the entry, not on
+  an exact cycle.
+- The coverage plan has one cell-free run only
+  (`sample_cellfree_clear_between_frames`, for its cover point), so the
+  per-file figures of the cell-free units (the β loader, the job fetch's AP table checks, the
   sequencer's cluster states) come only from the ordinary runs.
 - Proofs weakened by the cell-free changes, each with its reason in its
   task file: the stream front end's two-context tasks are bounded checks of

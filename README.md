@@ -20,9 +20,10 @@ with the revision in bits 7:0 (major 1, minor 2).
 
 Cell-free combining, the detection of one population of users from the
 covariances of up to four access points, is built for release 1.3 in both
-tops and passes its tests bit-exact. The release's closure runs are still
-to come: full-size synthesis, layout and netlist runs on the banked RTL,
-and the 100-trial detection figures. The ID register still reads release
+tops and passes its tests bit-exact. The small build has been laid out and
+its netlists checked on the banked RTL, with one hold miss in the
+covariance top, and the release's other closure runs are still to come:
+full-size synthesis and the 100-trial detection figures. The ID register still reads release
 1.2 until then. The results table below
 gives each figure with the make target and code that measured it, and the
 known issues list what was not run.
@@ -192,8 +193,8 @@ formatted with Verible's formatter and the flags in
 | deliberate one-line test bugs (mutants), 147 rows | every scored row killed by its test, proved equivalent by eqy or mcy, or one of at most two waived | 99 scored: 90 killed, 8 proved equivalent by eqy (M47, M58, M60, M86, M87, M89, M91, M105), 1 waived (M08); 20 rows whose line is gone with later changes and 3 whose copy does not build are not scored (M57, the table's second waiver, is among the lines gone). The draws for several signatures per user (M109 to M116) and the registered stream port (M117 to M122) are all killed. The whole table ran in 1,067 s, four rows at a time, in a whole CI run (`.ci/run` on a clean clone) of commit 69d3bce. The draw on the cell-free lines (M123 to M146, 13 of them in control logic) and M20, moved with the combining, were run by row on the cell-free RTL: all 25 killed, M129 and M133 only after the two checker rules of the test plan were added. With the banks 27 rows have lost their lines (M01, M15, M80 and M85 among them) and are not scored. M147, the one eligible line of the draw on the lines changed for a disabled stream and the halt clear, is killed by `halt_clear_sweep` through the halt checker, run by row with M60, which eqy again proved equivalent | `make mutants` |
 | formal proofs at small sizes | every task proved | 81 tasks, all passed in 3,403 s in a whole CI run of commit af71d45 on a loaded machine (release 1.2: 79 tasks in 1,170 s). The cell-free changes left several tasks bounded, listed in the known issues; the rest of this cell describes release 1.2's set. Unbounded: the FIFO, burst queue, arbiter, DMA request cut, DMA bus rules (at one context and at two), the DMA engines' delivery to their clients and to the W channel (one context) and their charge of each response to its context (two), stream front end (the owed count at one context, the owner queue at two), sequencer with its grants, pass arbiter (no overlapping passes, a granted pass inside the source window, turns), job controller with the register file at one context (order, queue, abort, and exactly one completion or halt for every fetched descriptor within 16N + 2 cycles when every wait of its surroundings ends within N, at N = 2, 4 and 6) and at two (fetch rules, aborts, completion or halt within 49N + 34 cycles at N = 2, 6 and 10, the set-change ring at N = 2), power controller, covariance builder, the datapath's context isolation (writes and reads), the stream port register (no beat lost, duplicated or reordered, smp_tready low in reset) and the list scan at K = 16 (control, order, counts and flush at S = 1 to 8, and each entry at S = 1 and 2). The list scan's entries at S = 4 and 8 are proved by k-induction of depth 24 only for surroundings that pop the list FIFO at least every other cycle while it holds entries, and with free pops every S is checked to 30 cycles from reset. Bounded: the read engine's last flag to 14 cycles, the DMA engines' delivery at two contexts to 13 cycles (read) and 11 (write), three covariance-builder properties to 18 cycles and the builder with the pass arbiter to 24 cycles. Twelve cover tasks | `make formal` |
 | line and branch coverage of the RTL (rtl/ without the macro models), small build under Verilator, and the cover points of the bound checkers | at least 90% of lines and 90% of branches in each top; every cover point hit | covariance top: 94.8% of lines (3,109 of 3,281) and 92.0% of branches (1,337 of 1,454); sample top: 94.3% (3,220 of 3,413) and 91.2% (1,368 of 1,500); nine units below 90% in one top or both, for the reason below the table; all 119 cover points of the covariance top and all 149 of the sample top hit; whole CI run of commit af71d45 (release 1.2 gave 98.9% and 97.0%, 99.1% and 97.2%) | `make coverage` |
-| layout, covariance top, small build, two contexts | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corner, 360 MHz | met: 692,602 of 692,602 nets routed, no DRC violation; WC setup +171.9 ps, hold +45.4 ps; BC setup +424.0 ps, hold +10.3 ps; 632,254 standard cells and 26 macros, 104,228 µm² of cells, 42.6% of a 246,884 µm² die; release RTL (commit 3666e7d), one attempt | `make pnr` |
-| layout, sample top, small build, two contexts | as above | met: 686,870 of 686,870 nets routed, no DRC violation; WC setup +88.3 ps, hold +44.1 ps; BC setup +438.7 ps, hold +10.3 ps; 630,504 standard cells and 26 macros, 102,599 µm² of cells, 42.9% of a 241,540 µm² die; release RTL (commit 3666e7d). The first run was stopped by the machine running out of memory during detailed routing, and the second run of the same netlist met every target. Release 1.1's worst path, from smp_tvalid at +0.3 ps, is gone with the registered port | `make pnr` |
+| layout, covariance top, small build, two contexts | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corner, 360 MHz | missed at BC hold by 6.1 ps, the best of two attempts: 841,583 of 841,583 nets routed, no DRC violation; WC setup +115.3 ps, hold +8.8 ps; BC setup +441.3 ps, hold −6.1 ps (a token payload path inside the engine's gated clock tree); 773,862 standard cells and 34 macros, 141,743 µm² of cells, 42.3% of a 337,835 µm² die; RTL of commit ebe1d2a, configuration before the hold margin. The second attempt, with the 20 ps hold margin of commit 3595a18, did not finish (known issues) | `make pnr` |
+| layout, sample top, small build, two contexts | as above | met: 832,978 of 832,978 nets routed, no DRC violation; WC setup +80.6 ps, hold +50.4 ps; BC setup +434.3 ps, hold +6.5 ps; 764,225 standard cells and 34 macros, 139,664 µm² of cells, 42.4% of a 331,861 µm² die; RTL of commit ebe1d2a with the configuration of commit 3595a18. The run's final report was made again after the disk had filled while it wrote the parasitics. The attempt before the hold margin also met every target (BC hold +5.6 ps) | `make pnr` |
 | synthesized netlists, one bit-exact test each | pass | pass, two jobs of one set at different signatures per user sweeping together in the two contexts, each job's completion, list (data values, counts and second γ̂ included) and records equal to the model's: `ctx_port_pair_sigs_k64_l16` (covariance top, S = 2 and 8, 14,062 cycles) and `sample_ctx_port_pair_sigs_l16` (sample top, S = 8 and 2, 14,221 cycles), release RTL | `make gate` |
 | netlists out of reset from unknown state | PREADY, PSLVERR, every AXI VALID and READY, smp_tready and irq known | known in all 1,863 checks of each synthesized and each routed netlist of both tops, release RTL | `make gate` |
 | routed netlists equal to the RTL | proved | proved on both tops, unit by unit: the top's own logic with the kept units as black boxes, each kept unit against its RTL (the scalar element and the row broadcast unit with hints from a second build of each in place), and the routed netlist against the synthesized one. All 50 jobs of the covariance top and all 51 of the sample top proved as `make gate` runs them, the longest in 35 s; release RTL | `make gate` |
@@ -290,11 +291,20 @@ Each item is listed with its reason. None of them fails CI.
   scanned on 4 trials only, so a width is judged on 19 double-model errors
   and the smallest widths found are not design values. The weight ω was not
   scanned, because every ω of the default scenario is 1.0.
-- Full-size synthesis, layout, netlist runs and the full-size jobs of
-  release 1.2 (`make synth`, `make pnr`, `make gate`, `make fullsize`) were
-  not rerun after the banks were added, so their figures above belong to
-  release 1.2's RTL. The four banks take the Σ⁻¹ memory from 148 to 296
-  macros at full size.
+- Full-size synthesis and the full-size jobs of release 1.2 (`make synth`,
+  `make fullsize`) were not rerun after the banks were added, so their
+  figures above belong to release 1.2's RTL. The four banks take the Σ⁻¹
+  memory from 148 to 296 macros at full size.
+- The covariance top's layout misses hold at the fast corner by 6.1 ps
+  (`make pnr`, RTL of commit ebe1d2a), on a short path between two token
+  payload registers inside the engine's gated clock tree. Every other
+  layout target is met in both tops. The 20 ps hold margin of commit
+  3595a18 brought the sample top from +5.6 to +6.5 ps, but its covariance
+  run did not finish: the disk filled during clock tree synthesis, and the
+  run resumed from the placed design was stopped in hold repair for lack of
+  time. `make gate-dmn_top_covariance` exited 0 on the first layout, whose
+  per-job figures were lost with its build folder, deleted to free the
+  disk.
 - The halt's agreement with ERROR.HALT (the bit set only while every
   context is halted, a release only after a write that cleared the set bit)
   is proved at one context only (`make formal`, task `halt` of the job

@@ -190,14 +190,14 @@ formatted with Verible's formatter and the flags in
 | operand isolation, L = 32 (full build) | lanes beyond L hold their operands | no operand register of the 96 absent lanes changes over a whole job | `make test` (isolation_l32) |
 | synthesis, full size, slow corner, covariance top, two contexts, several signatures per user | 360 MHz | worst slack +365 ps with ideal clocks (the synthesis tool times with ideal clocks only; the six clock gates, all the kit's ICGx1 cell, are in the netlist), on the path from apb_psel to apb_pslverr; period 1,791 ps by its layout estimate with a clock tree, set by the path from the captured APB address to PRDATA; 3,418,608 cells, 375,033 registers, 591,182 µm², peak memory 10.4 GB. Measured before the ID register was set to 1.2, the only RTL change since. Release 1.1 gave +365 ps, 1,817 ps, 3,425,608 cells, 372,730 registers and 591,819 µm² | `make synth` |
 | synthesis, full size, slow corner, sample top, two contexts, several signatures per user, registered stream port | 360 MHz | worst slack +414 ps with ideal clocks, on the path from apb_psel to apb_pslverr; period 1,922 ps by the layout estimate, set by the stream front end's path from its owner queue to the tail drop count; 3,399,809 cells, 372,434 registers, 589,656 µm², peak memory 10.0 GB. Measured before the ID register was set to 1.2, as above. Release 1.1, with the stream port unregistered, gave +53 ps on the path from the smp_tlast input to the tail drop count and 2,037 ps set by smp_tready, 3,357,374 cells, 370,061 registers and 589,162 µm² | `make synth-sample` |
-| deliberate one-line test bugs (mutants), 147 rows | every scored row killed by its test, proved equivalent by eqy or mcy, or one of at most two waived | 99 scored: 90 killed, 8 proved equivalent by eqy (M47, M58, M60, M86, M87, M89, M91, M105), 1 waived (M08); 20 rows whose line is gone with later changes and 3 whose copy does not build are not scored (M57, the table's second waiver, is among the lines gone). The draws for several signatures per user (M109 to M116) and the registered stream port (M117 to M122) are all killed. The whole table ran in 1,067 s, four rows at a time, in a whole CI run (`.ci/run` on a clean clone) of commit 69d3bce. The draw on the cell-free lines (M123 to M146, 13 of them in control logic) and M20, moved with the combining, were run by row on the cell-free RTL: all 25 killed, M129 and M133 only after the two checker rules of the test plan were added. With the banks 27 rows have lost their lines (M01, M15, M80 and M85 among them) and are not scored. M147, the one eligible line of the draw on the lines changed for a disabled stream and the halt clear, is killed by `halt_clear_sweep` through the halt checker, run by row with M60, which eqy again proved equivalent | `make mutants` |
-| formal proofs at small sizes | every task proved | 81 tasks, all passed in 3,403 s in a whole CI run of commit af71d45 on a loaded machine (release 1.2: 79 tasks in 1,170 s). The cell-free changes left several tasks bounded, listed in the known issues; the rest of this cell describes release 1.2's set. Unbounded: the FIFO, burst queue, arbiter, DMA request cut, DMA bus rules (at one context and at two), the DMA engines' delivery to their clients and to the W channel (one context) and their charge of each response to its context (two), stream front end (the owed count at one context, the owner queue at two), sequencer with its grants, pass arbiter (no overlapping passes, a granted pass inside the source window, turns), job controller with the register file at one context (order, queue, abort, and exactly one completion or halt for every fetched descriptor within 16N + 2 cycles when every wait of its surroundings ends within N, at N = 2, 4 and 6) and at two (fetch rules, aborts, completion or halt within 49N + 34 cycles at N = 2, 6 and 10, the set-change ring at N = 2), power controller, covariance builder, the datapath's context isolation (writes and reads), the stream port register (no beat lost, duplicated or reordered, smp_tready low in reset) and the list scan at K = 16 (control, order, counts and flush at S = 1 to 8, and each entry at S = 1 and 2). The list scan's entries at S = 4 and 8 are proved by k-induction of depth 24 only for surroundings that pop the list FIFO at least every other cycle while it holds entries, and with free pops every S is checked to 30 cycles from reset. Bounded: the read engine's last flag to 14 cycles, the DMA engines' delivery at two contexts to 13 cycles (read) and 11 (write), three covariance-builder properties to 18 cycles and the builder with the pass arbiter to 24 cycles. Twelve cover tasks | `make formal` |
-| line and branch coverage of the RTL (rtl/ without the macro models), small build under Verilator, and the cover points of the bound checkers | at least 90% of lines and 90% of branches in each top; every cover point hit | covariance top: 94.8% of lines (3,109 of 3,281) and 92.0% of branches (1,337 of 1,454); sample top: 94.3% (3,220 of 3,413) and 91.2% (1,368 of 1,500); nine units below 90% in one top or both, for the reason below the table; all 119 cover points of the covariance top and all 149 of the sample top hit; whole CI run of commit af71d45 (release 1.2 gave 98.9% and 97.0%, 99.1% and 97.2%) | `make coverage` |
+| deliberate one-line test bugs (mutants), 147 rows | every scored row killed by its test, proved equivalent by eqy or mcy, or one of at most two waived | whole CI run of commit 964495e: 118 scored, 109 killed, 9 surviving as proved equivalent or waived in the table (2 waivers), 26 rows whose line is gone and 3 whose copy does not build, in 3,794 s. Earlier figures: 99 scored: 90 killed, 8 proved equivalent by eqy (M47, M58, M60, M86, M87, M89, M91, M105), 1 waived (M08); 20 rows whose line is gone with later changes and 3 whose copy does not build are not scored (M57, the table's second waiver, is among the lines gone). The draws for several signatures per user (M109 to M116) and the registered stream port (M117 to M122) are all killed. The whole table ran in 1,067 s, four rows at a time, in a whole CI run (`.ci/run` on a clean clone) of commit 69d3bce. The draw on the cell-free lines (M123 to M146, 13 of them in control logic) and M20, moved with the combining, were run by row on the cell-free RTL: all 25 killed, M129 and M133 only after the two checker rules of the test plan were added. With the banks 27 rows have lost their lines (M01, M15, M80 and M85 among them) and are not scored. M147, the one eligible line of the draw on the lines changed for a disabled stream and the halt clear, is killed by `halt_clear_sweep` through the halt checker, run by row with M60, which eqy again proved equivalent | `make mutants` |
+| formal proofs at small sizes | every task proved | 82 tasks, all passed in 3,129 s in a whole CI run (`.ci/run` on a clean clone) of commit 964495e beside a layout run, with the job controller's `halt` task and the stream front end's `disabled_fill_ends` added (af71d45: 81 tasks in 3,403 s; release 1.2: 79 tasks in 1,170 s). The cell-free changes left several tasks bounded, listed in the known issues; the rest of this cell describes release 1.2's set. Unbounded: the FIFO, burst queue, arbiter, DMA request cut, DMA bus rules (at one context and at two), the DMA engines' delivery to their clients and to the W channel (one context) and their charge of each response to its context (two), stream front end (the owed count at one context, the owner queue at two), sequencer with its grants, pass arbiter (no overlapping passes, a granted pass inside the source window, turns), job controller with the register file at one context (order, queue, abort, and exactly one completion or halt for every fetched descriptor within 16N + 2 cycles when every wait of its surroundings ends within N, at N = 2, 4 and 6) and at two (fetch rules, aborts, completion or halt within 49N + 34 cycles at N = 2, 6 and 10, the set-change ring at N = 2), power controller, covariance builder, the datapath's context isolation (writes and reads), the stream port register (no beat lost, duplicated or reordered, smp_tready low in reset) and the list scan at K = 16 (control, order, counts and flush at S = 1 to 8, and each entry at S = 1 and 2). The list scan's entries at S = 4 and 8 are proved by k-induction of depth 24 only for surroundings that pop the list FIFO at least every other cycle while it holds entries, and with free pops every S is checked to 30 cycles from reset. Bounded: the read engine's last flag to 14 cycles, the DMA engines' delivery at two contexts to 13 cycles (read) and 11 (write), three covariance-builder properties to 18 cycles and the builder with the pass arbiter to 24 cycles. Twelve cover tasks | `make formal` |
+| line and branch coverage of the RTL (rtl/ without the macro models), small build under Verilator, and the cover points of the bound checkers | at least 90% of lines and 90% of branches in each top; every cover point hit | covariance top: 94.8% of lines (3,109 of 3,281) and 92.0% of branches (1,337 of 1,454); sample top: 98.6% (3,367 of 3,415) and 96.8% (1,453 of 1,501); all 121 cover points of the covariance top and all 153 of the sample top hit; whole CI run of commit 964495e. The per-file table below is from the run of commit af71d45, before the plan's cell-free sample run | `make coverage` |
 | layout, covariance top, small build, two contexts | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corner, 360 MHz | missed at BC hold by 6.1 ps, the best of two attempts: 841,583 of 841,583 nets routed, no DRC violation; WC setup +115.3 ps, hold +8.8 ps; BC setup +441.3 ps, hold −6.1 ps (a token payload path inside the engine's gated clock tree); 773,862 standard cells and 34 macros, 141,743 µm² of cells, 42.3% of a 337,835 µm² die; RTL of commit ebe1d2a, configuration before the hold margin. The second attempt, with the 20 ps hold margin of commit 3595a18, did not finish (known issues) | `make pnr` |
 | layout, sample top, small build, two contexts | as above | met: 832,978 of 832,978 nets routed, no DRC violation; WC setup +80.6 ps, hold +50.4 ps; BC setup +434.3 ps, hold +6.5 ps; 764,225 standard cells and 34 macros, 139,664 µm² of cells, 42.4% of a 331,861 µm² die; RTL of commit ebe1d2a with the configuration of commit 3595a18. The run's final report was made again after the disk had filled while it wrote the parasitics. The attempt before the hold margin also met every target (BC hold +5.6 ps) | `make pnr` |
-| synthesized netlists, one bit-exact test each | pass | pass, two jobs of one set at different signatures per user sweeping together in the two contexts, each job's completion, list (data values, counts and second γ̂ included) and records equal to the model's: `ctx_port_pair_sigs_k64_l16` (covariance top, S = 2 and 8, 14,062 cycles) and `sample_ctx_port_pair_sigs_l16` (sample top, S = 8 and 2, 14,221 cycles), release RTL | `make gate` |
-| netlists out of reset from unknown state | PREADY, PSLVERR, every AXI VALID and READY, smp_tready and irq known | known in all 1,863 checks of each synthesized and each routed netlist of both tops, release RTL | `make gate` |
-| routed netlists equal to the RTL | proved | proved on both tops, unit by unit: the top's own logic with the kept units as black boxes, each kept unit against its RTL (the scalar element and the row broadcast unit with hints from a second build of each in place), and the routed netlist against the synthesized one. All 50 jobs of the covariance top and all 51 of the sample top proved as `make gate` runs them, the longest in 35 s; release RTL | `make gate` |
+| synthesized netlists, one bit-exact test each | pass | sample top: `sample_ctx_port_pair_sigs_l16` passes (two jobs of one set at S = 8 and 2 sweeping together, completions, lists and records equal to the model's), RTL of commit ebe1d2a; covariance top as the row above | `make gate` |
+| netlists out of reset from unknown state | PREADY, PSLVERR, every AXI VALID and READY, smp_tready and irq known | sample top: known in all 1,863 checks of the synthesized and of the routed netlist, RTL of commit ebe1d2a; covariance top as the row above | `make gate` |
+| routed netlists equal to the RTL | proved | sample top: proved unit by unit (the top's own logic with the kept units as black boxes, each of its 49 kept units against its RTL, the scalar element and the row broadcast unit with hints from a second build of each in place, and the routed netlist against the synthesized one), the longest job the scalar element's in 802 s; layout of the table above, RTL of commit ebe1d2a. Covariance top: `make gate-dmn_top_covariance` exited 0 on its first layout (known issues) | `make gate` |
 
 The access figure reads the requirement the way the design review settled
 it: a read served from a wordline's written flag counts as its read, and a
@@ -398,6 +398,10 @@ Each item is listed with its reason. None of them fails CI.
   takes as the loader: the oldest job on that set in a context that has
   passed its check and not failed. The rule comes from the interface
   chapter; the block's own charge is not read.
+- A whole `.ci/run` on a clean clone of commit 964495e passed in 4,538 s
+  (223 covariance and 186 sample tests, 48 unit runs, the Verilator subset,
+  coverage, 82 proofs and 118 scored mutants), beside layout and netlist
+  runs of both tops, so CI takes well over the half hour on this machine.
 - A whole `.ci/run` on a clean clone of release 1.2 passed in 1,312 s on
   one machine of eight cores and in 3,036 s on another, where each step
   took 2.0 to 2.6 times as long with the same work (the test plan gives

@@ -412,7 +412,7 @@ response. They complete normally, and no address appears later. A failed or
 aborted job writes its completion entry only after every transfer it started
 has completed. The first cause wins: once a job has a
 parameter or bus error, a later abort has no effect, and a bus error after
-an accepted abort leaves the job ABORTED. A bus error counts from the second
+an accepted abort leaves the job ABORTED. A bus error counts from the
 cycle after its error response. An abort and an error in the same
 cycle give ABORTED, and a bus error and a stream error in the same cycle give
 BUS_ERROR. An abort stops the datapath in the cycle after it acts: a Σ_y
